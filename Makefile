@@ -1,0 +1,91 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+SEED ?= 1
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+RUMUR ?= rumur
+PYTHON ?= python3
+
+# Yosys's abc can hang with a long TMPDIR.
+export TMPDIR := /tmp
+
+TOP := flm_top
+TOP_F := rtl/flm_top.f
+UNITS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))))
+MODELS := $(wildcard dv/model/*.m)
+KNOWN_FAILURES := dv/known_failures.txt
+TEST_DIR := $(BUILD)/test
+
+.PHONY: all lint lint-verilator lint-slang elab test unit-tests top-tests model synth mutants \
+  mutants-draw clean
+
+all: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) -Wall --lint-only --top-module $(TOP) rtl/lint_waivers.vlt -f $(TOP_F)
+
+lint-slang:
+	$(SLANG) --top $(TOP) -Werror -f $(TOP_F)
+
+# ELABORATION CHECKS
+elab:
+	@mkdir -p $(BUILD)/elab
+	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# TESTS
+# Every unit testbench and every top-level test prints one result line, and
+# the summary moves the tests listed in $(KNOWN_FAILURES) to their own count.
+TOP_BUILD ?= $(BUILD)/top
+-include dv/top/top.mk
+
+test:
+	@mkdir -p $(TEST_DIR)
+	@: > $(TEST_DIR)/results.txt
+	@for unit in $(UNITS); do \
+	  scripts/unit_test.sh $$unit $(SEED) $(BUILD)/unit | tee -a $(TEST_DIR)/results.txt; \
+	done; true
+	@if [ -f dv/top/top.mk ]; then \
+	  if $(MAKE) --no-print-directory top-build > $(TEST_DIR)/top-build.log 2>&1; then \
+	    $(MAKE) --no-print-directory top-test 2>&1 | tee $(TEST_DIR)/top.log \
+	      | grep -v '^top: ' | grep -E '^(top/[^:]+: |mismatch-to-pin|rollback with|undo-logging)'; \
+	    grep -E '^top/[^:]+: ' $(TEST_DIR)/top.log >> $(TEST_DIR)/results.txt; \
+	  else \
+	    echo "top/build: FAIL (build error, $(TEST_DIR)/top-build.log)" \
+	      | tee -a $(TEST_DIR)/results.txt; \
+	  fi; \
+	fi; true
+	@scripts/test_summary.sh $(TEST_DIR)/results.txt $(KNOWN_FAILURES)
+
+unit-%:
+	scripts/unit_test.sh $* $(SEED) $(BUILD)/unit
+
+# PROTOCOL MODELS (outside CI)
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in $(MODELS); do \
+	  name=$$(basename $$m .m); \
+	  echo "model: $$name"; \
+	  $(RUMUR) --output $(BUILD)/model/$$name.c $$m; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  $(BUILD)/model/$$name; \
+	done
+
+# SYNTHESIS
+synth:
+	@mkdir -p $(BUILD)/synth
+	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
+	@grep -E '^ +[0-9]+ +[0-9.E+]+ +cells$$|Chip area' $(BUILD)/synth/area.txt \
+	  || { echo "synth: the netlist has no cells"; exit 1; }
+
+# MUTANTS
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)

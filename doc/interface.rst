@@ -1,0 +1,1871 @@
+Fulmar-DCLS interface specification
+===================================
+
+Fulmar-DCLS runs a pair of 64-bit core halves two cycles apart. The main half drives the
+system, and the checker half receives every input of the main two cycles later and drives
+nothing but the comparator. Everything the main half does before the comparator has cleared
+it is either undoable or held. TCM stores are undone through the undo log, peripheral AXI4
+writes wait in the commit buffer, and CAN TX is gated bit by bit at the transceiver pin. A
+divergence shows on the error pin exactly three cycles after the checker drives it. In
+rollback mode the pair is then taken back to the last committed checkpoint and restarted
+within 1,300 cycles.
+
+This document specifies what is seen at the ports of ``flm_top`` and in the registers. It is
+written so that the reference model and the top-level tests can be built from it alone.
+Where it and the RTL disagree, this document decides which one is fixed.
+
+We use these terms throughout:
+
+- A *cycle* is one period of ``clk_i`` (80 MHz). "Cycle t+1" is the cycle after cycle t.
+- A value "in cycle t" is the value sampled at the rising edge that ends cycle t.
+- *D* is the cycle in which the checker half drives a value that differs from the value the
+  main half drove in cycle D-2. All fault timing is counted from D.
+- A request is *accepted* in the cycle in which its valid and ready are both 1.
+- An *interval* is the run of the main half between two snapshot acknowledges. It is
+  *committed* when the checkpoint that closes it commits.
+- The *block* is ``flm_top`` with everything inside it. The halves, the TCMs, the CAN
+  controller copies, the transceivers and the peripherals are outside.
+
+Clocks and resets
+-----------------
+
+There is one clock, ``clk_i``, shared by the halves, the block and the CAN bit timing, so
+the block has a single clock domain. ``rst_ni`` is the only reset input. It is asynchronous
+and active low, and it is released through a two-flop synchronizer inside the block. The
+halves get their own resets, ``main_rst_no`` and ``chk_rst_no``, from the block.
+
+Configuration and types
+-----------------------
+
+``flm_top`` has one configuration parameter and four type parameters. All types are
+defined in ``flm_pkg``.
+
+.. list-table:: Parameters of flm_top
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Cfg``
+     - ``FLM_CFG_DEFAULT``
+     - Configuration struct ``flm_cfg_t``, below.
+   * - ``axi_req_t``
+     - ``flm_pkg::axi_req_t``
+     - AXI4 master-driven signals of one port.
+   * - ``axi_rsp_t``
+     - ``flm_pkg::axi_rsp_t``
+     - AXI4 slave-driven signals of one port.
+   * - ``apb_req_t``
+     - ``flm_pkg::apb_req_t``
+     - APB4 requester signals.
+   * - ``apb_rsp_t``
+     - ``flm_pkg::apb_rsp_t``
+     - APB4 completer signals.
+
+.. list-table:: flm_cfg_t fields and default values
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``log_depth``
+     - 1024
+     - Undo log entries.
+   * - ``log_high_water``
+     - 768
+     - Live log entries that force a checkpoint.
+   * - ``ckpt_words``
+     - 96
+     - Architectural words per checkpoint (N).
+   * - ``cb_writes``
+     - 32
+     - Writes held by the commit buffer.
+   * - ``cb_beats``
+     - 128
+     - W beats held by the commit buffer.
+   * - ``cb_max_burst``
+     - 16
+     - Longest write burst the commit buffer accepts, in beats.
+   * - ``can_channels``
+     - 4
+     - CAN channels (``CAN_CH``).
+   * - ``stagger``
+     - 2
+     - Delay of the checker half in cycles (STAGGER).
+   * - ``se_windows``
+     - 4
+     - Side-effecting address windows.
+   * - ``irq_width``
+     - 4
+     - External interrupt lines (``IRQ_W``).
+   * - ``rb_quiesce``
+     - 8
+     - Cycles from the start of a rollback to the assertion of the half resets.
+
+The tests use the default configuration. The fixed widths are ``DATA_W`` = 64,
+``STRB_W`` = 8, ``TCM_AW`` = 15 (doubleword address, 256 KiB), ``SEQ_W`` = 16,
+``CKPT_SEQ_W`` = 32, ``AXI_ID_W`` = 4, ``AXI_ADDR_W`` = 32, ``APB_ADDR_W`` = 12,
+``APB_DATA_W`` = 32 and ``CAN_REG_AW`` = 12.
+
+AXI4 structs
+~~~~~~~~~~~~
+
+``axi_req_t`` carries ``aw`` (``axi_ax_t``), ``aw_valid``, ``w`` (``axi_w_t``),
+``w_valid``, ``b_ready``, ``ar`` (``axi_ax_t``), ``ar_valid`` and ``r_ready``.
+``axi_rsp_t`` carries ``aw_ready``, ``w_ready``, ``b`` (``axi_b_t``), ``b_valid``,
+``ar_ready``, ``r`` (``axi_r_t``) and ``r_valid``. The fields have their AXI4 meaning.
+
+.. list-table:: AXI4 channel structs
+   :header-rows: 1
+   :widths: 16 28 14 42
+
+   * - Struct
+     - Field
+     - Width
+     - AXI4 signal
+   * - ``axi_ax_t``
+     - ``id``, ``addr``, ``len``, ``size``, ``burst``, ``lock``, ``cache``, ``prot``,
+       ``qos``
+     - 4, 32, 8, 3, 2, 1, 4, 3, 4
+     - AxID, AxADDR, AxLEN, AxSIZE, AxBURST, AxLOCK, AxCACHE, AxPROT, AxQOS
+   * - ``axi_w_t``
+     - ``data``, ``strb``, ``last``
+     - 64, 8, 1
+     - WDATA, WSTRB, WLAST
+   * - ``axi_b_t``
+     - ``id``, ``resp``
+     - 4, 2
+     - BID, BRESP
+   * - ``axi_r_t``
+     - ``id``, ``data``, ``resp``, ``last``
+     - 4, 64, 2, 1
+     - RID, RDATA, RRESP, RLAST
+
+Core port structs
+~~~~~~~~~~~~~~~~~
+
+Fields are named from the core's point of view.
+
+.. list-table:: Core port structs
+   :header-rows: 1
+   :widths: 16 18 10 56
+
+   * - Struct
+     - Field
+     - Width
+     - Meaning
+   * - ``tcm_req_t``
+     - ``valid``
+     - 1
+     - Request valid.
+   * -
+     - ``write``
+     - 1
+     - 1 for a store, 0 for a load.
+   * -
+     - ``addr``
+     - 15
+     - Doubleword address in the TCM.
+   * -
+     - ``wdata``
+     - 64
+     - Store data.
+   * -
+     - ``strb``
+     - 8
+     - Store byte enables (bit i for bits 8i+7:8i).
+   * - ``tcm_rsp_t``
+     - ``ready``
+     - 1
+     - The block accepts a request in this cycle.
+   * -
+     - ``rvalid``
+     - 1
+     - Load data valid.
+   * -
+     - ``rdata``
+     - 64
+     - Load data.
+   * - ``retire_t``
+     - ``valid``
+     - 1
+     - One instruction retires in this cycle.
+   * -
+     - ``pc``, ``rd``, ``rd_we``, ``rd_wdata``
+     - 64, 5, 1, 64
+     - Its PC, destination register, write enable and write data.
+   * - ``core_stat_t``
+     - ``halt_ack``
+     - 1
+     - The core is halted (level).
+   * -
+     - ``snap_ack``
+     - 1
+     - One-cycle pulse at the snapshot boundary.
+   * -
+     - ``ckpt_valid``, ``ckpt_last``, ``ckpt_data``
+     - 1, 1, 64
+     - Checkpoint stream toward the block.
+   * -
+     - ``restore_ready``
+     - 1
+     - The core takes a restore word in this cycle.
+   * - ``core_ctrl_t``
+     - ``halt``
+     - 1
+     - Halt request (level).
+   * -
+     - ``snap_req``
+     - 1
+     - Snapshot request (level).
+   * -
+     - ``ckpt_ready``
+     - 1
+     - The block takes a checkpoint word in this cycle.
+   * -
+     - ``restore_valid``, ``restore_last``, ``restore_data``
+     - 1, 1, 64
+     - Restore stream toward the core.
+
+TCM macro, CAN and APB structs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Other port structs
+   :header-rows: 1
+   :widths: 16 22 10 52
+
+   * - Struct
+     - Field
+     - Width
+     - Meaning
+   * - ``tcm_mem_req_t``
+     - ``re``, ``raddr``
+     - 1, 15
+     - Read enable and doubleword address.
+   * -
+     - ``we``, ``waddr``, ``wdata``, ``wstrb``
+     - 1, 15, 64, 8
+     - Write enable, address, data and byte enables.
+   * - ``tcm_mem_rsp_t``
+     - ``rdata``
+     - 64
+     - Read data, valid in the cycle after ``re``.
+   * - ``can_ctl_t``
+     - ``reset``
+     - 4
+     - Per channel, full reset of a controller copy, configuration cleared.
+   * -
+     - ``restart``
+     - 4
+     - Per channel, one-cycle pulse that restarts the protocol state and keeps the
+       configuration.
+   * - ``can_reg_req_t``
+     - ``valid``, ``write``
+     - 1, 1
+     - One register access in this cycle, and whether it is a write.
+   * -
+     - ``addr``, ``wdata``, ``strb``
+     - 12, 64, 8
+     - Byte address bits 11:0, write data and byte enables.
+   * - ``can_reg_rsp_t``
+     - ``rdata``
+     - 64
+     - Read data, valid in the cycle after a read.
+   * - ``apb_req_t``
+     - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - 12, 1, 1, 1, 32, 4, 3
+     - APB4 requester signals.
+   * - ``apb_rsp_t``
+     - ``pready``, ``prdata``, ``pslverr``
+     - 1, 32, 1
+     - APB4 completer signals.
+
+Ports
+-----
+
+Every output has the value in the reset column from the assertion of ``rst_ni`` until the
+block leaves reset (see `Reset`_). A struct port whose reset value is 0 has every field 0.
+
+.. list-table:: Clock, reset and main half
+   :header-rows: 1
+   :widths: 22 6 16 12 44
+
+   * - Port
+     - Dir
+     - Type
+     - Reset
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 
+     - Clock, 80 MHz.
+   * - ``rst_ni``
+     - in
+     - 1
+     - 
+     - Asynchronous active-low reset.
+   * - ``main_rst_no``
+     - out
+     - 1
+     - 0
+     - Reset of the main half, active low.
+   * - ``main_axi_req_i``
+     - in
+     - ``axi_req_t``
+     - 
+     - AXI4 master port of the main half.
+   * - ``main_axi_rsp_o``
+     - out
+     - ``axi_rsp_t``
+     - 0
+     - Responses and readies to the main half.
+   * - ``main_tcm_req_i``
+     - in
+     - ``tcm_req_t``
+     - 
+     - TCM requests of the main half.
+   * - ``main_tcm_rsp_o``
+     - out
+     - ``tcm_rsp_t``
+     - 0
+     - TCM ready and load data to the main half.
+   * - ``main_retire_i``
+     - in
+     - ``retire_t``
+     - 
+     - Retire trace of the main half, compared only.
+   * - ``main_stat_i``
+     - in
+     - ``core_stat_t``
+     - 
+     - Halt and snapshot acknowledges, checkpoint stream, restore ready.
+   * - ``main_ctrl_o``
+     - out
+     - ``core_ctrl_t``
+     - 0
+     - Halt and snapshot requests, checkpoint ready, restore stream.
+   * - ``main_irq_o``
+     - out
+     - ``IRQ_W``
+     - 0
+     - Interrupt lines of the main half, level.
+
+.. list-table:: Checker half
+   :header-rows: 1
+   :widths: 22 6 16 12 44
+
+   * - Port
+     - Dir
+     - Type
+     - Reset
+     - Description
+   * - ``chk_rst_no``
+     - out
+     - 1
+     - 0
+     - Reset of the checker half, active low.
+   * - ``chk_axi_req_i``
+     - in
+     - ``axi_req_t``
+     - 
+     - AXI4 master port of the checker half. Compared in lockstep, passed to
+       ``chk_axi_req_o`` in split mode.
+   * - ``chk_axi_rsp_o``
+     - out
+     - ``axi_rsp_t``
+     - 0
+     - ``main_axi_rsp_o`` delayed by STAGGER in lockstep, ``chk_axi_rsp_i`` in split mode.
+   * - ``chk_tcm_req_i``
+     - in
+     - ``tcm_req_t``
+     - 
+     - TCM requests of the checker half.
+   * - ``chk_tcm_rsp_o``
+     - out
+     - ``tcm_rsp_t``
+     - 0
+     - ``main_tcm_rsp_o`` delayed by STAGGER in lockstep, own TCM responses in split mode.
+   * - ``chk_retire_i``
+     - in
+     - ``retire_t``
+     - 
+     - Retire trace of the checker half.
+   * - ``chk_stat_i``
+     - in
+     - ``core_stat_t``
+     - 
+     - Status of the checker half, compared only.
+   * - ``chk_ctrl_o``
+     - out
+     - ``core_ctrl_t``
+     - 0
+     - ``main_ctrl_o`` delayed by STAGGER, in every mode.
+   * - ``chk_irq_o``
+     - out
+     - ``IRQ_W``
+     - 0
+     - ``main_irq_o`` delayed by STAGGER, in every mode.
+
+.. list-table:: CAN controller copies and transceivers
+   :header-rows: 1
+   :widths: 22 6 16 12 44
+
+   * - Port
+     - Dir
+     - Type
+     - Reset
+     - Description
+   * - ``main_can_tx_i``
+     - in
+     - ``CAN_CH``
+     - 
+     - TX of the main half's controller copies (1 recessive).
+   * - ``main_can_rx_o``
+     - out
+     - ``CAN_CH``
+     - all 1
+     - ``can_rxd_i`` after the two-flop synchronizer.
+   * - ``main_can_ctl_o``
+     - out
+     - ``can_ctl_t``
+     - reset all 1, restart 0
+     - Reset and restart of the main copies.
+   * - ``main_can_reg_o``
+     - out
+     - ``can_reg_req_t``
+     - 0
+     - Register accesses to the main copies.
+   * - ``main_can_reg_i``
+     - in
+     - ``can_reg_rsp_t``
+     - 
+     - Read data of the main copies.
+   * - ``chk_can_tx_i``
+     - in
+     - ``CAN_CH``
+     - 
+     - TX of the checker half's controller copies.
+   * - ``chk_can_rx_o``
+     - out
+     - ``CAN_CH``
+     - all 1
+     - ``main_can_rx_o`` delayed by STAGGER.
+   * - ``chk_can_ctl_o``
+     - out
+     - ``can_ctl_t``
+     - reset all 1, restart 0
+     - ``main_can_ctl_o`` delayed by STAGGER.
+   * - ``chk_can_reg_o``
+     - out
+     - ``can_reg_req_t``
+     - 0
+     - ``main_can_reg_o`` delayed by STAGGER. The checker copies do not answer.
+   * - ``can_txd_o``
+     - out
+     - ``CAN_CH``
+     - all 1
+     - Transceiver TXD, from the guardians.
+   * - ``can_rxd_i``
+     - in
+     - ``CAN_CH``
+     - 
+     - Transceiver RXD, asynchronous.
+
+.. list-table:: System, TCM, APB and safety ports
+   :header-rows: 1
+   :widths: 22 6 16 12 44
+
+   * - Port
+     - Dir
+     - Type
+     - Reset
+     - Description
+   * - ``axi_req_o``
+     - out
+     - ``axi_req_t``
+     - 0
+     - System AXI4 master of the main half, behind the commit buffer.
+   * - ``axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - 
+     - Its responses.
+   * - ``chk_axi_req_o``
+     - out
+     - ``axi_req_t``
+     - 0
+     - AXI4 master of the checker half, split mode only, 0 otherwise.
+   * - ``chk_axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - 
+     - Its responses.
+   * - ``tcm_mem_req_o``
+     - out
+     - ``tcm_mem_req_t``
+     - 0
+     - Main TCM macro port.
+   * - ``tcm_mem_rsp_i``
+     - in
+     - ``tcm_mem_rsp_t``
+     - 
+     - Main TCM read data.
+   * - ``chk_tcm_mem_req_o``
+     - out
+     - ``tcm_mem_req_t``
+     - 0
+     - Checker TCM macro port, split mode only, 0 otherwise.
+   * - ``chk_tcm_mem_rsp_i``
+     - in
+     - ``tcm_mem_rsp_t``
+     - 
+     - Checker TCM read data.
+   * - ``irq_i``
+     - in
+     - ``IRQ_W``
+     - 
+     - External interrupts, level, asynchronous.
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - 
+     - APB4 register port.
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - 0
+     - APB4 response, zero wait states out of reset.
+   * - ``err_o``
+     - out
+     - 1
+     - 0
+     - Error pin.
+   * - ``irq_o``
+     - out
+     - 1
+     - 0
+     - Interrupt, level, active high.
+   * - ``rst_req_o``
+     - out
+     - 1
+     - 0
+     - Reset request, level, active high.
+
+Reset
+-----
+
+Reset of the block
+~~~~~~~~~~~~~~~~~~
+
+While ``rst_ni`` is 0 every output has its reset value and no port accepts a transfer. The
+block leaves reset at the second rising edge of ``clk_i`` at which ``rst_ni`` is 1. We call
+the cycle after that edge R0, the first cycle out of reset. Then:
+
+- ``apb_rsp_o.pready`` is 1 from R0. An APB access whose access phase falls before R0 gets
+  wait states and completes in R0 or later. An access whose setup phase is in R0 completes
+  normally.
+- ``main_rst_no`` rises in R0+1 and ``chk_rst_no`` exactly STAGGER cycles later. ``halt``
+  is 0 when each half leaves reset, so both halves fetch from their reset vector.
+- ``main_can_ctl_o.reset`` falls in R0, and ``chk_can_ctl_o.reset`` STAGGER cycles later.
+- The main's AXI4 and TCM ports accept requests from R0, so the first request of the main
+  half after its reset is accepted at once.
+- The system AXI4 master and the TCM macro ports are idle until the main half issues
+  requests. ``axi_req_o.b_ready`` and ``axi_req_o.r_ready`` are 1 from R0.
+- The mode is fail-silent lockstep.
+- The slot check starts in R0 and ends within 128 cycles (see `Slot check`_).
+
+RAM contents (TCM macros, undo log, slots, commit buffer beats) are not changed by
+``rst_ni``. The testbench must not assume that any RAM is cleared.
+
+Half resets
+~~~~~~~~~~~
+
+The half resets are asserted together (in the same cycle) and released main first, with
+``chk_rst_no`` rising exactly STAGGER cycles after ``main_rst_no``. They are asserted
+asynchronously with ``rst_ni``, by a rollback, by a lockstep entry from split mode and by a
+fatal fault, and stay asserted until ``rst_ni`` after a fatal fault. Each assertion lasts at
+least 2 cycles.
+
+While a half is in reset the block presents to it:
+
+- ``*_axi_rsp_o`` and ``*_tcm_rsp_o`` with every valid and ready at 0,
+- ``*_ctrl_o.halt`` at 1 after a rollback or lockstep entry, so that the half leaves reset
+  halted and takes a restore stream (it is 0 only after ``rst_ni``),
+- ``*_irq_o`` and ``*_can_rx_o`` as usual (the CAN copies are not reset with the halves).
+
+A half in reset must drive every output field to 0. From the cycle in which ``halt``
+falls, the half's ports accept requests, so its first request after a release is accepted
+at once when the buffer and the log have room. The comparator is never armed while
+the two sides of a compared pair differ only because one half is in reset (see
+`Rollback`_).
+
+Core port
+---------
+
+Both halves have the same port. The block drives the main half's inputs and compares the
+checker half's outputs. The rules below are obligations of a core half toward the block
+unless they say what the block does.
+
+What the checker sees
+~~~~~~~~~~~~~~~~~~~~~
+
+In both lockstep modes every input of the checker half equals the same input of the main
+half STAGGER cycles earlier. This holds for the AXI4 responses and readies, the TCM
+responses, the core control (halt, snapshot request, checkpoint ready, restore stream), the
+interrupts, CAN RX, CAN control and the CAN register requests. The checker's AXI4 and TCM
+requests go only to the comparator.
+
+In split mode the checker's AXI4 port is wired straight through, without a register, to
+``chk_axi_req_o`` and ``chk_axi_rsp_i``, and its TCM port to ``chk_tcm_mem_req_o`` and
+``chk_tcm_mem_rsp_i``.
+Its core control, interrupts and CAN signals are still the main's, delayed by STAGGER.
+
+The halves must be deterministic: given the same inputs in the same cycles, a checker half
+drives the same outputs as the main half, STAGGER cycles later, in every field, whether
+the field's valid is set or not.
+
+Halt and release
+~~~~~~~~~~~~~~~~
+
+``halt`` is a level. When a core sees ``halt`` = 1 it completes its current instruction,
+issues no request of a younger instruction and raises ``halt_ack`` once every request of an
+older instruction has been accepted in full, every W beat included. ``halt_ack`` stays 1
+while ``halt`` is 1. The fall of ``halt`` is the *release*: the core continues, or, after a
+half reset, starts from the restored state. A core that leaves reset with ``halt`` = 1 does
+not fetch and accepts a restore stream. A core that leaves reset with ``halt`` = 0 fetches
+from its reset vector. A halted core still completes a checkpoint stream that it has
+started.
+
+Snapshot boundary
+~~~~~~~~~~~~~~~~~
+
+``snap_req`` is raised by the block and stays 1 up to and including the cycle of the
+main's ``snap_ack``. It is 0 in the cycle after. At its next instruction boundary the core
+pulses ``snap_ack`` for one cycle. At the boundary:
+
+- every request of an older instruction has been accepted in full, every W beat included,
+- no request of a younger instruction has been accepted,
+- a request of a younger instruction may be presented and waiting unaccepted, with its valid
+  at 1 (a write stalled by a full buffer, a held read). It belongs to the next interval.
+
+A request accepted in the ``snap_ack`` cycle belongs to the closing interval, so a core must
+not present a younger instruction's request in that cycle. The cycle of the main's
+``snap_ack`` is the interval boundary for the whole block: the undo log's snapshot mark and
+the commit buffer's interval tag both switch in it.
+
+The core copies into its shadow the architectural state that follows every older
+instruction, including the results of requests accepted in the ``snap_ack`` cycle. After
+``snap_ack`` it keeps running, unless ``halt`` is 1, and streams the shadow.
+
+Checkpoint stream
+~~~~~~~~~~~~~~~~~
+
+The stream is a valid/ready stream of N = 96 words from the core (``ckpt_valid``,
+``ckpt_data``, ``ckpt_last``) with ``ckpt_ready`` from the block. Words go in order 0 to
+N-1, and ``ckpt_last`` is 1 on word N-1 only. The first word may be presented from the
+cycle after ``snap_ack``. ``ckpt_ready`` may be 0 in any cycle. A core must hold a
+presented word until it is accepted. The block reads the stream from the main only and
+compares the checker's stream in the checkpoint slice. If the checkpoint is abandoned by a
+rollback, the half is reset and its stream ends there.
+
+Restore stream
+~~~~~~~~~~~~~~
+
+The block drives ``restore_valid``, ``restore_data`` and ``restore_last`` only while the
+half is halted after a half reset. Word i is state word i, in the layout of the checkpoint
+stream, and ``restore_last`` is 1 on word N-1. The core takes a word when
+``restore_valid`` and ``restore_ready`` are both 1. A new stream that starts before
+``restore_last`` replaces a partial one. After ``restore_last`` the state is complete, and
+the core restarts from it at the release. The checker receives the same stream STAGGER
+cycles later and its ``restore_ready`` is compared.
+
+TCM port
+~~~~~~~~
+
+- ``ready`` depends on block state only, never on ``valid`` in the same cycle.
+- A load accepted in cycle t returns ``rvalid`` = 1 with ``rdata`` in cycle t+1.
+  ``rvalid`` is 0 in every other cycle.
+- A store writes ``wdata`` under ``strb`` to doubleword ``addr``. A store has no response.
+- A load accepted in cycle t+1 or later sees every store accepted before it, including a
+  store accepted in cycle t. A load accepted in t, followed by a store to the same
+  doubleword in t+1, returns the data from before the store.
+- One request is accepted per cycle at most.
+
+``ready`` is 1 out of reset except while:
+
+- the log holds 1,024 live entries (see `Undo log`_), which stops loads and stores alike,
+- a rollback, a lockstep entry or a fatal fault is in progress.
+
+In split mode ``ready`` is 1 out of reset, and the checker's port works the same way on its
+own macro.
+
+Retire trace and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``retire_t`` has one ``valid`` per retired instruction and is only compared. The interrupt
+lines are levels. ``main_irq_o`` follows ``irq_i`` through the two-flop synchronizer, two
+cycles late, and is forced to 0 while the side-effecting read record masks interrupts
+(see `Side-effecting reads`_). ``chk_irq_o`` is ``main_irq_o`` delayed by STAGGER, so the
+checker never sees an interrupt that the main did not see.
+
+TCM macro port
+--------------
+
+The TCM is a one-read, one-write synchronous RAM of 32,768 doublewords behind
+``tcm_mem_req_o``. The testbench model must behave as follows:
+
+- A read with ``re`` = 1 in cycle t returns the addressed doubleword on ``rdata`` in t+1.
+  The block uses ``rdata`` only in the cycle after a read.
+- A write with ``we`` = 1 in cycle t updates the bytes selected by ``wstrb`` at the end
+  of t.
+- A read and a write of the same address in one cycle return the data from before the
+  write.
+
+The block drives the main macro as follows:
+
+- A load accepted in cycle t reads ``addr`` in t.
+- A store accepted in cycle t reads ``addr`` in t (the old doubleword for the log) and
+  writes in t+1. After that write, the bytes selected by the store's ``strb`` hold its data
+  and the other bytes are unchanged. The block may write the merged doubleword with
+  ``wstrb`` = 8'hFF.
+- A replay write of the rollback writes one logged doubleword with ``wstrb`` = 8'hFF.
+- In split mode the read for a store may be omitted.
+
+The checker macro (``chk_tcm_mem_req_o``) is driven in split mode only. A checker load or
+store accepted in cycle t appears on the macro port in the same cycle, and load data
+returns in t+1.
+
+Peripheral port
+---------------
+
+The main's AXI4 port ends in the commit buffer, which owns the system master
+``axi_req_o``. Its behaviour depends on the mode. Every AXI4 rule holds on both sides. The
+rules below apply in rollback mode unless a paragraph says otherwise.
+
+Writes in rollback mode
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A write is held until the interval it was accepted in has committed.
+
+- ``aw_ready`` is 1 when the buffer has a free command entry and free beat space for the
+  whole burst (AWLEN+1 beats) of the presented AW, and 0 otherwise. The buffer holds at
+  most 32 writes and 128 beats. Accepting AW reserves both, so the W beats of an accepted
+  AW are never stalled.
+- ``w_ready`` is 1 while an accepted AW still has W beats to come, including an AW
+  accepted in the same cycle. The buffer does not take W beats ahead of their AW.
+- Every write is answered at once with OKAY, whatever the bus later answers. B follows
+  acceptance order, the earliest B of a write comes in the cycle after its WLAST is
+  accepted, and ``b_valid`` stays 1 until ``b_ready``.
+- A write belongs to the interval of its AW acceptance cycle. All W beats of a write of the
+  closing interval are accepted by the ``snap_ack`` cycle at the latest, because a core
+  reaches a boundary only with older requests accepted in full.
+- A full buffer stalls AW alone and requests a checkpoint. The stalled write is younger than
+  the next boundary, so that checkpoint can complete, and its commit frees room.
+
+Writes are *released* to ``axi_req_o`` in acceptance order once their interval has
+committed, each exactly once. The AW fields and the W beats (data, strobes, last) leave
+unchanged, in the same order. The first release of an interval's write is in the cycle
+after the commit at the earliest. Release order is also AW order on ``axi_req_o``, and W
+beats follow their AW order, as AXI4 requires. A released write is not waited for before
+the next one is released. B responses from the bus are absorbed (``axi_req_o.b_ready`` is
+1 out of reset). A B response other than OKAY raises the informational fault
+IRQ_BUS_ERR and is not reported to the core.
+
+A rollback drops every write of an uncommitted interval from the cycle it starts. Released
+writes keep draining.
+
+Error bursts
+~~~~~~~~~~~~
+
+In both lockstep modes a write of more than 16 beats (AWLEN > 15) is accepted, its beats
+are taken and discarded, and it is answered SLVERR in its place in the B order. It takes
+no buffer room and never reaches the bus or the CAN copies. In rollback mode a read burst
+(ARLEN > 0) that starts in a side-effecting window is answered with ARLEN+1 SLVERR beats,
+the last with ``last`` = 1, and never reaches the bus.
+
+Reads
+~~~~~
+
+Reads pass to ``axi_req_o`` with every AR field unchanged, in acceptance order, and R beats
+return to the main unchanged, in arrival order. Latency and the number of outstanding reads
+are the buffer's choice, and ``ar_ready`` may be 0 while its limit is reached. There are two
+exceptions, a read to a page with a held write and a side-effecting read. A held read stays
+presented at the main's port with ``ar_ready`` = 0. Reads behind it wait too, because AXI4
+presents one AR at a time.
+
+Page ordering
+~~~~~~~~~~~~~
+
+A write *holds its page* (AWADDR bits 31:12) from its AW acceptance until its B response
+from the bus, or until a rollback drops it. A write to the CAN window holds its page until
+its last access to the controller copies has been made. A read whose ARADDR lies in a held
+page is not accepted until no write holds that page. The read raises a checkpoint request
+while it waits, because in rollback mode the writes leave only after a commit. Reads to
+other pages may pass held writes, and their order against those writes is free. A driver
+that writes a control register and then reads its status in the same page sees its own
+write. The rule holds in both lockstep modes.
+
+Side-effecting reads
+~~~~~~~~~~~~~~~~~~~~
+
+Software marks up to four side-effecting windows. An address A is in window i when
+SE_EN bit i is 1 and (A & SE_MASKi) equals (SE_BASEi & SE_MASKi). The windows apply to
+reads in rollback mode only. In fail-silent and split mode a read in a window is an
+ordinary read.
+
+A single-beat read that starts in a window is held at the port and raises a checkpoint
+request. It is accepted only when both hold:
+
+- a checkpoint whose ``snap_ack`` came while the read was presented has committed, and
+- every write accepted before the read has its B response from the bus.
+
+The accepted read is then presented on ``axi_req_o``. In the cycle of its acceptance the
+buffer allocates the *read record*, tagged with the last committed checkpoint. The bus
+response fills the record with RDATA and RRESP whenever it arrives, and is also passed to
+the main unless a rollback has started since the acceptance. The device sees the read
+exactly once, even when a rollback or a fatal fault follows at any point.
+
+The record lives until a checkpoint commits whose snapshot came after the read was
+answered to the core. A rollback while the record lives restores a checkpoint from before
+that answer, so the core will present the same read again. Then:
+
+- the record is *pending*, and the first single-beat read from the main to the recorded
+  address is answered from it (RDATA and RRESP from the record, RID from the new AR,
+  ``last`` = 1) and is not sent to the bus. It needs no new checkpoint, and it waits until
+  the record is filled if the bus has not answered yet. A side-effecting read to another
+  address ends the pending state and is handled as a new side-effecting read,
+- ``main_irq_o`` is 0 from the cycle after the rollback start until that answer has been
+  accepted by the main, so that no interrupt can divert the re-executed path before the
+  read (the checker sees the same mask STAGGER cycles later),
+- the record is kept across every commit until that answer, and then lives until a
+  checkpoint whose snapshot followed the answer commits.
+
+There is one record. A second side-effecting read cannot be accepted while it lives,
+because it needs a checkpoint whose snapshot comes after the first one's answer, and that
+commit frees the record. A mode change out of rollback mode discards the record.
+
+Reads after a rollback
+~~~~~~~~~~~~~~~~~~~~~~
+
+Outstanding reads are not waited for at a rollback. Every read accepted from the main before
+the rollback start has its response discarded, whenever it arrives, and neither half ever
+sees it. The buffer counts such reads per ID and discards that many responses of each ID,
+which the AXI4 ordering within one ID makes safe. The only exception is a side-effecting
+read, whose response fills its record. From the rollback start until the release no new
+response is presented to either half, and a response already presented stays until it is
+accepted or the half reset is asserted.
+
+The system master at a rollback or fatal fault
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AR, AW or W beat already presented on ``axi_req_o`` stays presented with stable fields
+until the bus accepts it, through a rollback and through a fatal fault. A released write
+always completes all its beats. Responses to reads that belong to a rolled-back interval
+are discarded, and in a fatal fault every response is discarded.
+
+Fail-silent mode
+~~~~~~~~~~~~~~~~
+
+Writes are accepted and answered as in rollback mode, with the same buffer limits, but a
+write is released once the comparator has cleared it. If the last handshake of a write
+(AW or its last W beat, whichever is later) is in cycle t, the write is released in cycle
+t+5 or later, and only if no mismatch has been detected up to and including t+4. A
+mismatch is fatal and drops every write not yet released. Reads obey the page rule. There
+are no side-effecting windows.
+
+Split mode
+~~~~~~~~~~
+
+The buffer is a pass-through in both directions, with latency of its choice and AXI4
+order kept. Bus B responses, including errors, reach the main. There is no write hold, no
+burst limit and no page rule. The CAN window stays decoded on the main's path.
+
+CAN register window
+~~~~~~~~~~~~~~~~~~~
+
+The registers of the CAN controller copies are reached through a 64 KiB window on the
+main's AXI4 path, behind the commit buffer, at CAN_WIN base (bits 31:16) when CAN_WIN bit 0
+is 1. Only address bits 11:0 reach the copies, so the window repeats every 4 KiB.
+
+- A write to the window is held, accepted and answered like any other write. When it is
+  released, it does not go to ``axi_req_o``. Instead ``main_can_reg_o`` carries one access
+  per beat, one cycle each, with the beat's address as AXI4 defines it for the burst type,
+  bits 11:0, its data and its strobes. Release order holds across bus writes and window
+  writes. Completion order between the two targets is free.
+- A read of the window obeys the page and side-effecting rules, then ``main_can_reg_o``
+  carries one read access per beat, and ``main_can_reg_i.rdata`` in the next cycle is
+  returned to the main with OKAY.
+- ``chk_can_reg_o`` carries the same accesses exactly STAGGER cycles later, in every mode,
+  so the checker copies receive each committed write and each read. Only the main copies
+  answer.
+- Window accesses from the checker half in split mode are not decoded and go to
+  ``chk_axi_req_o``.
+
+Undo log
+--------
+
+Every store of the main half that the TCM port accepts in a lockstep mode takes a 16-bit
+sequence number in its acceptance cycle. The numbers are a free-running count of accepted
+stores, and their low 10 bits index the log RAM. The log entry of a store holds its
+sequence number, its doubleword address and the doubleword as it was before the store.
+The log keeps three marks in that count:
+
+- *next*, the number the next accepted store will take,
+- *base*, the first number after the last committed checkpoint,
+- *mark*, the value of next at the end of the ``snap_ack`` cycle of the checkpoint in
+  progress.
+
+The *live* entries are those from base to next-1, whether or not they have reached the RAM.
+A store accepted in the ``snap_ack`` cycle takes a number below mark and belongs to the
+closing interval. At the commit, base moves to mark.
+
+- With 768 or more live entries the log requests a checkpoint. The pair keeps running, and
+  the remaining 256 entries absorb the stores until the commit.
+- With 1,024 live entries ``ready`` is 0, so no store can make 1,025.
+- A rollback undoes every live entry with a number at or above the restored checkpoint's
+  mark, newest first, writing the old doubleword back into the TCM. next is then set to
+  that mark.
+- In split mode stores are not logged, and base follows next.
+
+Entries are protected by SECDED (see `SECDED`_). A corrected entry is counted. An
+uncorrectable entry, or an entry whose sequence number is not the one expected, stops the
+replay and is fatal (CAUSE_LOG_UE).
+
+Checkpoints
+-----------
+
+Triggers
+~~~~~~~~
+
+A checkpoint is requested by any of:
+
+- the checkpoint timer, which counts cycles since the last commit, rollback release or
+  mode change and fires when it reaches CKPT_TIMER (0 turns it off),
+- 768 or more live log entries,
+- a read held by the page rule while a write of an uncommitted interval holds its page,
+- a side-effecting read waiting at the main's port, until a checkpoint whose ``snap_ack``
+  came while it waited has been taken,
+- a full commit buffer (32 writes, or too little beat space for the presented AW) while it
+  holds a write of an uncommitted interval,
+- a write of 1 to CKPT_REQ bit 0,
+- a mode change.
+
+Checkpoints are taken in both lockstep modes. In split mode only a mode-change checkpoint
+is taken. A trigger that arrives while a checkpoint is in progress, or during a rollback,
+is remembered and starts the next checkpoint after the current one commits or the
+rollback releases. The level triggers (log, buffer, held reads) stay raised only while a
+commit would help, so that they cannot start checkpoint after checkpoint while committed
+writes drain. After reset no checkpoint starts before the slot check has ended.
+
+Sequence
+~~~~~~~~
+
+1. The block raises ``snap_req`` to the main, and the checker gets it STAGGER cycles later.
+   The checkpoint takes the next 32-bit checkpoint sequence number in this cycle, and a
+   number taken by a checkpoint that is later abandoned is not reused. The target is the
+   slot that does not hold the newest committed checkpoint.
+2. At the main's ``snap_ack`` the interval closes, and the target's STATUS valid bit
+   clears.
+3. The main's stream is written word by word into the target slot as it is accepted. The
+   checker's stream is compared two cycles later in the checkpoint slice. The self-test runs
+   meanwhile (see `Self-test`_).
+4. After the last word, header word 0 is written, and then header word 1, which is the
+   commit.
+
+Let L be the cycle in which the main's ``ckpt_last`` word is accepted. The commit is in
+cycle L+8, after the comparator has cleared the checker's last word (driven in L+2,
+flagged by L+4) and header word 0 has been written, provided the self-test has passed. If
+the self-test has not finished by then, the commit waits for it. With 96 words it always
+has. In the commit cycle:
+
+- base moves to mark,
+- the closed interval's writes become releasable,
+- the target slot becomes the newest, with STATUS and SLOTn_SEQ updated,
+- CNT_COMMIT increments, IRQ_COMMIT is raised, and the rollback repeat count clears.
+
+A mismatch with D up to L+5 is detected before the commit and abandons the checkpoint.
+A mismatch with D at L+6 or later is detected in or after the commit cycle, and the commit
+stands, because every compared cycle of the closed interval has already been cleared. A
+rollback before the commit abandons the checkpoint. Every word accepted from the stream has
+been written into the target slot by then, and header word 1 has not, so the slot is torn
+unless no word was written.
+
+A mode-change checkpoint out of split mode reads the main alone. It compares nothing and
+runs no self-test, because the checker is reset and restored from the main's slot
+afterwards. Every mode-change checkpoint raises ``halt`` together with ``snap_req``, so
+both halves stop at the boundary and stay halted after the stream.
+
+Slot layout
+~~~~~~~~~~~
+
+Each slot is a RAM of 128 words of 72 bits, {check[7:0], data[63:0]}. State words 0 to N-1
+are at addresses 0 to N-1. Header word 0 is at address 96 and header word 1 at 97. The
+other addresses are unused.
+
+.. list-table:: Header words
+   :header-rows: 1
+   :widths: 16 16 16 52
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - h0 (96)
+     - 63:32
+     - ``seq``
+     - Checkpoint sequence number.
+   * -
+     - 31:16
+     - ``mark``
+     - Undo log mark of the checkpoint.
+   * -
+     - 15:0
+     - ``count``
+     - Number of state words N.
+   * - h1 (97)
+     - 63:32
+     - ``crc``
+     - CRC-32 over the words and h0.
+   * -
+     - 31:0
+     - ``seq``
+     - Second copy of the checkpoint sequence number.
+
+The CRC is zlib's ``crc32()``: reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF
+and final XOR 0xFFFFFFFF. It runs over the byte string made of words 0 to N-1 and then h0,
+each word as eight bytes in little-endian order (bits 7:0 first). In Python terms it is
+``zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words + [h0]))``.
+
+A slot is *valid* when it has no uncorrectable word, its CRC computed over the corrected
+words matches h1.crc, and h0.seq equals h1.seq. Of two sequence numbers, A is newer than B
+when (A - B) mod 2^32 lies in 1 to 2^31-1.
+
+SECDED
+~~~~~~
+
+Log entries and slot words carry 8 check bits of a Hsiao code: (103,95) for a log entry
+{seq, addr, old data} and (72,64) for a slot word. The check-bit equations are the
+design's constant table. Verification needs only their effect:
+
+- any single flipped bit of a stored word, check bits included, is corrected and counted,
+- any two flipped bits are detected as uncorrectable,
+- words written by the block always decode without error.
+
+The testbench flips stored bits through the RAM models' ``mem`` arrays.
+
+Slot check
+~~~~~~~~~~
+
+After reset both slots are checked in parallel and the result appears in STATUS within 128
+cycles of R0. The next checkpoint sequence number is the newest valid slot's plus 1, and
+the first checkpoint goes to the other slot. With no valid slot, the sequence restarts at
+1 in slot 0. Every invalid slot counts once in CNT_TORN and raises IRQ_TORN. A slot with at
+least one corrected word counts once in CNT_CORRECTED. A rollback checks both slots in the
+same way and counts them by the same rules.
+
+Reset leaves the block in fail-silent mode, and rollback mode can only be entered at a
+committed checkpoint, so a rollback never restores a checkpoint from before a reset.
+
+Detection
+---------
+
+Compared slices
+~~~~~~~~~~~~~~~
+
+In both lockstep modes the comparator compares every bit of these checker outputs every
+cycle with the main's value from STAGGER cycles earlier, whatever the valids are.
+
+.. list-table:: Comparator slices
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Slice
+     - Contents
+     - Source fields
+   * - AW
+     - every AW field and ``aw_valid``
+     - ``axi_req_t.aw``, ``aw_valid``
+   * - AR
+     - every AR field and ``ar_valid``
+     - ``axi_req_t.ar``, ``ar_valid``
+   * - W
+     - data, strobes, last and ``w_valid``
+     - ``axi_req_t.w``, ``w_valid``
+   * - READY
+     - ``b_ready``, ``r_ready``
+     - ``axi_req_t``
+   * - TCM
+     - every field
+     - ``tcm_req_t``
+   * - RETIRE
+     - every field
+     - ``retire_t``
+   * - CAN
+     - TX of the four controller copies
+     - ``*_can_tx_i``
+   * - CKPT
+     - every field
+     - ``core_stat_t``
+
+The compare has two register stages. Stage 1 registers, per group of at most 16 bits, the
+OR of the XORs at the end of D. Stage 2 registers one flag per slice at the end of D+1.
+Fault collection sees the flag in D+2 and registers ``err_o`` at the end of D+2, so the pin
+changes in D+3. This holds in both lockstep modes, during a checkpoint and during a
+self-test injection. A CAN channel is masked out of the CAN slice from the cycle after its
+guardian saw a disagreement until the channel is re-armed.
+
+A detected mismatch is one *event*. Further differences belong to that event until the
+comparator is re-armed by the rollback. In split mode the comparator is off.
+
+Fault classes
+~~~~~~~~~~~~~
+
+.. list-table:: Faults and reactions
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Fault
+     - Class
+     - Reaction
+   * - Mismatch in rollback mode, outside a rollback
+     - recoverable
+     - Rollback, FTTI timer started, recoverable pattern on ``err_o``, CNT_MISMATCH,
+       CNT_ROLLBACK, IRQ_RECOVERABLE.
+   * - Guardian disagreement in rollback mode
+     - recoverable
+     - The same event as the CAN slice mismatch of that cycle, plus the guardian's flag
+       and IRQ_CAN.
+   * - Mismatch in fail-silent mode
+     - fatal
+     - CAUSE_MISMATCH, or CAUSE_CAN_FAILSILENT when a guardian disagreed in that cycle.
+   * - Mismatch after the rollback re-armed the comparator
+     - fatal
+     - CAUSE_RB_MISMATCH.
+   * - Uncorrectable or out-of-sequence log entry
+     - fatal
+     - CAUSE_LOG_UE.
+   * - No usable slot at a rollback
+     - fatal
+     - CAUSE_NO_SLOT.
+   * - Rollback not released within FTTI cycles of its start
+     - fatal
+     - CAUSE_FTTI.
+   * - Self-test miss
+     - fatal
+     - CAUSE_SELFTEST, the checkpoint does not commit.
+   * - Second disagreement on one CAN channel within FTTI cycles of the first
+     - fatal
+     - CAUSE_CAN_REPEAT.
+   * - Rollback count to one checkpoint reaches RB_LIMIT
+     - fatal
+     - CAUSE_RB_REPEAT.
+   * - Corrected log entry or slot, torn slot, error B on a released write, refused
+       register write
+     - informational
+     - Counter and interrupt only.
+
+A fatal fault, in the cycle after fault collection sees it:
+
+- asserts both half resets and ``halt``, until ``rst_ni``,
+- drops every write not yet released and discards every response (see
+  `The system master at a rollback or fatal fault`_),
+- stops the tap from accepting requests (stores already accepted finish),
+- silences the guardians (see `CAN guardian`_),
+- starts the fatal pattern on ``err_o`` and raises ``rst_req_o`` until ``rst_ni``,
+- latches FAULT_CAUSE and raises IRQ_FATAL.
+
+After the first fatal fault no further fault events are taken. When several fatal causes
+arise in the same cycle, FAULT_CAUSE holds the one with the highest code.
+
+Error pin
+~~~~~~~~~
+
+``err_o`` is 0 with no fault. A fault event that fault collection sees in cycle E (E = D+2
+for a mismatch) inverts ``err_o`` in E+1 and starts a pattern there:
+
+- recoverable: ``err_o`` inverts every 8 cycles (E+1, E+9, E+17, and so on), period 16,
+- fatal: ``err_o`` inverts every 2 cycles (E+1, E+3, E+5, and so on), period 4, until reset.
+
+Every new event, an escalation included, inverts the pin in its own E+1 and restarts the
+pattern there, so each event shows an edge at its exact latency. Two events in one cycle
+make one edge, with the pattern of the more severe. The recoverable pattern ends once the
+rollback has released the main and at least 16 cycles have passed since the last pattern
+start. It then stops at its next inversion that takes ``err_o`` to 0, or at once if
+``err_o`` is already 0, and ``err_o`` stays 0.
+
+Reset request and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_req_o`` is 1 from E+1 of the first fatal event until ``rst_ni``.
+
+``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE, from a register. An event in cycle E
+sets its IRQ_STATUS bit so that APB reads it as 1 from E+1, and ``irq_o`` is 1 from E+1
+when the bit is enabled. A W1C write or an IRQ_ENABLE write in cycle C takes effect on
+``irq_o`` in C+1.
+
+.. list-table:: Interrupt status bits
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - IRQ_RECOVERABLE
+     - a rollback start
+   * - 1
+     - IRQ_FATAL
+     - the first fatal fault
+   * - 2
+     - IRQ_RB_DONE
+     - a rollback release, or the release of a lockstep entry
+   * - 3
+     - IRQ_CORRECTED
+     - every CNT_CORRECTED increment
+   * - 4
+     - IRQ_TORN
+     - every CNT_TORN increment
+   * - 5
+     - IRQ_BUS_ERR
+     - a B response other than OKAY to a released write
+   * - 6
+     - IRQ_LOCKED_WR
+     - a refused configuration write or a refused KEY write
+   * - 7
+     - IRQ_CAN
+     - a guardian disagreement in any lockstep mode
+   * - 8
+     - IRQ_MODE_DONE
+     - a change of the effective mode
+   * - 9
+     - IRQ_COMMIT
+     - every commit
+
+FTTI timer
+~~~~~~~~~~
+
+The timer starts at the rollback start and stops at its release. If it counts FTTI cycles
+first, the fault is fatal (CAUSE_FTTI). Fault collection sees it in cycle S+FTTI, where S
+is the rollback start (see `Rollback`_), so ``err_o`` shows it in D+3+FTTI. The same FTTI
+bounds a repeat on one CAN channel. A second disagreement whose D is less than FTTI cycles
+after the first one's D is fatal.
+
+Rollback
+--------
+
+Rollback mode turns a recoverable fault into a rollback. Let S be the cycle in which fault
+collection sees the fault (S = D+2 for a mismatch). The sequence is:
+
+.. list-table:: Rollback sequence
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Action
+   * - S
+     - The rollback starts. A checkpoint in progress is abandoned. The tap and the commit
+       buffer accept nothing from the halves. Writes of uncommitted intervals are dropped.
+       No new response goes to either half.
+   * - S+1
+     - ``err_o`` inverts (D+3). ``main_irq_o`` goes to 0 if a read record is pending.
+   * - S+8
+     - ``main_rst_no`` and ``chk_rst_no`` are asserted together, ``halt`` = 1 to both.
+   * - after S+8
+     - The tap finishes the stores it had accepted. The comparator is re-armed, at the
+       latest when ``main_rst_no`` rises. The log is replayed newest first at one entry per
+       cycle down to the chosen slot's mark. Both slots are checked. The halves leave
+       reset, main first and checker STAGGER cycles later, with ``halt`` = 1. The replay
+       starts only once no accepted store is left in the tap, because the log RAM has a
+       single port and the last append must land before the first replay read.
+   * - during the replay
+     - The chosen slot is streamed into the main through the restore port, and into the
+       checker STAGGER cycles later.
+   * - release
+     - When the replay and the restore are done, ``halt`` falls for the main, and for the
+       checker STAGGER cycles later. next is set to the chosen mark. IRQ_RB_DONE is
+       raised and the FTTI timer stops.
+
+The budget is measured from ``err_o``'s first edge (D+3) to the cycle in which the main's
+``halt`` falls. It is at most 1,300 cycles with 1,024 live entries and 96 words.
+
+.. list-table:: Rollback budget, full log and 96 words
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycles
+   * - Detection to half resets, tap drained
+     - at most 32 (8 to the resets)
+   * - Replay of 1,024 entries with pipeline fill
+     - about 1,030
+   * - Header read, slot checks and restore
+     - hidden under the replay
+   * - Release
+     - a few
+   * - Total, ``err_o`` edge to main release
+     - about 1,045, limit 1,300
+
+Slot choice
+~~~~~~~~~~~
+
+The *candidate* is the newer of the slots whose two sequence copies agree. The replay runs
+down to the candidate's mark. If the candidate is valid it is restored. If it is not, the
+other slot is used only if it is valid and its mark lies within the live log (from base to
+next). The replay then continues down to that mark. That is possible only when the
+candidate was never committed, because every commit moves base past the older slot's
+mark, and that interval's writes have already left and must not leave twice. A committed
+slot with an uncorrectable word therefore cannot be restored, and with no usable slot the
+rollback is fatal (CAUSE_NO_SLOT). A single upset in a committed slot is corrected, so
+that case needs two upsets in one word. Without upsets the candidate of a rollback is
+always the last committed checkpoint, because header word 1 is the commit and the slot in
+progress keeps its older header until then. A torn write is therefore survived by never
+choosing the slot in progress, and a rollback whose candidate is invalid ends in
+CAUSE_NO_SLOT in practice, because the other slot's mark lies below base.
+
+Second fault and repeats
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A divergence with D before the re-arm belongs to the first event. The re-arm comes no
+  earlier than S+10, because the halves are in reset from S+8 and the delayed main side
+  shows reset values from S+10, and no later than the rise of ``main_rst_no``.
+- From the re-arm on, a mismatch is fatal (CAUSE_RB_MISMATCH), with ``err_o`` inverting
+  at its own D+3.
+- A guardian disagreement during the rollback is a CAN slice mismatch and is handled by the
+  same rules.
+- Released rollbacks that restored the same checkpoint are counted, and the count clears
+  when a checkpoint commits. A recoverable fault that comes when the count has reached
+  RB_LIMIT starts a rollback that escalates at once (CAUSE_RB_REPEAT). The escalation is
+  seen in S+1, so ``err_o`` shows the recoverable edge in D+3 and the fatal edge in D+4.
+  With the reset value 3, three rollbacks to one checkpoint complete and the fourth fault
+  is fatal. RB_LIMIT = 0 turns the limit off.
+- A mode request during a rollback stays pending and is served by a checkpoint after the
+  release.
+
+After the release the main continues from the restored state. The TCM equals its content
+at the restored snapshot bit for bit, and both halves hold the restored architectural
+state. Writes of the restored interval and later were dropped and will be issued again by
+the re-executed program. CAN frames sent during the rolled-back interval are not recalled,
+because the CAN controller copies are not rolled back.
+
+Modes
+-----
+
+.. list-table:: Modes
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Mode
+     - MODE
+     - Behaviour
+   * - Fail-silent lockstep
+     - 0
+     - Reset mode. Compare, log, checkpoints and self-test on. A mismatch is fatal. Writes
+       leave once compared.
+   * - Lockstep with rollback
+     - 1
+     - Compare, log, checkpoints and self-test on. A mismatch starts a rollback. Writes
+       leave once committed. Side-effecting windows active.
+   * - Split
+     - 2
+     - The halves run independently on their own ports. Comparator, log, checkpoints,
+       self-test and guardian compares off. The guardians pass the main copies' TX.
+
+Writing MODE sets the requested mode. Whenever the requested mode differs from the
+effective mode and no change is in progress, the block starts a change to the requested
+mode. A change runs to the target it started with. A later MODE write only updates the
+request, which may start another change afterwards. Writing the effective mode while no
+change is in progress does nothing. Every change takes effect at a committed mode-change
+checkpoint with both halves halted. Between the two lockstep modes the effective mode
+changes in the cycle after the commit, so a mismatch detected in the commit cycle is
+handled in the old mode. The other changes switch later, as the table gives.
+
+.. list-table:: Mode changes
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Change
+     - Sequence
+   * - Fail-silent to rollback, rollback to fail-silent
+     - Mode-change checkpoint with compare and self-test, halves halted. Effective mode
+       changes after the commit, then ``halt`` falls. A mismatch before the commit is
+       handled in the old mode (fatal, or a rollback with the change still pending).
+   * - Lockstep to split
+     - Mode-change checkpoint with compare and self-test, halves halted. After the commit
+       the held writes of the closed interval drain, the mode becomes split, the checker's
+       ports switch to its own AXI4 master and TCM macro, and ``halt`` falls. The halves
+       continue from the same state.
+   * - Split to lockstep
+     - Main-only mode-change checkpoint, halves halted. After the commit the block waits
+       until every CAN channel is idle (11 recessive bits), for at most ENTRY_TIMEOUT
+       cycles. Then it asserts both half resets, pulses ``restart`` on every channel of both
+       CAN copies (the checker STAGGER cycles later), clears the comparator pipeline and
+       the guardians' compare and flag state, sets base and next of the log to the
+       checkpoint's mark, restores both halves from the committed slot, and releases them.
+       The effective mode changes when the half resets are asserted.
+
+On ENTRY_TIMEOUT expiry lockstep is entered anyway, and every channel that is not idle
+enters Held (recessive until bus idle, then restart and re-arm). While the block waits,
+the guardians stay in Split, so a frame on the bus finishes undisturbed.
+
+A mode change in fatal state never happens. A mismatch while the halves are halted for a
+mode change is handled in the effective mode.
+
+CAN guardian
+------------
+
+Each channel sits between the two controller copies and the transceiver. It delays the main
+copy's TX by STAGGER flops and compares it with the checker copy's TX every clock.
+
+Bit timing
+~~~~~~~~~~
+
+Each channel has its own bit timing from CAN_BTc, on ``can_rxd_i`` after the two-flop
+synchronizer. A time quantum is BRP+1 clocks, and a bit is 1 + (PROP+1) + (PHASE1+1) +
+(PHASE2+1) quanta with the sample point at the end of phase segment 1. Hard
+synchronization, resynchronization by at most SJW+1 quanta, and the use of
+recessive-to-dominant edges follow ISO 11898-1 for classical CAN. The channel's *bit
+boundary* is the first clock of a synchronization segment in this timing. The bus is idle
+after 11 consecutive recessive bits. The bit timing and the idle tracking run from reset
+and through every mode change.
+
+.. list-table:: Bit-rate settings used by the tests (PROP 6, PHASE1 3, PHASE2 3, 16 quanta)
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Bit rate
+     - BRP
+     - Clocks per bit
+   * - 1 Mbit/s (reset value)
+     - 4
+     - 80
+   * - 500 kbit/s
+     - 9
+     - 160
+   * - 125 kbit/s
+     - 39
+     - 640
+
+States
+~~~~~~
+
+.. list-table:: Guardian states
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - State
+     - ``can_txd_o``
+     - Leaves when
+   * - Split
+     - main TX delayed by STAGGER
+     - lockstep entry, to Armed (or Held on timeout)
+   * - Armed
+     - main TX delayed by STAGGER OR checker TX, so dominant only while both are dominant
+     - a disagreement, to Blocked
+   * - Blocked
+     - recessive
+     - the first bit boundary after the disagreement, to Flag
+   * - Flag
+     - dominant
+     - six bit times, to Delimiter
+   * - Delimiter
+     - recessive
+     - eight bit times, to Held
+   * - Held
+     - recessive
+     - bus idle, then both copies restarted and Armed (never in fail-silent or fatal)
+
+Only an Armed channel detects disagreements. In Armed, ``can_txd_o`` in cycle t is
+``main_can_tx_i`` of cycle t-2 OR ``chk_can_tx_i`` of cycle t. A disagreement is a cycle in
+which the two differ. TXD is therefore recessive in the disagreement cycle and never carries
+a bit on which the copies disagree outside an error flag. Every bit passed through adds
+exactly 2 clocks of delay from the main copy's TX.
+
+After a disagreement in cycle D the channel is Blocked from D+1. The flag starts at the
+first bit boundary B with B > D: ``can_txd_o`` is dominant from cycle B for six bit times,
+then recessive. This holds at 125 kbit/s, 500 kbit/s and 1 Mbit/s. A disagreement on the
+last bit of an end of frame flags from the first bit of the intermission.
+
+Recovery
+~~~~~~~~
+
+In rollback mode a disagreement is the CAN slice mismatch of that cycle and starts a
+rollback (see `Fault classes`_). The channel is masked out of the comparator from D+1. In
+Held, at bus idle, the guardian pulses ``main_can_ctl_o.restart`` for that channel (the
+checker copy gets it STAGGER cycles later), re-arms in the next cycle and removes the mask.
+The controller configuration is kept, and the next frame goes out clean. A second
+disagreement on the same channel within FTTI cycles of the first is fatal.
+
+A rollback caused elsewhere does not disturb frames on which both copies agree. The copies
+are not rolled back.
+
+In fail-silent mode, and after any fatal fault, a channel that is in Blocked, Flag or
+Delimiter finishes its flag and delimiter and then stays recessive. Every other channel
+goes recessive from its next bit boundary and stays recessive until reset. No channel is
+restarted.
+
+On a lockstep entry the compare and flag state of every channel is cleared and the channel
+is Armed from the release, because the bit timing has kept running and the entry waited for
+bus idle. A flipped main TX bit in the first bit after the entry is gated and flagged.
+
+Self-test
+---------
+
+During every checkpoint in a lockstep mode that is not main-only, between ``snap_ack`` and
+the commit, the block injects once into each of the eight comparator slices and the four
+guardian compare inputs, one injection per cycle. An injection inverts one bit on the
+checker side of the compare for one cycle. The bit position in a slice is the checkpoint
+sequence number modulo the slice width, so every XOR gate is exercised over time. Each
+response is checked at its latency: the slice flag two cycles after the injection, with
+the pin path quiet, and the guardian detector on its clock. The injection never reaches
+the halves, ``can_txd_o``, a guardian flag, ``err_o`` or a counter.
+
+A real divergence in the same cycle as an injection still reaches ``err_o`` at D+3,
+because fault collection uses per-group flags with the injected bit masked out, and a
+missing expected flag is a miss. For a CAN channel that is masked or not Armed the
+detector is observed before the mask and state gating, and the expected value is the
+inverse of the uninjected comparison of that bit, so a recovering channel never causes a
+miss. A miss is fatal (CAUSE_SELFTEST) and the checkpoint does not commit.
+
+Registers
+---------
+
+The registers are on APB4 with zero wait states. Every access completes in its first
+access cycle. ``pstrb`` selects the bytes written, and a KEY or MODE write is decoded from
+the data after masking with ``pstrb``. ``pprot`` is ignored.
+``pslverr`` is 1, and a write has no effect, for an unmapped offset, for a write to a
+read-only register, for a configuration write while configuration is closed or locked,
+and for a MODE write of the value 3. Unmapped offsets and reserved bits read 0.
+
+Writing KEY_OPEN (0xA5C35A3C) to KEY opens configuration writes. Writing KEY_LOCK
+(0x4C4F434B) closes and locks them until reset. Any other value written to KEY closes them.
+While locked, every KEY write is refused. A refused configuration or KEY write raises
+IRQ_LOCKED_WR.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x464C4D01
+     - Block identifier.
+   * - 0x004
+     - KEY
+     - W, R
+     - 0
+     - Write KEY_OPEN or KEY_LOCK. Reads {30'b0, locked, open}.
+   * - 0x008
+     - MODE
+     - config
+     - 0
+     - Write: bits 1:0 requested mode. Read: bits 1:0 effective mode, bit 4 change pending.
+   * - 0x00C
+     - CKPT_TIMER
+     - config
+     - 0
+     - Cycles between checkpoints, 0 is off.
+   * - 0x010
+     - CKPT_REQ
+     - W
+     - 0
+     - Bit 0: writing 1 requests a checkpoint. Reads 0.
+   * - 0x014
+     - FTTI
+     - config
+     - 16384
+     - Fault-tolerant time interval in cycles.
+   * - 0x018
+     - RB_LIMIT
+     - config
+     - 3
+     - Bits 7:0, rollback limit to one checkpoint, 0 is off.
+   * - 0x01C
+     - ENTRY_TIMEOUT
+     - config
+     - 131072
+     - Longest wait for CAN bus idle on lockstep entry, in cycles.
+   * - 0x020 + 8i
+     - SE_BASEi
+     - config
+     - 0
+     - Base of side-effecting window i (i = 0 to 3).
+   * - 0x024 + 8i
+     - SE_MASKi
+     - config
+     - 0
+     - Mask of window i, 1 bits are compared.
+   * - 0x040
+     - SE_EN
+     - config
+     - 0
+     - Bits 3:0 enable the windows.
+   * - 0x044
+     - CAN_WIN
+     - config
+     - 0
+     - Bits 31:16 window base, bit 0 enable.
+   * - 0x050 + 4c
+     - CAN_BTc
+     - config
+     - 0x00033604
+     - {sjw[21:20], phase2[19:16], phase1[15:12], prop[11:8], brp[7:0]} of channel c.
+   * - 0x060
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Bits 9:0, see `Reset request and interrupt`_.
+   * - 0x064
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Bits 9:0.
+   * - 0x070
+     - STATUS
+     - RO
+     - 0
+     - [1:0] mode, [2] rollback active (from its start to its release), [3] fatal, [5:4]
+       slot valid, [6] newest slot, [7] mode change pending, [8] configuration open, [9]
+       configuration locked, [15:12] CAN channel Armed.
+   * - 0x074
+     - SLOT0_SEQ
+     - RO
+     - 0
+     - Sequence number of slot 0 when valid, else 0.
+   * - 0x078
+     - SLOT1_SEQ
+     - RO
+     - 0
+     - Sequence number of slot 1 when valid, else 0.
+   * - 0x07C
+     - FAULT_CAUSE
+     - RO
+     - 0
+     - [3:0] first fatal cause (``flm_cause_e``).
+   * - 0x080
+     - CNT_MISMATCH
+     - counter
+     - 0
+     - Comparator mismatch events, recoverable or fatal.
+   * - 0x084
+     - CNT_ROLLBACK
+     - counter
+     - 0
+     - Rollback starts, including one that escalates.
+   * - 0x088
+     - CNT_TORN
+     - counter
+     - 0
+     - Invalid slots found by a slot check.
+   * - 0x08C
+     - CNT_CORRECTED
+     - counter
+     - 0
+     - Corrected log entries replayed, plus slot checks that corrected a word.
+   * - 0x090
+     - CNT_COMMIT
+     - counter
+     - 0
+     - Committed checkpoints.
+
+Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. Any write clears a counter. A
+hardware increment in the same cycle as the write is applied after the clear, so the
+counter then reads 1. An IRQ_STATUS bit whose event comes in the cycle of a W1C write that
+clears it stays set. STATUS, SLOTn_SEQ and the slot valid bits change at the slot check
+after reset, at every ``snap_ack`` (the target's valid bit clears), at every commit and
+at every slot check of a rollback. The FAULT_CAUSE codes are:
+
+.. list-table:: Fatal causes
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - CAUSE_NONE
+     - no fatal fault
+   * - 1
+     - CAUSE_MISMATCH
+     - mismatch in fail-silent mode
+   * - 2
+     - CAUSE_RB_MISMATCH
+     - mismatch after the rollback re-arm
+   * - 3
+     - CAUSE_LOG_UE
+     - uncorrectable or out-of-sequence log entry
+   * - 4
+     - CAUSE_NO_SLOT
+     - no usable checkpoint slot
+   * - 5
+     - CAUSE_FTTI
+     - recovery overran the FTTI
+   * - 6
+     - CAUSE_SELFTEST
+     - latent fault found by the self-test
+   * - 7
+     - CAUSE_CAN_REPEAT
+     - second CAN disagreement within the FTTI
+   * - 8
+     - CAUSE_RB_REPEAT
+     - rollback limit to one checkpoint reached
+   * - 9
+     - CAUSE_CAN_FAILSILENT
+     - CAN disagreement in fail-silent mode
+
+Requests that meet
+------------------
+
+Wherever two requests can meet on one address or resource, the outcome is fixed here or the
+order is stated to be free.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Store in t, load of the same doubleword in t+1
+     - The load returns the stored data (forwarding).
+   * - Load in t, store to the same doubleword in t+1
+     - The load returns the data from before the store.
+   * - Stores to one doubleword in back-to-back cycles
+     - Each logs the content left by the one before. A rollback restores the content from
+       before the first.
+   * - Store accepted in the ``snap_ack`` cycle
+     - It belongs to the closing interval (number below mark) and is not undone by a
+       rollback to that checkpoint.
+   * - Store waiting unaccepted at ``snap_ack``
+     - It belongs to the next interval.
+   * - Store presented while the log holds 1,024 live entries
+     - Not accepted until a commit moves base. The store is younger than the snapshot
+       boundary, so the checkpoint completes.
+   * - Stores accepted before a rollback start, still in the tap
+     - They are written and logged, then undone by the replay.
+   * - AW accepted in the ``snap_ack`` cycle
+     - It belongs to the closing interval, and its beats were all accepted by then.
+   * - AW waiting unaccepted at ``snap_ack`` (full buffer)
+     - It belongs to the next interval and is accepted once the commit frees room.
+   * - Commit and mismatch detected in one cycle
+     - The commit stands. A rollback restores the new checkpoint.
+   * - Mismatch detected before the commit cycle
+     - The checkpoint is abandoned and its slot left torn. The rollback restores the
+       previous committed checkpoint.
+   * - Trigger during a checkpoint
+     - Merged into the next checkpoint, which starts after this one commits.
+   * - Trigger during a rollback
+     - Served by a checkpoint after the release.
+   * - Two triggers in one cycle
+     - One checkpoint.
+   * - Read to a page held by a write
+     - The read waits until no write holds the page. Other pages are not ordered against
+       held writes.
+   * - Side-effecting read and page hold together
+     - Both conditions must hold before the read is accepted.
+   * - Rollback while a side-effecting read waits unaccepted
+     - No record exists. The read is presented again after the restore and issued once.
+   * - Rollback after a side-effecting read was accepted, response in flight
+     - The read stays on the bus until accepted, its response fills the record, and the
+       re-executed read is answered from the record. The device sees one read.
+   * - Rollback after a side-effecting read was answered, before the next commit
+     - The re-executed read is answered from the record with interrupts masked until then.
+   * - Rollback with an AR, AW or W presented on ``axi_req_o``
+     - Held stable until accepted. A released write completes, read responses are
+       discarded.
+   * - Bus response and rollback start in one cycle
+     - The response is discarded (or fills the record).
+   * - Two writes to one address in one interval
+     - Both are released, in acceptance order.
+   * - Write and CAN window write
+     - Released in acceptance order. Completion order between bus and CAN copies is free.
+   * - APB write to a counter and its hardware increment in one cycle
+     - The counter reads 1.
+   * - W1C write to IRQ_STATUS and the event of that bit in one cycle
+     - The bit stays set.
+   * - MODE write during a mode change
+     - The running change completes to its target. The new request is served afterwards.
+   * - MODE write during a rollback
+     - Pending, served by a checkpoint after the release.
+   * - Lockstep entry and a frame on the bus
+     - The entry waits for bus idle on every channel, at most ENTRY_TIMEOUT cycles. The
+       frame finishes undisturbed. On expiry the busy channels enter Held.
+   * - Mismatch during a self-test injection
+     - Reaches ``err_o`` at D+3. The injection is not reported.
+   * - Second mismatch before the re-arm
+     - Part of the first event, no new edge.
+   * - Second mismatch after the re-arm
+     - Fatal, ``err_o`` edge at its D+3.
+   * - Guardian disagreement and CAN slice mismatch of one cycle
+     - One event.
+   * - Reset during a checkpoint
+     - The slot in progress is torn. The slot check after reset counts it and uses the other
+       slot.
+   * - Reset during a rollback
+     - The TCM may be partly replayed. The block starts in fail-silent mode and never
+       restores a checkpoint from before the reset.
+   * - KEY_LOCK and a later KEY_OPEN
+     - The KEY_OPEN is refused until reset.
+
+Protocol models
+---------------
+
+Two Rumur models check the ordering rules of this document at small sizes. They are
+``dv/model/interval.m`` and ``dv/model/tap.m``, and ``make model`` runs both. Their sizes
+and what they leave out are listed in the verification notes. Every counterexample they
+produced is a directed test.
+
+The interval model runs the rollback mode as messages between the main half, the tap and
+log, the commit buffer, the bus and device, the checkpoint controller and the rollback
+engine. A program of six operations (two stores of constants, two posted writes, a
+side-effecting read and a store of the value read) runs against a one-write buffer and a
+two-entry log, with up to three mismatches, a reset, torn slots and restarts. It checks
+that the TCM equals the restored checkpoint after every rollback, that committed writes
+leave once and in order, that no write of an uncommitted interval leaves, that the device
+sees the side-effecting read once and after every earlier write, that interrupts stay
+masked while a record waits for its re-executed read, and that every run can finish.
+
+The tap model runs the store pipeline cycle by cycle: acceptance with the read of the old
+doubleword, the merged write one cycle later with the single forwarding path, the log
+append from the registered old data, and the replay at one entry per cycle. Snapshot,
+commit and rollback can come in any cycle, and the log can fill. It checks that every
+logged old value is the memory content before its store, that loads see the newest data,
+that no store is lost or logged twice, that no append overwrites a live entry and that the
+TCM equals the restored checkpoint after the replay.
+
+The models led to these rules, which are stated in the sections above:
+
+- The level triggers of a checkpoint must drop once a commit no longer helps. With a full
+  buffer whose writes were all committed, the first version of the interval model started
+  checkpoint after checkpoint while the writes drained.
+- The read record must live until a checkpoint whose snapshot followed the answer commits.
+  Freeing it at the first commit after the answer fails when that checkpoint's snapshot
+  came before the read. A rollback to it re-executes the read, and the device sees it a
+  second time.
+- The replay must wait until no store is left in the append stage, because the log RAM has
+  one port. Starting it one cycle earlier puts a replay read and an append in one cycle.
+- Every store takes its sequence number at acceptance, and the full check counts accepted
+  stores. A mark or a full check taken from the append pointer fails both models.
+- Without slot upsets the rollback candidate is always the last committed checkpoint.
+
+We also had to decide the following, where the earlier descriptions of the design were
+silent:
+
+- The commit is in cycle L+8 after the main's last stream word, so that the outcome of a
+  mismatch close to the commit can be predicted from D.
+- A checkpoint takes its sequence number when ``snap_req`` rises, and the number of an
+  abandoned checkpoint is not reused.
+- The side-effecting read record is allocated when the main's AR is accepted, the read is
+  then always issued, and it needs a checkpoint whose ``snap_ack`` came while it waited.
+- Side-effecting windows apply in rollback mode only.
+- RB_LIMIT counts completed rollbacks to one checkpoint, and the fault after the last
+  allowed one escalates one cycle after its rollback start.
+- The torn and corrected counters count per slot check, so a torn slot seen by two
+  rollbacks counts twice.

@@ -1,0 +1,745 @@
+-- Interval protocol of the rollback mode: stores, held writes, checkpoints, rollback.
+
+-- SIZES
+const
+  NUM_ADDR: 2;
+  MAX_VAL: 2;
+  LOG_DEPTH: 2;
+  LOG_HIGH_WATER: 1;
+  CB_WRITES: 1;
+  CKPT_WORDS: 2;
+  PROG_LEN: 6;
+  MAX_SEQ: 15;
+  MAX_CKPT: 15;
+  MAX_FAULTS: 3;
+  MAX_EXTRA_CKPT: 2;
+  RB_LIMIT: 2;
+
+type
+  addr_t: 0..NUM_ADDR-1;
+  val_t: 0..MAX_VAL;
+  seq_t: 0..MAX_SEQ;
+  ckpt_seq_t: 0..MAX_CKPT;
+  pc_t: 0..PROG_LEN;
+  slot_t: 0..1;
+  word_t: 0..CKPT_WORDS;
+  log_index_t: 0..LOG_DEPTH-1;
+  tcm_t: array [addr_t] of val_t;
+
+  op_kind_t: enum { OP_STORE, OP_STORE_REG, OP_WRITE, OP_SE_READ };
+
+  core_state_t: enum { CORE_RUN, CORE_WAIT_R, CORE_RESET, CORE_DONE };
+  ckpt_state_t: enum { CK_IDLE, CK_REQ, CK_STREAM, CK_HDR0, CK_HDR1 };
+  rb_state_t: enum { RB_IDLE, RB_DRAIN, RB_REPLAY, RB_RESTORE };
+  rec_state_t: enum { REC_NONE, REC_ISSUED, REC_FILLED };
+  phase_t: enum { PH_RUN, PH_FATAL, PH_RESET_DONE };
+
+  log_entry_t: record
+    seq: seq_t;
+    addr: addr_t;
+    old: val_t;
+  end;
+
+  store_t: record
+    seq: seq_t;
+    addr: addr_t;
+    data: val_t;
+  end;
+
+  held_write_t: record
+    pc: pc_t;        -- program position identifies the write
+    interval: 0..MAX_CKPT;
+  end;
+
+  slot_rec_t: record
+    data_seq: ckpt_seq_t;  -- 0 while the words are mixed or never written
+    pc: pc_t;
+    reg: val_t;
+    image: tcm_t;          -- TCM content at the snapshot, for the invariant only
+    h0_seq: ckpt_seq_t;
+    h0_mark: seq_t;
+    h1_seq: ckpt_seq_t;
+  end;
+
+var
+  phase: phase_t;
+
+  -- memory and undo log
+  tcm: tcm_t;
+  arch_tcm: tcm_t;                       -- TCM after every accepted store
+  tap_queue: array [0..1] of store_t;
+  tap_count: 0..2;
+  log_ram: array [log_index_t] of log_entry_t;
+  next_seq: seq_t;
+  base_seq: seq_t;
+  mark_seq: seq_t;
+
+  -- main half
+  core: core_state_t;
+  pc: pc_t;
+  reg: val_t;
+  irq_mask: boolean;
+
+  -- commit buffer and bus
+  held: array [0..CB_WRITES-1] of held_write_t;
+  held_count: 0..CB_WRITES;
+  bus_aw: held_write_t;                  -- released write on the bus, one at a time
+  bus_aw_valid: boolean;
+  bus_b_valid: boolean;
+  writes_out: 0..CB_WRITES;              -- released, waiting for B
+  bus_ar_valid: boolean;
+  bus_r_valid: boolean;
+  bus_r_data: val_t;
+  core_r_valid: boolean;
+  core_r_data: val_t;
+  se_snap_seen: boolean;                 -- a snapshot came while the read was presented
+  se_snap_seq: ckpt_seq_t;
+  se_ready: boolean;                     -- that checkpoint committed
+  rec: rec_state_t;
+  rec_data: val_t;
+  rec_forward: boolean;
+  rec_pending: boolean;
+  rec_answered: boolean;
+  rec_snap_after: boolean;
+
+  -- checkpoints
+  ck: ckpt_state_t;
+  ck_seq: ckpt_seq_t;
+  ck_target: slot_t;
+  ck_word: word_t;
+  ck_pc: pc_t;
+  ck_reg: val_t;
+  ck_image: tcm_t;
+  ck_interval: 0..MAX_CKPT;
+  open_interval: 0..MAX_CKPT;
+  committed_interval: 0..MAX_CKPT;
+  committed_seq: ckpt_seq_t;
+  last_seq: ckpt_seq_t;
+  newest: slot_t;
+  slot: array [slot_t] of slot_rec_t;
+  sw_trigger: boolean;
+  extra_ckpt: 0..MAX_EXTRA_CKPT;
+
+  -- rollback
+  rb: rb_state_t;
+  rb_slot: slot_t;
+  rb_mark: seq_t;
+  rb_count: 0..RB_LIMIT;
+  faults: 0..MAX_FAULTS;
+
+  -- observers
+  dev_reads: 0..3;
+  dev_writes: 0..4;
+  dev_last_pc: pc_t;
+
+-- PROGRAM
+function prog_kind(p: pc_t): op_kind_t;
+begin
+  switch p
+  case 1, 2: return OP_WRITE;
+  case 3: return OP_SE_READ;
+  case 4: return OP_STORE_REG;
+  else return OP_STORE;
+  endswitch;
+end;
+
+function prog_addr(p: pc_t): addr_t;
+begin
+  if p = 4 then return 1; else return 0; endif;
+end;
+
+function prog_data(p: pc_t): val_t;
+begin
+  if p = 0 then return 1; else return 2; endif;
+end;
+
+function live(): seq_t;
+begin
+  return next_seq - base_seq;
+end;
+
+function slot_valid(s: slot_t): boolean;
+begin
+  return slot[s].data_seq != 0 & slot[s].data_seq = slot[s].h0_seq &
+         slot[s].h0_seq = slot[s].h1_seq;
+end;
+
+function slot_agree(s: slot_t): boolean;
+begin
+  return slot[s].h0_seq != 0 & slot[s].h0_seq = slot[s].h1_seq;
+end;
+
+function held_uncommitted(): boolean;
+var found: boolean;
+begin
+  found := false;
+  for i: 0..CB_WRITES-1 do
+    if i < held_count then
+      if held[i].interval > committed_interval then found := true; endif;
+    endif;
+  endfor;
+  return found;
+end;
+
+-- A full buffer asks for a checkpoint only while a commit would free room.
+function held_write_waiting(): boolean;
+begin
+  return core = CORE_RUN & pc < PROG_LEN & prog_kind(pc) = OP_WRITE &
+         held_count = CB_WRITES & held_uncommitted();
+end;
+
+function se_read_waiting(): boolean;
+begin
+  return core = CORE_RUN & pc < PROG_LEN & prog_kind(pc) = OP_SE_READ & !rec_pending &
+         !se_snap_seen;
+end;
+
+function work_left(): boolean;
+begin
+  return live() != 0 | held_uncommitted();
+end;
+
+function quiet(): boolean;
+begin
+  return !bus_aw_valid & !bus_b_valid & !bus_ar_valid & !bus_r_valid & writes_out = 0;
+end;
+
+procedure clear_record();
+begin
+  rec := REC_NONE;
+  rec_forward := false;
+  rec_pending := false;
+  rec_answered := false;
+  rec_snap_after := false;
+  undefine rec_data;
+end;
+
+procedure drop_held_uncommitted();
+var kept: 0..CB_WRITES;
+begin
+  kept := 0;
+  for i: 0..CB_WRITES-1 do
+    if i < held_count then
+      if held[i].interval <= committed_interval then
+        held[kept] := held[i];
+        kept := kept + 1;
+      endif;
+    endif;
+  endfor;
+  for i: 0..CB_WRITES-1 do
+    if i >= kept then
+      undefine held[i];
+    endif;
+  endfor;
+  held_count := kept;
+end;
+
+procedure go_fatal();
+begin
+  phase := PH_FATAL;
+  core := CORE_RESET;
+  ck := CK_IDLE;
+  rb := RB_IDLE;
+  undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
+  undefine ck_reg; undefine ck_image; undefine ck_interval;
+  undefine rb_slot; undefine rb_mark;
+  -- drop every write not yet released
+  held_count := 0;
+  undefine held;
+  core_r_valid := false;
+  undefine core_r_data;
+end;
+
+procedure init_state();
+begin
+  phase := PH_RUN;
+  for a: addr_t do tcm[a] := 0; arch_tcm[a] := 0; endfor;
+  tap_count := 0;
+  undefine tap_queue;
+  undefine log_ram;
+  next_seq := 0;
+  base_seq := 0;
+  undefine mark_seq;
+  core := CORE_RUN;
+  pc := 0;
+  reg := 0;
+  irq_mask := false;
+  undefine held;
+  held_count := 0;
+  undefine bus_aw;
+  bus_aw_valid := false;
+  bus_b_valid := false;
+  writes_out := 0;
+  bus_ar_valid := false;
+  bus_r_valid := false;
+  undefine bus_r_data;
+  core_r_valid := false;
+  undefine core_r_data;
+  se_snap_seen := false;
+  undefine se_snap_seq;
+  se_ready := false;
+  clear_record();
+  ck := CK_IDLE;
+  undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
+  undefine ck_reg; undefine ck_image; undefine ck_interval;
+  open_interval := 1;
+  committed_interval := 0;
+  -- rollback mode was entered at checkpoint 1 in slot 0; slot 1 holds garbage
+  committed_seq := 1;
+  last_seq := 1;
+  newest := 0;
+  slot[0].data_seq := 1;
+  slot[0].pc := 0;
+  slot[0].reg := 0;
+  for a: addr_t do slot[0].image[a] := 0; endfor;
+  slot[0].h0_seq := 1;
+  slot[0].h0_mark := 0;
+  slot[0].h1_seq := 1;
+  slot[1].data_seq := 0;
+  slot[1].pc := 0;
+  slot[1].reg := 0;
+  for a: addr_t do slot[1].image[a] := 0; endfor;
+  slot[1].h0_seq := 0;
+  slot[1].h0_mark := 0;
+  slot[1].h1_seq := 0;
+  sw_trigger := false;
+  extra_ckpt := 0;
+  rb := RB_IDLE;
+  undefine rb_slot;
+  undefine rb_mark;
+  rb_count := 0;
+  faults := 0;
+  dev_reads := 0;
+  dev_writes := 0;
+  dev_last_pc := 0;
+end;
+
+startstate "reset"
+begin
+  init_state();
+end;
+
+-- CORE AND TAP
+
+rule "tap accepts a store"
+  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+  (prog_kind(pc) = OP_STORE | prog_kind(pc) = OP_STORE_REG) &
+  live() < LOG_DEPTH & tap_count < 2
+==>
+var s: store_t;
+begin
+  assert next_seq < MAX_SEQ "sequence range of the model exceeded";
+  s.seq := next_seq;
+  s.addr := prog_addr(pc);
+  if prog_kind(pc) = OP_STORE then s.data := prog_data(pc); else s.data := reg; endif;
+  tap_queue[tap_count] := s;
+  tap_count := tap_count + 1;
+  next_seq := next_seq + 1;
+  arch_tcm[s.addr] := s.data;
+  pc := pc + 1;
+end;
+
+rule "tap writes the TCM and appends the log"
+  tap_count > 0
+==>
+var s: store_t;
+var e: log_entry_t;
+begin
+  s := tap_queue[0];
+  e.seq := s.seq;
+  e.addr := s.addr;
+  e.old := tcm[s.addr];
+  assert isundefined(log_ram[s.seq % LOG_DEPTH].seq) |
+         log_ram[s.seq % LOG_DEPTH].seq < base_seq |
+         log_ram[s.seq % LOG_DEPTH].seq >= s.seq "log overwrote a live entry";
+  log_ram[s.seq % LOG_DEPTH] := e;
+  tcm[s.addr] := s.data;
+  tap_queue[0] := tap_queue[1];
+  undefine tap_queue[1];
+  tap_count := tap_count - 1;
+end;
+
+rule "buffer accepts a write"
+  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+  prog_kind(pc) = OP_WRITE & held_count < CB_WRITES
+==>
+begin
+  held[held_count].pc := pc;
+  held[held_count].interval := open_interval;
+  held_count := held_count + 1;
+  pc := pc + 1;
+end;
+
+rule "buffer accepts a side-effecting read"
+  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+  prog_kind(pc) = OP_SE_READ & !rec_pending & se_ready & held_count = 0 &
+  writes_out = 0 & !bus_aw_valid
+==>
+begin
+  assert rec = REC_NONE "second side-effecting read while a record lives";
+  assert !bus_ar_valid "read channel busy";
+  bus_ar_valid := true;
+  rec := REC_ISSUED;
+  rec_forward := true;
+  core := CORE_WAIT_R;
+  se_snap_seen := false;
+  undefine se_snap_seq;
+  se_ready := false;
+end;
+
+rule "buffer answers a re-executed read from the record"
+  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+  prog_kind(pc) = OP_SE_READ & rec_pending & rec = REC_FILLED & !core_r_valid
+==>
+begin
+  core_r_valid := true;
+  core_r_data := rec_data;
+  core := CORE_WAIT_R;
+  rec_pending := false;
+end;
+
+rule "core takes a read response"
+  core_r_valid
+==>
+begin
+  if core != CORE_WAIT_R then
+    error "read response in a state that expects none";
+  endif;
+  reg := core_r_data;
+  core_r_valid := false;
+  undefine core_r_data;
+  core := CORE_RUN;
+  pc := pc + 1;
+  if rec != REC_NONE then
+    rec_answered := true;
+    rec_snap_after := false;
+    irq_mask := false;
+  endif;
+end;
+
+rule "core finishes the program"
+  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc = PROG_LEN
+==>
+begin
+  core := CORE_DONE;
+end;
+
+-- BUS AND DEVICE
+
+rule "buffer releases a committed write"
+  phase != PH_RESET_DONE & held_count > 0 & held[0].interval <= committed_interval &
+  !bus_aw_valid & writes_out < CB_WRITES
+==>
+begin
+  bus_aw := held[0];
+  bus_aw_valid := true;
+  for i: 0..CB_WRITES-1 do
+    if i < CB_WRITES-1 then held[i] := held[i+1]; endif;
+  endfor;
+  undefine held[CB_WRITES-1];
+  held_count := held_count - 1;
+  writes_out := writes_out + 1;
+end;
+
+rule "device takes a write"
+  bus_aw_valid & !bus_b_valid
+==>
+begin
+  assert bus_aw.pc > dev_last_pc | dev_writes = 0 "write left twice or out of order";
+  dev_last_pc := bus_aw.pc;
+  dev_writes := dev_writes + 1;
+  bus_aw_valid := false;
+  undefine bus_aw;
+  bus_b_valid := true;
+end;
+
+rule "buffer absorbs a B response"
+  bus_b_valid
+==>
+begin
+  if writes_out = 0 then
+    error "B response with no write outstanding";
+  endif;
+  writes_out := writes_out - 1;
+  bus_b_valid := false;
+end;
+
+rule "device takes the read"
+  bus_ar_valid & !bus_r_valid
+==>
+begin
+  dev_reads := dev_reads + 1;
+  assert dev_reads = 1 "side-effecting read reached the device twice";
+  assert dev_writes = 2 "side-effecting read passed an earlier write";
+  bus_ar_valid := false;
+  bus_r_valid := true;
+  bus_r_data := dev_reads;
+end;
+
+rule "buffer takes the read response"
+  bus_r_valid & !core_r_valid
+==>
+begin
+  if rec != REC_ISSUED then
+    error "read response without an issued record";
+  endif;
+  rec := REC_FILLED;
+  rec_data := bus_r_data;
+  if rec_forward then
+    core_r_valid := true;
+    core_r_data := bus_r_data;
+  endif;
+  rec_forward := false;
+  bus_r_valid := false;
+  undefine bus_r_data;
+end;
+
+-- CHECKPOINTS
+
+rule "checkpoint is requested"
+  phase = PH_RUN & rb = RB_IDLE & ck = CK_IDLE &
+  (live() >= LOG_HIGH_WATER | held_write_waiting() | se_read_waiting() | sw_trigger |
+   (core = CORE_DONE & work_left()) | extra_ckpt < MAX_EXTRA_CKPT)
+==>
+begin
+  if !(live() >= LOG_HIGH_WATER | held_write_waiting() | se_read_waiting() | sw_trigger |
+       (core = CORE_DONE & work_left())) then
+    extra_ckpt := extra_ckpt + 1;
+  endif;
+  sw_trigger := false;
+  ck := CK_REQ;
+end;
+
+rule "main acknowledges the snapshot"
+  phase = PH_RUN & ck = CK_REQ & (core = CORE_RUN | core = CORE_DONE)
+==>
+begin
+  assert last_seq < MAX_CKPT "checkpoint range of the model exceeded";
+  last_seq := last_seq + 1;
+  ck_seq := last_seq;
+  ck_target := 1 - newest;
+  ck_word := 0;
+  ck_pc := pc;
+  ck_reg := reg;
+  ck_image := arch_tcm;
+  ck_interval := open_interval;
+  open_interval := open_interval + 1;
+  mark_seq := next_seq;
+  if se_read_waiting() then
+    se_snap_seen := true;
+    se_snap_seq := last_seq;
+  endif;
+  if rec_answered then
+    rec_snap_after := true;
+  endif;
+  ck := CK_STREAM;
+end;
+
+rule "stream word is written to the slot"
+  phase = PH_RUN & ck = CK_STREAM
+==>
+begin
+  ck_word := ck_word + 1;
+  if ck_word = CKPT_WORDS then
+    slot[ck_target].data_seq := ck_seq;
+    slot[ck_target].pc := ck_pc;
+    slot[ck_target].reg := ck_reg;
+    slot[ck_target].image := ck_image;
+    ck := CK_HDR0;
+  else
+    slot[ck_target].data_seq := 0;
+  endif;
+end;
+
+rule "header word 0 is written"
+  phase = PH_RUN & ck = CK_HDR0
+==>
+begin
+  slot[ck_target].h0_seq := ck_seq;
+  slot[ck_target].h0_mark := mark_seq;
+  ck := CK_HDR1;
+end;
+
+rule "header word 1 commits"
+  phase = PH_RUN & ck = CK_HDR1
+==>
+begin
+  slot[ck_target].h1_seq := ck_seq;
+  newest := ck_target;
+  committed_seq := ck_seq;
+  committed_interval := ck_interval;
+  base_seq := mark_seq;
+  rb_count := 0;
+  if se_snap_seen & se_snap_seq = ck_seq then
+    se_ready := true;
+  endif;
+  if rec != REC_NONE & rec_answered & rec_snap_after then
+    clear_record();
+  endif;
+  ck := CK_IDLE;
+  undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
+  undefine ck_reg; undefine ck_image; undefine ck_interval;
+  undefine mark_seq;
+end;
+
+-- MISMATCH AND ROLLBACK
+
+rule "mismatch starts a rollback"
+  phase = PH_RUN & rb = RB_IDLE & faults < MAX_FAULTS & core != CORE_DONE
+==>
+begin
+  faults := faults + 1;
+  if RB_LIMIT != 0 & rb_count = RB_LIMIT then
+    go_fatal();
+  else
+    rb := RB_DRAIN;
+    core := CORE_RESET;
+    -- a response already queued for the main is lost with its reset
+    core_r_valid := false;
+    undefine core_r_data;
+    ck := CK_IDLE;
+    undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
+    undefine ck_reg; undefine ck_image; undefine ck_interval;
+    undefine mark_seq;
+    drop_held_uncommitted();
+    se_snap_seen := false;
+    undefine se_snap_seq;
+    se_ready := false;
+    if rec != REC_NONE then
+      rec_forward := false;
+      rec_pending := true;
+      rec_answered := false;
+      rec_snap_after := false;
+      irq_mask := true;
+    endif;
+  endif;
+end;
+
+rule "rollback chooses a slot once the tap is empty"
+  phase = PH_RUN & rb = RB_DRAIN & tap_count = 0
+==>
+var cand: slot_t;
+var other: slot_t;
+begin
+  if slot_agree(0) & (!slot_agree(1) | slot[0].h0_seq > slot[1].h0_seq) then
+    cand := 0;
+  else
+    cand := 1;
+  endif;
+  other := 1 - cand;
+  if slot_agree(cand) & slot_valid(cand) then
+    assert slot[cand].h0_seq = committed_seq "candidate is not the last committed checkpoint";
+    rb_slot := cand;
+    rb_mark := slot[cand].h0_mark;
+    rb := RB_REPLAY;
+  elsif slot_valid(other) & slot[other].h0_mark >= base_seq &
+        slot[other].h0_mark <= next_seq then
+    rb_slot := other;
+    rb_mark := slot[other].h0_mark;
+    rb := RB_REPLAY;
+  else
+    error "no usable slot although a checkpoint was committed";
+  endif;
+end;
+
+rule "replay undoes the newest live entry"
+  phase = PH_RUN & rb = RB_REPLAY & next_seq > rb_mark
+==>
+var e: log_entry_t;
+begin
+  e := log_ram[(next_seq - 1) % LOG_DEPTH];
+  if e.seq != next_seq - 1 then
+    error "out-of-sequence log entry";
+  endif;
+  tcm[e.addr] := e.old;
+  next_seq := next_seq - 1;
+end;
+
+rule "replay is done"
+  phase = PH_RUN & rb = RB_REPLAY & next_seq = rb_mark
+==>
+begin
+  rb := RB_RESTORE;
+end;
+
+rule "mismatch after the re-arm is fatal"
+  phase = PH_RUN & (rb = RB_REPLAY | rb = RB_RESTORE) & faults < MAX_FAULTS
+==>
+begin
+  faults := faults + 1;
+  go_fatal();
+end;
+
+rule "halves are restored and released"
+  phase = PH_RUN & rb = RB_RESTORE
+==>
+begin
+  assert tcm = slot[rb_slot].image "TCM differs from the restored checkpoint";
+  pc := slot[rb_slot].pc;
+  reg := slot[rb_slot].reg;
+  arch_tcm := tcm;
+  base_seq := rb_mark;
+  open_interval := committed_interval + 1;
+  rb_count := rb_count + 1;
+  core := CORE_RUN;
+  rb := RB_IDLE;
+  undefine rb_slot;
+  undefine rb_mark;
+end;
+
+-- RESET
+
+rule "reset during operation"
+  phase = PH_RUN
+==>
+var found: boolean;
+begin
+  -- the slot check after reset must find the last committed checkpoint intact
+  found := false;
+  for s: slot_t do
+    if slot_valid(s) & slot[s].h0_seq = committed_seq then
+      found := true;
+    endif;
+  endfor;
+  assert found "reset lost the last committed checkpoint";
+  for s: slot_t do
+    if slot_valid(s) then
+      assert slot[s].h0_seq <= committed_seq "an uncommitted slot is valid after reset";
+    endif;
+  endfor;
+  phase := PH_RESET_DONE;
+end;
+
+-- END OF A RUN
+
+rule "run ends and the model starts again"
+  (phase = PH_RUN & core = CORE_DONE & ck = CK_IDLE & rb = RB_IDLE & !work_left() &
+   held_count = 0 & tap_count = 0 & quiet()) |
+  (phase = PH_FATAL & tap_count = 0 & quiet() & held_count = 0) |
+  phase = PH_RESET_DONE
+==>
+begin
+  if phase = PH_RUN then
+    assert dev_writes = 2 & dev_last_pc = 2 "a committed write never left";
+    assert dev_reads = 1 "the side-effecting read did not reach the device once";
+    assert tcm[0] = 2 & tcm[1] = 1 "final TCM content is wrong";
+  endif;
+  init_state();
+end;
+
+-- INVARIANTS
+
+invariant "no write of an uncommitted interval is released"
+  !bus_aw_valid | bus_aw.interval <= committed_interval;
+
+invariant "live entries never exceed the log"
+  next_seq - base_seq <= LOG_DEPTH;
+
+invariant "interrupts are masked while a record waits for its re-executed read"
+  !(rec_pending & phase = PH_RUN & rb = RB_IDLE) | irq_mask;
+
+invariant "the device sees the side-effecting read at most once"
+  dev_reads <= 1;
+
+liveness "every run can finish"
+  phase = PH_RESET_DONE | (phase = PH_RUN & core = CORE_DONE & !work_left());

@@ -1,0 +1,291 @@
+#include "core_half.h"
+
+#include <cstdio>
+
+CoreHalf::CoreHalf(const char* name, const SpikeLog& log, uint64_t seed)
+    : name_(name), log_(log), seed_(seed) {
+  reset_state();
+  drive();
+}
+
+ArchState CoreHalf::initial_state(const SpikeLog& log, uint64_t seed) {
+  ArchState s{};
+  s[STATE_PC] = log.insns.empty() ? 0 : log.insns[0].pc;
+  s[STATE_INDEX] = 0;
+  s[STATE_INSTRET] = 0;
+  uint64_t value = seed * 0x9e3779b97f4a7c15ull + 1;
+  for (int i = STATE_INSTRET + 1; i < STATE_WORDS; i++) {
+    value ^= value << 13;
+    value ^= value >> 7;
+    value ^= value << 17;
+    s[i] = value;
+  }
+  return s;
+}
+
+void CoreHalf::reset_state() {
+  load_state(initial_state(log_, seed_));
+  op_ = Op::IDLE;
+  aw_done_ = w_done_ = false;
+  outstanding_b_ = outstanding_r_ = 0;
+  snap_ack_ = streaming_ = false;
+  stream_pos_ = 0;
+  stream_hold_ = 0;
+  restore_pos_ = 0;
+  halted_ = halt_ack_ = false;
+  run_ = false;
+  suppress_issue_ = false;
+}
+
+void CoreHalf::load_state(const ArchState& s) {
+  for (int i = 0; i < 32; i++) x_[i] = s[i];
+  x_[0] = 0;
+  index_ = s[STATE_INDEX];
+  extra_[0] = s[STATE_INSTRET];
+  for (int i = STATE_INSTRET + 1; i < STATE_WORDS; i++) extra_[i - STATE_INSTRET] = s[i];
+}
+
+ArchState CoreHalf::state() const {
+  ArchState s{};
+  for (int i = 0; i < 32; i++) s[i] = x_[i];
+  s[STATE_PC] = index_ < log_.insns.size() ? log_.insns[index_].pc : 0;
+  s[STATE_INDEX] = index_;
+  for (int i = STATE_INSTRET; i < STATE_WORDS; i++) s[i] = extra_[i - STATE_INSTRET];
+  return s;
+}
+
+void CoreHalf::flip_state_bit(int word, int bit) {
+  if (word < 32) x_[word] ^= 1ull << bit;
+  else if (word >= STATE_INSTRET) extra_[word - STATE_INSTRET] ^= 1ull << bit;
+}
+
+void CoreHalf::flip_shadow_bit(int word, int bit) { shadow_[word] ^= 1ull << bit; }
+
+bool CoreHalf::waiting_unaccepted() const {
+  if (op_ == Op::AXI_WRITE) return !aw_done_ && !w_done_;
+  return op_ == Op::AXI_READ || op_ == Op::TCM_ISSUE;
+}
+
+void CoreHalf::complete(uint64_t value, HalfEvents& ev) {
+  const Insn& insn = log_.insns[index_];
+  Retire r;
+  r.valid = true;
+  r.pc = insn.pc;
+  r.rd = insn.rd;
+  r.rd_we = insn.rd_we;
+  r.rd_wdata = insn.rd_we ? value : 0;
+  if (insn.rd_we) x_[insn.rd] = value;
+  out_.retire = r;
+  ev.retired = true;
+  ev.index = index_;
+  ev.value = value;
+  extra_[0]++;
+  index_++;
+  op_ = Op::IDLE;
+}
+
+void CoreHalf::issue(HalfEvents& ev) {
+  if (index_ >= log_.insns.size()) return;
+  const Insn& insn = log_.insns[index_];
+  if (insn.load || insn.store) {
+    if (in_tcm(insn.addr)) op_ = Op::TCM_ISSUE;
+    else if (insn.store) op_ = Op::AXI_WRITE;
+    else op_ = Op::AXI_READ;
+    aw_done_ = w_done_ = false;
+  } else {
+    op_ = Op::EXEC;
+  }
+  if (just_released_) {
+    ev.started = true;
+    just_released_ = false;
+  }
+}
+
+HalfEvents CoreHalf::clock(const HalfInputs& in) {
+  HalfEvents ev;
+  out_.retire = Retire{};
+
+  if (!in.rst_n) {
+    reset_state();
+    in_reset_ = true;
+    drive();
+    return ev;
+  }
+  if (in_reset_) {
+    // First cycle out of reset: held for a restore, or start from the reset vector
+    in_reset_ = false;
+    run_ = true;
+    halted_ = in.ctrl.halt;
+    halt_ack_ = false;
+    just_released_ = true;
+    drive();
+    return ev;
+  }
+
+  const Insn* insn = index_ < log_.insns.size() ? &log_.insns[index_] : nullptr;
+  const bool ack_cycle = snap_ack_;
+  const Op op_start = op_;
+
+  // RESPONSES
+  // A store completes with its B response, so that a later read of the same
+  // device sees it in every mode.
+  if (out_.axi.b_ready && in.axi.b_valid) {
+    if (op_start != Op::AXI_BWAIT) ev.protocol_error = name_ + ": B without a write";
+    else complete(0, ev);
+  }
+  switch (op_) {
+    case Op::EXEC: complete(insn->rd_value, ev); break;
+    case Op::TCM_ISSUE:
+      if (out_.tcm.valid && in.tcm.ready) {
+        if (insn->store) {
+          ev.tcm_store = true;
+          ev.tcm_addr = out_.tcm.addr;
+          ev.tcm_data = out_.tcm.wdata;
+          ev.tcm_strb = out_.tcm.strb;
+          complete(0, ev);
+        } else {
+          op_ = Op::TCM_WAIT;
+        }
+      }
+      break;
+    case Op::TCM_WAIT:
+      if (!in.tcm.rvalid) ev.protocol_error = name_ + ": no rvalid the cycle after a load";
+      complete(load_extract(in.tcm.rdata, insn->addr, insn->size, insn->sign), ev);
+      break;
+    case Op::AXI_WRITE:
+      aw_done_ |= out_.axi.aw_valid && in.axi.aw_ready;
+      w_done_ |= out_.axi.w_valid && in.axi.w_ready;
+      if (aw_done_ && w_done_) {
+        ev.axi_write = true;
+        ev.axi_addr = out_.axi.aw.addr;
+        ev.axi_data = out_.axi.w_data;
+        ev.axi_strb = out_.axi.w_strb;
+        op_ = Op::AXI_BWAIT;
+      }
+      break;
+    case Op::AXI_READ:
+      if (out_.axi.ar_valid && in.axi.ar_ready) {
+        op_ = Op::AXI_WAIT;
+        outstanding_r_++;
+        ev.fifo_read = in_fifo(insn->addr);
+        if (ack_cycle) ev.protocol_error = name_ + ": read accepted in the snap_ack cycle";
+      }
+      break;
+    case Op::AXI_WAIT:
+      if (in.axi.r_valid) {
+        outstanding_r_--;
+        complete(load_extract(in.axi.r_data, insn->addr, insn->size, insn->sign), ev);
+      }
+      break;
+    default: break;
+  }
+  if (op_start != Op::AXI_WAIT && in.axi.r_valid && out_.axi.r_ready)
+    ev.protocol_error = name_ + ": R without a read";
+  if (op_start != Op::TCM_WAIT && in.tcm.rvalid)
+    ev.protocol_error = name_ + ": rvalid without a load accepted the cycle before";
+
+  // CHECKPOINT STREAM
+  if (ack_cycle) {
+    // Requests accepted in the acknowledge cycle belong to the closing interval,
+    // so the shadow is taken at the end of that cycle.
+    shadow_ = state();
+    snap_ack_ = false;
+    streaming_ = true;
+    stream_pos_ = 0;
+    stream_hold_ = stream_delay_;
+    ev.snapped = true;
+  } else if (streaming_ && stream_hold_ > 0) {
+    stream_hold_--;
+  } else if (streaming_ && out_.stat.ckpt_valid && in.ctrl.ckpt_ready) {
+    if (stream_pos_ == STATE_WORDS - 1) streaming_ = false;
+    else stream_pos_++;
+  }
+
+  // RESTORE STREAM
+  if (out_.stat.restore_ready && in.ctrl.restore_valid) {
+    restore_buf_[restore_pos_] = in.ctrl.restore_data;
+    if (in.ctrl.restore_last || restore_pos_ == STATE_WORDS - 1) {
+      if (restore_pos_ != STATE_WORDS - 1 || !in.ctrl.restore_last)
+        ev.protocol_error = name_ + ": restore stream of the wrong length";
+      load_state(restore_buf_);
+      op_ = Op::IDLE;
+      restore_pos_ = 0;
+      ev.restored = true;
+    } else {
+      restore_pos_++;
+    }
+  }
+
+  // HALT AND SNAPSHOT BOUNDARY
+  const bool boundary = op_ == Op::IDLE || waiting_unaccepted();
+  suppress_issue_ = false;
+  if (in.ctrl.snap_req && !ack_cycle && !streaming_ && boundary && run_) {
+    snap_ack_ = true;
+    suppress_issue_ = true;
+    if (op_ == Op::TCM_ISSUE) op_ = Op::IDLE;
+  }
+  if (in.ctrl.halt) {
+    if (!halted_ && boundary) halted_ = true;
+    if (halted_ && op_ == Op::TCM_ISSUE) op_ = Op::IDLE;
+  } else if (halted_) {
+    halted_ = false;
+    just_released_ = true;
+  }
+  halt_ack_ = halted_;
+
+  // NEXT INSTRUCTION
+  if (op_ == Op::IDLE && run_ && !halted_ && !suppress_issue_) issue(ev);
+
+  drive();
+  return ev;
+}
+
+void CoreHalf::drive() {
+  HalfOutputs o;
+  o.retire = out_.retire;
+  if (in_reset_) {
+    out_ = HalfOutputs{};
+    return;
+  }
+  const Insn* insn = index_ < log_.insns.size() ? &log_.insns[index_] : nullptr;
+  o.axi.b_ready = true;
+  o.axi.r_ready = true;
+  if (insn && op_ == Op::TCM_ISSUE) {
+    o.tcm.valid = true;
+    o.tcm.write = insn->store;
+    o.tcm.addr = ((insn->addr - TCM_BASE) >> 3) & 0x7fff;
+    if (insn->store) {
+      o.tcm.wdata = lane_data(insn->addr, x_[insn->rs2]);
+      o.tcm.strb = lane_strb(insn->addr, insn->size);
+    }
+  }
+  if (insn && op_ == Op::AXI_WRITE) {
+    AxiAx aw;
+    aw.addr = insn->addr;
+    aw.size = insn->size == 8 ? 3 : insn->size == 4 ? 2 : insn->size == 2 ? 1 : 0;
+    aw.len = 0;
+    aw.burst = 1;
+    o.axi.aw = aw;
+    o.axi.aw_valid = !aw_done_;
+    o.axi.w_data = lane_data(insn->addr, x_[insn->rs2]);
+    o.axi.w_strb = lane_strb(insn->addr, insn->size);
+    o.axi.w_last = true;
+    o.axi.w_valid = !w_done_;
+  }
+  if (insn && op_ == Op::AXI_READ) {
+    AxiAx ar;
+    ar.addr = insn->addr;
+    ar.size = insn->size == 8 ? 3 : insn->size == 4 ? 2 : insn->size == 2 ? 1 : 0;
+    ar.burst = 1;
+    o.axi.ar = ar;
+    o.axi.ar_valid = true;
+  }
+  o.stat.halt_ack = halt_ack_;
+  o.stat.snap_ack = snap_ack_;
+  const bool streaming = streaming_ && stream_hold_ == 0;
+  o.stat.ckpt_valid = streaming;
+  o.stat.ckpt_last = streaming && stream_pos_ == STATE_WORDS - 1;
+  o.stat.ckpt_data = streaming ? shadow_[stream_pos_] : 0;
+  o.stat.restore_ready = halted_;
+  out_ = o;
+}

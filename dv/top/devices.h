@@ -1,0 +1,67 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "ports.h"
+#include "spike_log.h"
+
+// TCM MACRO
+// One read and one write port, read data registered and held until the next read.
+class TcmMacro {
+ public:
+  TcmMacro() : mem(32768, 0) {}
+  void load_image(const std::vector<uint8_t>& image);
+  uint64_t rdata() const { return rdata_; }
+  void clock(const TcmMemReq& req);
+  std::vector<uint64_t> mem;
+  uint64_t reads = 0, writes = 0;
+
+ private:
+  uint64_t rdata_ = 0;
+};
+
+// AXI4 PERIPHERAL
+// RAM-like registers, a popping FIFO in the side-effecting window and an error page.
+struct DeviceWrite {
+  uint64_t addr, data, strb;
+};
+
+class AxiPeripheral {
+ public:
+  AxiPeripheral(const char* name, uint64_t seed);
+  void set_latency(int max_delay, int ready_percent) {
+    max_delay_ = max_delay;
+    ready_percent_ = ready_percent;
+  }
+  const AxiRsp& outputs() const { return out_; }
+  void clock(const AxiReq& req, bool rst_n);
+
+  std::vector<DeviceWrite> writes;  // in the order they took effect
+  std::vector<uint64_t> pops;       // values popped from the FIFO
+  std::string protocol_error;
+  static uint64_t fifo_value(uint64_t n) { return 0xf1f0000000000000ull | n; }
+
+ private:
+  struct Pending {
+    uint64_t id, addr, len, size;
+    int beats_left;
+    uint64_t due;
+    uint64_t resp;
+  };
+  void drive();
+  uint64_t read_word(uint64_t addr);
+
+  std::string name_;
+  std::mt19937_64 rng_;
+  int max_delay_ = 8, ready_percent_ = 70;
+  uint64_t cycle_ = 0;
+  std::vector<uint64_t> ram_;
+  std::deque<Pending> aw_q_, b_q_, ar_q_;
+  std::deque<std::pair<uint64_t, AxiRsp>> r_q_;  // due cycle, beat
+  AxiRsp out_;
+  bool aw_ready_ = false, w_ready_ = false, ar_ready_ = false;
+};

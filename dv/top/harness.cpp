@@ -1,0 +1,630 @@
+#include "harness.h"
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <algorithm>
+#include <functional>
+
+#include "verilated.h"
+#include "verilated_vpi.h"
+
+const char* const SLICE_NAMES[NUM_FAULT_SLICES] = {"aw",  "ar",     "w",   "ready", "tcm",
+                                                   "retire", "can", "ckpt", "state"};
+
+static std::vector<uint8_t> read_binary(const std::string& path) {
+  std::ifstream in(path, std::ios::binary);
+  return std::vector<uint8_t>((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+}
+
+Harness::Harness(const HarnessOptions& options) : options_(options), rng_(options.seed) {
+  std::string error;
+  if (!main_log.read(options.main_log, error)) load_error_ = error;
+  const std::string& chk_path = options.chk_log.empty() ? options.main_log : options.chk_log;
+  if (load_error_.empty() && !chk_log.read(chk_path, error)) load_error_ = error;
+  image = read_binary(options.image);
+  if (load_error_.empty() && image.empty()) load_error_ = "empty TCM image " + options.image;
+
+  context_ = new VerilatedContext;
+  std::string seed_arg = "+verilator+seed+" + std::to_string(options.seed);
+  std::string reset_arg = "+verilator+rand+reset+2";
+  if (const char* mode = std::getenv("TOP_RAND_RESET")) reset_arg = std::string("+verilator+rand+reset+") + mode;
+  const char* argv[] = {"tb_top", reset_arg.c_str(), seed_arg.c_str()};
+  context_->commandArgs(3, argv);
+  // A failed assertion in the block is reported as a test failure instead of ending the run.
+  context_->fatalOnError(false);
+  dut_ = new Vflm_top(context_, "TOP");
+
+  main = std::make_unique<CoreHalf>("main", main_log, 7);
+  chk = std::make_unique<CoreHalf>("checker", chk_log, 7);
+  tcm.load_image(image);
+  chk_tcm.load_image(image);
+  device = std::make_unique<AxiPeripheral>("device", options.seed * 3 + 1);
+  chk_device = std::make_unique<AxiPeripheral>("checker device", options.seed * 5 + 2);
+  device->set_latency(options.axi_max_delay, options.axi_ready_percent);
+  chk_device->set_latency(options.axi_max_delay, options.axi_ready_percent);
+  for (int c = 0; c < CAN_CHANNELS; c++) {
+    main_can.emplace_back(options.can_bit_clocks);
+    chk_can.emplace_back(options.can_bit_clocks);
+    can_node.emplace_back(options.can_bit_clocks);
+  }
+  model = std::make_unique<RefModel>(main_log, image, 7);
+  for (int i = 0; i < 4; i++) {
+    txd_line_.push_back({1, 1, 1, 1});
+    rxd_line_.push_back({1, 1, 1, 1});
+  }
+  for (int i = 0; i < STAGGER; i++) main_tx_hist_.push_back({1, 1, 1, 1});
+  bus_.fill(1);
+  last_rxd_.fill(1);
+  if (!options.vcd.empty()) vcd_.open(options.vcd, CAN_CHANNELS);
+  if (const char* trace = std::getenv("TOP_TRACE")) trace_until_ = std::strtoull(trace, nullptr, 0);
+  workaround_can_reset_ = std::getenv("TOP_WORKAROUND_CAN_RESET") != nullptr;
+
+  // Power-up: rst_ni falls after time 0, so that every asynchronous reset sees
+  // its edge instead of keeping a random initial value until the first clock.
+  dut_->clk_i = 0;
+  dut_->rst_ni = 1;
+  dut_->eval();
+  context_->timeInc(1);
+  dut_->rst_ni = 0;
+  dut_->eval();
+  // given paths are below flm_top (u_ckpt.u_slot0.mem) or complete VPI names
+  for (int s = 0; s < 2; s++)
+    if (!options.slot_path[s].empty() && !slot_view_[s].attach(options.slot_path[s]))
+      slot_view_[s].attach("TOP.flm_top." + options.slot_path[s]);
+  if (!slots_attached()) {
+    // Without given paths, the two 128 x 72 arrays whose path names a slot are taken.
+    std::vector<std::string> slots;
+    for (const RamInfo& ram : find_rams())
+      if (ram.depth == 128 && ram.width == 72 && ram.path.find("slot") != std::string::npos)
+        slots.push_back(ram.path);
+    std::sort(slots.begin(), slots.end());
+    if (slots.size() == 2) {
+      slot_view_[0].attach(slots[0]);
+      slot_view_[1].attach(slots[1]);
+    }
+  }
+}
+
+Harness::~Harness() {
+  vcd_.close();
+  dut_->final();
+  delete dut_;
+  delete context_;
+}
+
+void Harness::fail(const std::string& text) {
+  if (errors.size() < 20) {
+    std::printf("  [cycle %" PRIu64 "] %s\n", cycle_, text.c_str());
+  }
+  errors.push_back(text);
+}
+
+// FAULT INJECTION
+void Harness::apply_faults(BitVec& bits, bool is_main, Slice slice, bool active, int lo, int hi,
+                           int valid_bit) {
+  for (size_t i = 0; i < plans_.size(); i++) {
+    FaultPlan& plan = plans_[i];
+    if (plan.main != is_main || plan.slice != slice || cycle_ < plan.earliest) continue;
+    if (!active) continue;
+    std::uniform_int_distribution<int> pick(lo, hi);
+    int bit = valid_bit >= 0 && (rng_() & 3) == 0 ? valid_bit : pick(rng_);
+    bits.flip(bit);
+    FaultRecord record;
+    record.plan = plan;
+    record.inject_cycle = cycle_;
+    record.diverge_cycle = is_main ? cycle_ + STAGGER : cycle_;
+    record.bit = bit;
+    record.injected = true;
+    faults.push_back(record);
+    plans_.erase(plans_.begin() + i);
+    return;
+  }
+}
+
+void Harness::drive() {
+  BlockIn& in = in_;
+  in = BlockIn{};
+  in.rst_n = rst_n_;
+  CoreHalf* halves[2] = {main.get(), chk.get()};
+  for (int h = 0; h < 2; h++) {
+    bool is_main = h == 0;
+    const HalfOutputs& o = halves[h]->outputs();
+
+    // architectural state corruption, seen only by a later checkpoint
+    for (size_t i = 0; i < plans_.size(); i++) {
+      FaultPlan& plan = plans_[i];
+      if (plan.main == is_main && plan.slice == S_STATE && cycle_ >= plan.earliest &&
+          halves[h]->running()) {
+        int word = STATE_INSTRET + 1 + int(rng_() % (STATE_WORDS - STATE_INSTRET - 1));
+        int bit = int(rng_() % 64);
+        halves[h]->flip_state_bit(word, bit);
+        FaultRecord record;
+        record.plan = plan;
+        record.inject_cycle = cycle_;
+        record.bit = word * 64 + bit;
+        record.injected = true;
+        faults.push_back(record);
+        plans_.erase(plans_.begin() + i);
+        break;
+      }
+    }
+
+    // divergence cycle of a state fault: the corrupted word is streamed
+    for (FaultRecord& record : faults) {
+      if (record.plan.slice != S_STATE || record.plan.main != is_main || record.diverge_cycle) continue;
+      if (halves[h]->stream_pos() == record.bit / 64)
+        record.diverge_cycle = is_main ? cycle_ + STAGGER : cycle_;
+    }
+
+    // Every field is compared whatever the valids. AXI4 fields are flipped only
+    // while their channel is idle, so that the flip never breaks the rule that a
+    // presented request holds still, which assertions in the block may check.
+    BitVec axi = pack(o.axi);
+    apply_faults(axi, is_main, S_AW, !o.axi.aw_valid, 139, 199, -1);
+    apply_faults(axi, is_main, S_AR, !o.axi.ar_valid, 2, 62, -1);
+    apply_faults(axi, is_main, S_W, !o.axi.w_valid, 65, 137, -1);
+    apply_faults(axi, is_main, S_READY, true, 0, 0, 63);
+    BitVec tcm_bits = pack(o.tcm);
+    apply_faults(tcm_bits, is_main, S_TCM, true, 0, 87, 88);
+    BitVec retire = pack(o.retire);
+    apply_faults(retire, is_main, S_RETIRE, true, 0, 133, 134);
+    BitVec stat = pack(o.stat);
+    if (is_main) apply_faults(stat, is_main, S_CKPT, true, 1, 64, -1);
+    else apply_faults(stat, is_main, S_CKPT, true, 0, 68, -1);
+
+    uint32_t can_tx = 0;
+    for (int c = 0; c < CAN_CHANNELS; c++)
+      can_tx |= uint32_t(is_main ? main_can[c].tx() : chk_can[c].tx()) << c;
+    // Opt-in stimulus change for exploring past the reset-release CAN mismatch:
+    // each half's copies drive dominant until its own side of the compare is
+    // aligned. Never used by make top-test.
+    if (workaround_can_reset_ && cycle_ < rst_low_cycle_ + 1 + (is_main ? 2 : 4)) can_tx = 0;
+    BitVec can_bits;
+    can_bits.w[0] = can_tx;
+    apply_faults(can_bits, is_main, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
+
+    if (is_main) {
+      in.main_axi = unpack_axi_req(axi);
+      in.main_tcm = unpack_tcm_req(tcm_bits);
+      in.main_can_tx = can_bits.w[0] & 0xf;
+      in.main_stat = unpack_core_stat(stat);
+      to_port(dut_->main_axi_req_i, axi);
+      to_port(dut_->main_tcm_req_i, tcm_bits);
+      to_port(dut_->main_retire_i, retire);
+      to_port(dut_->main_stat_i, stat);
+      dut_->main_can_tx_i = in.main_can_tx;
+    } else {
+      in.chk_axi = unpack_axi_req(axi);
+      in.chk_tcm = unpack_tcm_req(tcm_bits);
+      in.chk_can_tx = can_bits.w[0] & 0xf;
+      to_port(dut_->chk_axi_req_i, axi);
+      to_port(dut_->chk_tcm_req_i, tcm_bits);
+      to_port(dut_->chk_retire_i, retire);
+      to_port(dut_->chk_stat_i, stat);
+      dut_->chk_can_tx_i = in.chk_can_tx;
+    }
+  }
+
+  in.axi_rsp = device->outputs();
+  in.chk_axi_rsp = chk_device->outputs();
+  in.tcm_rdata = tcm.rdata();
+  in.chk_tcm_rdata = chk_tcm.rdata();
+  in.can_rxd = 0;
+  for (int c = 0; c < CAN_CHANNELS; c++) in.can_rxd |= uint32_t(rxd_line_.front()[c]) << c;
+  in.apb = apb_req_;
+
+  BitVec zero;
+  dut_->rst_ni = rst_n_;
+  to_port(dut_->main_can_reg_i, zero);
+  to_port(dut_->axi_rsp_i, pack(in.axi_rsp));
+  to_port(dut_->chk_axi_rsp_i, pack(in.chk_axi_rsp));
+  dut_->tcm_mem_rsp_i = in.tcm_rdata;
+  dut_->chk_tcm_mem_rsp_i = in.chk_tcm_rdata;
+  dut_->can_rxd_i = in.can_rxd;
+  dut_->irq_i = 0;
+  to_port(dut_->apb_req_i, pack(in.apb));
+}
+
+void Harness::read_outputs() {
+  BlockOut& o = out_;
+  if (options_.loopback) {
+    o = loopback_.outputs(in_);
+    return;
+  }
+  o.main_rst_n = dut_->main_rst_no;
+  o.chk_rst_n = dut_->chk_rst_no;
+  o.err = dut_->err_o;
+  o.rst_req = dut_->rst_req_o;
+  o.irq = dut_->irq_o;
+  o.apb = unpack_apb_rsp(from_port(dut_->apb_rsp_o));
+  o.main_ctrl = unpack_core_ctrl(from_port(dut_->main_ctrl_o));
+  o.main_tcm = unpack_tcm_rsp(from_port(dut_->main_tcm_rsp_o));
+  o.main_axi = unpack_axi_rsp(from_port(dut_->main_axi_rsp_o));
+  o.chk_ctrl = unpack_core_ctrl(from_port(dut_->chk_ctrl_o));
+  o.chk_tcm = unpack_tcm_rsp(from_port(dut_->chk_tcm_rsp_o));
+  o.chk_axi = unpack_axi_rsp(from_port(dut_->chk_axi_rsp_o));
+  o.tcm_mem = unpack_tcm_mem_req(from_port(dut_->tcm_mem_req_o));
+  o.chk_tcm_mem = unpack_tcm_mem_req(from_port(dut_->chk_tcm_mem_req_o));
+  o.axi = unpack_axi_req(from_port(dut_->axi_req_o));
+  o.chk_axi_out = unpack_axi_req(from_port(dut_->chk_axi_req_o));
+  o.main_can_ctl = unpack_can_ctl(from_port(uint32_t(dut_->main_can_ctl_o)));
+  o.chk_can_ctl = unpack_can_ctl(from_port(uint32_t(dut_->chk_can_ctl_o)));
+  o.main_can_rx = dut_->main_can_rx_o;
+  o.chk_can_rx = dut_->chk_can_rx_o;
+  o.can_txd = dut_->can_txd_o;
+}
+
+void Harness::step() {
+  drive();
+  dut_->clk_i = 0;
+  dut_->eval();
+  read_outputs();
+  sample();
+  if (options_.loopback) {
+    loopback_.clock(in_);
+    if (loopback_.committed) {
+      CommitRecord record{cycle_, 0, uint32_t(commits.size() + 1), loopback_.slot[STATE_INDEX], true, true};
+      commits.push_back(record);
+    }
+  }
+  dut_->clk_i = 1;
+  dut_->eval();
+  if (context_->gotError()) {
+    fail("an assertion of the block failed (message above)");
+    context_->gotError(false);
+  }
+  context_->timeInc(1);
+  cycle_++;
+}
+
+void Harness::sample() {
+  // SAFETY OUTPUTS
+  const BlockOut& o = out_;
+  if (o.main_rst_n && !main_rst_n_) main_rst_rise = cycle_;
+  if (o.chk_rst_n && !chk_rst_n_) chk_rst_rise = cycle_;
+  main_rst_n_ = o.main_rst_n;
+  chk_rst_n_ = o.chk_rst_n;
+  err_ = o.err;
+  rst_req_ = o.rst_req;
+  irq_ = o.irq;
+  if (cycle_ > 0 && err_ != last_err_) err_edges.push_back(cycle_);
+  last_err_ = err_;
+  if (irq_ && !last_irq_) irq_rises.push_back(cycle_);
+  last_irq_ = irq_;
+  if (rst_req_ && !rst_req_seen) {
+    rst_req_seen = true;
+    rst_req_rise = cycle_;
+  }
+  apb_rsp_ = o.apb;
+
+  if (trace_until_ > cycle_) {
+    const BlockOut& t = out_;
+    std::printf("  trace %" PRIu64 " rst_ni=%d main_rst=%d chk_rst=%d pready=%d pslverr=%d prdata=%08" PRIx64
+                " can_rx=%x/%x ctl=%" PRIx64 "/%" PRIx64 " txd=%x err=%d halt=%d snap=%d tcm_ready=%d\n",
+                cycle_, rst_n_, t.main_rst_n, t.chk_rst_n, t.apb.pready, t.apb.pslverr, t.apb.prdata,
+                t.main_can_rx, t.chk_can_rx, t.main_can_ctl.reset, t.main_can_ctl.restart, t.can_txd, t.err,
+                t.main_ctrl.halt, t.main_ctrl.snap_req, t.main_tcm.ready);
+    const HalfOutputs& m = main->outputs();
+    const HalfOutputs& k = chk->outputs();
+    std::printf("        main tcm %d%d %04" PRIx64 " ret %d %08" PRIx64 " stat %d%d%d axi %d%d%d%d%d | chk tcm %d%d %04" PRIx64
+                " ret %d %08" PRIx64 " stat %d%d%d axi %d%d%d%d%d\n",
+                m.tcm.valid, m.tcm.write, m.tcm.addr, m.retire.valid, m.retire.pc, m.stat.halt_ack,
+                m.stat.snap_ack, m.stat.ckpt_valid, m.axi.aw_valid, m.axi.w_valid, m.axi.ar_valid,
+                m.axi.b_ready, m.axi.r_ready, k.tcm.valid, k.tcm.write, k.tcm.addr, k.retire.valid,
+                k.retire.pc, k.stat.halt_ack, k.stat.snap_ack, k.stat.ckpt_valid, k.axi.aw_valid,
+                k.axi.w_valid, k.axi.ar_valid, k.axi.b_ready, k.axi.r_ready);
+  }
+
+  // RESET VALUES
+  // Every output holds its reset value from the assertion of rst_ni until the
+  // second rising edge with rst_ni at 1.
+  if (!rst_n_) rst_low_cycle_ = cycle_;
+  if (rst_n_ && rst_low_cycle_ + 1 == cycle_) release_cycle = cycle_;
+  if (!rst_n_ || cycle_ <= rst_low_cycle_ + 2) {
+    const BlockOut& r = out_;
+    std::string off;
+    auto need = [&](bool ok, const char* what) {
+      if (!ok) off += std::string(off.empty() ? "" : ", ") + what;
+    };
+    need(!r.main_rst_n && !r.chk_rst_n, "half resets");
+    need(!r.err && !r.irq && !r.rst_req, "err_o, irq_o, rst_req_o");
+    need(!r.apb.pready && !r.apb.pslverr && r.apb.prdata == 0, "apb_rsp_o");
+    need(!r.main_tcm.ready && !r.main_tcm.rvalid && !r.chk_tcm.ready && !r.chk_tcm.rvalid, "tcm_rsp");
+    need(!r.main_axi.aw_ready && !r.main_axi.w_ready && !r.main_axi.ar_ready && !r.main_axi.b_valid &&
+             !r.main_axi.r_valid && !r.chk_axi.aw_ready && !r.chk_axi.ar_ready && !r.chk_axi.w_ready,
+         "axi_rsp");
+    need(!r.axi.aw_valid && !r.axi.w_valid && !r.axi.ar_valid && !r.axi.b_ready && !r.axi.r_ready &&
+             !r.chk_axi_out.aw_valid && !r.chk_axi_out.ar_valid,
+         "axi_req_o");
+    need(!r.tcm_mem.re && !r.tcm_mem.we && !r.chk_tcm_mem.re && !r.chk_tcm_mem.we, "tcm_mem_req");
+    need(!r.main_ctrl.halt && !r.main_ctrl.snap_req && !r.main_ctrl.restore_valid && !r.chk_ctrl.halt,
+         "ctrl");
+    need(r.main_can_rx == 0xf && r.chk_can_rx == 0xf, "can_rx");
+    need(r.can_txd == 0xf, "can_txd_o");
+    need(r.main_can_ctl.reset == 0xf && r.main_can_ctl.restart == 0 && r.chk_can_ctl.reset == 0xf &&
+             r.chk_can_ctl.restart == 0,
+         "can_ctl");
+    bool quiet = off.empty();
+    if (!quiet && reset_value_errors++ < 3)
+      fail("off the reset value " + std::to_string(cycle_ - rst_low_cycle_) +
+           " cycles after the last cycle with rst_ni low: " + off);
+  }
+
+  // HALVES
+  HalfInputs main_in, chk_in;
+  main_in.rst_n = main_rst_n_;
+  main_in.ctrl = o.main_ctrl;
+  main_in.tcm = o.main_tcm;
+  main_in.axi = o.main_axi;
+  chk_in.rst_n = chk_rst_n_;
+  chk_in.ctrl = o.chk_ctrl;
+  chk_in.tcm = o.chk_tcm;
+  chk_in.axi = o.chk_axi;
+
+  if (main->outputs().tcm.valid && main->outputs().tcm.write) {
+    main_tcm_stores++;
+    if (!main_in.tcm.ready) main_tcm_stalls++;
+  }
+  HalfEvents main_ev = main->clock(main_in);
+  HalfEvents chk_ev = chk->clock(chk_in);
+  if (!main_ev.protocol_error.empty() && !fault_window) fail(main_ev.protocol_error);
+  if (!chk_ev.protocol_error.empty() && !fault_window) fail(chk_ev.protocol_error);
+
+  if (main_ev.retired) {
+    main_retired++;
+    if (main_ev.index + 1 > main_max_index) main_max_index = main_ev.index + 1;
+    if (check_retire && !fault_window) {
+      std::string e = model->check_retire(main_ev.index, main_ev.value);
+      if (!e.empty()) fail("main " + e);
+    }
+  }
+  if (main_ev.snapped) main_snapshots.push_back(main->shadow());
+  if (main_ev.started) {
+    main_restart_cycles.push_back(cycle_);
+    if (tcm_check_pending_ && !commits.empty()) {
+      std::string t = model->check_tcm(tcm.mem, commits.back().index);
+      if (!t.empty()) fail("after rollback: " + t);
+    }
+    tcm_check_pending_ = false;
+  }
+  if (main_ev.restored) {
+    restore_cycles.push_back(cycle_);
+    ArchState restored = main->state();
+    if (!commits.empty()) {
+      std::string e = model->check_restore(restored, commits.back().index);
+      if (!e.empty()) fail("restore: " + e);
+      tcm_check_pending_ = true;
+    } else if (!slots_attached()) {
+      fail("restore seen, but the slot RAMs are not reachable, so the committed checkpoint is unknown");
+    } else {
+      fail("restore seen with no committed checkpoint observed");
+    }
+  }
+
+  // MEMORIES AND PERIPHERALS
+  tcm.clock(o.tcm_mem);
+  chk_tcm.clock(o.chk_tcm_mem);
+  size_t writes_before = device->writes.size();
+  device->clock(o.axi, rst_n_);
+  chk_device->clock(o.chk_axi_out, rst_n_);
+  if (!device->protocol_error.empty()) {
+    fail(device->protocol_error);
+    device->protocol_error.clear();
+  }
+  if (device->writes.size() != writes_before && mode != MODE_SPLIT) {
+    bool known = mode == MODE_ROLLBACK && slots_attached();
+    std::string e = model->check_device_writes(device->writes, commits.empty() ? 0 : commits.back().index,
+                                               known);
+    if (!e.empty()) fail(e);
+  }
+  std::string f = model->check_fifo(device->pops, main_max_index);
+  if (!f.empty() && mode != MODE_SPLIT) fail(f);
+
+  watch_slots();
+  watch_can();
+}
+
+// CHECKPOINT SLOTS
+void Harness::watch_slots() {
+  if (!slots_attached()) return;
+  for (int s = 0; s < 2; s++) {
+    uint64_t low, high;
+    slot_view_[s].read(97, low, high);
+    if (low == slot_h1_[s]) continue;
+    slot_h1_[s] = low;
+    uint64_t h0, h0_high;
+    slot_view_[s].read(96, h0, h0_high);
+    uint32_t seq = uint32_t(low);
+    uint32_t crc = uint32_t(low >> 32);
+    uint32_t count = uint32_t(h0 & 0xffff);
+    if (uint32_t(h0 >> 32) != seq || count != STATE_WORDS) continue;  // header not complete
+    std::vector<uint64_t> words(count);
+    ArchState state{};
+    for (uint32_t i = 0; i < count; i++) {
+      slot_view_[s].read(int(i), low, high);
+      words[i] = low;
+      state[i] = low;
+    }
+    CommitRecord record;
+    record.cycle = cycle_;
+    record.slot = s;
+    record.seq = seq;
+    record.index = state[STATE_INDEX];
+    record.crc_ok = slot_crc(words, h0) == crc;
+    record.matches_stream = false;
+    for (auto it = main_snapshots.rbegin(); it != main_snapshots.rend(); ++it)
+      if (*it == state) {
+        record.matches_stream = true;
+        break;
+      }
+    if (!record.crc_ok) fail("slot " + std::to_string(s) + " committed with a CRC that zlib does not reproduce");
+    if (!record.matches_stream) fail("slot " + std::to_string(s) + " holds words the main never streamed");
+    // every write of the interval before the last one has left by now
+    if (mode == MODE_ROLLBACK && commits.size() >= 2) {
+      size_t due = model->writes_before(commits[commits.size() - 2].index).size();
+      if (device->writes.size() < due)
+        fail("commit " + std::to_string(seq) + ": only " + std::to_string(device->writes.size()) +
+             " writes released, " + std::to_string(due) + " were committed two checkpoints earlier");
+    }
+    commits.push_back(record);
+  }
+}
+
+void Harness::flip_slot_bit(int slot, int word, int bit) {
+  if (!slot_view_[slot].flip(word, bit)) fail("slot RAM not reachable for a bit flip");
+}
+
+// CAN PINS AND GUARDIAN
+void Harness::watch_can() {
+  std::array<int, CAN_CHANNELS> txd{}, rxd{}, main_tx{}, chk_tx{};
+  const CanCtl& main_ctl = out_.main_can_ctl;
+  const CanCtl& chk_ctl = out_.chk_can_ctl;
+  for (int c = 0; c < CAN_CHANNELS; c++) {
+    txd[c] = (out_.can_txd >> c) & 1;
+    rxd[c] = rxd_line_.front()[c];
+    main_tx[c] = (in_.main_can_tx >> c) & 1;
+    chk_tx[c] = (in_.chk_can_tx >> c) & 1;
+  }
+  vcd_.sample(cycle_, txd.data(), rxd.data());
+
+  // GUARDIAN
+  // Bit boundaries are taken from the synchronized RXD that the block hands to the copies.
+  const auto& main_dly = main_tx_hist_.front();
+  for (int c = 0; c < CAN_CHANNELS; c++) {
+    int sync_rx = (out_.main_can_rx >> c) & 1;
+    if (sync_rx == 0 && last_rxd_[c] == 1) last_rxd_fall_[c] = cycle_;
+    last_rxd_[c] = sync_rx;
+    if (!rst_n_) guard_[c] = GuardState{};
+    if (!rst_n_ || !main_rst_n_) continue;
+    uint64_t bit = options_.can_bit_clocks;
+    int gated = main_dly[c] | chk_tx[c];
+    if (mode == MODE_SPLIT) {
+      if (txd[c] != main_dly[c] && ++txd_violations < 5)
+        fail("channel " + std::to_string(c) + ": split-mode TXD is not the main TX delayed by 2");
+      continue;
+    }
+    GuardState& g = guard_[c];
+    if (g.state == GuardState::ARMED && main_dly[c] != chk_tx[c]) {
+      g.state = GuardState::BLOCKED;
+      disagree_cycles[c].push_back(cycle_);
+      uint64_t since = cycle_ - last_rxd_fall_[c];
+      flag_boundaries[c].push_back(last_rxd_fall_[c] + (since / bit + 1) * bit);
+    }
+    switch (g.state) {
+      case GuardState::ARMED:
+        if (txd[c] != gated && ++txd_violations < 5)
+          fail("channel " + std::to_string(c) + ": armed TXD is not main TX delayed by 2 OR checker TX");
+        break;
+      case GuardState::BLOCKED:
+        if (txd[c] == 0) {
+          flag_starts[c].push_back(cycle_);
+          g.state = GuardState::FLAG;
+          g.until = cycle_ + 6 * bit;
+        }
+        break;
+      case GuardState::FLAG:
+        if (cycle_ >= g.until) g.state = GuardState::AFTER;
+        break;
+      case GuardState::AFTER:
+        if (txd[c] == 0 && ++txd_violations < 5)
+          fail("channel " + std::to_string(c) + ": TXD dominant after the error flag, before re-arm");
+        if ((out_.main_can_ctl.restart >> c) & 1) g.state = GuardState::REARM;
+        break;
+      case GuardState::REARM: g.state = GuardState::ARMED; break;
+    }
+  }
+
+  // transceiver loop
+  for (int c = 0; c < CAN_CHANNELS; c++) {
+    bus_[c] = txd_line_.front()[c] & can_node[c].tx();
+  }
+  txd_line_.pop_front();
+  txd_line_.push_back(txd);
+  rxd_line_.pop_front();
+  rxd_line_.push_back(bus_);
+  main_tx_hist_.pop_front();
+  main_tx_hist_.push_back(main_tx);
+  for (int c = 0; c < CAN_CHANNELS; c++) {
+    can_node[c].clock(bus_[c]);
+    int main_rx = (out_.main_can_rx >> c) & 1;
+    int chk_rx = (out_.chk_can_rx >> c) & 1;
+    main_can[c].clock(cycle_, main_rx, ((main_ctl.restart | main_ctl.reset) >> c) & 1);
+    chk_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
+  }
+}
+
+// APB4
+bool Harness::apb(bool write, uint32_t addr, uint32_t wdata, uint32_t& rdata, bool& slverr,
+                  int max_cycles) {
+  apb_req_ = ApbReq{};
+  apb_req_.psel = true;
+  apb_req_.pwrite = write;
+  apb_req_.paddr = addr;
+  apb_req_.pwdata = wdata;
+  apb_req_.pstrb = write ? 0xf : 0;
+  step();  // setup phase
+  apb_req_.penable = true;
+  for (int i = 0; i < max_cycles; i++) {
+    step();
+    const ApbRsp& rsp = apb_rsp_;
+    bool done = rsp.pready;
+    rdata = uint32_t(rsp.prdata);
+    slverr = rsp.pslverr;
+    apb_waits += done ? 0 : 1;
+    if (done) {
+      apb_req_ = ApbReq{};
+      return true;
+    }
+  }
+  apb_req_ = ApbReq{};
+  fail("APB transfer to " + std::to_string(addr) + " got no PREADY");
+  return false;
+}
+
+uint32_t Harness::read_reg(uint32_t addr, bool* slverr) {
+  uint32_t rdata = 0;
+  bool err = false;
+  apb(false, addr, 0, rdata, err);
+  if (slverr) *slverr = err;
+  return rdata;
+}
+
+bool Harness::write_reg(uint32_t addr, uint32_t value) {
+  uint32_t rdata = 0;
+  bool err = false;
+  apb(true, addr, value, rdata, err);
+  return err;
+}
+
+bool Harness::run_until(uint64_t limit, const std::function<bool()>& done) {
+  for (uint64_t i = 0; i < limit; i++) {
+    if (done()) return true;
+    step();
+  }
+  return done();
+}
+
+void Harness::configure_windows() {
+  write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
+  write_reg(reg::SE_BASE0, uint32_t(FIFO_BASE));
+  write_reg(reg::SE_MASK0, 0xfffff000u);
+  write_reg(reg::SE_EN, 1);
+}
+
+bool Harness::set_mode(Mode target, uint64_t limit) {
+  write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
+  write_reg(reg::MODE, target);
+  uint64_t start = cycle_;
+  while (cycle_ - start < limit) {
+    uint32_t value = read_reg(reg::MODE);
+    if ((value & 3) == uint32_t(target) && !(value & 0x10)) {
+      mode = target;
+      return true;
+    }
+    run(50);
+  }
+  fail("mode change to " + std::to_string(target) + " did not take effect");
+  return false;
+}

@@ -1,0 +1,190 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vflm_top.h"
+#include "can.h"
+#include "core_half.h"
+#include "devices.h"
+#include "hier.h"
+#include "loopback.h"
+#include "model.h"
+#include "ports.h"
+#include "regs.h"
+#include "spike_log.h"
+
+constexpr int CAN_CHANNELS = 4;
+constexpr int STAGGER = 2;
+constexpr int PIN_LATENCY = 3;
+
+enum Slice { S_AW, S_AR, S_W, S_READY, S_TCM, S_RETIRE, S_CAN, S_CKPT, S_STATE, NUM_FAULT_SLICES };
+extern const char* const SLICE_NAMES[NUM_FAULT_SLICES];
+
+enum Mode { MODE_FAIL_SILENT = 0, MODE_ROLLBACK = 1, MODE_SPLIT = 2 };
+
+struct FaultPlan {
+  uint64_t earliest = 0;
+  bool main = false;  // which half is corrupted
+  Slice slice = S_RETIRE;
+};
+
+struct FaultRecord {
+  FaultPlan plan;
+  uint64_t inject_cycle = 0;
+  uint64_t diverge_cycle = 0;  // D: the cycle the checker drives the differing value
+  int bit = 0;
+  bool injected = false;
+};
+
+struct CommitRecord {
+  uint64_t cycle;
+  int slot;
+  uint32_t seq;
+  size_t index;  // replay position of the committed state
+  bool crc_ok;
+  bool matches_stream;
+};
+
+struct HarnessOptions {
+  std::string main_log, chk_log, image;
+  uint64_t seed = 1;
+  std::string vcd;
+  std::string slot_path[2];
+  std::string log_path;
+  int can_bit_clocks = 80;
+  int axi_max_delay = 8;
+  int axi_ready_percent = 70;
+  bool loopback = false;  // a stand-in of wires replaces the block
+};
+
+class Harness {
+ public:
+  explicit Harness(const HarnessOptions& options);
+  ~Harness();
+
+  bool ok() const { return load_error_.empty(); }
+  const std::string& load_error() const { return load_error_; }
+
+  // CLOCK
+  void step();
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) step();
+  }
+  bool run_until(uint64_t limit, const std::function<bool()>& done);
+  void set_reset(bool asserted) { rst_n_ = !asserted; }
+  uint64_t cycle() const { return cycle_; }
+
+  // APB4
+  bool apb(bool write, uint32_t addr, uint32_t wdata, uint32_t& rdata, bool& slverr,
+           int max_cycles = 50);
+  uint32_t read_reg(uint32_t addr, bool* slverr = nullptr);
+  bool write_reg(uint32_t addr, uint32_t value);  // returns PSLVERR
+  bool set_mode(Mode mode, uint64_t limit = 200000);
+  void configure_windows();
+
+  // FAULTS
+  void plan_fault(const FaultPlan& plan) { plans_.push_back(plan); }
+  std::vector<FaultRecord> faults;
+  void flip_slot_bit(int slot, int word, int bit);
+
+  // OBSERVATIONS
+  std::vector<uint64_t> err_edges;
+  std::vector<uint64_t> irq_rises;
+  uint64_t rst_req_rise = 0;
+  uint64_t main_rst_rise = 0, chk_rst_rise = 0;
+  uint64_t apb_waits = 0;
+  uint64_t release_cycle = 0;  // first cycle with rst_ni at 1
+  int reset_value_errors = 0;
+  const BlockOut& pins() const { return out_; }
+  bool rst_req_seen = false;
+  std::vector<CommitRecord> commits;
+  std::vector<ArchState> main_snapshots;
+  std::vector<uint64_t> main_restart_cycles;  // first instruction after a release
+  std::vector<uint64_t> restore_cycles;
+  std::vector<std::string> errors;  // scoreboard failures
+  bool check_retire = true;
+  bool fault_window = false;
+  uint64_t main_retired = 0, main_tcm_stores = 0, main_tcm_stalls = 0;
+  size_t main_max_index = 0;
+  std::array<std::vector<uint64_t>, CAN_CHANNELS> disagree_cycles, flag_starts, flag_boundaries;
+  int txd_violations = 0;
+  bool slots_attached() const { return slot_view_[0].attached() && slot_view_[1].attached(); }
+
+  // MODELS
+  SpikeLog main_log, chk_log;
+  std::vector<uint8_t> image;
+  std::unique_ptr<CoreHalf> main, chk;
+  TcmMacro tcm, chk_tcm;
+  std::unique_ptr<AxiPeripheral> device, chk_device;
+  std::vector<CanCopy> main_can, chk_can;
+  std::vector<CanNode> can_node;
+  std::unique_ptr<RefModel> model;
+  Mode mode = MODE_FAIL_SILENT;
+  bool err() const { return err_; }
+  bool rst_req() const { return rst_req_; }
+  bool irq() const { return irq_; }
+  bool main_in_reset() const { return !main_rst_n_; }
+  void fail(const std::string& text);
+  void restart_program() {
+    device->writes.clear();
+    device->pops.clear();
+    model->restart();
+    main_max_index = 0;
+    commits.clear();
+    main_snapshots.clear();
+  }
+  void close_vcd() { vcd_.close(); }
+  Loopback& loopback() { return loopback_; }
+
+ private:
+  void drive();
+  void read_outputs();
+  void sample();
+  void apply_faults(BitVec& bits, bool main, Slice slice, bool active, int lo, int hi,
+                    int valid_bit);
+  void watch_slots();
+  void watch_can();
+
+  HarnessOptions options_;
+  std::string load_error_;
+  VerilatedContext* context_ = nullptr;
+  Vflm_top* dut_ = nullptr;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  bool rst_n_ = false;
+
+  // values sampled this cycle
+  bool main_rst_n_ = false, chk_rst_n_ = false;
+  bool err_ = false, rst_req_ = false, irq_ = false, last_err_ = false, last_irq_ = false;
+  ApbReq apb_req_;
+  ApbRsp apb_rsp_;
+
+  std::vector<FaultPlan> plans_;
+  bool tcm_check_pending_ = false;
+  uint64_t rst_low_cycle_ = 0;
+  uint64_t trace_until_ = 0;
+  bool workaround_can_reset_ = false;  // TOP_TRACE=N prints the pins of the first N cycles
+  BlockIn in_;
+  BlockOut out_;
+  Loopback loopback_;
+  RamView slot_view_[2];
+  uint64_t slot_h1_[2] = {~0ull, ~0ull};
+
+  // CAN pins
+  std::deque<std::array<int, CAN_CHANNELS>> txd_line_, rxd_line_, main_tx_hist_;
+  std::array<int, CAN_CHANNELS> bus_{};
+  std::array<uint64_t, CAN_CHANNELS> last_rxd_fall_{};
+  std::array<int, CAN_CHANNELS> last_rxd_{};
+  struct GuardState {
+    enum { ARMED, BLOCKED, FLAG, AFTER, REARM } state = ARMED;
+    uint64_t until = 0;
+  };
+  std::array<GuardState, CAN_CHANNELS> guard_{};
+  PinVcd vcd_;
+};

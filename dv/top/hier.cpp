@@ -1,0 +1,87 @@
+#include "hier.h"
+
+#include <vector>
+
+#include "vpi_user.h"
+
+bool RamView::attach(const std::string& path) {
+  path_ = path;
+  handle_ = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+  if (!handle_) return false;
+  vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(handle_), 0);
+  if (!word) {
+    handle_ = nullptr;
+    return false;
+  }
+  width_ = vpi_get(vpiSize, word);
+  return width_ > 0 && width_ <= 128;
+}
+
+bool RamView::read(int index, uint64_t& low, uint64_t& high) const {
+  if (!handle_) return false;
+  vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(handle_), index);
+  if (!word) return false;
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(word, &value);
+  int chunks = (width_ + 31) / 32;
+  uint64_t parts[4] = {0, 0, 0, 0};
+  for (int i = 0; i < chunks; i++) parts[i] = value.value.vector[i].aval;
+  low = parts[0] | (parts[1] << 32);
+  high = parts[2] | (parts[3] << 32);
+  return true;
+}
+
+bool RamView::write(int index, uint64_t low, uint64_t high) {
+  if (!handle_) return false;
+  vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(handle_), index);
+  if (!word) return false;
+  int chunks = (width_ + 31) / 32;
+  std::vector<s_vpi_vecval> vec(chunks);
+  uint64_t parts[4] = {low & 0xffffffff, low >> 32, high & 0xffffffff, high >> 32};
+  for (int i = 0; i < chunks; i++) {
+    vec[i].aval = uint32_t(parts[i]);
+    vec[i].bval = 0;
+  }
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  value.value.vector = vec.data();
+  vpi_put_value(word, &value, nullptr, vpiNoDelay);
+  return true;
+}
+
+bool RamView::flip(int index, int bit) {
+  uint64_t low, high;
+  if (!read(index, low, high)) return false;
+  if (bit < 64) low ^= 1ull << bit;
+  else high ^= 1ull << (bit - 64);
+  return write(index, low, high);
+}
+
+static void walk(vpiHandle scope, std::vector<RamInfo>& found, int depth_left) {
+  if (depth_left == 0) return;
+  vpiHandle modules = vpi_iterate(vpiModule, scope);
+  if (!modules) return;
+  while (vpiHandle module = vpi_scan(modules)) {
+    const char* name = vpi_get_str(vpiFullName, module);
+    if (name) {
+      std::string mem_path = std::string(name) + ".mem";
+      vpiHandle mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(mem_path.c_str()), nullptr);
+      if (mem) {
+        RamInfo info;
+        info.path = mem_path;
+        info.depth = vpi_get(vpiSize, mem);
+        vpiHandle word = vpi_handle_by_index(mem, 0);
+        info.width = word ? vpi_get(vpiSize, word) : 0;
+        found.push_back(info);
+      }
+    }
+    walk(module, found, depth_left - 1);
+  }
+}
+
+std::vector<RamInfo> find_rams() {
+  std::vector<RamInfo> found;
+  walk(nullptr, found, 12);
+  return found;
+}

@@ -1,0 +1,30 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+// Access to the simulation arrays (named mem) of the RAM wrappers, by VPI name.
+class RamView {
+ public:
+  bool attach(const std::string& path);
+  bool attached() const { return handle_ != nullptr; }
+  const std::string& path() const { return path_; }
+  // word of up to 128 bits as two halves
+  bool read(int index, uint64_t& low, uint64_t& high) const;
+  bool write(int index, uint64_t low, uint64_t high);
+  bool flip(int index, int bit);
+
+ private:
+  std::string path_;
+  void* handle_ = nullptr;
+  int width_ = 0;
+};
+
+// Every public RAM array under the top, found by walking the VPI hierarchy
+struct RamInfo {
+  std::string path;
+  int depth = 0;
+  int width = 0;
+};
+std::vector<RamInfo> find_rams();

@@ -1,0 +1,184 @@
+#include "model.h"
+
+#include <cinttypes>
+#include <cstdio>
+#include <zlib.h>
+
+RefModel::RefModel(const SpikeLog& log, const std::vector<uint8_t>& image, uint64_t core_seed)
+    : log_(log), image_(image), core_seed_(core_seed) {
+  for (size_t i = 0; i < log.insns.size(); i++)
+    if (log.insns[i].load && in_fifo(log.insns[i].addr)) fifo_index_.push_back(i);
+}
+
+std::vector<uint64_t> RefModel::tcm_at(size_t index) const {
+  std::vector<uint64_t> mem(32768, 0);
+  for (size_t i = 0; i < image_.size() && i < TCM_BYTES; i++)
+    mem[i / 8] |= uint64_t(image_[i]) << (8 * (i % 8));
+  for (size_t i = 0; i < index && i < log_.insns.size(); i++) {
+    const Insn& insn = log_.insns[i];
+    if (!insn.store || !in_tcm(insn.addr)) continue;
+    uint64_t strb = lane_strb(insn.addr, insn.size);
+    uint64_t data = lane_data(insn.addr, insn.store_value);
+    uint64_t mask = 0;
+    for (int b = 0; b < 8; b++)
+      if ((strb >> b) & 1) mask |= 0xffull << (8 * b);
+    uint64_t& word = mem[(insn.addr - TCM_BASE) / 8];
+    word = (word & ~mask) | (data & mask);
+  }
+  return mem;
+}
+
+ArchState RefModel::state_at(size_t index) const {
+  ArchState s = CoreHalf::initial_state(log_, core_seed_);
+  for (size_t i = 0; i < index && i < log_.insns.size(); i++) {
+    const Insn& insn = log_.insns[i];
+    if (!insn.rd_we) continue;
+    uint64_t value = insn.rd_value;
+    auto it = fifo_values_.find(i);
+    if (it != fifo_values_.end()) value = it->second;
+    s[insn.rd] = value;
+  }
+  s[STATE_PC] = index < log_.insns.size() ? log_.insns[index].pc : 0;
+  s[STATE_INDEX] = index;
+  s[STATE_INSTRET] = index;
+  return s;
+}
+
+std::vector<DeviceWrite> RefModel::writes_before(size_t index) const {
+  std::vector<DeviceWrite> writes;
+  for (size_t i = 0; i < index && i < log_.insns.size(); i++) {
+    const Insn& insn = log_.insns[i];
+    if (!insn.store || !in_periph(insn.addr) || in_fifo(insn.addr)) continue;
+    if (insn.addr >= ERROR_BASE && insn.addr < ERROR_BASE + 0x1000) continue;
+    writes.push_back({insn.addr & ~7ull, lane_data(insn.addr, insn.store_value),
+                      lane_strb(insn.addr, insn.size)});
+  }
+  return writes;
+}
+
+size_t RefModel::fifo_reads_before(size_t index) const {
+  size_t n = 0;
+  while (n < fifo_index_.size() && fifo_index_[n] < index) n++;
+  return n;
+}
+
+std::string RefModel::check_retire(size_t index, uint64_t value) {
+  char text[200];
+  if (index >= log_.insns.size()) return "retired past the end of the program";
+  const Insn& insn = log_.insns[index];
+  if (insn.load && in_fifo(insn.addr)) {
+    // the k-th side-effecting read of the program gets the k-th value of the device
+    size_t rank = fifo_reads_before(index);
+    uint64_t expected = AxiPeripheral::fifo_value(rank);
+    uint64_t masked = value;
+    if (insn.size < 8) expected = load_extract(expected, 0, insn.size, insn.sign);
+    auto it = fifo_values_.find(index);
+    if (it != fifo_values_.end() && it->second != masked) {
+      std::snprintf(text, sizeof text,
+                    "re-executed side-effecting read at index %zu returned %016" PRIx64
+                    ", first execution %016" PRIx64,
+                    index, masked, it->second);
+      return text;
+    }
+    fifo_values_[index] = masked;
+    if (masked != expected) {
+      std::snprintf(text, sizeof text,
+                    "side-effecting read %zu (index %zu) returned %016" PRIx64 ", expected %016" PRIx64,
+                    rank, index, masked, expected);
+      return text;
+    }
+    return "";
+  }
+  if (insn.rd_we && value != insn.rd_value) {
+    std::snprintf(text, sizeof text,
+                  "retire %zu pc %08" PRIx64 " wrote x%d = %016" PRIx64 ", expected %016" PRIx64,
+                  index, insn.pc, insn.rd, value, insn.rd_value);
+    return text;
+  }
+  return "";
+}
+
+std::string RefModel::check_device_writes(const std::vector<DeviceWrite>& seen,
+                                          size_t committed_index, bool committed_known) const {
+  std::vector<DeviceWrite> expected = writes_before(log_.insns.size());
+  char text[240];
+  for (size_t i = 0; i < seen.size(); i++) {
+    if (i >= expected.size()) return "device saw more writes than the program issued";
+    const DeviceWrite& a = seen[i];
+    const DeviceWrite& b = expected[i];
+    uint64_t mask = 0;
+    for (int k = 0; k < 8; k++)
+      if ((b.strb >> k) & 1) mask |= 0xffull << (8 * k);
+    if (a.addr != b.addr || a.strb != b.strb || (a.data & mask) != (b.data & mask)) {
+      std::snprintf(text, sizeof text,
+                    "device write %zu is %08" PRIx64 "/%02" PRIx64 "/%016" PRIx64
+                    ", expected %08" PRIx64 "/%02" PRIx64 "/%016" PRIx64
+                    " (duplicate, reordered or corrupted)",
+                    i, a.addr, a.strb, a.data, b.addr, b.strb, b.data & mask);
+      return text;
+    }
+  }
+  if (committed_known) {
+    size_t allowed = writes_before(committed_index).size();
+    if (seen.size() > allowed) {
+      std::snprintf(text, sizeof text,
+                    "device saw %zu writes, only %zu belong to committed intervals", seen.size(),
+                    allowed);
+      return text;
+    }
+  }
+  return "";
+}
+
+std::string RefModel::check_fifo(const std::vector<uint64_t>& pops, size_t reached_index) const {
+  size_t reached = fifo_reads_before(reached_index);
+  char text[160];
+  // one read may be issued ahead of the retire point
+  if (pops.size() > reached + 1) {
+    std::snprintf(text, sizeof text,
+                  "device was popped %zu times, the program issued %zu side-effecting reads",
+                  pops.size(), reached);
+    return text;
+  }
+  return "";
+}
+
+std::string RefModel::check_restore(const ArchState& restored, size_t committed_index) const {
+  ArchState expected = state_at(committed_index);
+  char text[200];
+  for (int i = 0; i < STATE_WORDS; i++) {
+    if (restored[i] != expected[i]) {
+      std::snprintf(text, sizeof text,
+                    "restored word %d is %016" PRIx64 ", committed checkpoint (index %zu) has %016" PRIx64,
+                    i, restored[i], committed_index, expected[i]);
+      return text;
+    }
+  }
+  return "";
+}
+
+std::string RefModel::check_tcm(const std::vector<uint64_t>& mem, size_t index) const {
+  std::vector<uint64_t> expected = tcm_at(index);
+  char text[200];
+  for (size_t i = 0; i < expected.size(); i++) {
+    if (mem[i] != expected[i]) {
+      std::snprintf(text, sizeof text,
+                    "TCM doubleword %zu is %016" PRIx64 ", expected %016" PRIx64 " at index %zu", i,
+                    mem[i], expected[i], index);
+      return text;
+    }
+  }
+  return "";
+}
+
+uint32_t slot_crc(const std::vector<uint64_t>& words, uint64_t header0) {
+  uLong crc = crc32(0L, Z_NULL, 0);
+  unsigned char bytes[8];
+  auto feed = [&](uint64_t word) {
+    for (int b = 0; b < 8; b++) bytes[b] = uint8_t(word >> (8 * b));
+    crc = crc32(crc, bytes, 8);
+  };
+  for (uint64_t word : words) feed(word);
+  feed(header0);
+  return uint32_t(crc);
+}

@@ -1,0 +1,915 @@
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <algorithm>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "harness.h"
+
+// COMMAND LINE
+struct Args {
+  std::string test;
+  std::string progs;  // folder with <program>.log and <program>.bin
+  std::string out;    // folder for captures
+  uint64_t seed = 1;
+  int rounds = 2;  // faults per slice and half
+  std::string program;
+  uint64_t probe_cycles = 200;
+  std::string slot[2];
+};
+
+static Args args;
+
+static HarnessOptions options_for(const std::string& program, const std::string& vcd = "") {
+  HarnessOptions o;
+  o.main_log = args.progs + "/" + program + ".log";
+  o.image = args.progs + "/" + program + ".bin";
+  o.seed = args.seed;
+  o.slot_path[0] = args.slot[0];
+  o.slot_path[1] = args.slot[1];
+  if (!vcd.empty()) o.vcd = args.out + "/" + vcd;
+  return o;
+}
+
+// RESULT
+struct Result {
+  std::vector<std::string> failures;
+  std::string detail;
+  void expect(bool condition, const std::string& text) {
+    if (!condition) {
+      failures.push_back(text);
+      std::printf("  FAIL: %s\n", text.c_str());
+    }
+  }
+};
+
+static void take_errors(Result& r, Harness& h) {
+  for (size_t i = 0; i < h.errors.size() && i < 10; i++) r.failures.push_back(h.errors[i]);
+  if (h.errors.size() > 10)
+    r.failures.push_back(std::to_string(h.errors.size() - 10) + " further scoreboard errors");
+}
+
+static void reset_block(Harness& h, int cycles = 8) {
+  h.set_reset(true);
+  h.run(cycles);
+  h.set_reset(false);
+}
+
+static bool wait_running(Harness& h, uint64_t limit = 5000) {
+  uint64_t start = h.main_retired;
+  return h.run_until(limit, [&] { return h.main_retired > start + 10; });
+}
+
+// (a) APB4 REGISTERS
+static Result test_apb() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  h.set_reset(true);
+  h.run(6);
+  h.set_reset(false);
+
+  // access in the first cycle after reset ends: its access phase falls before R0
+  bool err = false;
+  uint64_t c0 = h.cycle();
+  uint32_t id = h.read_reg(reg::ID, &err);
+  r.expect(id == reg::ID_VALUE && !err, "ID read in the first cycle after reset returned " +
+                                            std::to_string(id) + (err ? " with PSLVERR" : ""));
+  r.expect(h.apb_waits >= 1, "access phase before R0 gets a wait state (got " + std::to_string(h.apb_waits) + ")");
+  h.run(8);
+  r.expect(h.main_rst_rise == c0 + 3, "main_rst_no rises in R0+1 (cycle " +
+                                          std::to_string(int64_t(h.main_rst_rise - c0)) + " after release, expected 3)");
+  r.expect(h.chk_rst_rise == h.main_rst_rise + STAGGER, "chk_rst_no rises STAGGER cycles after main_rst_no");
+
+  // setup phase in R0 completes without wait states
+  reset_block(h, 4);
+  h.run(2);
+  uint64_t waits = h.apb_waits;
+  id = h.read_reg(reg::ID, &err);
+  r.expect(id == reg::ID_VALUE && !err && h.apb_waits == waits, "access with its setup phase in R0");
+  r.expect(h.read_reg(reg::ID) == reg::ID_VALUE, "ID register");
+  r.expect(h.read_reg(reg::KEY) == 0, "KEY reads 0 after reset");
+
+  // closed: configuration write refused
+  uint32_t timer_reset = h.read_reg(reg::CKPT_TIMER);
+  r.expect(h.write_reg(reg::CKPT_TIMER, 1234), "configuration write before the key gives PSLVERR");
+  r.expect(h.read_reg(reg::CKPT_TIMER) == timer_reset, "refused write leaves CKPT_TIMER unchanged");
+
+  // open
+  r.expect(!h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE), "KEY_OPEN accepted");
+  r.expect(h.read_reg(reg::KEY) == 1, "KEY reads open");
+  r.expect(!h.write_reg(reg::CKPT_TIMER, 1234), "open configuration write accepted");
+  r.expect(h.read_reg(reg::CKPT_TIMER) == 1234, "CKPT_TIMER reads back");
+
+  r.expect(h.write_reg(reg::MODE, 3), "MODE write of 3 gives PSLVERR");
+  r.expect((h.read_reg(reg::MODE) & 3) == 0, "MODE unchanged by the value 3");
+
+  // lock
+  r.expect(!h.write_reg(reg::IRQ_STATUS, 0xffffffffu), "IRQ_STATUS clear");
+  r.expect(!h.write_reg(reg::KEY, reg::KEY_LOCK_VALUE), "KEY_LOCK accepted");
+  r.expect(h.read_reg(reg::KEY) == 2, "KEY reads locked");
+  r.expect(h.write_reg(reg::CKPT_TIMER, 99), "locked write gives PSLVERR");
+  r.expect(h.read_reg(reg::CKPT_TIMER) == 1234, "locked write ignored");
+  r.expect(h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE), "KEY_OPEN after lock gives PSLVERR");
+  r.expect(h.read_reg(reg::KEY) == 2, "KEY_OPEN after lock does not reopen");
+  r.expect(h.write_reg(reg::CKPT_TIMER, 77), "locked write still refused after a second key");
+  r.expect((h.read_reg(reg::IRQ_STATUS) >> 6) & 1, "IRQ_STATUS records the locked write");
+
+  // map errors
+  r.expect(h.write_reg(reg::ID, 0), "write to a read-only register gives PSLVERR");
+  bool unmapped = false;
+  uint32_t value = h.read_reg(0xffc, &unmapped);
+  r.expect(unmapped && value == 0, "unmapped read gives PSLVERR and reads 0");
+  r.expect(h.write_reg(0xffc, 1), "unmapped write gives PSLVERR");
+  r.expect(!h.write_reg(reg::CKPT_REQ, 0), "operational register writable while locked");
+
+  // reset ends the lock, then an access in its first cycle
+  reset_block(h, 5);
+  uint32_t key = h.read_reg(reg::KEY, &err);
+  r.expect(key == 0 && !err, "KEY reads 0 in the first cycle after the second reset");
+  r.expect(h.read_reg(reg::CKPT_TIMER) == timer_reset, "CKPT_TIMER back to its reset value");
+  r.expect(timer_reset == 0, "CKPT_TIMER resets to 0");
+  r.expect(h.read_reg(reg::FTTI) == 16384, "FTTI reset value");
+  r.expect(h.read_reg(reg::RB_LIMIT) == 3, "RB_LIMIT reset value");
+  r.expect(h.read_reg(reg::CAN_BT0) == 0x00033604u, "CAN_BT0 reset value");
+  take_errors(r, h);
+  return r;
+}
+
+// (b) LOCKSTEP WITHOUT FAULTS
+static Result test_lockstep_failsilent() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 1500);
+  r.expect(wait_running(h), "main half runs");
+  h.run(30000);
+  size_t index = h.main->index();
+  h.run(500);
+  // a write leaves once compared, so everything issued 500 cycles ago is out
+  size_t expected = h.model->writes_before(index).size();
+  r.expect(h.device->writes.size() >= expected, "device saw " + std::to_string(h.device->writes.size()) +
+                                                    " writes, " + std::to_string(expected) + " were due");
+  r.expect(h.err_edges.empty(), "error pin stays static");
+  r.expect(!h.commits.empty(), "checkpoints committed in fail-silent mode");
+  r.detail = std::to_string(h.main_retired) + " retired, " + std::to_string(h.device->writes.size()) +
+             " device writes";
+  take_errors(r, h);
+  return r;
+}
+
+static Result test_lockstep_clean() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 1500);
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  h.run(40000);
+  // final checkpoint so that every write of the run is released
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run(2000);
+  r.expect(h.err_edges.empty(), "error pin stays static");
+  r.expect(!h.rst_req(), "no reset request");
+  r.expect(h.slots_attached(), "slot RAMs reachable for the CRC check");
+  r.expect(!h.commits.empty(), "checkpoints committed");
+  size_t committed = h.commits.empty() ? 0 : h.commits.back().index;
+  size_t expected = h.model->writes_before(committed).size();
+  r.expect(h.device->writes.size() >= expected,
+           "device saw " + std::to_string(h.device->writes.size()) +
+               " writes, committed intervals hold " + std::to_string(expected));
+  r.expect(h.main_retired > 10000, "main retired " + std::to_string(h.main_retired));
+  r.detail = std::to_string(h.main_retired) + " retired, " + std::to_string(h.commits.size()) +
+             " commits, " + std::to_string(h.device->writes.size()) + " device writes, " +
+             std::to_string(h.device->pops.size()) + " pops";
+  take_errors(r, h);
+  return r;
+}
+
+// (c) RANDOM SINGLE-BIT FLIPS
+struct LatencyStats {
+  int min = 1 << 30, max = -1, count = 0;
+  void add(int latency) {
+    if (latency < min) min = latency;
+    if (latency > max) max = latency;
+    count++;
+  }
+};
+
+static LatencyStats latency_stats;
+
+static int measure_latency(Harness& h, const FaultRecord& f) {
+  for (uint64_t edge : h.err_edges)
+    if (edge > f.diverge_cycle) return int(edge - f.diverge_cycle);
+  return -1;
+}
+
+// Recoverable pattern: an inversion every 8 cycles from the first edge. Once the
+// main is released and 16 cycles have passed since the start, the pattern stops
+// at its next inversion to 0, or at once when the pin is 0. When the settle
+// cycle falls on an inversion, either reading of "at once" is accepted.
+static std::vector<uint64_t> recoverable_edges(uint64_t start, uint64_t release, bool edge_first) {
+  uint64_t settle = std::max(release, start + 16);
+  std::vector<uint64_t> edges;
+  uint64_t c = start;
+  for (; edge_first ? c <= settle : c < settle; c += 8) edges.push_back(c);
+  if (edges.size() % 2 == 1) edges.push_back(c);
+  return edges;
+}
+
+static std::string edge_text(const std::vector<uint64_t>& edges) {
+  std::string text = "{";
+  for (size_t i = 0; i < edges.size() && i < 8; i++) text += (i ? " " : "") + std::to_string(edges[i]);
+  if (edges.size() > 8) text += " ... (" + std::to_string(edges.size()) + ")";
+  return text + "}";
+}
+
+static Result test_faults(Mode mode) {
+  Result r;
+  const char* mode_name = mode == MODE_ROLLBACK ? "rollback" : "fail-silent";
+  int fault_number = 0;
+  for (int round = 0; round < args.rounds; round++)
+  for (int half = 0; half < 2; half++) {
+    for (int s = 0; s < NUM_FAULT_SLICES; s++) {
+      Harness h(options_for("basic"));
+      if (!h.ok()) {
+        r.expect(false, h.load_error());
+        return r;
+      }
+      reset_block(h);
+      h.configure_windows();
+      h.write_reg(reg::CKPT_TIMER, 700);
+      if (mode == MODE_ROLLBACK && !h.set_mode(MODE_ROLLBACK, 50000)) {
+        r.expect(false, "rollback mode not entered");
+        take_errors(r, h);
+        return r;
+      }
+      if (!wait_running(h)) {
+        r.expect(false, "main half does not run");
+        take_errors(r, h);
+        return r;
+      }
+      h.write_reg(reg::IRQ_ENABLE, 0x3);
+      h.run(1000 + (args.seed * 977 + fault_number * 131) % 2000);
+      fault_number++;
+      FaultPlan plan;
+      plan.earliest = h.cycle();
+      plan.main = half == 0;
+      plan.slice = Slice(s);
+      h.plan_fault(plan);
+      h.fault_window = true;
+      size_t edges_before = h.err_edges.size();
+      h.run_until(20000, [&] { return !h.faults.empty() && h.faults[0].diverge_cycle != 0; });
+      std::string name = std::string(plan.main ? "main " : "checker ") + SLICE_NAMES[s];
+      if (h.faults.empty() || !h.faults[0].diverge_cycle) {
+        r.expect(false, name + ": fault never reached a compared output");
+        continue;
+      }
+      const FaultRecord f = h.faults[0];
+      h.run(40);
+      int latency = measure_latency(h, f);
+      r.expect(h.err_edges.size() > edges_before, name + ": no error pin edge");
+      if (latency >= 0) latency_stats.add(latency);
+      r.expect(latency == PIN_LATENCY,
+               name + ": mismatch-to-pin latency " + std::to_string(latency) + " (expected 3)");
+      // the fault is seen in E = D+2, its IRQ_STATUS bit is set from E+1 and irq_o follows in E+2
+      bool irq_on_time = false;
+      for (uint64_t rise : h.irq_rises) irq_on_time |= rise == f.diverge_cycle + 4;
+      r.expect(irq_on_time, name + ": irq_o does not rise in D+4");
+
+      if (mode == MODE_FAIL_SILENT) {
+        r.expect(h.rst_req(), name + ": fail-silent raises the reset request");
+        if (h.rst_req_seen)
+          r.expect(h.rst_req_rise == f.diverge_cycle + PIN_LATENCY,
+                   name + ": reset request rose at D+" +
+                       std::to_string(int64_t(h.rst_req_rise - f.diverge_cycle)));
+        // fatal pattern: an inversion every 2 cycles until reset
+        std::vector<uint64_t> seen(h.err_edges.begin() + edges_before, h.err_edges.end());
+        std::vector<uint64_t> want;
+        for (uint64_t c = f.diverge_cycle + PIN_LATENCY; c < h.cycle(); c += 2) want.push_back(c);
+        r.expect(seen == want, name + ": error pin edges " + edge_text(seen) + ", expected " + edge_text(want));
+      } else {
+        size_t restores = h.restore_cycles.size();
+        h.run_until(5000, [&] { return h.main_restart_cycles.size() && h.main_restart_cycles.back() > f.diverge_cycle && h.restore_cycles.size(); });
+        r.expect(h.restore_cycles.size() > restores || !h.restore_cycles.empty(),
+                 name + ": no restore after the mismatch");
+        r.expect(!h.rst_req(), name + ": rollback mode must not request a reset");
+        r.expect((h.read_reg(reg::CNT_ROLLBACK) & 0xffff) == 1, name + ": CNT_ROLLBACK is 1");
+        r.expect((h.read_reg(reg::IRQ_STATUS) & 5) == 5, name + ": IRQ_RECOVERABLE and IRQ_RB_DONE set");
+        h.fault_window = false;
+        h.run(3000);
+        std::vector<uint64_t> seen(h.err_edges.begin() + edges_before, h.err_edges.end());
+        uint64_t release = 0;
+        for (uint64_t c : h.main_restart_cycles)
+          if (c > f.diverge_cycle && !release) release = c;
+        std::vector<uint64_t> want = recoverable_edges(f.diverge_cycle + PIN_LATENCY, release, false);
+        std::vector<uint64_t> other = recoverable_edges(f.diverge_cycle + PIN_LATENCY, release, true);
+        r.expect(release && (seen == want || seen == other),
+                 name + ": error pin edges " + edge_text(seen) + ", expected " + edge_text(want));
+        r.expect(!h.err(), name + ": error pin back to static after recovery");
+      }
+      for (size_t i = 0; i < h.errors.size() && i < 3; i++) r.failures.push_back(name + ": " + h.errors[i]);
+      std::printf("  %s %s: D=%" PRIu64 " bit %d latency %d\n", mode_name, name.c_str(),
+                  f.diverge_cycle, f.bit, latency);
+    }
+  }
+  return r;
+}
+
+// (d) ROLLBACK WITH A FULL LOG
+static Result test_rollback_full() {
+  Result r;
+  Harness h(options_for("fill"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 0);
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  // Slow streams keep the high-water checkpoint open, so stores fill the log.
+  h.main->set_stream_delay(600);
+  h.chk->set_stream_delay(600);
+  uint64_t stall_run = 0, stalls = h.main_tcm_stalls;
+  bool full = h.run_until(20000, [&] {
+    stall_run = h.main_tcm_stalls == stalls + 1 ? stall_run + 1 : 0;
+    stalls = h.main_tcm_stalls;
+    return stall_run > 20;
+  });
+  r.expect(full, "log never filled (no store stall seen)");
+  FaultPlan plan;
+  plan.earliest = h.cycle();
+  plan.main = false;
+  plan.slice = S_READY;
+  h.plan_fault(plan);
+  h.fault_window = true;
+  h.run(5);
+  uint64_t first_edge = 0;
+  h.run_until(100, [&] { return !h.err_edges.empty(); });
+  if (!h.err_edges.empty()) first_edge = h.err_edges.front();
+  r.expect(first_edge != 0, "no error pin edge");
+  bool restarted = h.run_until(3000, [&] {
+    return first_edge && !h.main_restart_cycles.empty() && h.main_restart_cycles.back() > first_edge &&
+           !h.restore_cycles.empty();
+  });
+  h.fault_window = false;
+  r.expect(restarted, "main never restarted after the rollback");
+  if (restarted) {
+    uint64_t cycles = h.main_restart_cycles.back() - first_edge;
+    std::printf("rollback with a full log: %" PRIu64 " cycles from the first pin edge to the restarted fetch (limit 1300)\n",
+                cycles);
+    r.expect(cycles <= 1300, "rollback took " + std::to_string(cycles) + " cycles");
+    r.detail = std::to_string(cycles) + " cycles";
+  }
+  h.run(2000);
+  take_errors(r, h);
+  return r;
+}
+
+// (e) LOGGING STALL
+static uint64_t cycles_to_retire(Mode mode, uint64_t count, Harness& h) {
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 0);
+  if (mode != MODE_FAIL_SILENT) h.set_mode(mode);
+  wait_running(h);
+  uint64_t start_cycle = h.cycle(), start = h.main_retired;
+  h.run_until(count * 4, [&] { return h.main_retired >= start + count; });
+  return h.cycle() - start_cycle;
+}
+
+static Result test_stall() {
+  Result r;
+  const uint64_t count = 30000;
+  Harness split(options_for("stores30"));
+  Harness rollback(options_for("stores30"));
+  if (!split.ok()) {
+    r.expect(false, split.load_error());
+    return r;
+  }
+  size_t stores = 0;
+  for (const Insn& insn : split.main_log.insns) stores += insn.store && in_tcm(insn.addr);
+  std::printf("  TCM stores are %.1f %% of the retired instructions\n",
+              100.0 * double(stores) / double(split.main_log.insns.size()));
+  uint64_t base = cycles_to_retire(MODE_SPLIT, count, split);
+  uint64_t logged = cycles_to_retire(MODE_ROLLBACK, count, rollback);
+  double percent = base ? 100.0 * (double(logged) - double(base)) / double(base) : 100.0;
+  std::printf("undo-logging stall: %.2f %% (%" PRIu64 " cycles against %" PRIu64 " in split mode, limit 3 %%)\n",
+              percent, logged, base);
+  r.expect(split.mode == MODE_SPLIT && rollback.mode == MODE_ROLLBACK, "modes entered");
+  r.expect(percent < 3.0, "stall " + std::to_string(percent) + " %");
+  r.detail = std::to_string(percent) + " %";
+  take_errors(r, split);
+  take_errors(r, rollback);
+  return r;
+}
+
+// (f) CORNER CASES
+static Result test_reset_mid_checkpoint() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 800);
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(h.run_until(20000, [&] { return h.commits.size() >= 2; }), "two commits");
+  size_t commits = h.commits.size();
+  uint32_t committed_seq = h.commits.empty() ? 0 : h.commits.back().seq;
+  r.expect(h.run_until(20000, [&] { return h.main->stream_pos() == 90; }), "next checkpoint streams");
+  h.run(4);
+  reset_block(h, 3);
+  h.mode = MODE_FAIL_SILENT;
+  h.device->writes.clear();
+  h.device->pops.clear();
+  h.model->restart();
+  h.main_max_index = 0;
+  h.run(300);
+  r.expect(h.commits.size() == commits, "no commit across the reset");
+  uint32_t status = h.read_reg(reg::STATUS);
+  int newest = (status >> 6) & 1;
+  uint32_t seq = h.read_reg(newest ? reg::SLOT1_SEQ : reg::SLOT0_SEQ);
+  r.expect(((status >> (4 + newest)) & 1) == 1, "newest slot valid after reset");
+  r.expect(seq == committed_seq, "newest valid slot after reset holds sequence " + std::to_string(seq) +
+                                     ", last commit was " + std::to_string(committed_seq));
+  uint32_t torn = h.read_reg(reg::CNT_TORN) & 0xffff;
+  r.expect(torn == 1, "CNT_TORN counts the slot written at reset, read " + std::to_string(torn));
+  // the next checkpoint takes the next number and goes to the torn slot
+  h.configure_windows();
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run_until(5000, [&] { return h.commits.size() > commits; });
+  r.expect(h.commits.size() > commits && h.commits.back().seq == committed_seq + 1,
+           "first checkpoint after reset continues the sequence");
+  take_errors(r, h);
+  return r;
+}
+
+static Result test_mismatch_in_rollback() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 700);
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  wait_running(h);
+  h.run(3000);
+  h.fault_window = true;
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  h.run_until(2000, [&] { return h.main_in_reset(); });
+  r.expect(h.main_in_reset(), "half reset asserted by the rollback");
+  // the comparator is re-armed at the latest when main_rst_no rises
+  h.run_until(2000, [&] { return !h.main_in_reset(); });
+  h.run(4);
+  FaultPlan second{h.cycle(), false, S_READY};
+  h.plan_fault(second);
+  h.run(60);
+  r.expect(h.faults.size() == 2, "second fault injected");
+  if (h.faults.size() == 2) {
+    uint64_t d = h.faults[1].diverge_cycle;
+    bool edge = false;
+    for (uint64_t e : h.err_edges) edge |= e == d + PIN_LATENCY;
+    r.expect(edge, "own pin edge at D+3 of the mismatch during rollback");
+    r.expect(h.rst_req(), "escalation to fail-silent raises the reset request");
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    r.expect(cause == 2, "FAULT_CAUSE is CAUSE_RB_MISMATCH, read " + std::to_string(cause));
+  }
+  return r;
+}
+
+// Lines of sigrok-cli's CAN decoder output in one annotation row that contain
+// the given text (every line when it is empty). The capture has one time unit
+// per clock at a nominal 1 MHz, so the bit rate is scaled by the same factor.
+static int sigrok_count(const std::string& vcd, int channel, int bit_clocks, const char* row,
+                        const char* what) {
+  std::string cmd = "sigrok-cli -I vcd -i " + vcd + " -P can:can_rx=rxd" + std::to_string(channel) +
+                    ":nominal_bitrate=" + std::to_string(1000000 / bit_clocks) + " -A can=" + row +
+                    " 2>/dev/null";
+  FILE* pipe = popen(cmd.c_str(), "r");
+  if (!pipe) return -1;
+  char line[512];
+  int count = 0;
+  while (std::fgets(line, sizeof line, pipe))
+    if (std::strstr(line, what)) count++;
+  int status = pclose(pipe);
+  return status == 0 ? count : -1;
+}
+
+static Result test_can_flag(Mode mode, int bit_clocks, bool last_eof_bit, const char* vcd) {
+  Result r;
+  HarnessOptions o = options_for("basic", vcd);
+  o.can_bit_clocks = bit_clocks;
+  Harness h(o);
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  if (bit_clocks != 80) {
+    uint32_t brp = bit_clocks / 16 - 1;
+    for (int c = 0; c < CAN_CHANNELS; c++)
+      h.write_reg(reg::CAN_BT0 + 4 * c, (3u << 16) | (3u << 12) | (6u << 8) | brp);
+  }
+  if (mode == MODE_ROLLBACK) r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  CanFrame frame{0x123, {0xde, 0xad, 0xbe, 0xef}};
+  uint64_t start = h.cycle() + 20 * bit_clocks;
+  for (int n = 0; n < 2; n++) {
+    h.main_can[0].queue(frame, start + n);
+    h.chk_can[0].queue(frame, start + n + STAGGER);
+  }
+  int ack_slot = 0;
+  size_t frame_bits = can_frame_bits(frame, &ack_slot).size();
+  // flip the checker copy's bit: the last EOF bit, or one in the data field
+  uint64_t flip_bit = last_eof_bit ? frame_bits - 1 : 30;
+  h.run_until(40 * bit_clocks, [&] { return h.chk_can[0].sending(); });
+  h.run(flip_bit * bit_clocks - 2);
+  h.chk_can[0].flip_next_bit();
+  h.fault_window = true;
+  h.run(300 * bit_clocks);
+  h.close_vcd();
+  r.expect(!h.disagree_cycles[0].empty(), "disagreement seen at the guardian inputs");
+  r.expect(!h.flag_starts[0].empty(), "guardian error flag on TXD");
+  if (!h.flag_starts[0].empty() && !h.flag_boundaries[0].empty()) {
+    int64_t offset = int64_t(h.flag_starts[0][0]) - int64_t(h.flag_boundaries[0][0]);
+    std::printf("  flag start %" PRId64 " cycles after the first bit boundary seen on RXD\n", offset);
+    r.expect(offset >= 0 && offset <= 4, "flag start offset " + std::to_string(offset));
+  }
+  r.expect(h.txd_violations == 0, "no disagreeing bit on TXD outside the flag");
+  if (mode == MODE_ROLLBACK) {
+    r.expect(h.can_node[0].received.size() >= 1, "the frame went out clean after the re-arm");
+  } else {
+    r.expect(h.rst_req(), "fail-silent CAN disagreement raises the reset request");
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    r.expect(cause == 9, "FAULT_CAUSE is CAUSE_CAN_FAILSILENT, read " + std::to_string(cause));
+  }
+  int frames = sigrok_count(args.out + "/" + vcd, 0, bit_clocks, "fields", "End of frame");
+  int warnings = sigrok_count(args.out + "/" + vcd, 0, bit_clocks, "warnings", "");
+  r.expect(frames >= 0, "sigrok-cli ran");
+  r.expect(frames == int(h.can_node[0].received.size()),
+           "sigrok read " + std::to_string(frames) + " frames, the bus carried " +
+               std::to_string(h.can_node[0].received.size()));
+  r.expect(warnings >= int(h.flag_starts[0].size()) && !h.flag_starts[0].empty(),
+           "sigrok flagged " + std::to_string(warnings) + " errors for " +
+               std::to_string(h.flag_starts[0].size()) + " guardian flags");
+  take_errors(r, h);
+  return r;
+}
+
+static Result test_split_to_lockstep_frame() {
+  Result r;
+  Harness h(options_for("basic", "split_switch.vcd"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_SPLIT), "split mode entered");
+  CanFrame frame{0x2a5, {1, 2, 3, 4, 5, 6, 7, 8}};
+  h.main_can[1].queue(frame, h.cycle() + 100);
+  h.chk_can[1].queue(frame, h.cycle() + 100 + STAGGER);
+  h.run_until(5000, [&] { return h.main_can[1].sending(); });
+  h.write_reg(reg::MODE, MODE_FAIL_SILENT);
+  h.run(20000);
+  h.close_vcd();
+  r.expect(h.can_node[1].received.size() == 1, "frame on the bus finished undisturbed");
+  r.expect((h.read_reg(reg::MODE) & 3) == MODE_FAIL_SILENT, "lockstep entered after the frame");
+  r.expect(h.err_edges.empty(), "no error across the switch");
+  take_errors(r, h);
+  return r;
+}
+
+// DESIGN REVIEW CASES
+static Result test_buffer_full() {
+  Result r;
+  Harness h(options_for("writes33"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  h.run(30000);
+  r.expect(h.commits.size() >= 3, "full buffer forces checkpoints");
+  size_t due = h.commits.empty() ? 0 : h.model->writes_before(h.commits.front().index).size();
+  r.expect(h.device->writes.size() >= due && h.device->writes.size() > 64,
+           std::to_string(h.device->writes.size()) + " writes released");
+  r.expect(h.err_edges.empty(), "no error");
+  r.detail = std::to_string(h.device->writes.size()) + " writes, " + std::to_string(h.commits.size()) + " commits";
+  take_errors(r, h);
+  return r;
+}
+
+static Result test_se_read_rollback() {
+  Result r;
+  HarnessOptions o = options_for("basic");
+  o.axi_max_delay = 60;
+  Harness h(o);
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  wait_running(h);
+  for (int round = 0; round < 3; round++) {
+    // a mismatch while the device holds a side-effecting read
+    size_t pops = h.device->pops.size();
+    h.run_until(40000, [&] { return h.device->pops.size() > pops; });
+    h.fault_window = true;
+    h.plan_fault({h.cycle(), false, S_RETIRE});
+    size_t restores = h.restore_cycles.size();
+    h.run_until(5000, [&] { return h.restore_cycles.size() > restores; });
+    r.expect(h.restore_cycles.size() > restores, "rollback " + std::to_string(round));
+    h.run(200);
+    h.fault_window = false;
+    h.run(3000);
+  }
+  size_t issued = h.model->fifo_reads_before(h.main_max_index);
+  r.expect(h.device->pops.size() <= issued + 1 && h.device->pops.size() + 1 >= issued,
+           "device popped " + std::to_string(h.device->pops.size()) + " times for " +
+               std::to_string(issued) + " reads of the program");
+  r.detail = std::to_string(h.device->pops.size()) + " pops";
+  take_errors(r, h);
+  return r;
+}
+
+static Result test_slot_upset(int bits) {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 3000);
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(h.slots_attached(), "slot RAMs reachable");
+  if (!h.slots_attached()) return r;
+  h.run_until(30000, [&] { return h.commits.size() >= 2; });
+  h.run(200);
+  const CommitRecord c = h.commits.back();
+  for (int b = 0; b < bits; b++) h.flip_slot_bit(c.slot, 7, 3 + 20 * b);
+  h.fault_window = true;
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  h.run(3000);
+  if (bits == 1) {
+    r.expect(!h.restore_cycles.empty(), "rollback restored the corrected slot");
+    r.expect((h.read_reg(reg::CNT_CORRECTED) & 0xffff) >= 1, "corrected word counted");
+    r.expect(!h.rst_req(), "no escalation");
+  } else {
+    r.expect(h.rst_req(), "uncorrectable committed slot escalates");
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    r.expect(cause == 4, "FAULT_CAUSE is CAUSE_NO_SLOT, read " + std::to_string(cause));
+  }
+  take_errors(r, h);
+  return r;
+}
+
+static Result test_high_water() {
+  Result r;
+  Harness h(options_for("fill"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  // Stores are accepted in every cycle up to the high-water snapshot, then a
+  // rollback goes back to exactly that checkpoint.
+  size_t commits = h.commits.size();
+  r.expect(h.run_until(20000, [&] { return h.commits.size() > commits; }), "high-water checkpoint committed");
+  h.fault_window = true;
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  size_t restores = h.restore_cycles.size();
+  r.expect(h.run_until(3000, [&] { return h.restore_cycles.size() > restores; }), "rollback restored");
+  h.run(300);
+  h.fault_window = false;
+  h.run(2000);
+  take_errors(r, h);
+  return r;
+}
+
+static Result test_can_after_entry() {
+  Result r;
+  Harness h(options_for("basic", "can_entry.vcd"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_SPLIT), "split mode entered");
+  r.expect(h.set_mode(MODE_ROLLBACK), "lockstep with rollback entered");
+  // a flipped main TX bit in the first frame after the entry is gated and flagged
+  CanFrame frame{0x155, {0x12, 0x34}};
+  h.main_can[2].queue(frame, h.cycle());
+  h.chk_can[2].queue(frame, h.cycle() + STAGGER);
+  h.main_can[2].flip_next_bit();
+  h.fault_window = true;
+  h.run(400 * 80);
+  h.close_vcd();
+  r.expect(!h.flag_starts[2].empty(), "error flag after the disagreement");
+  r.expect(h.txd_violations == 0, "no disagreeing bit on TXD");
+  r.expect(h.can_node[2].received.size() >= 1, "frame sent clean after the re-arm");
+  take_errors(r, h);
+  return r;
+}
+
+// (g) RESET IN MID-TRAFFIC
+static Result test_reset_traffic() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  for (int round = 0; round < 3; round++) {
+    reset_block(h, 4 + round);
+    h.restart_program();
+    bool err = false;
+    uint32_t id = h.read_reg(reg::ID, &err);
+    r.expect(id == reg::ID_VALUE && !err, "ID read in the first cycle after reset " + std::to_string(round));
+    r.expect((h.read_reg(reg::MODE) & 3) == MODE_FAIL_SILENT, "fail-silent after reset");
+    h.mode = MODE_FAIL_SILENT;
+    h.configure_windows();
+    h.write_reg(reg::CKPT_TIMER, 900);
+    if (round == 1) h.set_mode(MODE_ROLLBACK);
+    wait_running(h);
+    h.run_until(20000, [&] { return h.device->outputs().aw_ready && h.main->outputs().axi.aw_valid; });
+    h.run(1 + round);
+  }
+  r.expect(h.err_edges.empty() || h.err_edges.size() % 2 == 0, "no error pin activity from resets");
+  r.expect(!h.rst_req(), "no reset request from resets");
+  take_errors(r, h);
+  return r;
+}
+
+// HARNESS SELF-CHECK
+// The wire stand-in runs both halves in split mode, so the core replay, the
+// models, the scoreboards and the sigrok path are checked without the block.
+static Result test_selftest() {
+  Result r;
+  HarnessOptions o = options_for("basic", "selftest.vcd");
+  o.loopback = true;
+  Harness h(o);
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  h.mode = MODE_SPLIT;
+  reset_block(h);
+  h.run(2);
+  for (int c = 0; c < CAN_CHANNELS; c++) {
+    CanFrame frame{uint32_t(0x100 + c), {uint8_t(c), 0x55, 0xaa, 0x0f, 0xf0}};
+    h.main_can[c].queue(frame, 1000 + 300 * c);
+    h.chk_can[c].queue(frame, 1000 + 300 * c + STAGGER);
+    h.main_can[c].queue(frame, 1000 + 300 * c);
+    h.chk_can[c].queue(frame, 1000 + 300 * c + STAGGER);
+  }
+  // one checkpoint and a rollback to it through the core port protocol
+  h.loopback().plan(20000, 26000, &h.tcm.mem);
+  h.run(60000);
+  h.close_vcd();
+  r.expect(h.restore_cycles.size() == 1, "restore taken by the main half");
+  r.expect(h.main_restart_cycles.size() == 2, "main restarted after the restore");
+  r.expect(h.main_rst_rise != 0, "main reset released");
+  r.expect(h.main_retired > 20000, "main retired " + std::to_string(h.main_retired));
+  std::string t = h.model->check_tcm(h.tcm.mem, h.main->index());
+  r.expect(t.empty(), t);
+  // the stand-in has no commit buffer, so the rolled-back interval's writes and pops repeat
+  size_t expected_writes = h.model->writes_before(h.main->index()).size();
+  r.expect(h.device->writes.size() > expected_writes, "device writes " + std::to_string(h.device->writes.size()));
+  for (int c = 0; c < CAN_CHANNELS; c++) {
+    r.expect(h.can_node[c].received.size() == 2, "channel " + std::to_string(c) + " frames on the bus " +
+                                                    std::to_string(h.can_node[c].received.size()));
+    int frames = sigrok_count(args.out + "/selftest.vcd", c, 80, "fields", "End of frame");
+    int warnings = sigrok_count(args.out + "/selftest.vcd", c, 80, "warnings", "");
+    r.expect(warnings == 0, "sigrok warnings on a clean bus: " + std::to_string(warnings));
+    r.expect(frames == 2, "sigrok read " + std::to_string(frames) + " frames on channel " + std::to_string(c));
+  }
+  r.detail = std::to_string(h.main_retired) + " retired, " + std::to_string(h.device->writes.size()) +
+             " device writes, " + std::to_string(h.device->pops.size()) + " pops";
+  // The stand-in has no read record and passes late B responses through, so the
+  // scoreboard must flag the re-executed reads, and only those and the late responses.
+  int repeats = 0;
+  for (const std::string& e : h.errors) {
+    if (e.find("re-executed side-effecting read") != std::string::npos) repeats++;
+    else if (e.find("side-effecting read") != std::string::npos) continue;
+    else if (e.find("B without a write") == std::string::npos && e.find("R without a read") == std::string::npos)
+      r.expect(false, e);
+  }
+  r.expect(repeats > 0, "a side-effecting read repeated by the stand-in is flagged");
+  return r;
+}
+
+// A short run that prints the fault registers, for reading a failure
+static Result test_probe() {
+  Result r;
+  Harness h(options_for(args.program.empty() ? "basic" : args.program));
+  reset_block(h);
+  h.run(args.probe_cycles);
+  std::printf("  STATUS %08x FAULT_CAUSE %x CNT_MISMATCH %u CNT_ROLLBACK %u CNT_COMMIT %u IRQ_STATUS %03x\n",
+              h.read_reg(reg::STATUS), h.read_reg(reg::FAULT_CAUSE), h.read_reg(reg::CNT_MISMATCH),
+              h.read_reg(reg::CNT_ROLLBACK), h.read_reg(reg::CNT_COMMIT), h.read_reg(reg::IRQ_STATUS));
+  std::printf("  err edges:");
+  for (size_t i = 0; i < h.err_edges.size() && i < 10; i++) std::printf(" %" PRIu64, h.err_edges[i]);
+  std::printf("\n  main retired %" PRIu64 "\n", h.main_retired);
+  take_errors(r, h);
+  return r;
+}
+
+// MAIN
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    auto value = [&](const char* key) -> const char* {
+      size_t n = std::strlen(key);
+      return a.compare(0, n, key) == 0 ? a.c_str() + n : nullptr;
+    };
+    if (const char* v = value("+test=")) args.test = v;
+    if (const char* v = value("+progs=")) args.progs = v;
+    if (const char* v = value("+out=")) args.out = v;
+    if (const char* v = value("+seed=")) args.seed = std::strtoull(v, nullptr, 0);
+    if (const char* v = value("+rounds=")) args.rounds = std::atoi(v);
+    if (const char* v = value("+program=")) args.program = v;
+    if (const char* v = value("+cycles=")) args.probe_cycles = std::strtoull(v, nullptr, 0);
+    if (const char* v = value("+slot0=")) args.slot[0] = v;
+    if (const char* v = value("+slot1=")) args.slot[1] = v;
+  }
+  if (args.out.empty()) args.out = args.progs;
+
+  std::map<std::string, std::function<Result()>> tests = {
+      {"apb", test_apb},
+      {"lockstep", test_lockstep_clean},
+      {"lockstep_failsilent", test_lockstep_failsilent},
+      {"faults_rollback", [] { return test_faults(MODE_ROLLBACK); }},
+      {"faults_failsilent", [] { return test_faults(MODE_FAIL_SILENT); }},
+      {"rollback_full", test_rollback_full},
+      {"stall", test_stall},
+      {"reset_mid_ckpt", test_reset_mid_checkpoint},
+      {"mismatch_in_rollback", test_mismatch_in_rollback},
+      {"can_1m", [] { return test_can_flag(MODE_ROLLBACK, 80, false, "can_1m.vcd"); }},
+      {"can_500k", [] { return test_can_flag(MODE_ROLLBACK, 160, false, "can_500k.vcd"); }},
+      {"can_125k", [] { return test_can_flag(MODE_ROLLBACK, 640, false, "can_125k.vcd"); }},
+      {"can_eof_last_bit", [] { return test_can_flag(MODE_ROLLBACK, 80, true, "can_eof.vcd"); }},
+      {"can_failsilent", [] { return test_can_flag(MODE_FAIL_SILENT, 80, false, "can_fs.vcd"); }},
+      {"split_to_lockstep", test_split_to_lockstep_frame},
+      {"reset_traffic", test_reset_traffic},
+      {"selftest", test_selftest},
+      {"probe", test_probe},
+      {"buffer_full", test_buffer_full},
+      {"high_water", test_high_water},
+      {"can_after_entry", test_can_after_entry},
+      {"se_read_rollback", test_se_read_rollback},
+      {"slot_upset_single", [] { return test_slot_upset(1); }},
+      {"slot_upset_double", [] { return test_slot_upset(2); }},
+  };
+  auto it = tests.find(args.test);
+  if (it == tests.end()) {
+    std::printf("top/%s: FAIL unknown test\n", args.test.c_str());
+    return 1;
+  }
+  Result r = it->second();
+  if (args.test.compare(0, 6, "faults") == 0 && latency_stats.count)
+    std::printf("mismatch-to-pin latency: min %d max %d cycles over %d faults\n", latency_stats.min,
+                latency_stats.max, latency_stats.count);
+  else if (args.test.compare(0, 6, "faults") == 0)
+    std::printf("mismatch-to-pin latency: no fault reached the pin\n");
+  bool pass = r.failures.empty();
+  std::printf("top/%s: %s%s%s\n", args.test.c_str(), pass ? "PASS" : "FAIL",
+              r.detail.empty() ? "" : " ", r.detail.c_str());
+  return pass ? 0 : 1;
+}

@@ -1,0 +1,73 @@
+TOP_BUILD ?= build/top
+TOP_SEED ?= 1
+TOP_INSNS ?= 100000
+# Slot RAM arrays for the CRC check, as paths below flm_top (u_ckpt.u_slot0.mem). When
+# empty, the two 128 x 72 arrays with "slot" in their path are used.
+TOP_SLOT0 ?=
+TOP_SLOT1 ?=
+TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent rollback_full stall \
+  reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent \
+  split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \
+  slot_upset_double reset_traffic
+
+TOP_CASES := dv/tests/cases
+TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
+TOP_PROG_DIR := $(TOP_BUILD)/progs
+TOP_PROG_OUT := $(foreach p,$(TOP_PROGS),$(TOP_PROG_DIR)/$(p).log $(TOP_PROG_DIR)/$(p).bin)
+TOP_RTL := $(if $(wildcard rtl/flm_top.f),-f rtl/flm_top.f,rtl/flm_pkg.sv rtl/flm_top.sv)
+TOP_CPP := $(wildcard dv/top/*.cpp)
+TOP_BIN := $(TOP_BUILD)/obj/tb_top
+
+TOP_RISCV_CC ?= riscv64-unknown-elf-gcc
+TOP_RISCV_OBJCOPY ?= riscv64-unknown-elf-objcopy
+TOP_SPIKE ?= spike
+# TCM at 0x8000_0000 and peripherals at 0x4000_0000, as in the linker script
+TOP_SPIKE_MEM := -m0x80000000:0x40000,0x40000000:0x10000
+
+.PHONY: top-progs top-build top-test top-selftest
+.SECONDARY: $(foreach p,$(TOP_PROGS),$(TOP_PROG_DIR)/$(p).elf)
+
+$(TOP_PROG_DIR)/%.elf: $(TOP_CASES)/%.S $(TOP_CASES)/link.ld
+	@mkdir -p $(@D)
+	$(TOP_RISCV_CC) -march=rv64im -mabi=lp64 -nostdlib -nostartfiles -Wl,--no-warn-rwx-segments \
+	  -T $(TOP_CASES)/link.ld -o $@ $<
+
+$(TOP_PROG_DIR)/%.bin: $(TOP_PROG_DIR)/%.elf
+	$(TOP_RISCV_OBJCOPY) -O binary $< $@
+
+$(TOP_PROG_DIR)/%.log: $(TOP_PROG_DIR)/%.elf
+	$(TOP_SPIKE) --isa=rv64im $(TOP_SPIKE_MEM) --instructions=$(TOP_INSNS) --log-commits $< 2> $@
+
+top-progs: $(TOP_PROG_OUT)
+
+$(TOP_BUILD)/pkg_regs.h: rtl/flm_pkg.sv dv/top/pkg_regs.sh
+	@mkdir -p $(@D)
+	sh dv/top/pkg_regs.sh $< > $@
+
+$(TOP_BIN): $(TOP_CPP) $(wildcard dv/top/*.h) dv/top/top.vlt $(TOP_BUILD)/pkg_regs.h \
+  $(wildcard rtl/*.sv rtl/*.f)
+	verilator --cc --exe --build --assert --vpi -j 2 -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	  --top-module flm_top --Mdir $(TOP_BUILD)/obj -o tb_top \
+	  $(TOP_RTL) dv/top/top.vlt $(TOP_CPP) \
+	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/$(TOP_BUILD) -I$(CURDIR)/include" \
+	  -LDFLAGS "-lz"
+
+top-build: $(TOP_BIN) top-progs
+
+top-test: top-build
+	@pass=0; fail=0; \
+	for t in $(TOP_TESTS); do \
+	  ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$(TOP_SEED) \
+	    $(if $(TOP_SLOT0),+slot0=$(TOP_SLOT0) +slot1=$(TOP_SLOT1)) > $(TOP_BUILD)/$$t.txt 2>&1; \
+	  grep -E '^(mismatch-to-pin|rollback with|undo-logging)' $(TOP_BUILD)/$$t.txt; \
+	  line=$$(grep "^top/$$t:" $(TOP_BUILD)/$$t.txt | tail -1); \
+	  if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
+	  echo "$$line"; \
+	  case "$$line" in *": PASS"*) pass=$$((pass + 1));; *) fail=$$((fail + 1));; esac; \
+	done; \
+	echo "top: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# The harness against a stand-in of wires, without the block
+top-selftest: top-build
+	./$(TOP_BIN) +test=selftest +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$(TOP_SEED)

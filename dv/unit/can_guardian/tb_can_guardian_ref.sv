@@ -1,0 +1,239 @@
+// Reference model of one guardian channel, timed in clocks from its own bit start.
+// Behavioural model: state moves with blocking assignments and outputs with nonblocking ones.
+// verilator lint_off BLKSEQ
+module tb_can_guardian_ref
+  import flm_pkg::*;
+#(
+  parameter int Stagger = 2
+) (
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  input  flm_mode_e          mode_i,
+  input  logic               clear_i,
+  input  logic               fatal_i,
+  input  can_timing_t        timing_i,
+  input  logic        [31:0] ftti_i,
+  input  logic               inject_i,
+  input  logic               main_tx_i,
+  input  logic               chk_tx_i,
+  input  logic               rxd_i,
+  output logic               txd_o,
+  output logic               disagree_o,
+  output logic               repeat_o,
+  output logic               mask_o,
+  output logic               bus_idle_o,
+  output logic               armed_o,
+  output logic               st_detect_o,
+  output logic               st_raw_o,
+  output logic               restart_o,
+  output logic               bit_start_o,  // this cycle is the first clock of a bit
+  output int                 state_o
+);
+
+  localparam int Split = 0;
+  localparam int Armed = 1;
+  localparam int Blocked = 2;
+  localparam int Flag = 3;
+  localparam int Delim = 4;
+  localparam int Held = 5;
+  localparam int Restart = 6;
+  localparam int Silent = 7;
+
+  // bit timing, all in clocks or quanta
+  int clock_in_bit;
+  int sample_quantum;
+  int quanta_in_bit;
+  bit synced;
+  bit sampled;
+  int recessive_bits;
+  bit idle;
+  bit rx_prev;
+  bit txd_prev;
+  bit boundary;
+
+  // guardian
+  int state;
+  int bits_done;
+  int restart_wait;
+  bit recovering;
+  longint window;
+  bit [Stagger-1:0] main_line;
+
+  function automatic bit predicted_txd(int st, bit main_delayed, bit chk);
+    if (st == Split) return main_delayed;
+    if (st == Armed) return main_delayed || chk;
+    if (st == Flag) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  assign txd_o = predicted_txd(state, main_line[Stagger-1], chk_tx_i);
+  assign state_o = state;
+  assign bus_idle_o = idle;
+  assign armed_o = state == Armed;
+  assign mask_o = recovering;
+  assign bit_start_o = boundary;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    int tq;
+    int quantum;
+    bit quantum_last_clock;
+    bit fall;
+    bit early;
+    int error;
+    int jump;
+    bit eligible;
+    bit act;
+    bit restart_bit;
+    bit sample_now;
+    bit bit_over;
+    bit next_boundary;
+    bit lockstep;
+    bit disagree_now;
+    bit main_delayed;
+    int next_state;
+    bit txd_now;
+    if (!rst_ni) begin
+      clock_in_bit = 0;
+      sample_quantum = 127;
+      quanta_in_bit = 1;
+      synced = 0;
+      sampled = 1;
+      recessive_bits = 0;
+      idle = 0;
+      rx_prev = 1;
+      txd_prev = 1;
+      boundary = 0;
+      state = Held;
+      bits_done = 0;
+      restart_wait = 0;
+      recovering = 0;
+      window = 0;
+      main_line = '1;
+      disagree_o <= 0;
+      repeat_o <= 0;
+      restart_o <= 0;
+      st_detect_o <= 0;
+      st_raw_o <= 0;
+    end else begin
+      main_delayed = main_line[Stagger-1];
+      txd_now = predicted_txd(state, main_delayed, chk_tx_i);
+
+      // BIT TIMING
+      tq = int'(timing_i.brp) + 1;
+      jump = int'(timing_i.sjw) + 1;
+      quantum = clock_in_bit / tq;
+      quantum_last_clock = (clock_in_bit % tq) == tq - 1;
+      fall = rx_prev && !rxd_i;
+      early = quantum <= sample_quantum;
+      error = early ? quantum : quanta_in_bit - quantum;
+      eligible = fall && !idle && !synced && sampled;
+      act = eligible && quantum != 0 && !(early && !txd_prev);
+      restart_bit = (fall && idle) || (act && error <= jump);
+      if (act && error > jump) begin
+        if (early) begin
+          sample_quantum += jump;
+          quanta_in_bit += jump;
+        end else begin
+          quanta_in_bit -= jump;
+        end
+      end
+      sample_now = quantum_last_clock && quantum == sample_quantum && !restart_bit;
+      bit_over = quantum_last_clock && quantum >= quanta_in_bit - 1;
+      next_boundary = restart_bit || bit_over;
+
+      if (sample_now) begin
+        synced = 0;
+        sampled = rxd_i;
+        recessive_bits = rxd_i ? ((recessive_bits < 11) ? recessive_bits + 1 : 11) : 0;
+      end
+      if ((fall && idle) || eligible) synced = 1;
+      if (fall) recessive_bits = 0;
+
+      // GUARDIAN
+      lockstep = mode_i != MODE_SPLIT;
+      disagree_now = state == Armed && lockstep && (main_delayed != chk_tx_i);
+      disagree_o <= disagree_now;
+      repeat_o <= disagree_now && window > 0;
+      st_raw_o <= main_delayed ^ chk_tx_i;
+      st_detect_o <= main_delayed ^ chk_tx_i ^ inject_i;
+      if (window > 0) window--;
+      next_state = state;
+      case (state)
+        Split: begin
+          recovering = 0;
+          if (fatal_i) next_state = next_boundary ? Silent : Split;
+          else if (lockstep) next_state = idle ? Armed : Held;
+        end
+        Armed: begin
+          if (disagree_now) begin
+            next_state = next_boundary ? Flag : Blocked;
+            bits_done  = 0;
+            recovering = 1;
+          end else if (fatal_i) next_state = next_boundary ? Silent : Armed;
+          else if (!lockstep) next_state = Split;
+        end
+        Blocked: if (next_boundary) next_state = Flag;
+        Flag:
+        if (next_boundary) begin
+          bits_done++;
+          if (bits_done == 6) begin
+            next_state = Delim;
+            bits_done  = 0;
+          end
+        end
+        Delim:
+        if (next_boundary) begin
+          bits_done++;
+          if (bits_done == 8) begin
+            bits_done = 0;
+            if (fatal_i || mode_i == MODE_FAIL_SILENT) next_state = Silent;
+            else if (!lockstep) next_state = Split;
+            else next_state = Held;
+          end
+        end
+        Held: begin
+          if (fatal_i) next_state = Silent;
+          else if (!lockstep) next_state = Split;
+          else if (idle) begin
+            next_state   = recovering ? Restart : Armed;
+            restart_wait = 0;
+          end
+        end
+        Restart: begin
+          restart_wait++;
+          if (fatal_i) next_state = Silent;
+          else if (!lockstep) next_state = Split;
+          else if (restart_wait == Stagger + 2) begin
+            next_state = Armed;
+            recovering = 0;
+            window = longint'(ftti_i);
+          end
+        end
+        default: next_state = Silent;
+      endcase
+      if (clear_i && lockstep && !fatal_i && state != Silent && state != Split) begin
+        next_state = idle ? Armed : Held;
+        bits_done = 0;
+        recovering = 0;
+        window = 0;
+      end
+      restart_o <= state == Held && next_state == Restart;
+      state = next_state;
+
+      // advance the bit clock
+      if (next_boundary) begin
+        clock_in_bit   = 0;
+        sample_quantum = int'(timing_i.prop) + int'(timing_i.phase1) + 2;
+        quanta_in_bit  = sample_quantum + int'(timing_i.phase2) + 2;
+      end else begin
+        clock_in_bit++;
+      end
+      boundary = next_boundary;
+      idle = recessive_bits == 11;
+      rx_prev = rxd_i;
+      txd_prev = txd_now;
+      main_line = {main_line[Stagger-2:0], main_tx_i};
+    end
+  end
+
+endmodule

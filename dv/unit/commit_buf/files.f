@@ -1,0 +1,7 @@
+rtl/flm_pkg.sv
+rtl/flm_ram_1r1w.sv
+rtl/flm_cb_write.sv
+rtl/flm_cb_read.sv
+rtl/flm_can_bridge.sv
+rtl/flm_commit_buf.sv
+dv/unit/commit_buf/tb_commit_buf.sv

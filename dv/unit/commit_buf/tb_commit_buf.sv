@@ -1,0 +1,1290 @@
+// Unit testbench of the output commit buffer and the CAN register bridge.
+// Lint reports the members of the transaction classes as unused, the clocked model
+// process updates its own variables with blocking assignments on purpose, and the
+// classes live in this file.
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off BLKSEQ
+// verilator lint_off DECLFILENAME
+// verilator lint_off PROCASSINIT
+module tb_commit_buf;
+  import flm_pkg::*;
+
+  localparam longint unsigned Watchdog = 400000;
+  localparam logic [31:0] MemBase = 32'h1000_0000;
+  localparam logic [31:0] SeBase = 32'h5000_0000;
+  localparam logic [31:0] SeMask = 32'hFFFF_F000;
+  localparam logic [31:0] CanBase = 32'h4001_0000;
+  localparam int unsigned Writes = FLM_CFG_DEFAULT.cb_writes;
+  localparam int unsigned MaxBurst = FLM_CFG_DEFAULT.cb_max_burst;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  flm_mode_e mode;
+  flm_regcfg_t cfg;
+  logic log_snap;
+  logic ckpt_commit;
+  logic [31:0] ckpt_commit_seq;
+  logic rb_start;
+  logic rb_done;
+  logic [31:0] rb_restored_seq;
+  logic fatal;
+  logic mismatch;
+  axi_req_t main_req;
+  axi_rsp_t main_rsp;
+  axi_req_t bus_req;
+  axi_rsp_t bus_rsp;
+  can_reg_req_t can_req;
+  can_reg_rsp_t can_rsp;
+  logic cb_ckpt_req;
+  logic cb_bus_err;
+  logic irq_mask;
+
+  flm_commit_buf u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .mode_i           (mode),
+    .cfg_i            (cfg),
+    .log_snap_i       (log_snap),
+    .ckpt_commit_i    (ckpt_commit),
+    .ckpt_commit_seq_i(ckpt_commit_seq),
+    .rb_start_i       (rb_start),
+    .rb_done_i        (rb_done),
+    .rb_restored_seq_i(rb_restored_seq),
+    .fatal_i          (fatal),
+    .mismatch_i       (mismatch),
+    .main_axi_req_i   (main_req),
+    .main_axi_rsp_o   (main_rsp),
+    .axi_req_o        (bus_req),
+    .axi_rsp_i        (bus_rsp),
+    .main_can_reg_o   (can_req),
+    .main_can_reg_i   (can_rsp),
+    .cb_ckpt_req_o    (cb_ckpt_req),
+    .cb_bus_err_o     (cb_bus_err),
+    .irq_mask_o       (irq_mask)
+  );
+
+  // TRANSACTIONS
+  class Wr;
+    int uid;
+    bit [3:0] id;
+    bit [31:0] addr;
+    int len;
+    bit [63:0] data[];
+    bit [7:0] strb[];
+    bit long_burst;
+    bit can;
+    int interval;
+    longint done_cycle;
+    bit committed;
+    int w_sent;
+    int w_seen;
+    bit w_ahead;
+    int aw_delay;
+    bit bus_b;
+    bit [1:0] bus_resp;
+    longint rel_cycle;
+  endclass
+
+  class Rd;
+    int uid;
+    bit [3:0] id;
+    bit [31:0] addr;
+    int len;
+    bit [63:0] expect_data[];
+    bit check;
+    bit se;
+    bit can;
+    bit presented;
+    int beat;
+  endclass
+
+  // SCOREBOARD
+  int errors = 0;
+  int passed = 0;
+  int failed = 0;
+  longint unsigned cycle = 0;
+  int uid_next = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic bit in_can(bit [31:0] addr);
+    return addr[31:16] == CanBase[31:16];
+  endfunction
+
+  function automatic bit in_se(bit [31:0] addr);
+    return (addr & SeMask) == (SeBase & SeMask);
+  endfunction
+
+  function automatic bit [63:0] init_word(bit [31:0] addr);
+    return {addr ^ 32'hA5A5_0F0F, ~addr};
+  endfunction
+
+  function automatic bit [63:0] can_word(bit [11:0] addr);
+    return {52'hCAB0_0000_0000_0, addr};
+  endfunction
+
+  bit [63:0] bus_mem[bit [31:0]];
+  bit [63:0] arch_mem[bit [31:0]];
+  int device_reads = 0;
+  int can_writes = 0;
+  int stat_released = 0;
+  int stat_read_beats = 0;
+  int stat_read_all = 0;
+  int stat_snap_accept = 0;
+  bit seen_full = 1'b0;  // AW stalled for room with a checkpoint requested
+  int stat_main_b = 0;
+  int stat_bus_err = 0;
+
+  function automatic bit [63:0] mem_read(ref bit [63:0] mem[bit [31:0]], input bit [31:0] addr);
+    bit [31:0] key = {addr[31:3], 3'b0};
+    return mem.exists(key) ? mem[key] : init_word(key);
+  endfunction
+
+  function automatic void mem_write(ref bit [63:0] mem[bit [31:0]], input bit [31:0] addr,
+                                    input bit [63:0] data, input bit [7:0] strb);
+    bit [31:0] key = {addr[31:3], 3'b0};
+    bit [63:0] word = mem.exists(key) ? mem[key] : init_word(key);
+    for (int b = 0; b < 8; b++) if (strb[b]) word[b*8+:8] = data[b*8+:8];
+    mem[key] = word;
+  endfunction
+
+  // Expected order of writes leaving the buffer, oldest first, committed or not
+  Wr exp_release[$];
+  // Writes on the bus whose W beats are still coming
+  Wr bus_w_list[$];
+  // Writes waiting for their B at the main, in acceptance order
+  Wr exp_b[$];
+  // Released writes waiting for their bus B
+  Wr bus_b_wait[$];
+  // Outstanding reads of the main per ID
+  Rd rd_out[16][$];
+
+  int cur_interval = 0;
+  int snapped_interval = -1;
+  int committed_interval = -1;
+  int committed_seq = 0;
+  int beats_owed = 0;
+
+  // STIMULUS KNOBS
+  int p_aw = 30;
+  int p_ar = 20;
+  int p_bready = 80;
+  int p_rready = 80;
+  int p_awready = 80;
+  int p_wready = 80;
+  int p_arready = 80;
+  int p_bresp_err = 0;
+  int b_delay_max = 6;
+  int r_delay_max = 6;
+  int gen_enable = 0;
+  int can_share = 0;
+  int id_max = 3;
+  int len_max = 3;
+  int long_share = 0;
+  bit ckpt_auto = 1'b1;
+  int ckpt_timer = 60;
+  int stream_min = 4;
+  int stream_max = 30;
+  bit hold_ar_ready = 1'b0;
+  bit hold_r = 1'b0;
+
+  // MAIN MASTER
+  Wr aw_todo[$];
+  Wr w_todo[$];
+  Rd ar_todo[$];
+  bit master_reset = 1'b0;
+
+  function automatic Wr new_write(bit [31:0] addr, int len, bit [3:0] id);
+    Wr w = new();
+    w.uid  = uid_next++;
+    w.id   = id;
+    w.addr = addr;
+    w.len  = len;
+    w.data = new[len + 1];
+    w.strb = new[len + 1];
+    foreach (w.data[i]) begin
+      w.data[i] = {$urandom(), $urandom()};
+      w.strb[i] = ($urandom_range(0, 3) == 0) ? 8'($urandom()) : 8'hFF;
+    end
+    w.long_burst = len >= MaxBurst;
+    w.can = in_can(addr);
+    w.aw_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
+    return w;
+  endfunction
+
+  function automatic Rd new_read(bit [31:0] addr, int len, bit [3:0] id);
+    Rd r = new();
+    r.uid = uid_next++;
+    r.id = id;
+    r.addr = addr;
+    r.len = len;
+    r.se = in_se(addr) && mode == MODE_ROLLBACK;
+    r.can = in_can(addr);
+    r.expect_data = new[len + 1];
+    return r;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return int'($urandom_range(low, high));
+  endfunction
+
+  function automatic bit [31:0] can_addr();
+    return CanBase + 32'(pick(0, 63) * 8);
+  endfunction
+
+  function automatic bit [31:0] rand_addr(int len, int pages = 4);
+    int page = $urandom_range(0, pages - 1);
+    int slot = $urandom_range(0, 15 - (len > 15 ? 15 : len));
+    return MemBase + page * 4096 + slot * 8;
+  endfunction
+
+  function automatic void push_write(Wr w);
+    aw_todo.push_back(w);
+    w_todo.push_back(w);
+  endfunction
+
+  function automatic void push_read(Rd r);
+    ar_todo.push_back(r);
+  endfunction
+
+  function automatic void random_traffic();
+    if (gen_enable == 0 || master_reset) return;
+    if (aw_todo.size() < 4 && $urandom_range(0, 99) < p_aw) begin
+      int len = chance(long_share) ? pick(MaxBurst, MaxBurst + 3) : pick(0, len_max);
+      bit [31:0] addr = chance(can_share) ? can_addr() : rand_addr(len);
+      push_write(new_write(addr, len, 4'($urandom_range(0, id_max))));
+    end
+    if (ar_todo.size() < 4 && $urandom_range(0, 99) < p_ar) begin
+      int len = pick(0, len_max);
+      bit [31:0] addr = chance(can_share) ? can_addr() : rand_addr(len, 8);
+      push_read(new_read(addr, len, 4'($urandom_range(0, id_max))));
+    end
+  endfunction
+
+  // Drive the next AW, W and AR of the main once the previous one has been taken.
+  function automatic void drive_main(bit aw_hs, bit w_hs, bit ar_hs);
+    random_traffic();
+    if (aw_hs || !main_req.aw_valid) begin
+      main_req.aw_valid <= 1'b0;
+      if (aw_todo.size() != 0) begin
+        if (aw_todo[0].aw_delay > 0) begin
+          aw_todo[0].aw_delay--;
+        end else begin
+          main_req.aw_valid <= 1'b1;
+          main_req.aw.id <= aw_todo[0].id;
+          main_req.aw.addr <= aw_todo[0].addr;
+          main_req.aw.len <= 8'(aw_todo[0].len);
+          main_req.aw.size <= 3'd3;
+          main_req.aw.burst <= AXI_BURST_INCR;
+          main_req.aw.lock <= 1'b0;
+          main_req.aw.cache <= 4'd2;
+          main_req.aw.prot <= 3'd0;
+          main_req.aw.qos <= 4'd0;
+        end
+      end
+    end
+    if (w_hs || !main_req.w_valid) begin
+      main_req.w_valid <= 1'b0;
+      if (w_todo.size() != 0 && chance(75)) begin
+        main_req.w_valid <= 1'b1;
+        main_req.w.data  <= w_todo[0].data[w_todo[0].w_sent];
+        main_req.w.strb  <= w_todo[0].strb[w_todo[0].w_sent];
+        main_req.w.last  <= w_todo[0].w_sent == w_todo[0].len;
+      end
+    end
+    if (ar_hs || !main_req.ar_valid) begin
+      main_req.ar_valid <= 1'b0;
+      if (ar_todo.size() != 0) begin
+        main_req.ar_valid <= 1'b1;
+        main_req.ar.id <= ar_todo[0].id;
+        main_req.ar.addr <= ar_todo[0].addr;
+        main_req.ar.len <= 8'(ar_todo[0].len);
+        main_req.ar.size <= 3'd3;
+        main_req.ar.burst <= AXI_BURST_INCR;
+        main_req.ar.lock <= 1'b0;
+        main_req.ar.cache <= 4'd2;
+        main_req.ar.prot <= 3'd0;
+        main_req.ar.qos <= 4'd0;
+        if (!ar_todo[0].presented) snapshot_read(ar_todo[0]);
+      end
+    end
+    main_req.b_ready <= chance(p_bready);
+    main_req.r_ready <= chance(p_rready);
+  endfunction
+
+  function automatic void snapshot_read(Rd r);
+    r.presented = 1'b1;
+    r.check = !r.se;
+    for (int b = 0; b <= r.len; b++) begin
+      bit [31:0] a = r.addr + 32'(b * 8);
+      r.expect_data[b] = r.can ? can_word(a[11:0]) : mem_read(arch_mem, a);
+    end
+    // In split mode a read may pass a held write of its own address.
+    if (mode == MODE_SPLIT) begin
+      foreach (exp_b[i]) begin
+        if (overlap(exp_b[i], r)) r.check = 1'b0;
+      end
+    end
+  endfunction
+
+  // A write accepted after a read was shown makes that read's data undefined.
+  function automatic bit overlap(Wr w, Rd r);
+    return w.addr < r.addr + 32'((r.len + 1) * 8) && r.addr < w.addr + 32'((w.len + 1) * 8);
+  endfunction
+
+  function automatic void dirty_reads(Wr w);
+    foreach (ar_todo[i]) if (overlap(w, ar_todo[i])) ar_todo[i].check = 1'b0;
+    for (int id = 0; id < 16; id++) begin
+      foreach (rd_out[id][i]) if (overlap(w, rd_out[id][i])) rd_out[id][i].check = 1'b0;
+    end
+  endfunction
+
+  function automatic void apply_arch(Wr w);
+    if (w.long_burst || w.can) return;
+    for (int b = 0; b <= w.len; b++) mem_write(arch_mem, w.addr + 32'(b * 8), w.data[b], w.strb[b]);
+  endfunction
+
+  // MAIN SIDE MONITOR
+  Wr w_active[$];  // accepted AWs whose beats are still owed
+
+  function automatic void main_monitor();
+    bit aw_hs = main_req.aw_valid && main_rsp.aw_ready;
+    bit w_hs = main_req.w_valid && main_rsp.w_ready;
+    bit ar_hs = main_req.ar_valid && main_rsp.ar_ready;
+    if (main_req.aw_valid && !main_rsp.aw_ready && cb_ckpt_req) seen_full = 1'b1;
+    if (aw_hs) begin
+      Wr w = aw_todo.pop_front();
+      w.interval = cur_interval;
+      if (log_snap) stat_snap_accept++;
+      w.committed  = mode == MODE_SPLIT;
+      w.done_cycle = -1;
+      if (!w.long_burst) exp_release.push_back(w);
+      exp_b.push_back(w);
+      w_active.push_back(w);
+      beats_owed += w.len + 1;
+      dirty_reads(w);
+      apply_arch(w);
+    end
+    if (w_hs) begin
+      if (w_active.size() == 0) begin
+        fail("W accepted before its AW");
+      end else begin
+        Wr w = w_active[0];
+        beats_owed--;
+        if (w.w_sent == w.len) begin
+          void'(w_active.pop_front());
+          void'(w_todo.pop_front());
+          w.done_cycle = longint'(cycle);
+        end
+        w.w_sent++;
+      end
+    end
+    if (ar_hs) begin
+      Rd r = ar_todo.pop_front();
+      rd_out[r.id].push_back(r);
+    end
+    if (main_rsp.b_valid && main_req.b_ready) check_main_b();
+    if (main_rsp.r_valid && main_req.r_ready) check_main_r();
+    drive_main(aw_hs, w_hs, ar_hs);
+  endfunction
+
+  function automatic void check_main_b();
+    int idx = -1;
+    if (mode == MODE_SPLIT) begin
+      foreach (exp_b[i]) if (idx < 0 && exp_b[i].id == main_rsp.b.id) idx = i;
+    end else if (exp_b.size() != 0) begin
+      idx = 0;
+    end
+    if (idx < 0) begin
+      fail($sformatf("unexpected B id %0d", main_rsp.b.id));
+      return;
+    end
+    if (exp_b[idx].id != main_rsp.b.id)
+      fail($sformatf("B id %0d, expected %0d", main_rsp.b.id, exp_b[idx].id));
+    if (exp_b[idx].long_burst && main_rsp.b.resp != AXI_RESP_SLVERR) fail("long burst not SLVERR");
+    if (!exp_b[idx].long_burst && mode != MODE_SPLIT && main_rsp.b.resp != AXI_RESP_OKAY)
+      fail("held write not answered OKAY");
+    if (exp_b[idx].done_cycle < 0) fail("B before the last W beat");
+    if (mode == MODE_SPLIT && !exp_b[idx].long_burst) begin
+      if (!exp_b[idx].bus_b) fail("split mode B before the bus response");
+      else if (exp_b[idx].bus_resp != main_rsp.b.resp) fail("split mode B response differs");
+    end
+    stat_main_b++;
+    exp_b.delete(idx);
+  endfunction
+
+  int se_answers[$];
+
+  function automatic void check_main_r();
+    Rd r;
+    if (rd_out[main_rsp.r.id].size() == 0) begin
+      fail($sformatf("unexpected R id %0d", main_rsp.r.id));
+      return;
+    end
+    r = rd_out[main_rsp.r.id][0];
+    if (r.se && r.len != 0) begin
+      if (main_rsp.r.resp != AXI_RESP_SLVERR) fail("side-effecting burst not SLVERR");
+    end else if (r.se) begin
+      se_answers.push_back(int'(main_rsp.r.data));
+    end else if (r.check && main_rsp.r.data != r.expect_data[r.beat]) begin
+      fail($sformatf(
+           "R data %h, expected %h, addr %h beat %0d",
+           main_rsp.r.data,
+           r.expect_data[r.beat],
+           r.addr,
+           r.beat
+           ));
+    end
+    if (r.check) stat_read_beats++;
+    stat_read_all++;
+    if (main_rsp.r.last != (r.beat == r.len)) fail("R last misplaced");
+    r.beat++;
+    if (main_rsp.r.last) void'(rd_out[main_rsp.r.id].pop_front());
+  endfunction
+
+  // BUS SLAVE
+  class BusOp;
+    bit [3:0] id;
+    bit [31:0] addr;
+    int len;
+    int beat;
+    longint ready_at;
+    bit [63:0] data[$];
+  endclass
+
+  BusOp bus_aw_q[$];
+  BusOp bus_b_q[$];
+  BusOp bus_ar_q[$];
+  BusOp bus_r_cur;
+  bit bus_r_busy = 1'b0;
+  int bus_b_pick;
+  int bus_r_pick;
+
+  function automatic void drive_bus();
+    bit picked = 1'b0;
+    bus_rsp.aw_ready <= chance(p_awready);
+    bus_rsp.w_ready  <= bus_aw_q.size() != 0 && chance(p_wready);
+    bus_rsp.ar_ready <= !hold_ar_ready && chance(p_arready);
+    if (!bus_rsp.b_valid || bus_req.b_ready) begin
+      bus_rsp.b_valid <= 1'b0;
+      foreach (bus_b_q[i]) begin
+        bit older_same = 1'b0;
+        for (int j = 0; j < i; j++) if (bus_b_q[j].id == bus_b_q[i].id) older_same = 1'b1;
+        if (!picked && !older_same && bus_b_q[i].ready_at <= longint'(cycle) && chance(50)) begin
+          picked = 1'b1;
+          bus_rsp.b_valid <= 1'b1;
+          bus_rsp.b.id <= bus_b_q[i].id;
+          bus_rsp.b.resp <= chance(p_bresp_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          bus_b_pick = i;
+        end
+      end
+    end
+    if (!bus_rsp.r_valid || bus_req.r_ready) begin
+      bus_rsp.r_valid <= 1'b0;
+      if (!bus_r_busy && !hold_r) begin
+        picked = 1'b0;
+        foreach (bus_ar_q[i]) begin
+          bit older_same = 1'b0;
+          for (int j = 0; j < i; j++) if (bus_ar_q[j].id == bus_ar_q[i].id) older_same = 1'b1;
+          if (!picked && !older_same && bus_ar_q[i].ready_at <= longint'(cycle) && chance(50)) begin
+            picked = 1'b1;
+            bus_r_pick = i;
+          end
+        end
+        if (picked) begin
+          bus_r_cur = bus_ar_q[bus_r_pick];
+          bus_ar_q.delete(bus_r_pick);
+          bus_r_busy = 1'b1;
+        end
+      end
+      if (bus_r_busy && chance(75)) begin
+        bus_rsp.r_valid <= 1'b1;
+        bus_rsp.r.id <= bus_r_cur.id;
+        bus_rsp.r.data <= bus_r_cur.data[bus_r_cur.beat];
+        bus_rsp.r.resp <= AXI_RESP_OKAY;
+        bus_rsp.r.last <= bus_r_cur.beat == bus_r_cur.len;
+        if (bus_r_cur.beat == bus_r_cur.len) bus_r_busy = 1'b0;
+        bus_r_cur.beat++;
+      end
+    end
+  endfunction
+
+  // BUS AND CAN MONITOR
+  Wr  can_cur;
+  int can_beat = 0;
+
+  function automatic void bus_monitor();
+    if (can_req.valid && !can_req.write) can_rsp.rdata <= can_word(can_req.addr);
+    if (bus_req.aw_valid && bus_rsp.aw_ready) bus_aw_seen();
+    if (bus_req.w_valid && bus_rsp.w_ready) bus_w_seen();
+    if (bus_req.ar_valid && bus_rsp.ar_ready) bus_ar_seen();
+    if (can_req.valid && can_req.write) can_write_seen();
+  endfunction
+
+  // Bus responses are taken before the main side, which may see them in the same cycle.
+  function automatic void bus_b_monitor();
+    if (bus_req.b_ready && bus_rsp.b_valid) begin
+      int idx = -1;
+      bus_b_q.delete(bus_b_pick);
+      foreach (bus_b_wait[i]) if (idx < 0 && bus_b_wait[i].id == bus_rsp.b.id) idx = i;
+      if (idx < 0) begin
+        fail("bus B with no write");
+      end else begin
+        bus_b_wait[idx].bus_b = 1'b1;
+        bus_b_wait[idx].bus_resp = bus_rsp.b.resp;
+        bus_b_wait.delete(idx);
+      end
+    end
+    // An error response to a held write is reported, and one forwarded in split mode is not.
+    if (cb_bus_err != (bus_req.b_ready && bus_rsp.b_valid && bus_rsp.b.resp[1]
+        && mode != MODE_SPLIT))
+      fail("bus error report wrong");
+    if (cb_bus_err) stat_bus_err++;
+  endfunction
+
+  function automatic void bus_aw_seen();
+    Wr w;
+    BusOp op = new();
+    if (in_can(bus_req.aw.addr)) fail("CAN window write reached the bus");
+    if (exp_release.size() == 0) begin
+      fail("write released that was never accepted or already left");
+      return;
+    end
+    w = exp_release.pop_front();
+    if (!w.committed) fail($sformatf("uncommitted write %0d released", w.uid));
+    if (w.can) fail("expected a CAN window write next");
+    if (w.addr != bus_req.aw.addr || w.id != bus_req.aw.id || w.len != int'(bus_req.aw.len))
+      fail($sformatf(
+           "released write %h id %0d len %0d, expected %h id %0d len %0d",
+           bus_req.aw.addr,
+           bus_req.aw.id,
+           bus_req.aw.len,
+           w.addr,
+           w.id,
+           w.len
+           ));
+    if (!w.w_ahead) bus_w_list.push_back(w);
+    bus_b_wait.push_back(w);
+    w.rel_cycle = longint'(cycle);
+    stat_released++;
+    op.id = bus_req.aw.id;
+    op.addr = bus_req.aw.addr;
+    op.len = int'(bus_req.aw.len);
+    op.beat = 0;
+    op.ready_at = 0;
+    bus_aw_q.push_back(op);
+  endfunction
+
+  function automatic void bus_w_seen();
+    Wr w;
+    if (bus_w_list.size() != 0) w = bus_w_list[0];
+    else if (exp_release.size() != 0) w = exp_release[0];
+    else begin
+      fail("W beat with no write");
+      return;
+    end
+    if (!w.committed) fail("W beat of an uncommitted write");
+    if (w.w_seen > w.len) fail("too many W beats");
+    else begin
+      if (bus_req.w.data != w.data[w.w_seen] || bus_req.w.strb != w.strb[w.w_seen])
+        fail($sformatf("W beat %0d of write %0d differs", w.w_seen, w.uid));
+      if (bus_req.w.last != (w.w_seen == w.len)) fail("W last misplaced");
+    end
+    mem_write(bus_mem, w.addr + 32'(w.w_seen * 8), bus_req.w.data, bus_req.w.strb);
+    w.w_seen++;
+    if (bus_req.w.last) begin
+      if (bus_w_list.size() != 0 && bus_w_list[0] == w) void'(bus_w_list.pop_front());
+      else w.w_ahead = 1'b1;
+      // The slave's W order equals its AW order.
+      if (bus_aw_q.size() != 0) begin
+        BusOp op = bus_aw_q.pop_front();
+        op.ready_at = longint'(cycle) + longint'($urandom_range(1, b_delay_max));
+        bus_b_q.push_back(op);
+      end
+    end
+  endfunction
+
+  function automatic void bus_ar_seen();
+    BusOp op = new();
+    op.id = bus_req.ar.id;
+    op.addr = bus_req.ar.addr;
+    op.len = int'(bus_req.ar.len);
+    op.beat = 0;
+    op.ready_at = longint'(cycle) + longint'($urandom_range(1, r_delay_max));
+    if (in_can(op.addr)) fail("CAN window read reached the bus");
+    for (int b = 0; b <= op.len; b++) begin
+      if (in_se(op.addr)) begin
+        device_reads++;
+        op.data.push_back(64'(device_reads) + 64'h5E00);
+      end else begin
+        op.data.push_back(mem_read(bus_mem, op.addr + 32'(b * 8)));
+      end
+    end
+    bus_ar_q.push_back(op);
+  endfunction
+
+  function automatic void can_write_seen();
+    if (can_cur == null) begin
+      if (exp_release.size() == 0 || !exp_release[0].can) begin
+        fail("CAN register write that is not the next released write");
+        return;
+      end
+      can_cur  = exp_release.pop_front();
+      can_beat = 0;
+      if (!can_cur.committed) fail("uncommitted CAN window write");
+      if (bus_w_list.size() != 0) fail("CAN write overtook a bus write");
+    end
+    if (can_req.addr != 12'(can_cur.addr + 32'(can_beat * 8)) || can_req.wdata != can_cur.data[can_beat]
+        || can_req.strb != can_cur.strb[can_beat])
+      fail("CAN register write differs");
+    can_writes++;
+    can_beat++;
+    if (can_beat > can_cur.len) can_cur = null;
+  endfunction
+
+  // CHECKPOINT AND COMMIT MODEL
+  typedef enum int {
+    CK_IDLE,
+    CK_SNAP,
+    CK_STREAM
+  } ck_state_e;
+  ck_state_e ck_state = CK_IDLE;
+  int ck_count = 0;
+  int timer_count = 0;
+  bit ck_force = 1'b0;
+  bit boundary;
+
+  // The snapshot is acknowledged only at an instruction boundary: no W beat is owed
+  // once this cycle's handshakes are done.
+  always_comb begin
+    int owed;
+    owed = beats_owed;
+    if (main_req.aw_valid && main_rsp.aw_ready) owed += int'(main_req.aw.len) + 1;
+    if (main_req.w_valid && main_rsp.w_ready) owed -= 1;
+    boundary = owed == 0;
+    log_snap = rst_n && ck_state == CK_SNAP && boundary && !master_reset;
+  end
+
+  function automatic void checkpoint_model();
+    if (log_snap) begin
+      snapped_interval = cur_interval;
+      cur_interval++;
+    end
+    if (ckpt_commit) begin
+      committed_interval = snapped_interval;
+      foreach (exp_release[i]) begin
+        if (exp_release[i].interval <= committed_interval) exp_release[i].committed = 1'b1;
+      end
+    end
+    if (mode == MODE_SPLIT) foreach (exp_release[i]) exp_release[i].committed = 1'b1;
+    ckpt_commit <= 1'b0;
+    if (rb_start || master_reset) begin
+      ck_state = CK_IDLE;
+    end else begin
+      case (ck_state)
+        CK_IDLE: begin
+          timer_count++;
+          if (ck_force || (ckpt_auto && (cb_ckpt_req || timer_count >= ckpt_timer))) begin
+            ck_state = CK_SNAP;
+            ck_force = 1'b0;
+            timer_count = 0;
+          end
+        end
+        CK_SNAP: begin
+          if (log_snap) begin
+            ck_state = CK_STREAM;
+            ck_count = $urandom_range(stream_min, stream_max);
+          end
+        end
+        default: begin
+          if (ck_count == 0) begin
+            ck_state = CK_IDLE;
+            ckpt_commit <= 1'b1;
+            committed_seq++;
+            ckpt_commit_seq <= 32'(committed_seq);
+          end else begin
+            ck_count--;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  // A write completed in cycle t is cleared by the comparator from t + 5, and a
+  // mismatch in fail-silent mode drops every write not yet cleared.
+  function automatic void fail_silent_model();
+    Wr keep[$];
+    if (mode != MODE_FAIL_SILENT) return;
+    foreach (exp_release[i]) begin
+      if (exp_release[i].done_cycle >= 0 && longint'(cycle) >= exp_release[i].done_cycle + 5)
+        exp_release[i].committed = 1'b1;
+    end
+    if (!mismatch) return;
+    foreach (exp_release[i]) if (exp_release[i].committed) keep.push_back(exp_release[i]);
+    exp_release = keep;
+  endfunction
+
+  // One ordered update per clock edge, sampling the values before the edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ck_state = CK_IDLE;
+      ckpt_commit <= 1'b0;
+      bus_rsp <= '0;
+      can_rsp <= '0;
+      main_req.aw_valid <= 1'b0;
+      main_req.w_valid <= 1'b0;
+      main_req.ar_valid <= 1'b0;
+      main_req.b_ready <= 1'b0;
+      main_req.r_ready <= 1'b0;
+    end else begin
+      fail_silent_model();
+      bus_b_monitor();
+      if (master_reset) begin
+        main_req.aw_valid <= 1'b0;
+        main_req.w_valid  <= 1'b0;
+        main_req.ar_valid <= 1'b0;
+        main_req.b_ready  <= 1'b0;
+        main_req.r_ready  <= 1'b0;
+      end else begin
+        main_monitor();
+      end
+      checkpoint_model();
+      bus_monitor();
+      drive_bus();
+    end
+    cycle++;
+  end
+
+  // SEQUENCING HELPERS
+  task automatic tick(int n = 1);
+    repeat (n) @(posedge clk);
+    #2;
+  endtask
+
+  task automatic rollback(int wait_cycles);
+    @(posedge clk);
+    #2;
+    rb_start = 1'b1;
+    master_reset = 1'b1;
+    @(posedge clk);
+    #2;
+    rb_start = 1'b0;
+    aw_todo.delete();
+    w_todo.delete();
+    ar_todo.delete();
+    w_active.delete();
+    exp_b.delete();
+    for (int id = 0; id < 16; id++) rd_out[id].delete();
+    beats_owed = 0;
+    tick(wait_cycles);
+    rb_restored_seq = 32'(committed_seq);
+    rb_done = 1'b1;
+    @(posedge clk);
+    #2;
+    rb_done = 1'b0;
+    begin
+      Wr keep[$];
+      foreach (exp_release[i]) if (exp_release[i].committed) keep.push_back(exp_release[i]);
+      exp_release = keep;
+    end
+    rebuild_arch();
+    master_reset = 1'b0;
+  endtask
+
+  function automatic void rebuild_arch();
+    arch_mem = bus_mem;
+    foreach (bus_w_list[i]) apply_arch(bus_w_list[i]);
+    if (can_cur != null) apply_arch(can_cur);
+    foreach (exp_release[i]) apply_arch(exp_release[i]);
+  endfunction
+
+  task automatic wait_idle(int limit = 20000);
+    int n = 0;
+    while ((aw_todo.size() != 0 || ar_todo.size() != 0 || w_todo.size() != 0) && n < limit) begin
+      tick();
+      n++;
+    end
+  endtask
+
+  // Stop traffic, commit everything and let it drain.
+  task automatic drain(int limit = 20000);
+    int n = 0;
+    gen_enable = 0;
+    wait_idle();
+    tick(10);
+    if (mode == MODE_ROLLBACK) begin
+      while (ck_state != CK_IDLE) tick();
+      ck_force = 1'b1;
+      tick(2);
+      while (ck_state != CK_IDLE) tick();
+    end
+    while (n < limit && (exp_release.size() != 0 || bus_b_q.size() != 0 || exp_b.size() != 0
+        || bus_ar_q.size() != 0 || bus_r_busy || outstanding_reads() != 0)) begin
+      tick();
+      n++;
+    end
+    if (n >= limit)
+      fail($sformatf(
+           "drain stuck: %0d writes, %0d bus B, %0d main B, %0d reads",
+           exp_release.size(),
+           bus_b_q.size(),
+           exp_b.size(),
+           outstanding_reads()
+           ));
+  endtask
+
+  function automatic int outstanding_reads();
+    int n = 0;
+    for (int id = 0; id < 16; id++) n += rd_out[id].size();
+    return n;
+  endfunction
+
+  task automatic do_reset(int n = 3);
+    rst_n = 1'b0;
+    master_reset = 1'b1;
+    tick(n);
+    aw_todo.delete();
+    w_todo.delete();
+    ar_todo.delete();
+    w_active.delete();
+    exp_b.delete();
+    exp_release.delete();
+    bus_w_list.delete();
+    bus_b_wait.delete();
+    bus_aw_q.delete();
+    bus_b_q.delete();
+    bus_ar_q.delete();
+    bus_r_busy = 1'b0;
+    can_cur = null;
+    for (int id = 0; id < 16; id++) rd_out[id].delete();
+    beats_owed = 0;
+    fatal = 1'b0;
+    mismatch = 1'b0;
+    cur_interval = 0;
+    snapped_interval = -1;
+    committed_interval = -1;
+    bus_mem.delete();
+    arch_mem.delete();
+    device_reads = 0;
+    hold_ar_ready = 1'b0;
+    hold_r = 1'b0;
+    rst_n = 1'b1;
+    master_reset = 1'b0;
+  endtask
+
+  task automatic set_defaults();
+    p_aw = 30;
+    p_ar = 20;
+    p_bready = 80;
+    p_rready = 80;
+    p_awready = 80;
+    p_wready = 80;
+    p_arready = 80;
+    p_bresp_err = 0;
+    b_delay_max = 6;
+    r_delay_max = 6;
+    can_share = 0;
+    id_max = 3;
+    len_max = 3;
+    long_share = 0;
+    ckpt_auto = 1'b1;
+    ckpt_timer = 60;
+    stream_min = 4;
+    stream_max = 30;
+  endtask
+
+  task automatic finish_test(string name);
+    $display("  %0d writes released, %0d main B, %0d of %0d read beats checked, %0d bus errors",
+             stat_released, stat_main_b, stat_read_beats, stat_read_all, stat_bus_err);
+    stat_read_all = 0;
+    stat_released = 0;
+    stat_main_b = 0;
+    stat_read_beats = 0;
+    stat_bus_err = 0;
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  // SCENARIOS
+  task automatic t_first_cycle();
+    mode = MODE_FAIL_SILENT;
+    rst_n = 1'b0;
+    master_reset = 1'b1;
+    tick(3);
+    master_reset = 1'b0;
+    push_write(new_write(MemBase, 0, 4'd1));
+    push_read(new_read(MemBase + 32'h40, 0, 4'd2));
+    w_todo[0].aw_delay = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    drain();
+    finish_test("access in the first cycle after reset");
+  endtask
+
+  task automatic t_random(flm_mode_e m, int cycles, int errs, int rollbacks, string name);
+    do_reset();
+    mode = m;
+    set_defaults();
+    p_bresp_err = errs;
+    gen_enable  = 1;
+    for (int i = 0; i < cycles / 100; i++) begin
+      p_awready  = $urandom_range(20, 100);
+      p_wready   = $urandom_range(20, 100);
+      p_bready   = $urandom_range(20, 100);
+      p_rready   = $urandom_range(20, 100);
+      long_share = $urandom_range(0, 5);
+      tick(100);
+      if (rollbacks != 0 && $urandom_range(0, 99) < rollbacks) rollback($urandom_range(3, 40));
+    end
+    drain();
+    finish_test(name);
+  endtask
+
+  task automatic t_back_to_back(int count, int len, string name);
+    do_reset();
+    seen_full = 1'b0;
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_timer = 1000000;
+    p_awready  = 100;
+    p_wready   = 100;
+    for (int i = 0; i < count; i++) begin
+      Wr w = new_write(MemBase + 32'(i * 8), len, 4'(i % 2));
+      w.aw_delay = 0;
+      push_write(w);
+    end
+    drain();
+    if (count > Writes && !seen_full) fail("a full buffer never stalled AW");
+    finish_test(name);
+  endtask
+
+  task automatic t_fill_120_then_16();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_timer = 1000000;
+    // 31 writes that hold 120 beats, then a 16-beat burst that needs a commit first
+    seen_full  = 1'b0;
+    for (int i = 0; i < 31; i++) begin
+      Wr w = new_write(MemBase + 32'(i * 32), i < 29 ? 3 : 1, 4'd0);
+      w.aw_delay = 0;
+      push_write(w);
+    end
+    begin
+      Wr w = new_write(MemBase + 32'h2000, 15, 4'd3);
+      push_write(w);
+    end
+    drain();
+    if (!seen_full) fail("the 16-beat burst was never stalled for room");
+    finish_test("31 writes of 120 beats then a 16-beat burst");
+  endtask
+
+  task automatic t_fill_during_stream();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_timer = 1000000;
+    stream_min = 150;
+    stream_max = 200;
+    ck_force   = 1'b1;
+    tick(3);
+    for (int i = 0; i < 70; i++) begin
+      Wr w = new_write(rand_addr(3), $urandom_range(0, 3), 4'($urandom_range(0, 3)));
+      push_write(w);
+    end
+    drain(40000);
+    finish_test("buffer fills while a checkpoint streams");
+  endtask
+
+  task automatic t_rollback_offsets();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto  = 1'b0;
+    stream_min = 0;
+    stream_max = 0;
+    for (int k = 0; k < 12; k++) begin
+      Wr w = new_write(rand_addr(1), 1, 4'(k % 4));
+      w.aw_delay = 0;
+      push_write(w);
+      tick(k % 4);
+      ck_force = 1'b1;
+      tick(k / 3);
+      push_write(new_write(rand_addr(0), 0, 4'd1));
+      tick(k % 5);
+      rollback(k % 3 + 2);
+      tick(k % 6);
+    end
+    drain();
+    finish_test("commit and rollback at every offset");
+  endtask
+
+  // Rollbacks from four cycles before a commit to four after it, under traffic
+  task automatic t_commit_rollback_sweep();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    p_aw = 60;
+    gen_enable = 1;
+    for (int rep = 0; rep < 3; rep++) begin
+      for (int offset = -4; offset <= 4; offset++) begin
+        int length = $urandom_range(6, 12);
+        stream_min = length;
+        stream_max = length;
+        tick($urandom_range(5, 20));
+        ck_force = 1'b1;
+        while (ck_state != CK_STREAM) tick();
+        tick(length + offset);
+        gen_enable = 0;
+        rollback($urandom_range(2, 10));
+        gen_enable = 1;
+      end
+    end
+    drain();
+    finish_test("rollback at every cycle around a commit");
+  endtask
+
+  // A write accepted in the snapshot cycle belongs to the closing interval, so it
+  // survives a rollback right after that commit.
+  task automatic t_snap_cycle();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 0;
+    stream_max = 2;
+    stat_snap_accept = 0;
+    for (int k = 0; k < 24; k++) begin
+      Wr w = new_write(rand_addr(0), 0, 4'(k % 4));
+      w.aw_delay = 0;
+      ck_force   = 1'b1;
+      tick(k % 3);
+      push_write(w);
+      while (!ckpt_commit) tick();
+      tick(k % 2);
+      rollback(3);
+    end
+    drain();
+    if (stat_snap_accept == 0) fail("no write was accepted in a snapshot cycle");
+    $display("  writes accepted in a snapshot cycle: %0d", stat_snap_accept);
+    finish_test("write accepted in the snapshot cycle, then commit and rollback");
+  endtask
+
+  task automatic t_fail_silent_drop();
+    do_reset();
+    mode = MODE_FAIL_SILENT;
+    set_defaults();
+    // an isolated write on an idle bus shows the release latency
+    p_awready = 100;
+    p_wready  = 100;
+    begin
+      Wr w = new_write(MemBase + 32'h100, 0, 4'd1);
+      w.aw_delay = 0;
+      push_write(w);
+      while (w.rel_cycle == 0) tick();
+      $display("  fail-silent release: AW on the bus %0d cycles after the last W beat",
+               w.rel_cycle - w.done_cycle);
+      if (w.rel_cycle - w.done_cycle != 6) fail("fail-silent release latency is not 6 cycles");
+    end
+    set_defaults();
+    gen_enable = 1;
+    p_aw = 70;
+    tick(300);
+    gen_enable = 0;
+    mismatch   = 1'b1;
+    tick();
+    mismatch = 1'b0;
+    fatal = 1'b1;
+    master_reset = 1'b1;
+    aw_todo.delete();
+    w_todo.delete();
+    ar_todo.delete();
+    w_active.delete();
+    exp_b.delete();
+    for (int id = 0; id < 16; id++) rd_out[id].delete();
+    beats_owed = 0;
+    // Committed writes drain under the fatal hold; nothing else may leave.
+    begin
+      int n = 0;
+      while (n < 5000 && exp_release.size() != 0) begin
+        tick();
+        n++;
+      end
+      if (exp_release.size() != 0) fail("committed writes did not drain under fatal");
+    end
+    tick(200);
+    master_reset = 1'b0;
+    finish_test("fail-silent release timing and mismatch drop");
+  endtask
+
+  task automatic t_se_rollback(bit outstanding);
+    int first;
+    Rd  r;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    cfg.se_en  = 4'b0001;
+    ckpt_timer = 1000000;
+    stream_min = 10;
+    stream_max = 20;
+    push_write(new_write(MemBase, 1, 4'd0));
+    push_read(new_read(SeBase + 32'h10, 0, 4'd2));
+    if (outstanding) begin
+      hold_r = 1'b1;
+      // wait until the read is on the bus
+      for (int n = 0; n < 2000 && device_reads == 0; n++) tick();
+      if (device_reads != 1) fail("side-effecting read never issued");
+      tick(5);
+    end else begin
+      // held, checkpoint not yet committed
+      ckpt_auto = 1'b0;
+      tick(20);
+      if (device_reads != 0) fail("side-effecting read issued before its checkpoint");
+    end
+    rollback(30);
+    if (outstanding && !irq_mask) fail("interrupt mask not raised after restoring the record");
+    if (!outstanding && irq_mask) fail("interrupt mask raised without a record");
+    ckpt_auto = 1'b1;
+    tick(10);
+    hold_r = 1'b0;
+    if (outstanding) begin
+      // The record and the mask outlive a commit before the read is re-executed.
+      ck_force = 1'b1;
+      while (!ckpt_commit) tick();
+      tick(3);
+      if (!irq_mask) fail("interrupt mask dropped by a commit");
+    end
+    // re-execution after the restore
+    push_read(new_read(SeBase + 32'h10, 0, 4'd2));
+    first = se_answers.size();
+    for (int n = 0; n < 3000 && se_answers.size() == first; n++) tick();
+    if (se_answers.size() == first) fail("re-executed side-effecting read never answered");
+    tick(5);
+    if (irq_mask) fail("interrupt mask still set after the recorded read was answered");
+    drain();
+    if (device_reads != 1) fail($sformatf("device saw %0d side-effecting reads", device_reads));
+    if (se_answers.size() != 0 && se_answers[$] != 32'h5E01) fail("wrong side-effecting data");
+    // A side-effecting burst is refused without reaching the device.
+    push_read(new_read(SeBase + 32'h20, 2, 4'd3));
+    drain();
+    if (device_reads != 1) fail("side-effecting burst reached the device");
+    cfg.se_en = '0;
+    finish_test(
+        outstanding ? "rollback with a side-effecting read outstanding"
+        : "rollback with a side-effecting read held");
+  endtask
+
+  task automatic t_ar_held();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    hold_ar_ready = 1'b1;
+    push_read(new_read(MemBase + 32'h18, 0, 4'd1));
+    push_read(new_read(MemBase + 32'h20, 1, 4'd1));
+    tick(20);
+    if (!bus_req.ar_valid) fail("AR not presented");
+    rollback(10);
+    tick(10);
+    if (!bus_req.ar_valid) fail("AR withdrawn through the rollback");
+    hold_ar_ready = 1'b0;
+    tick(50);
+    push_read(new_read(MemBase + 32'h28, 0, 4'd1));
+    drain();
+    finish_test("AR held through a rollback until accepted");
+  endtask
+
+  task automatic t_can_window();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    cfg.can_win_en = 1'b1;
+    can_writes = 0;
+    can_share = 40;
+    gen_enable = 1;
+    tick(3000);
+    drain();
+    if (can_writes == 0) fail("no CAN register writes");
+    $display("  CAN register beats written: %0d", can_writes);
+    finish_test("CAN window writes reach the register port once each");
+    cfg.can_win_en = 1'b0;
+  endtask
+
+  task automatic t_reset_under_traffic();
+    do_reset();
+    mode = MODE_FAIL_SILENT;
+    set_defaults();
+    gen_enable = 1;
+    tick(400);
+    gen_enable = 0;
+    do_reset(2);
+    gen_enable = 1;
+    tick(400);
+    drain();
+    finish_test("reset under traffic");
+  endtask
+
+  // MAIN
+  int seed = 1;
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($urandom(seed));
+    main_req = '0;
+    cfg = '0;
+    cfg.se_base[0] = SeBase;
+    cfg.se_mask[0] = SeMask;
+    cfg.can_win_base = CanBase;
+    ckpt_commit_seq = '0;
+    rb_start = 1'b0;
+    rb_done = 1'b0;
+    rb_restored_seq = '0;
+    fatal = 1'b0;
+    mismatch = 1'b0;
+    mode = MODE_FAIL_SILENT;
+
+    t_first_cycle();
+    t_random(MODE_FAIL_SILENT, 3000, 0, 0, "random fail-silent traffic");
+    t_random(MODE_FAIL_SILENT, 2000, 10, 0, "random traffic with bus errors");
+    t_random(MODE_ROLLBACK, 5000, 5, 20, "random rollback traffic with rollbacks");
+    t_random(MODE_SPLIT, 3000, 10, 0, "split pass-through");
+    t_back_to_back(33, 0, "33 back-to-back single-beat writes");
+    t_fill_120_then_16();
+    t_fill_during_stream();
+    t_rollback_offsets();
+    t_snap_cycle();
+    t_commit_rollback_sweep();
+    t_fail_silent_drop();
+    t_se_rollback(1'b0);
+    t_se_rollback(1'b1);
+    t_ar_held();
+    t_can_window();
+    t_reset_under_traffic();
+
+    $display("commit_buf: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "commit_buf unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #(Watchdog * 10);
+    $display("commit_buf: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,1207 @@
+// Unit testbench of the lockstep shell, comparator, fault collection, mode control and self-test.
+module tb_comparator;
+  import flm_pkg::*;
+
+  localparam flm_cfg_t Cfg = FLM_CFG_DEFAULT;
+  localparam int unsigned Stagger = Cfg.stagger;
+  localparam int unsigned InjectBitW = 8;
+  localparam int unsigned PadW = 144;
+  localparam int unsigned Hist = 8;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned RearmDelay = 10;
+
+  typedef logic [PadW-1:0] slice_vec_t;
+  typedef slice_vec_t [NUM_SLICES-1:0] bundle_t;
+
+  typedef enum int {
+    M_IDLE,
+    M_OPEN,
+    M_ARMED
+  } model_phase_e;
+
+  typedef enum int {
+    P_IDLE,
+    P_RECOV,
+    P_FATAL
+  } model_pattern_e;
+
+  // CLOCK AND SCOREBOARD
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned errors = 0;
+  int unsigned seed = 1;
+  string case_name = "";
+
+  always #5 clk = ~clk;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors < 40) $display("FAIL [%s] cycle %0d: %s", case_name, cycle, what);
+  endfunction
+
+  function automatic int unsigned width_of(input int unsigned slice);
+    case (slice)
+      int'(SLICE_AW):     return $bits(axi_ax_t) + 1;
+      int'(SLICE_AR):     return $bits(axi_ax_t) + 1;
+      int'(SLICE_W):      return $bits(axi_w_t) + 1;
+      int'(SLICE_READY):  return 2;
+      int'(SLICE_TCM):    return $bits(tcm_req_t);
+      int'(SLICE_RETIRE): return $bits(retire_t);
+      int'(SLICE_CAN):    return CAN_CH;
+      default:            return $bits(core_stat_t);
+    endcase
+  endfunction
+
+  function automatic slice_vec_t width_mask(input int unsigned slice);
+    return (slice_vec_t'(1) << width_of(slice)) - slice_vec_t'(1);
+  endfunction
+
+  function automatic slice_vec_t random_slice(input int unsigned slice);
+    slice_vec_t v;
+    for (int i = 0; i < PadW / 32 + 1; i++) v = {v[PadW-33:0], 32'($urandom)};
+    return v & width_mask(slice);
+  endfunction
+
+  // DUT SIGNALS
+  flm_regcfg_t cfg;
+  axi_req_t main_axi_req;
+  tcm_req_t main_tcm_req;
+  retire_t main_retire;
+  core_stat_t main_stat;
+  logic [CAN_CH-1:0] main_can_tx;
+  axi_req_t chk_axi_req;
+  tcm_req_t chk_tcm_req;
+  retire_t chk_retire;
+  core_stat_t chk_stat;
+  logic [CAN_CH-1:0] chk_can_tx;
+
+  axi_rsp_t main_axi_rsp;
+  tcm_rsp_t main_tcm_rsp;
+  core_ctrl_t main_ctrl;
+  logic [IRQ_W-1:0] irq_sync;
+  logic [CAN_CH-1:0] main_can_rx;
+  logic [CAN_CH-1:0] gd_restart;
+  can_reg_req_t main_can_reg;
+  axi_rsp_t chk_axi_rsp_in;
+  tcm_mem_rsp_t chk_tcm_mem_rsp;
+  logic half_rst_req;
+  logic irq_mask;
+
+  logic [CAN_CH-1:0] gd_mask;
+  logic [CAN_CH-1:0] gd_disagree;
+  logic [CAN_CH-1:0] gd_bus_idle;
+  logic [CAN_CH-1:0] gd_st_detect;
+  logic [CAN_CH-1:0] gd_st_raw;
+  logic gd_repeat;
+  logic log_ue;
+  logic rb_no_slot;
+  logic rb_repeat;
+  logic cmp_rearm;
+  logic rb_done;
+  logic rb_active;
+  logic ckpt_commit;
+  logic restore_done;
+  logic st_start;
+
+  flm_mode_e mode;
+  logic main_rst_n;
+  logic chk_rst_n;
+  logic [IRQ_W-1:0] main_irq;
+  can_ctl_t main_can_ctl;
+  axi_rsp_t chk_axi_rsp;
+  tcm_rsp_t chk_tcm_rsp;
+  core_ctrl_t chk_ctrl;
+  logic [IRQ_W-1:0] chk_irq;
+  logic [CAN_CH-1:0] chk_can_rx;
+  can_ctl_t chk_can_ctl;
+  can_reg_req_t chk_can_reg;
+  axi_req_t chk_axi_req_out;
+  tcm_mem_req_t chk_tcm_mem_req;
+  axi_req_t main_dly_axi_req;
+  tcm_req_t main_dly_tcm_req;
+  retire_t main_dly_retire;
+  core_stat_t main_dly_stat;
+  logic [CAN_CH-1:0] main_dly_can_tx;
+  logic cmp_enable;
+  logic mode_cmp_clear;
+  logic [NUM_SLICES-1:0] inject_valid;
+  logic [NUM_SLICES-1:0][InjectBitW-1:0] inject_bit;
+  logic [NUM_SLICES-1:0] flag_raw;
+  logic [NUM_SLICES-1:0] flag_masked;
+  logic [NUM_SLICES-1:0] flag_expect;
+  logic st_can;
+  logic mismatch;
+  logic rb_start;
+  logic fatal;
+  flm_cause_e cause;
+  logic rst_req;
+  logic err;
+  logic [NUM_IRQ-1:0] irq_event;
+  logic cnt_mismatch;
+  logic cnt_rollback;
+  logic cnt_torn;
+  logic cnt_corrected;
+  logic cnt_commit;
+  logic mode_pending;
+  logic mode_done;
+  logic mode_ckpt_req;
+  logic mode_ckpt_hold;
+  logic mode_ckpt_main_only;
+  logic restore_req;
+  logic gd_clear;
+  logic [CAN_CH-1:0] mode_can_reset;
+  logic [CAN_CH-1:0] gd_inject;
+  logic st_done;
+  logic st_pass;
+  logic st_miss;
+
+  // DESIGN UNDER TEST
+  flm_lockstep_shell #(
+    .Cfg(Cfg)
+  ) u_shell (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .mode_i            (mode),
+    .half_rst_req_i    (half_rst_req),
+    .fatal_i           (fatal),
+    .irq_mask_i        (irq_mask),
+    .main_rst_no       (main_rst_n),
+    .chk_rst_no        (chk_rst_n),
+    .main_axi_rsp_i    (main_axi_rsp),
+    .main_tcm_rsp_i    (main_tcm_rsp),
+    .main_ctrl_i       (main_ctrl),
+    .irq_sync_i        (irq_sync),
+    .main_irq_o        (main_irq),
+    .main_can_rx_i     (main_can_rx),
+    .gd_restart_i      (gd_restart),
+    .mode_can_reset_i  (mode_can_reset),
+    .main_can_ctl_o    (main_can_ctl),
+    .main_can_reg_req_i(main_can_reg),
+    .chk_axi_rsp_o     (chk_axi_rsp),
+    .chk_tcm_rsp_o     (chk_tcm_rsp),
+    .chk_ctrl_o        (chk_ctrl),
+    .chk_irq_o         (chk_irq),
+    .chk_can_rx_o      (chk_can_rx),
+    .chk_can_ctl_o     (chk_can_ctl),
+    .chk_can_reg_o     (chk_can_reg),
+    .chk_axi_req_i     (chk_axi_req),
+    .chk_axi_req_o     (chk_axi_req_out),
+    .chk_axi_rsp_i     (chk_axi_rsp_in),
+    .chk_tcm_req_i     (chk_tcm_req),
+    .chk_tcm_mem_req_o (chk_tcm_mem_req),
+    .chk_tcm_mem_rsp_i (chk_tcm_mem_rsp),
+    .main_axi_req_i    (main_axi_req),
+    .main_tcm_req_i    (main_tcm_req),
+    .main_retire_i     (main_retire),
+    .main_stat_i       (main_stat),
+    .main_can_tx_i     (main_can_tx),
+    .main_dly_axi_req_o(main_dly_axi_req),
+    .main_dly_tcm_req_o(main_dly_tcm_req),
+    .main_dly_retire_o (main_dly_retire),
+    .main_dly_stat_o   (main_dly_stat),
+    .main_dly_can_tx_o (main_dly_can_tx)
+  );
+
+  flm_comparator #(
+    .Cfg       (Cfg),
+    .InjectBitW(InjectBitW)
+  ) u_comparator (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .cmp_enable_i      (cmp_enable),
+    .cmp_rearm_i       (cmp_rearm),
+    .mode_cmp_clear_i  (mode_cmp_clear),
+    .main_dly_axi_req_i(main_dly_axi_req),
+    .main_dly_tcm_req_i(main_dly_tcm_req),
+    .main_dly_retire_i (main_dly_retire),
+    .main_dly_stat_i   (main_dly_stat),
+    .main_dly_can_tx_i (main_dly_can_tx),
+    .chk_axi_req_i     (chk_axi_req),
+    .chk_tcm_req_i     (chk_tcm_req),
+    .chk_retire_i      (chk_retire),
+    .chk_stat_i        (chk_stat),
+    .chk_can_tx_i      (chk_can_tx),
+    .gd_mask_i         (gd_mask),
+    .cmp_inject_valid_i(inject_valid),
+    .cmp_inject_bit_i  (inject_bit),
+    .cmp_flag_raw_o    (flag_raw),
+    .cmp_flag_masked_o (flag_masked),
+    .cmp_expect_o      (flag_expect),
+    .cmp_st_can_o      (st_can)
+  );
+
+  flm_fault #(
+    .Cfg(Cfg)
+  ) u_fault (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .mode_i           (mode),
+    .cfg_i            (cfg),
+    .cmp_flag_raw_i   (flag_raw),
+    .cmp_flag_masked_i(flag_masked),
+    .cmp_expect_i     (flag_expect),
+    .gd_disagree_i    (gd_disagree),
+    .gd_repeat_i      (gd_repeat),
+    .log_ue_i         (log_ue),
+    .log_ce_i         (1'b0),
+    .rb_no_slot_i     (rb_no_slot),
+    .rb_repeat_i      (rb_repeat),
+    .slot_ce_i        (1'b0),
+    .slot_torn_i      (1'b0),
+    .st_miss_i        (st_miss),
+    .cb_bus_err_i     (1'b0),
+    .reg_locked_wr_i  (1'b0),
+    .cmp_rearm_i      (cmp_rearm),
+    .rb_done_i        (rb_done),
+    .ckpt_commit_i    (ckpt_commit),
+    .mode_done_i      (mode_done),
+    .mismatch_o       (mismatch),
+    .rb_start_o       (rb_start),
+    .fatal_o          (fatal),
+    .cause_o          (cause),
+    .rst_req_o        (rst_req),
+    .err_o            (err),
+    .irq_event_o      (irq_event),
+    .cnt_mismatch_o   (cnt_mismatch),
+    .cnt_rollback_o   (cnt_rollback),
+    .cnt_torn_o       (cnt_torn),
+    .cnt_corrected_o  (cnt_corrected),
+    .cnt_commit_o     (cnt_commit)
+  );
+
+  flm_mode_ctrl #(
+    .Cfg(Cfg)
+  ) u_mode_ctrl (
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .cfg_i                (cfg),
+    .fatal_i              (fatal),
+    .rb_active_i          (rb_active),
+    .ckpt_commit_i        (ckpt_commit),
+    .restore_done_i       (restore_done),
+    .gd_bus_idle_i        (gd_bus_idle),
+    .mode_o               (mode),
+    .mode_pending_o       (mode_pending),
+    .mode_done_o          (mode_done),
+    .mode_ckpt_req_o      (mode_ckpt_req),
+    .mode_ckpt_hold_o     (mode_ckpt_hold),
+    .mode_ckpt_main_only_o(mode_ckpt_main_only),
+    .restore_req_o        (restore_req),
+    .gd_clear_o           (gd_clear),
+    .mode_can_reset_o     (mode_can_reset),
+    .cmp_enable_o         (cmp_enable),
+    .mode_cmp_clear_o     (mode_cmp_clear)
+  );
+
+  flm_selftest #(
+    .Cfg       (Cfg),
+    .InjectBitW(InjectBitW)
+  ) u_selftest (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .mode_i            (mode),
+    .st_start_i        (st_start),
+    .ckpt_abort_i      (rb_start || fatal),
+    .cmp_rearm_i       (cmp_rearm),
+    .mode_cmp_clear_i  (mode_cmp_clear),
+    .cmp_flag_raw_i    (flag_raw),
+    .cmp_st_can_i      (st_can),
+    .gd_st_detect_i    (gd_st_detect),
+    .gd_st_raw_i       (gd_st_raw),
+    .cmp_inject_valid_o(inject_valid),
+    .cmp_inject_bit_o  (inject_bit),
+    .gd_inject_o       (gd_inject),
+    .st_done_o         (st_done),
+    .st_pass_o         (st_pass),
+    .st_miss_o         (st_miss)
+  );
+
+  // STIMULUS STATE
+  bundle_t main_true[Hist];  // main outputs before any upset
+  bundle_t main_drive[Hist];  // main outputs as driven
+  bundle_t chk_drive[Hist];
+  bit div_hist[Hist];  // real divergence compared in that cycle
+  bit clear_hist[Hist];
+  axi_rsp_t axi_rsp_hist[Hist];
+  tcm_rsp_t tcm_rsp_hist[Hist];
+  core_ctrl_t ctrl_hist[Hist];
+  logic [IRQ_W-1:0] irq_hist[Hist];
+  logic [CAN_CH-1:0] rx_hist[Hist];
+  can_ctl_t can_ctl_hist[Hist];
+  can_reg_req_t can_reg_hist[Hist];
+  bundle_t main_flip;  // upsets applied in the next cycle only
+  bundle_t chk_flip;
+  bit split_random;  // checker runs its own program
+  bit exp_st_miss_next;
+  int unsigned since_reset;
+  logic [CAN_CH-1:0] gd_inject_prev;
+  logic [CAN_CH-1:0] gd_differ;
+  bit fatal_before;
+  bit rb_begin;
+
+  // ENVIRONMENT MODELS
+  int rb_done_delay;  // 0 leaves the rollback unfinished
+  int rb_rearm_at;
+  int rb_done_at;
+  int commit_at;
+  bit commit_armed;
+  int restore_at;
+  int unsigned rb_starts;
+  int unsigned fatal_events;
+
+  // REFERENCE MODEL
+  flm_mode_e m_mode;
+  model_phase_e m_phase;
+  model_pattern_e m_pattern;
+  bit m_fatal;
+  flm_cause_e m_cause;
+  bit m_pin;
+  int m_tick;
+  int m_age;
+  bit m_recovered;
+  bit m_ftti_run;
+  int m_ftti_left;
+
+  function automatic int slot(input int unsigned c);
+    return int'(c % Hist);
+  endfunction
+
+  function automatic void model_reset();
+    m_phase = M_IDLE;
+    m_pattern = P_IDLE;
+    m_fatal = 1'b0;
+    m_cause = CAUSE_NONE;
+    m_pin = 1'b0;
+    m_tick = 0;
+    m_age = 0;
+    m_recovered = 1'b0;
+    m_ftti_run = 1'b0;
+    m_ftti_left = 0;
+  endfunction
+
+  // Pin pattern, phases and FTTI as the specification states them, evaluated for the cycle
+  // just driven. Returns the expected rb_start of this cycle.
+  function automatic bit model_cycle(input bit cand_cmp, input bit cand_gd, input bit st_miss_exp);
+    flm_cause_e c;
+    bit start;
+    bit ftti_exp;
+    bit recov;
+    bit toggle;
+    c = CAUSE_NONE;
+    ftti_exp = m_ftti_run && !rb_done && m_ftti_left == 0;
+    if (m_mode == MODE_FAIL_SILENT && cand_cmp) c = CAUSE_MISMATCH;
+    else if (m_phase == M_ARMED && cand_cmp) c = CAUSE_RB_MISMATCH;
+    else if (log_ue) c = CAUSE_LOG_UE;
+    else if (rb_no_slot) c = CAUSE_NO_SLOT;
+    else if (ftti_exp) c = CAUSE_FTTI;
+    else if (st_miss_exp) c = CAUSE_SELFTEST;
+    else if (gd_repeat) c = CAUSE_CAN_REPEAT;
+    else if (rb_repeat) c = CAUSE_RB_REPEAT;
+    else if (m_mode == MODE_FAIL_SILENT && cand_gd) c = CAUSE_CAN_FAILSILENT;
+    recov = !m_fatal && m_mode == MODE_ROLLBACK && m_phase == M_IDLE && (cand_cmp || cand_gd);
+    start = recov && c == CAUSE_NONE;
+
+    // phase
+    case (m_phase)
+      M_IDLE:  if (start) m_phase = M_OPEN;
+      M_OPEN:  if (rb_done) m_phase = M_IDLE;
+ else if (cmp_rearm) m_phase = M_ARMED;
+      default: if (rb_done) m_phase = M_IDLE;
+    endcase
+
+    // ftti
+    if (m_fatal || c != CAUSE_NONE) m_ftti_run = 1'b0;
+    else if (start) begin
+      m_ftti_run  = 1'b1;
+      m_ftti_left = cfg.ftti == 0 ? 0 : int'(cfg.ftti) - 1;
+    end else if (m_ftti_run) begin
+      if (rb_done) m_ftti_run = 1'b0;
+      else m_ftti_left--;
+    end
+
+    // pin
+    toggle = (m_pattern == P_RECOV && m_tick == 7) || (m_pattern == P_FATAL && m_tick % 2 == 1);
+    if (c != CAUSE_NONE && !m_fatal) begin
+      m_fatal = 1'b1;
+      m_cause = c;
+      m_pattern = P_FATAL;
+      m_pin = !m_pin;
+      m_tick = 0;
+      fatal_events++;
+    end else if (start) begin
+      m_pattern = P_RECOV;
+      m_pin = !m_pin;
+      m_tick = 0;
+      m_age = 0;
+      m_recovered = 1'b0;
+    end else begin
+      bit was_low;
+      was_low = !m_pin;
+      m_tick  = (m_tick + 1) % 8;
+      if (toggle) m_pin = !m_pin;
+      if (m_pattern == P_RECOV && m_recovered && m_age >= 16 && (was_low || toggle)) begin
+        m_pattern = P_IDLE;
+      end
+      if (rb_done) m_recovered = 1'b1;
+      if (m_age < 16) m_age++;
+    end
+    return start;
+  endfunction
+
+  // CYCLE STEP
+  // A step first closes the current cycle, whose inputs are final by then: the combinational
+  // outputs are checked, the model advances and the history is recorded. It then moves to the
+  // falling edge of the next cycle, checks the registered outputs and drives the new inputs.
+  // A test changes inputs between steps, so they apply to the cycle that the step closes.
+  task automatic step();
+    bundle_t mv;
+    bundle_t tv;
+    bundle_t cv;
+    bit cand_cmp;
+    bit cand_gd;
+    bit exp_start;
+    int s;
+    #1;
+    s = slot(cycle);
+
+    // divergence compared in this cycle
+    begin
+      bit d;
+      d = 1'b0;
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        slice_vec_t x;
+        x = main_drive[slot(cycle-Stagger)][sl] ^ chk_drive[s][sl];
+        if (sl == int'(SLICE_CAN)) x[CAN_CH-1:0] &= ~gd_mask;
+        if (x != '0) d = 1'b1;
+      end
+      div_hist[s] = d && rst_n;
+    end
+    clear_hist[s] = cmp_rearm || mode_cmp_clear || !cmp_enable;
+    axi_rsp_hist[s] = main_axi_rsp;
+    tcm_rsp_hist[s] = main_tcm_rsp;
+    ctrl_hist[s] = main_ctrl;
+    irq_hist[s] = main_irq;
+    rx_hist[s] = main_can_rx;
+    can_ctl_hist[s] = main_can_ctl;
+    can_reg_hist[s] = main_can_reg;
+
+    // combinational outputs and the model
+    fatal_before = m_fatal && rst_n;
+    if (rst_n) begin
+      cand_cmp = div_hist[slot(cycle-2)] && !clear_hist[slot(cycle-2)] &&
+          !clear_hist[slot(cycle-1)] && m_mode != MODE_SPLIT;
+      cand_gd = |gd_disagree && m_mode != MODE_SPLIT;
+      if (mismatch !== cand_cmp) fail($sformatf("mismatch %0b, model %0b", mismatch, cand_cmp));
+      if (st_miss !== exp_st_miss_next) fail($sformatf("st_miss %0b", st_miss));
+      exp_start = model_cycle(cand_cmp, cand_gd, exp_st_miss_next);
+      if (rb_start !== exp_start) fail($sformatf("rb_start %0b, model %0b", rb_start, exp_start));
+      exp_st_miss_next = 1'b0;
+      if (rb_start) begin
+        rb_starts++;
+        rb_begin = 1'b1;
+        rb_rearm_at = int'(cycle) + RearmDelay;
+        rb_done_at = rb_done_delay > 0 ? int'(cycle) + rb_done_delay : -1;
+      end
+      check_shell();
+      since_reset++;
+    end else begin
+      // The reset clears both delay lines and the compare stages.
+      model_reset();
+      since_reset = 0;
+      for (int i = 0; i < Hist; i++) begin
+        main_true[i] = '0;
+        main_drive[i] = '0;
+        chk_drive[i] = '0;
+        div_hist[i] = 1'b0;
+        clear_hist[i] = 1'b1;
+      end
+    end
+    for (int ch = 0; ch < CAN_CH; ch++) begin
+      gd_differ[ch] = main_drive[slot(cycle-Stagger)][SLICE_CAN][ch] ^ chk_drive[s][SLICE_CAN][ch];
+    end
+    gd_inject_prev = gd_inject;
+
+    // next cycle
+    @(negedge clk);
+    cycle++;
+    s = slot(cycle);
+
+    // registered outputs
+    if (rst_n) begin
+      if (err !== m_pin) fail($sformatf("err_o %0b, model %0b", err, m_pin));
+      if (fatal !== m_fatal) fail($sformatf("fatal %0b, model %0b", fatal, m_fatal));
+      if (rst_req !== m_fatal) fail("rst_req_o differs from the fatal state");
+      if (cause !== m_cause) fail($sformatf("cause %s, model %s", cause.name(), m_cause.name()));
+      if (fatal_before && (main_rst_n || chk_rst_n))
+        fail("halves out of reset after a fatal fault");
+    end
+
+    // environment models
+    rb_done = 1'b0;
+    cmp_rearm = 1'b0;
+    ckpt_commit = 1'b0;
+    restore_done = 1'b0;
+    if (rb_begin) rb_active = 1'b1;
+    rb_begin = 1'b0;
+    if (int'(cycle) == rb_rearm_at) cmp_rearm = 1'b1;
+    if (int'(cycle) == rb_done_at) begin
+      rb_done   = 1'b1;
+      rb_active = 1'b0;
+    end
+    if (mode_ckpt_req && !commit_armed) begin
+      commit_armed = 1'b1;
+      commit_at = int'(cycle) + 3;
+    end
+    if (commit_armed && int'(cycle) == commit_at) ckpt_commit = 1'b1;
+    if (!mode_ckpt_req) commit_armed = 1'b0;
+    if (restore_req) restore_at = int'(cycle) + 6;
+    if (int'(cycle) == restore_at) restore_done = 1'b1;
+    for (int ch = 0; ch < CAN_CH; ch++) begin
+      gd_st_raw[ch] = gd_differ[ch];
+      gd_st_detect[ch] = gd_differ[ch] ^ gd_inject_prev[ch];
+    end
+
+    // compared outputs of both halves, a half in reset drives zeros
+    for (int sl = 0; sl < NUM_SLICES; sl++) begin
+      tv[sl] = main_rst_n ? random_slice(sl) : '0;
+      mv[sl] = main_rst_n ? tv[sl] ^ main_flip[sl] : '0;
+      if (!chk_rst_n) cv[sl] = '0;
+      else if (split_random) cv[sl] = random_slice(sl);
+      else cv[sl] = main_true[slot(cycle-Stagger)][sl] ^ chk_flip[sl];
+    end
+    main_flip = '0;
+    chk_flip = '0;
+    main_true[s] = tv;
+    main_drive[s] = mv;
+    chk_drive[s] = cv;
+    drive_outputs(mv, cv);
+
+    // inputs of the main half
+    main_axi_rsp = axi_rsp_t'({$urandom, $urandom, $urandom, $urandom});
+    main_tcm_rsp = tcm_rsp_t'({$urandom, $urandom, $urandom});
+    main_ctrl = core_ctrl_t'({$urandom, $urandom, $urandom, $urandom});
+    irq_sync = IRQ_W'($urandom);
+    main_can_rx = CAN_CH'($urandom);
+    gd_restart = CAN_CH'($urandom);
+    main_can_reg = can_reg_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    chk_axi_rsp_in = axi_rsp_t'({$urandom, $urandom, $urandom, $urandom});
+    chk_tcm_mem_rsp = tcm_mem_rsp_t'({$urandom, $urandom});
+  endtask
+
+  task automatic drive_outputs(input bundle_t mv, input bundle_t cv);
+    main_axi_req.aw = axi_ax_t'(mv[SLICE_AW] >> 1);
+    main_axi_req.aw_valid = mv[SLICE_AW][0];
+    main_axi_req.ar = axi_ax_t'(mv[SLICE_AR] >> 1);
+    main_axi_req.ar_valid = mv[SLICE_AR][0];
+    main_axi_req.w = axi_w_t'(mv[SLICE_W] >> 1);
+    main_axi_req.w_valid = mv[SLICE_W][0];
+    main_axi_req.b_ready = mv[SLICE_READY][1];
+    main_axi_req.r_ready = mv[SLICE_READY][0];
+    main_tcm_req = tcm_req_t'(mv[SLICE_TCM]);
+    main_retire = retire_t'(mv[SLICE_RETIRE]);
+    main_can_tx = CAN_CH'(mv[SLICE_CAN]);
+    main_stat = core_stat_t'(mv[SLICE_CKPT]);
+    chk_axi_req.aw = axi_ax_t'(cv[SLICE_AW] >> 1);
+    chk_axi_req.aw_valid = cv[SLICE_AW][0];
+    chk_axi_req.ar = axi_ax_t'(cv[SLICE_AR] >> 1);
+    chk_axi_req.ar_valid = cv[SLICE_AR][0];
+    chk_axi_req.w = axi_w_t'(cv[SLICE_W] >> 1);
+    chk_axi_req.w_valid = cv[SLICE_W][0];
+    chk_axi_req.b_ready = cv[SLICE_READY][1];
+    chk_axi_req.r_ready = cv[SLICE_READY][0];
+    chk_tcm_req = tcm_req_t'(cv[SLICE_TCM]);
+    chk_retire = retire_t'(cv[SLICE_RETIRE]);
+    chk_can_tx = CAN_CH'(cv[SLICE_CAN]);
+    chk_stat = core_stat_t'(cv[SLICE_CKPT]);
+  endtask
+
+  // Delay-line alignment: every checker input equals the main input Stagger cycles earlier.
+  task automatic check_shell();
+    int p;
+    p = slot(cycle - Stagger);
+    if (main_irq !== (irq_mask ? '0 : irq_sync)) fail("main interrupts not masked");
+    if (since_reset <= Stagger + 1) return;
+    if (chk_ctrl !== ctrl_hist[p]) fail("checker control misaligned");
+    if (chk_irq !== irq_hist[p]) fail("checker interrupts misaligned");
+    if (chk_can_rx !== rx_hist[p]) fail("checker CAN RX misaligned");
+    if (chk_can_ctl !== can_ctl_hist[p]) fail("checker CAN control misaligned");
+    if (chk_can_reg !== can_reg_hist[p]) fail("checker CAN register port misaligned");
+    if (main_can_ctl.reset !== mode_can_reset || main_can_ctl.restart !== gd_restart) begin
+      fail("main CAN control");
+    end
+    if (mode != MODE_SPLIT) begin
+      if (chk_axi_rsp !== axi_rsp_hist[p]) fail("checker AXI response misaligned");
+      if (chk_tcm_rsp !== tcm_rsp_hist[p]) fail("checker TCM response misaligned");
+      if (chk_axi_req_out !== '0 || chk_tcm_mem_req !== '0) fail("checker ports not idle");
+    end else begin
+      if (chk_axi_rsp !== chk_axi_rsp_in || chk_axi_req_out !== chk_axi_req) begin
+        fail("split AXI routing");
+      end
+      if (chk_tcm_rsp.ready !== 1'b1 || chk_tcm_rsp.rdata !== chk_tcm_mem_rsp.rdata) begin
+        fail("split TCM routing");
+      end
+    end
+    if (main_dly_retire !== retire_t'(main_drive[p][SLICE_RETIRE])) fail("output delay line");
+  endtask
+
+  // CASE HELPERS
+  task automatic begin_case(input string name);
+    case_name = name;
+    errors = 0;
+  endtask
+
+  task automatic end_case();
+    if (errors == 0) passed++;
+    else begin
+      failed++;
+      $display("case %s: %0d errors", case_name, errors);
+    end
+  endtask
+
+  task automatic run(input int n);
+    repeat (n) step();
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.ftti = FTTI_RESET;
+    cfg.entry_timeout = 32'd200;
+    cfg.mode_req = MODE_FAIL_SILENT;
+    gd_mask = '0;
+    gd_disagree = '0;
+    gd_bus_idle = '1;
+    gd_repeat = 1'b0;
+    log_ue = 1'b0;
+    rb_no_slot = 1'b0;
+    rb_repeat = 1'b0;
+    rb_active = 1'b0;
+    rb_begin = 1'b0;
+    rb_rearm_at = -1;
+    rb_done_at = -1;
+    rb_done_delay = 60;
+    commit_armed = 1'b0;
+    commit_at = -1;
+    restore_at = -1;
+    st_start = 1'b0;
+    half_rst_req = 1'b0;
+    irq_mask = 1'b0;
+    split_random = 1'b0;
+    exp_st_miss_next = 1'b0;
+    m_mode = MODE_FAIL_SILENT;
+    rb_starts = 0;
+    run(2);
+    rst_n = 1'b1;
+    run(4);
+  endtask
+
+  // Request a mode change through the configuration pulse and follow it to the end.
+  task automatic set_mode(input flm_mode_e target);
+    int n;
+    cfg.mode_req = target;
+    cfg.mode_req_pulse = 1'b1;
+    step();
+    cfg.mode_req_pulse = 1'b0;
+    n = 0;
+    while (!mode_done && n < 2000) begin
+      step();
+      n++;
+    end
+    m_mode = mode;
+    if (mode != target) fail($sformatf("mode %s after request for %s", mode.name(), target.name()));
+    if (target == MODE_SPLIT) split_random = 1'b1;
+    run(3);
+  endtask
+
+  task automatic enter(input flm_mode_e target);
+    do_reset();
+    if (target != MODE_FAIL_SILENT) set_mode(target);
+  endtask
+
+  // Apply one upset, then check the pin and the model over the following cycles.
+  task automatic upset(input int unsigned slice, input int unsigned bitpos, input bit main_side);
+    if (main_side) main_flip[slice][bitpos] = 1'b1;
+    else chk_flip[slice][bitpos] = 1'b1;
+  endtask
+
+  // Watch for the forced pin edge at exactly D+3 of a divergence compared in cycle d.
+  task automatic expect_edge(input int unsigned d);
+    logic pin_before;
+    while (cycle < d + 2) step();
+    pin_before = err;
+    step();  // cycle d + 3
+    if (err === pin_before) fail($sformatf("no pin edge at D+3 (D=%0d)", d));
+  endtask
+
+  // TESTS
+  task automatic test_every_group();
+    for (int md = 0; md < 2; md++) begin
+      flm_mode_e target;
+      target = md == 0 ? MODE_FAIL_SILENT : MODE_ROLLBACK;
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        for (int g = 0; g * 16 < int'(width_of(sl)); g++) begin
+          for (int side = 0; side < 2; side++) begin
+            int unsigned lo;
+            int unsigned hi;
+            int unsigned d;
+            begin_case($sformatf("group %s s%0d g%0d side%0d", target.name(), sl, g, side));
+            enter(target);
+            run(3);
+            lo = g * 16;
+            hi = (g * 16 + 15 < int'(width_of(sl))) ? g * 16 + 15 : width_of(sl) - 1;
+            upset(sl, lo + $urandom_range(0, hi - lo), side == 0);
+            d = side == 0 ? cycle + 1 + Stagger : cycle + 1;
+            expect_edge(d);
+            if (target == MODE_ROLLBACK && rb_starts == 0) fail("no rollback started");
+            if (target == MODE_FAIL_SILENT && cause != CAUSE_MISMATCH) fail("no fatal mismatch");
+            run(100);
+            end_case();
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic test_multi_bit();
+    for (int sl = 0; sl < NUM_SLICES; sl++) begin
+      int unsigned w;
+      int unsigned d;
+      w = width_of(sl);
+      begin_case($sformatf("multi-bit slice %0d", sl));
+      enter(MODE_ROLLBACK);
+      rb_starts = 0;
+      upset(sl, 0, 1'b0);
+      upset(sl, w - 1, 1'b0);
+      if (w > 2) upset(sl, w / 2, 1'b1);
+      d = cycle + 1;
+      expect_edge(d);
+      run(120);
+      if (rb_starts != 1) fail($sformatf("%0d rollbacks for one event", rb_starts));
+      if (err !== 1'b0) fail("pattern did not end after recovery");
+      end_case();
+    end
+  endtask
+
+  task automatic test_split_quiet();
+    begin_case("split never flags");
+    enter(MODE_SPLIT);
+    for (int i = 0; i < 300; i++) begin
+      upset($urandom_range(0, NUM_SLICES - 1), 0, 1'b0);
+      step();
+      if (err !== 1'b0 || rb_start || mismatch) fail("fault in split mode");
+    end
+    end_case();
+
+    begin_case("split to lockstep entry");
+    cfg.entry_timeout = 32'd1000;
+    split_random = 1'b0;
+    set_mode(MODE_ROLLBACK);
+    run(5);
+    upset(SLICE_RETIRE, 3, 1'b0);
+    expect_edge(cycle + 1);
+    run(80);
+    end_case();
+  endtask
+
+  // Injection in the cycle of a real divergence, in the injected group and in another group.
+  task automatic test_inject_collision();
+    for (int md = 0; md < 2; md++) begin
+      flm_mode_e target;
+      target = md == 0 ? MODE_FAIL_SILENT : MODE_ROLLBACK;
+      for (int where = 0; where < 3; where++) begin
+        for (int sl = 0; sl < NUM_SLICES; sl++) begin
+          int unsigned b;
+          int unsigned w;
+          int unsigned victim;
+          int unsigned d;
+          w = width_of(sl);
+          if (where == 1 && w <= 16) continue;
+          begin_case($sformatf("inject collision %s where%0d slice%0d", target.name(), where, sl));
+          enter(target);
+          st_start = 1'b1;
+          step();
+          st_start = 1'b0;
+          // slice sl is injected in the cycle start + 2 + sl
+          repeat (sl) step();
+          b = inject_bit[sl];
+          if (where == 0) victim = (b % 16 == 15 || b == w - 1) ? b - 1 : b + 1;
+          else if (where == 1) victim = (b + 16) % w;
+          else victim = b;
+          upset(sl, victim, 1'b0);
+          d = cycle + 1;
+          step();
+          if (!inject_valid[sl]) fail("injection not in the expected cycle");
+          if (where == 2) begin
+            // The divergence cancels the injected bit, so the slice self-test misses as well.
+            step();
+            exp_st_miss_next = sl != int'(SLICE_CAN);
+            step();
+            step();
+          end else begin
+            expect_edge(d);
+          end
+          if (where == 2 && sl != int'(SLICE_CAN) && target == MODE_ROLLBACK &&
+              cause != CAUSE_SELFTEST) begin
+            fail("collision on the injected bit not fatal");
+          end
+          run(60);
+          end_case();
+        end
+      end
+    end
+  endtask
+
+  task automatic test_selftest_rotation();
+    int unsigned runs;
+    int unsigned seen [NUM_SLICES];
+    begin_case("self-test every bit");
+    enter(MODE_ROLLBACK);
+    runs = 0;
+    for (int r = 0; r < 140; r++) begin
+      int n;
+      st_start = 1'b1;
+      step();
+      st_start = 1'b0;
+      n = 0;
+      while (!st_done && n < 40) begin
+        for (int sl = 0; sl < NUM_SLICES; sl++) begin
+          if (inject_valid[sl]) begin
+            if (int'(inject_bit[sl]) != r % int'(width_of(sl))) fail("rotation skipped a bit");
+            seen[sl]++;
+          end
+        end
+        step();
+        n++;
+      end
+      if (!st_done || !st_pass) fail("self-test failed without a fault");
+      runs++;
+      run(2);
+    end
+    for (int sl = 0; sl < NUM_SLICES; sl++) if (seen[sl] != runs) fail("slice not injected");
+    if (err !== 1'b0 || rb_starts != 0) fail("self-test disturbed the pin");
+    end_case();
+  endtask
+
+  task automatic test_masked_can_selftest();
+    begin_case("self-test with a masked CAN channel");
+    enter(MODE_ROLLBACK);
+    gd_mask[1] = 1'b1;
+    step();
+    for (int i = 0; i < 40; i++) begin
+      chk_flip[SLICE_CAN][1] = 1'b1;
+      if (i == 5) st_start = 1'b1;
+      step();
+      st_start = 1'b0;
+      if (st_done && !st_pass) fail("masked CAN channel failed the self-test");
+    end
+    if (err !== 1'b0 || rb_starts != 0) fail("masked channel reached the pin");
+    end_case();
+
+    begin_case("CAN mask from the cycle after the disagreement");
+    enter(MODE_ROLLBACK);
+    rb_starts = 0;
+    for (int i = 0; i < 30; i++) begin
+      chk_flip[SLICE_CAN][2] = 1'b1;
+      step();
+      if (i == 1) gd_mask[2] = 1'b1;
+      if (i == 2 && !flag_raw[SLICE_CAN]) fail("first disagreeing cycle not flagged");
+      if (i > 2 && flag_raw[SLICE_CAN]) fail("masked CAN bit flagged");
+    end
+    if (rb_starts != 1) fail("CAN disagreement did not start one rollback");
+    end_case();
+  endtask
+
+  task automatic test_second_event();
+    int unsigned d;
+    begin_case("mismatch after re-arm is fatal");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 200;
+    upset(SLICE_TCM, 7, 1'b0);
+    expect_edge(cycle + 1);
+    run(RearmDelay + 4);
+    upset(SLICE_AW, 9, 1'b1);
+    d = cycle + 1 + Stagger;
+    expect_edge(d);
+    if (cause != CAUSE_RB_MISMATCH) fail("escalation cause");
+    run(20);
+    end_case();
+
+    begin_case("new recoverable event during a running pattern");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = RearmDelay + 1;
+    upset(SLICE_W, 3, 1'b0);
+    expect_edge(cycle + 1);
+    run(RearmDelay);
+    upset(SLICE_W, 40, 1'b0);
+    expect_edge(cycle + 1);
+    run(100);
+    if (err !== 1'b0) fail("pin did not return to 0");
+    end_case();
+
+    begin_case("differences before the re-arm belong to the event");
+    enter(MODE_ROLLBACK);
+    rb_starts = 0;
+    upset(SLICE_AR, 2, 1'b0);
+    step();
+    upset(SLICE_AR, 5, 1'b0);
+    step();
+    upset(SLICE_CKPT, 5, 1'b0);
+    run(RearmDelay - 4);
+    run(100);
+    if (rb_starts != 1 || fatal) fail("one event expected");
+    end_case();
+  endtask
+
+  task automatic test_fatal_sources();
+    begin_case("FTTI expiry");
+    enter(MODE_ROLLBACK);
+    cfg.ftti = 32'd40;
+    rb_done_delay = 0;
+    upset(SLICE_RETIRE, 100, 1'b0);
+    run(60);
+    if (cause != CAUSE_FTTI) fail("FTTI expiry not fatal");
+    end_case();
+
+    begin_case("rollback repeat limit");
+    enter(MODE_ROLLBACK);
+    run(3);
+    rb_repeat = 1'b1;
+    step();
+    rb_repeat = 1'b0;
+    run(20);
+    if (cause != CAUSE_RB_REPEAT) fail("rb_repeat not fatal");
+    end_case();
+
+    begin_case("guardian disagreement, fail-silent");
+    enter(MODE_FAIL_SILENT);
+    gd_disagree[0] = 1'b1;
+    step();
+    gd_disagree[0] = 1'b0;
+    run(20);
+    if (cause != CAUSE_CAN_FAILSILENT) fail("CAN fail-silent cause");
+    end_case();
+
+    begin_case("guardian disagreement, rollback");
+    enter(MODE_ROLLBACK);
+    rb_starts = 0;
+    gd_disagree[3] = 1'b1;
+    step();
+    gd_disagree[3] = 1'b0;
+    run(100);
+    if (rb_starts != 1 || fatal) fail("CAN disagreement not recoverable");
+    end_case();
+
+    begin_case("log, slot and guardian repeat faults");
+    enter(MODE_ROLLBACK);
+    log_ue = 1'b1;
+    step();
+    log_ue = 1'b0;
+    rb_no_slot = 1'b1;
+    step();
+    rb_no_slot = 1'b0;
+    run(10);
+    if (cause != CAUSE_LOG_UE) fail("first cause not kept");
+    end_case();
+
+    begin_case("guardian repeat");
+    enter(MODE_ROLLBACK);
+    gd_repeat = 1'b1;
+    step();
+    gd_repeat = 1'b0;
+    run(10);
+    if (cause != CAUSE_CAN_REPEAT) fail("gd_repeat cause");
+    end_case();
+  endtask
+
+  task automatic test_reset_mid_pattern();
+    begin_case("reset in a recoverable pattern");
+    enter(MODE_ROLLBACK);
+    upset(SLICE_AW, 1, 1'b0);
+    run(12);
+    rst_n = 1'b0;
+    #1;
+    if (err !== 1'b0 || main_rst_n !== 1'b0 || chk_rst_n !== 1'b0) fail("reset not immediate");
+    run(2);
+    rst_n = 1'b1;
+    run(30);
+    if (err !== 1'b0) fail("pin after reset");
+    end_case();
+
+    begin_case("reset in a fatal pattern");
+    enter(MODE_FAIL_SILENT);
+    upset(SLICE_READY, 1, 1'b1);
+    run(15);
+    rst_n = 1'b0;
+    run(2);
+    rst_n = 1'b1;
+    run(4);
+    if (fatal || err || !main_rst_n || !chk_rst_n) fail("state after reset");
+    upset(SLICE_READY, 0, 1'b0);
+    expect_edge(cycle + 1);
+    end_case();
+  endtask
+
+  task automatic test_half_reset();
+    int unsigned r;
+    begin_case("half reset stagger");
+    enter(MODE_FAIL_SILENT);
+    half_rst_req = 1'b1;
+    step();
+    step();
+    if (main_rst_n || chk_rst_n) fail("half resets not asserted together");
+    run(4);
+    half_rst_req = 1'b0;
+    r = cycle;
+    while (cycle < r + Stagger + 1) begin
+      step();
+      if (main_rst_n !== (cycle >= r + 1)) fail("main release");
+      if (chk_rst_n !== (cycle >= r + 1 + Stagger)) fail("checker release");
+    end
+    end_case();
+  endtask
+
+  task automatic test_irq_mask();
+    begin_case("interrupt masked ahead of the delay line");
+    enter(MODE_ROLLBACK);
+    for (int i = 0; i < 50; i++) begin
+      irq_mask = (i / 7) % 2 == 1;
+      step();
+    end
+    irq_mask = 1'b0;
+    end_case();
+  endtask
+
+  task automatic test_entry_timeout();
+    int unsigned t0;
+    begin_case("lockstep entry bounded by the timeout");
+    enter(MODE_SPLIT);
+    gd_bus_idle = '0;
+    gd_bus_idle[0] = 1'b1;
+    cfg.entry_timeout = 32'd50;
+    split_random = 1'b0;
+    cfg.mode_req = MODE_FAIL_SILENT;
+    cfg.mode_req_pulse = 1'b1;
+    step();
+    cfg.mode_req_pulse = 1'b0;
+    while (!ckpt_commit) step();
+    if (!mode_ckpt_main_only) fail("checkpoint out of split not main-only");
+    t0 = cycle;
+    while (!restore_req && cycle < t0 + 200) step();
+    if (cycle - t0 < 50 || cycle - t0 > 53) fail($sformatf("entry waited %0d cycles", cycle - t0));
+    if (mode_can_reset != '1) fail("CAN copies not reset");
+    while (!mode_done && cycle < t0 + 300) step();
+    if (!gd_clear || !mode_cmp_clear || mode != MODE_FAIL_SILENT) fail("entry release");
+    m_mode = MODE_FAIL_SILENT;
+    run(4);
+    upset(SLICE_CKPT, 0, 1'b0);
+    expect_edge(cycle + 1);
+    end_case();
+
+    begin_case("lockstep entry at bus idle");
+    enter(MODE_SPLIT);
+    split_random = 1'b0;
+    gd_bus_idle = '0;
+    cfg.mode_req = MODE_ROLLBACK;
+    cfg.mode_req_pulse = 1'b1;
+    step();
+    cfg.mode_req_pulse = 1'b0;
+    while (!ckpt_commit) step();
+    run(20);
+    if (restore_req || mode != MODE_SPLIT) fail("entry did not wait for bus idle");
+    gd_bus_idle = '1;
+    t0 = cycle;
+    while (!restore_req && cycle < t0 + 10) step();
+    if (cycle - t0 > 3) fail("entry late after bus idle");
+    while (!mode_done) step();
+    m_mode = mode;
+    run(5);
+    end_case();
+
+    begin_case("mode change waits for a rollback");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 80;
+    upset(SLICE_TCM, 1, 1'b0);
+    run(4);
+    cfg.mode_req = MODE_FAIL_SILENT;
+    cfg.mode_req_pulse = 1'b1;
+    step();
+    cfg.mode_req_pulse = 1'b0;
+    while (rb_active) begin
+      if (mode_ckpt_req) fail("mode checkpoint during a rollback");
+      step();
+    end
+    while (!mode_done) step();
+    m_mode = mode;
+    if (mode != MODE_FAIL_SILENT) fail("mode after rollback");
+    run(40);
+    end_case();
+  endtask
+
+  task automatic test_random();
+    begin_case("random upsets, rollback mode");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    for (int i = 0; i < 4000; i++) begin
+      if ($urandom_range(0, 99) == 0) begin
+        int unsigned sl;
+        sl = $urandom_range(0, NUM_SLICES - 1);
+        upset(sl, $urandom_range(0, width_of(sl) - 1), $urandom_range(0, 1) == 1);
+      end
+      if ($urandom_range(0, 199) == 0 && !rb_active) st_start = 1'b1;
+      step();
+      st_start = 1'b0;
+      if (fatal) begin
+        enter(MODE_ROLLBACK);
+        rb_done_delay = 40;
+      end
+    end
+    end_case();
+  endtask
+
+  // MAIN
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($urandom(seed));
+    main_flip = '0;
+    chk_flip = '0;
+    gd_inject_prev = '0;
+    for (int i = 0; i < Hist; i++) begin
+      main_true[i]  = '0;
+      main_drive[i] = '0;
+      chk_drive[i]  = '0;
+      div_hist[i]   = 1'b0;
+      clear_hist[i] = 1'b1;
+    end
+    rb_starts = 0;
+    fatal_events = 0;
+    do_reset();
+
+    test_every_group();
+    test_multi_bit();
+    test_split_quiet();
+    test_inject_collision();
+    test_selftest_rotation();
+    test_masked_can_selftest();
+    test_second_event();
+    test_fatal_sources();
+    test_reset_mid_pattern();
+    test_half_reset();
+    test_irq_mask();
+    test_entry_timeout();
+    test_random();
+
+    $display("comparator: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "comparator unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #(Watchdog * 10);
+    $display("comparator: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,304 @@
+// Bus guardian of one CAN channel between the two controller copies and the transceiver.
+module flm_can_guardian
+  import flm_pkg::*;
+#(
+  parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT
+) (
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  input  flm_mode_e          mode_i,
+  input  logic               clear_i,      // lockstep entry
+  input  logic               fatal_i,
+  input  can_timing_t        timing_i,
+  input  logic        [31:0] ftti_i,
+  input  logic               inject_i,     // self-test, detector only
+  input  logic               main_tx_i,
+  input  logic               chk_tx_i,
+  input  logic               rxd_i,        // synchronized RXD
+  output logic               txd_o,
+  output logic               disagree_o,
+  output logic               repeat_o,
+  output logic               mask_o,
+  output logic               bus_idle_o,
+  output logic               armed_o,
+  output logic               st_detect_o,
+  output logic               st_raw_o,
+  output logic               restart_o     // protocol restart of the main copy
+);
+
+  localparam int unsigned Stagger = Cfg.stagger;
+  localparam int unsigned FlagBits = 6;
+  localparam int unsigned DelimBits = 8;
+  localparam int unsigned BitCountW = 3;
+  localparam int unsigned WaitW = $clog2(Stagger + 3);
+  localparam int unsigned RestartWait = Stagger + 1;  // checker copy restarted and recessive
+
+  typedef enum logic [2:0] {
+    ST_SPLIT   = 3'd0,
+    ST_ARMED   = 3'd1,
+    ST_BLOCKED = 3'd2,
+    ST_FLAG    = 3'd3,
+    ST_DELIM   = 3'd4,
+    ST_HELD    = 3'd5,
+    ST_RESTART = 3'd6,
+    ST_SILENT  = 3'd7
+  } state_e;
+
+  state_e state_q;
+  state_e state_d;
+  logic [BitCountW-1:0] bits_q;
+  logic [BitCountW-1:0] bits_d;
+  logic [WaitW-1:0] wait_q;
+  logic [WaitW-1:0] wait_d;
+  logic recover_q;  // disagreed and not yet re-armed
+  logic recover_d;
+  logic [31:0] window_q;  // repeat window after a re-arm
+  logic [31:0] window_d;
+  logic [Stagger-1:0] main_dly_q;
+  logic pass_q;  // TXD follows the main copy
+  logic gate_q;  // TXD also needs the checker copy
+  logic flag_q;  // TXD dominant
+  logic txd_q;
+  logic disagree_q;
+  logic repeat_q;
+  logic restart_q;
+  logic st_detect_q;
+  logic st_raw_q;
+
+  // BIT TIMING
+  logic bit_start;
+  logic bit_start_next;
+  logic sample;
+  logic bus_idle;
+
+  flm_can_bittiming u_bittiming (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .timing_i        (timing_i),
+    .rx_i            (rxd_i),
+    .tx_dominant_i   (~txd_q),
+    .bit_start_o     (bit_start),
+    .bit_start_next_o(bit_start_next),
+    .sample_o        (sample),
+    .bus_idle_o      (bus_idle)
+  );
+
+  // MAIN COPY DELAY
+  logic main_dly;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_dly_q <= '1;
+    end else begin
+      main_dly_q <= {main_dly_q[Stagger-2:0], main_tx_i};
+    end
+  end
+
+  assign main_dly = main_dly_q[Stagger-1];
+
+  // COMPARE
+  logic differ;
+  logic disagree;
+  logic lockstep;
+
+  assign differ   = main_dly ^ chk_tx_i;
+  assign lockstep = mode_i != MODE_SPLIT;
+  assign disagree = (state_q == ST_ARMED) & lockstep & differ;
+
+  // STATE
+  always_comb begin
+    state_d = state_q;
+    bits_d = bits_q;
+    wait_d = wait_q;
+    recover_d = recover_q;
+    window_d = (window_q != '0) ? window_q - 32'd1 : window_q;
+
+    unique case (state_q)
+      ST_SPLIT: begin
+        recover_d = 1'b0;
+        if (fatal_i) begin
+          if (bit_start_next) begin
+            state_d = ST_SILENT;
+          end
+        end else if (lockstep) begin
+          state_d = bus_idle ? ST_ARMED : ST_HELD;
+        end
+      end
+
+      ST_ARMED: begin
+        if (disagree) begin
+          state_d = bit_start_next ? ST_FLAG : ST_BLOCKED;
+          bits_d = '0;
+          recover_d = 1'b1;
+        end else if (fatal_i) begin
+          if (bit_start_next) begin
+            state_d = ST_SILENT;
+          end
+        end else if (!lockstep) begin
+          state_d = ST_SPLIT;
+        end
+      end
+
+      ST_BLOCKED: begin
+        if (bit_start_next) begin
+          state_d = ST_FLAG;
+        end
+      end
+
+      ST_FLAG: begin
+        if (bit_start_next) begin
+          bits_d = bits_q + BitCountW'(1);
+          if (bits_q == BitCountW'(FlagBits - 1)) begin
+            state_d = ST_DELIM;
+            bits_d  = '0;
+          end
+        end
+      end
+
+      ST_DELIM: begin
+        if (bit_start_next) begin
+          bits_d = bits_q + BitCountW'(1);
+          if (bits_q == BitCountW'(DelimBits - 1)) begin
+            bits_d = '0;
+            if (fatal_i || mode_i == MODE_FAIL_SILENT) begin
+              state_d = ST_SILENT;
+            end else if (!lockstep) begin
+              state_d = ST_SPLIT;
+            end else begin
+              state_d = ST_HELD;
+            end
+          end
+        end
+      end
+
+      ST_HELD: begin
+        if (fatal_i) begin
+          state_d = ST_SILENT;
+        end else if (!lockstep) begin
+          state_d = ST_SPLIT;
+        end else if (bus_idle) begin
+          state_d = recover_q ? ST_RESTART : ST_ARMED;
+          wait_d  = '0;
+        end
+      end
+
+      ST_RESTART: begin
+        wait_d = wait_q + WaitW'(1);
+        if (fatal_i) begin
+          state_d = ST_SILENT;
+        end else if (!lockstep) begin
+          state_d = ST_SPLIT;
+        end else if (wait_q == WaitW'(RestartWait)) begin
+          state_d   = ST_ARMED;
+          recover_d = 1'b0;
+          window_d  = ftti_i;
+        end
+      end
+
+      ST_SILENT: begin
+        state_d = ST_SILENT;
+      end
+
+      default: begin
+        state_d = ST_SILENT;
+      end
+    endcase
+
+    // Lockstep entry drops the flag sequence because both controller copies are reset with it.
+    if (clear_i && lockstep && !fatal_i && state_q != ST_SILENT && state_q != ST_SPLIT) begin
+      state_d = bus_idle ? ST_ARMED : ST_HELD;
+      bits_d = '0;
+      recover_d = 1'b0;
+      window_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_HELD;
+      bits_q <= '0;
+      wait_q <= '0;
+      recover_q <= 1'b0;
+      window_q <= '0;
+      pass_q <= 1'b0;
+      gate_q <= 1'b0;
+      flag_q <= 1'b0;
+      txd_q <= 1'b1;
+      disagree_q <= 1'b0;
+      repeat_q <= 1'b0;
+      restart_q <= 1'b0;
+      st_detect_q <= 1'b0;
+      st_raw_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      bits_q <= bits_d;
+      wait_q <= wait_d;
+      recover_q <= recover_d;
+      window_q <= window_d;
+      pass_q <= state_d == ST_SPLIT || state_d == ST_ARMED;
+      gate_q <= state_d == ST_ARMED;
+      flag_q <= state_d == ST_FLAG;
+      txd_q <= txd_o;
+      disagree_q <= disagree;
+      repeat_q <= disagree && window_q != '0;
+      restart_q <= state_q == ST_HELD && state_d == ST_RESTART;
+      st_detect_q <= differ ^ inject_i;
+      st_raw_q <= differ;
+    end
+  end
+
+  // TXD GATE
+  // Kept to one level of gates after flops so that the checker copy's TX reaches the pin with
+  // nothing but this gate in the way.
+  assign txd_o = ~flag_q & (~pass_q | main_dly | (gate_q & chk_tx_i));
+
+  assign disagree_o = disagree_q;
+  assign repeat_o = repeat_q;
+  assign mask_o = recover_q;
+  assign bus_idle_o = bus_idle;
+  assign armed_o = gate_q;
+  assign st_detect_o = st_detect_q;
+  assign st_raw_o = st_raw_q;
+  assign restart_o = restart_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  a_no_disagreeing_bit :
+  assert property (state_q != ST_SPLIT && state_q != ST_FLAG && differ |-> txd_o);
+
+  a_dominant_states :
+  assert property (!txd_o |-> state_q == ST_SPLIT || state_q == ST_ARMED || state_q == ST_FLAG);
+
+  a_flag_on_boundary :
+  assert property (state_q != ST_FLAG ##1 state_q == ST_FLAG |-> bit_start);
+
+  a_disagree_pulse :
+  assert property (disagree_o |=> !disagree_o);
+
+  a_repeat_with_disagree :
+  assert property (repeat_o |-> disagree_o);
+
+  a_restart_pulse :
+  assert property (restart_o |=> !restart_o);
+
+  a_mask_not_armed :
+  assert property (mask_o |-> !armed_o);
+
+  a_silent_until_reset :
+  assert property (state_q == ST_SILENT |=> state_q == ST_SILENT);
+
+  a_recessive_when_silent :
+  assert property (state_q == ST_SILENT |-> txd_o);
+
+  a_stagger :
+  assert property (pass_q && $past(pass_q) && !gate_q |-> txd_o == $past(main_tx_i, Stagger));
+
+  a_sample_inside_bit :
+  assert property (sample |-> !bit_start);
+`endif
+
+endmodule

@@ -1,0 +1,602 @@
+// Write side of the commit buffer: held AXI4 writes, their beats, commit and release.
+module flm_cb_write
+  import flm_pkg::*;
+#(
+  parameter flm_cfg_t Cfg       = FLM_CFG_DEFAULT,
+  parameter type      axi_req_t = flm_pkg::axi_req_t,
+  parameter type      axi_rsp_t = flm_pkg::axi_rsp_t
+) (
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  flm_mode_e                  mode_i,
+  input  logic                       run_i,          // out of reset
+  input  logic                       accept_en_i,    // requests of the main may be taken
+  input  logic                       ignore_i,       // main in reset, it gets no responses
+  input  logic                       log_snap_i,
+  input  logic                       ckpt_commit_i,
+  input  logic                       mismatch_i,
+  input  logic                       fatal_i,
+  input  logic                       rb_done_i,
+  // The write side sees whole port structs and the read address, and uses the
+  // write channels and the page bits only.
+  // verilator lint_off UNUSEDSIGNAL
+  input  axi_req_t                   slv_req_i,
+  output axi_rsp_t                   slv_rsp_o,
+  output axi_req_t                   mst_req_o,
+  input  axi_rsp_t                   mst_rsp_i,
+  input  logic      [AXI_ADDR_W-1:0] page_addr_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                       page_valid_i,   // a read is shown at the lookup
+  input  logic                       page_taken_i,   // and is accepted this cycle
+  output logic                       page_hit_o,
+  output logic                       page_open_o,
+  output logic                       drained_o,
+  output logic                       ckpt_req_o,
+  output logic                       bus_err_o
+);
+
+  localparam int unsigned Writes = Cfg.cb_writes;
+  localparam int unsigned Beats = Cfg.cb_beats;
+  localparam int unsigned MaxBurst = Cfg.cb_max_burst;
+  localparam int unsigned EntryW = $clog2(Writes);
+  localparam int unsigned EntryPtrW = EntryW + 1;
+  localparam int unsigned BeatW = $clog2(Beats);
+  localparam int unsigned BeatPtrW = BeatW + 1;
+  localparam int unsigned LenW = 8;
+  localparam int unsigned PageLsb = 12;
+  localparam int unsigned FsDelay = 3;  // fill to commit stages in fail-silent mode
+  localparam int unsigned WFifoDepth = 3;
+  localparam int unsigned WFifoW = $clog2(WFifoDepth);
+
+  typedef logic [EntryPtrW-1:0] entry_ptr_t;
+  typedef logic [EntryW-1:0] entry_idx_t;
+  typedef logic [BeatPtrW-1:0] beat_ptr_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } w_beat_t;
+
+  // Entries from one pointer up to, not including, another
+  function automatic logic [Writes-1:0] entry_range(entry_ptr_t from, entry_ptr_t to);
+    logic [Writes-1:0] mask;
+    entry_ptr_t count;
+    entry_idx_t offset;
+    count = to - from;
+    for (int unsigned i = 0; i < Writes; i++) begin
+      offset  = entry_idx_t'(i) - from[EntryW-1:0];
+      mask[i] = {1'b0, offset} < count;
+    end
+    return mask;
+  endfunction
+
+  // ENTRY STATE
+  logic [Writes-1:0][AXI_ID_W-1:0] id_q;
+  logic [Writes-1:0][AXI_ADDR_W-1:0] addr_q;
+  logic [Writes-1:0][LenW-1:0] len_q;
+  logic [Writes-1:0][2:0] size_q;
+  logic [Writes-1:0][1:0] burst_q;
+  logic [Writes-1:0] lock_q;
+  logic [Writes-1:0][3:0] cache_q;
+  logic [Writes-1:0][2:0] prot_q;
+  logic [Writes-1:0][3:0] qos_q;
+  logic [Writes-1:0] bad_q;  // burst too long, answered SLVERR
+  logic [Writes-1:0] fwd_q;  // accepted in split mode, bus B goes to the main
+  beat_ptr_t [Writes-1:0] base_q;
+  logic [Writes-1:0] bdone_q;
+  logic [Writes-1:0] bdone_d;
+
+  // Queue order: head <= w_ptr <= aw_ptr <= commit <= tail, head <= b_ptr <= fill <= tail
+  entry_ptr_t head_q, head_d;
+  entry_ptr_t w_ptr_q, w_ptr_d;
+  entry_ptr_t aw_ptr_q, aw_ptr_d;
+  entry_ptr_t commit_q, commit_d;
+  entry_ptr_t snap_q, snap_d;
+  entry_ptr_t b_ptr_q, b_ptr_d;
+  entry_ptr_t fill_q, fill_d;
+  entry_ptr_t tail_q, tail_d;
+  entry_ptr_t [FsDelay-1:0] fs_pipe_q;
+  entry_ptr_t [FsDelay-1:0] fs_pipe_d;
+  logic [LenW-1:0] fill_count_q, fill_count_d;
+  logic [LenW-1:0] read_count_q, read_count_d;
+  beat_ptr_t beat_alloc_q, beat_alloc_d;
+  beat_ptr_t beat_wr_q, beat_wr_d;
+  beat_ptr_t beat_rd_q, beat_rd_d;
+
+  // ACCEPT AW
+  entry_ptr_t entries_used;
+  beat_ptr_t beats_used;
+  logic [LenW:0] beats_need;
+  logic long_burst;
+  logic room_entry;
+  logic room_beats;
+  logic aw_ready;
+  logic aw_accept;
+  entry_idx_t tail_idx;
+  entry_ptr_t tail_alloc;
+
+  assign entries_used = tail_q - head_q;
+  assign beats_used = beat_alloc_q - beat_rd_q;
+  assign beats_need = {1'b0, slv_req_i.aw.len} + 1'b1;
+  assign long_burst = 32'(slv_req_i.aw.len) >= MaxBurst;
+  assign room_entry = 32'(entries_used) < Writes;
+  assign room_beats = 32'(beats_used) + 32'(beats_need) <= Beats;
+  assign tail_idx = tail_q[EntryW-1:0];
+
+  // A long burst in split mode waits for an empty queue, so its own SLVERR cannot
+  // overtake a bus response of an older write of the same ID.
+  always_comb begin
+    aw_ready = accept_en_i && room_entry;
+    if (long_burst) begin
+      aw_ready = aw_ready && (mode_i != MODE_SPLIT || tail_q == head_q);
+    end else begin
+      aw_ready = aw_ready && room_beats;
+    end
+  end
+
+  assign aw_accept  = slv_req_i.aw_valid && aw_ready;
+  assign tail_alloc = tail_q + entry_ptr_t'(aw_accept);
+
+  always_ff @(posedge clk_i) begin
+    if (aw_accept) begin
+      id_q[tail_idx] <= slv_req_i.aw.id;
+      addr_q[tail_idx] <= slv_req_i.aw.addr;
+      len_q[tail_idx] <= slv_req_i.aw.len;
+      size_q[tail_idx] <= slv_req_i.aw.size;
+      burst_q[tail_idx] <= slv_req_i.aw.burst;
+      lock_q[tail_idx] <= slv_req_i.aw.lock;
+      cache_q[tail_idx] <= slv_req_i.aw.cache;
+      prot_q[tail_idx] <= slv_req_i.aw.prot;
+      qos_q[tail_idx] <= slv_req_i.aw.qos;
+      bad_q[tail_idx] <= long_burst;
+      fwd_q[tail_idx] <= mode_i == MODE_SPLIT;
+      base_q[tail_idx] <= beat_alloc_q;
+    end
+  end
+
+  // ACCEPT W
+  // A beat that arrives before its AW is taken only together with that AW.
+  entry_idx_t fill_idx;
+  logic fill_open;
+  logic [LenW-1:0] target_len;
+  logic target_bad;
+  logic w_ready;
+  logic w_accept;
+  logic w_store;
+  logic w_done;
+
+  assign fill_idx = fill_q[EntryW-1:0];
+  assign fill_open = fill_q != tail_q;
+  assign target_len = fill_open ? len_q[fill_idx] : slv_req_i.aw.len;
+  assign target_bad = fill_open ? bad_q[fill_idx] : long_burst;
+  assign w_ready = accept_en_i && (fill_open || aw_accept);
+  assign w_accept = slv_req_i.w_valid && w_ready;
+  assign w_store = w_accept && !target_bad;
+  assign w_done = w_accept && fill_count_q == target_len;
+
+  // BEAT RAM
+  logic beat_re;
+  logic [CB_BEAT_W-1:0] beat_rdata;
+
+  flm_ram_1r1w #(
+    .Depth(Beats),
+    .Width(CB_BEAT_W)
+  ) u_beat_ram (
+    .clk_i  (clk_i),
+    .re_i   (beat_re),
+    .raddr_i(beat_rd_q[BeatW-1:0]),
+    .rdata_o(beat_rdata),
+    .we_i   (w_store),
+    .waddr_i(beat_wr_q[BeatW-1:0]),
+    .wdata_i({slv_req_i.w.strb, slv_req_i.w.data})
+  );
+
+  // RELEASE AW
+  entry_idx_t aw_idx;
+  logic aw_avail;
+  logic aw_load;
+  logic aw_skip;
+  logic aw_out_valid_q;
+  axi_ax_t aw_out_q;
+
+  assign aw_idx   = aw_ptr_q[EntryW-1:0];
+  assign aw_avail = aw_ptr_q != commit_q && aw_ptr_q != fill_q;
+  assign aw_load  = aw_avail && !bad_q[aw_idx] && (!aw_out_valid_q || mst_rsp_i.aw_ready);
+  assign aw_skip  = aw_avail && bad_q[aw_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_out_valid_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_out_valid_q <= 1'b1;
+    end else if (mst_rsp_i.aw_ready) begin
+      aw_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_out_q.id <= id_q[aw_idx];
+      aw_out_q.addr <= addr_q[aw_idx];
+      aw_out_q.len <= len_q[aw_idx];
+      aw_out_q.size <= size_q[aw_idx];
+      aw_out_q.burst <= burst_q[aw_idx];
+      aw_out_q.lock <= lock_q[aw_idx];
+      aw_out_q.cache <= cache_q[aw_idx];
+      aw_out_q.prot <= prot_q[aw_idx];
+      aw_out_q.qos <= qos_q[aw_idx];
+    end
+  end
+
+  // RELEASE W
+  // Beats are read only for an entry whose AW is already presented, so the bridge
+  // can always route them.
+  entry_idx_t w_idx;
+  logic w_avail;
+  logic w_skip;
+  logic w_read;
+  logic w_read_last;
+  logic read_pend_q;
+  logic read_last_q;
+  w_beat_t [WFifoDepth-1:0] w_fifo_q;
+  logic [WFifoW-1:0] w_fifo_rd_q;
+  logic [WFifoW-1:0] w_fifo_wr_q;
+  logic [WFifoW:0] w_fifo_count_q;
+  logic w_out_valid;
+  logic w_out_accept;
+
+  assign w_idx = w_ptr_q[EntryW-1:0];
+  assign w_avail = w_ptr_q != aw_ptr_q;
+  assign w_skip = w_avail && bad_q[w_idx];
+  assign w_read = w_avail && !bad_q[w_idx] && 32'(w_fifo_count_q) + 32'(read_pend_q) < WFifoDepth;
+  assign w_read_last = read_count_q == len_q[w_idx];
+  assign beat_re = w_read;
+  assign w_out_valid = w_fifo_count_q != '0;
+  assign w_out_accept = w_out_valid && mst_rsp_i.w_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pend_q <= 1'b0;
+      read_last_q <= 1'b0;
+      w_fifo_rd_q <= '0;
+      w_fifo_wr_q <= '0;
+      w_fifo_count_q <= '0;
+    end else begin
+      read_pend_q <= w_read;
+      read_last_q <= w_read && w_read_last;
+      if (read_pend_q) begin
+        w_fifo_wr_q <= 32'(w_fifo_wr_q) == WFifoDepth - 1 ? '0 : w_fifo_wr_q + 1'b1;
+      end
+      if (w_out_accept) begin
+        w_fifo_rd_q <= 32'(w_fifo_rd_q) == WFifoDepth - 1 ? '0 : w_fifo_rd_q + 1'b1;
+      end
+      w_fifo_count_q <= w_fifo_count_q + (WFifoW + 1)'(read_pend_q) - (WFifoW + 1)'(w_out_accept);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_pend_q) begin
+      w_fifo_q[w_fifo_wr_q] <= '{
+          data: beat_rdata[DATA_W-1:0],
+          strb: beat_rdata[CB_BEAT_W-1:DATA_W],
+          last: read_last_q
+      };
+    end
+  end
+
+  // BUS B
+  // A bus response belongs to the oldest entry of its ID whose AW has left and
+  // whose response has not come back.
+  logic [Writes-1:0] issued;
+  logic [Writes-1:0] b_cand;
+  logic b_hit;
+  entry_idx_t b_hit_idx;
+  logic b_fwd;
+  logic mst_b_ready;
+  logic mst_b_accept;
+
+  assign issued = entry_range(head_q, aw_ptr_q);
+
+  always_comb begin
+    for (int unsigned i = 0; i < Writes; i++) begin
+      b_cand[i] = issued[i] && !bad_q[i] && !bdone_q[i] && id_q[i] == mst_rsp_i.b.id;
+    end
+  end
+
+  always_comb begin
+    entry_idx_t idx;
+    b_hit = 1'b0;
+    b_hit_idx = '0;
+    for (int k = Writes - 1; k >= 0; k--) begin
+      idx = head_q[EntryW-1:0] + entry_idx_t'(k);
+      if (b_cand[idx]) begin
+        b_hit = 1'b1;
+        b_hit_idx = idx;
+      end
+    end
+  end
+
+  // EARLY B TOWARD THE MAIN
+  entry_idx_t b_idx;
+  logic b_pend;
+  logic b_skip;
+  logic early_valid;
+  logic early_accept;
+
+  assign b_idx = b_ptr_q[EntryW-1:0];
+  assign b_pend = b_ptr_q != fill_q;
+  assign b_skip = b_pend && fwd_q[b_idx] && !bad_q[b_idx];
+  assign early_valid = b_pend && !b_skip && !ignore_i;
+  assign early_accept = early_valid && slv_req_i.b_ready;
+
+  // Early responses are older than forwarded ones and go first.
+  assign b_fwd = b_hit && fwd_q[b_hit_idx] && !ignore_i;
+  assign mst_b_ready = run_i && (b_fwd ? !early_valid && slv_req_i.b_ready : 1'b1);
+  assign mst_b_accept = mst_rsp_i.b_valid && mst_b_ready;
+
+  // COMMIT
+  // A mismatch in fail-silent mode stops every later commit. The writes left over
+  // are dropped by the fatal hold that follows, when the main is already in reset, so
+  // no B response shown to a running main is ever withdrawn.
+  logic fs_stop_q;
+  logic drop;
+  logic fs_ok;
+  logic snap_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fs_stop_q <= 1'b0;
+    end else if (mismatch_i && mode_i == MODE_FAIL_SILENT) begin
+      fs_stop_q <= 1'b1;
+    end
+  end
+
+  // A candidate pointer is taken only when it lies between commit and tail, so a
+  // stale value can never move commit backward.
+  assign fs_ok = fs_pipe_q[FsDelay-1] - commit_q <= tail_q - commit_q;
+  assign snap_ok = snap_q - commit_q <= tail_q - commit_q;
+  assign drop = mode_i != MODE_SPLIT && (rb_done_i || fatal_i);
+
+  always_comb begin
+    commit_d = commit_q;
+    unique case (mode_i)
+      MODE_SPLIT: commit_d = tail_alloc;
+      MODE_FAIL_SILENT: begin
+        if (!mismatch_i && !fs_stop_q && fs_ok) begin
+          commit_d = fs_pipe_q[FsDelay-1];
+        end
+      end
+      default: begin
+        if (ckpt_commit_i && snap_ok) begin
+          commit_d = snap_q;
+        end
+      end
+    endcase
+  end
+
+  // POINTER UPDATE
+  logic pop;
+  entry_idx_t head_idx;
+
+  assign head_idx = head_q[EntryW-1:0];
+  assign pop = head_q != b_ptr_q && head_q != w_ptr_q && (bad_q[head_idx] || bdone_q[head_idx]);
+
+  always_comb begin
+    head_d = head_q + entry_ptr_t'(pop);
+    aw_ptr_d = aw_ptr_q + entry_ptr_t'(aw_load || aw_skip);
+    w_ptr_d = w_ptr_q;
+    read_count_d = read_count_q;
+    beat_rd_d = beat_rd_q;
+    if (w_skip) begin
+      w_ptr_d = w_ptr_q + 1'b1;
+    end else if (w_read) begin
+      beat_rd_d = beat_rd_q + 1'b1;
+      if (w_read_last) begin
+        w_ptr_d = w_ptr_q + 1'b1;
+        read_count_d = '0;
+      end else begin
+        read_count_d = read_count_q + 1'b1;
+      end
+    end
+
+    tail_d = tail_alloc;
+    beat_alloc_d = beat_alloc_q;
+    if (aw_accept && !long_burst) begin
+      beat_alloc_d = beat_alloc_q + beat_ptr_t'(beats_need);
+    end
+    fill_d = fill_q;
+    fill_count_d = fill_count_q;
+    beat_wr_d = beat_wr_q + beat_ptr_t'(w_store);
+    if (w_done) begin
+      fill_d = fill_q + 1'b1;
+      fill_count_d = '0;
+    end else if (w_accept) begin
+      fill_count_d = fill_count_q + 1'b1;
+    end
+
+    snap_d = log_snap_i ? tail_alloc : snap_q;
+    fs_pipe_d[0] = fill_q;
+    for (int unsigned s = 1; s < FsDelay; s++) begin
+      fs_pipe_d[s] = fs_pipe_q[s-1];
+    end
+
+    if (ignore_i) begin
+      b_ptr_d = fill_q;
+    end else begin
+      b_ptr_d = b_ptr_q + entry_ptr_t'(b_skip || early_accept);
+    end
+
+    bdone_d = bdone_q;
+    if (mst_b_accept && b_hit) begin
+      bdone_d[b_hit_idx] = 1'b1;
+    end
+    if (aw_accept) begin
+      bdone_d[tail_idx] = 1'b0;
+    end
+
+    // Uncommitted writes, with their beat space, are dropped.
+    if (drop) begin
+      tail_d = commit_d;
+      fill_d = commit_d;
+      snap_d = commit_d;
+      fill_count_d = '0;
+      for (int unsigned s = 0; s < FsDelay; s++) begin
+        fs_pipe_d[s] = commit_d;
+      end
+      if (commit_d != tail_q) begin
+        beat_alloc_d = base_q[commit_d[EntryW-1:0]];
+      end
+      beat_wr_d = beat_alloc_d;
+      if (b_ptr_d - head_q > commit_d - head_q) begin
+        b_ptr_d = commit_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q   <= '0;
+      w_ptr_q  <= '0;
+      aw_ptr_q <= '0;
+      commit_q <= '0;
+      snap_q   <= '0;
+      b_ptr_q  <= '0;
+      fill_q   <= '0;
+      tail_q   <= '0;
+      for (int unsigned s = 0; s < FsDelay; s++) begin
+        fs_pipe_q[s] <= '0;
+      end
+      fill_count_q <= '0;
+      read_count_q <= '0;
+      beat_alloc_q <= '0;
+      beat_wr_q <= '0;
+      beat_rd_q <= '0;
+      bdone_q <= '0;
+    end else begin
+      head_q <= head_d;
+      w_ptr_q <= w_ptr_d;
+      aw_ptr_q <= aw_ptr_d;
+      commit_q <= commit_d;
+      snap_q <= snap_d;
+      b_ptr_q <= b_ptr_d;
+      fill_q <= fill_d;
+      tail_q <= tail_d;
+      fs_pipe_q <= fs_pipe_d;
+      fill_count_q <= fill_count_d;
+      read_count_q <= read_count_d;
+      beat_alloc_q <= beat_alloc_d;
+      beat_wr_q <= beat_wr_d;
+      beat_rd_q <= beat_rd_d;
+      bdone_q <= bdone_d;
+    end
+  end
+
+  // PAGE LOOKUP AND DRAIN STATE
+  // A waiting read is ordered only behind the writes accepted before it was shown,
+  // so a stream of younger writes to its page cannot starve it.
+  logic [Writes-1:0] live;
+  logic [Writes-1:0] open;
+  logic [Writes-1:0] busy;
+  logic [Writes-1:0] older;
+  logic [Writes-1:0] page_match;
+  logic page_wait_q;
+  entry_ptr_t page_limit_q;
+  entry_ptr_t page_limit;
+
+  assign live = entry_range(head_q, tail_q);
+  assign open = entry_range(commit_q, tail_q);
+  assign page_limit = page_wait_q ? page_limit_q : tail_q;
+  assign older = page_limit - head_q <= tail_q - head_q ? entry_range(head_q, page_limit) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_wait_q  <= 1'b0;
+      page_limit_q <= '0;
+    end else begin
+      page_wait_q  <= page_valid_i && !page_taken_i;
+      page_limit_q <= page_limit;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Writes; i++) begin
+      busy[i] = live[i] && !bad_q[i] && !bdone_q[i];
+      page_match[i] = addr_q[i][AXI_ADDR_W-1:PageLsb] == page_addr_i[AXI_ADDR_W-1:PageLsb];
+    end
+  end
+
+  assign page_hit_o = |(busy & older & page_match);
+  assign page_open_o = |(busy & older & page_match & open);
+  assign drained_o = !(|(busy & ~open));
+
+  // A full buffer forces a checkpoint, since only a commit frees room.
+  assign ckpt_req_o = mode_i == MODE_ROLLBACK
+      && (!room_entry || (slv_req_i.aw_valid && !long_burst && !room_beats));
+  assign bus_err_o = mst_b_accept && b_hit && !b_fwd && mst_rsp_i.b.resp[1];
+
+  // OUTPUTS
+  always_comb begin
+    slv_rsp_o = '0;
+    slv_rsp_o.aw_ready = aw_ready;
+    slv_rsp_o.w_ready = w_ready;
+    if (early_valid) begin
+      slv_rsp_o.b_valid = 1'b1;
+      slv_rsp_o.b.id = id_q[b_idx];
+      slv_rsp_o.b.resp = bad_q[b_idx] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end else if (b_fwd) begin
+      slv_rsp_o.b_valid = mst_rsp_i.b_valid;
+      slv_rsp_o.b = mst_rsp_i.b;
+    end
+
+    mst_req_o = '0;
+    mst_req_o.aw_valid = aw_out_valid_q;
+    mst_req_o.aw = aw_out_q;
+    mst_req_o.w_valid = w_out_valid;
+    mst_req_o.w.data = w_fifo_q[w_fifo_rd_q].data;
+    mst_req_o.w.strb = w_fifo_q[w_fifo_rd_q].strb;
+    mst_req_o.w.last = w_fifo_q[w_fifo_rd_q].last;
+    mst_req_o.b_ready = mst_b_ready;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb_clk @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_aw_stable :
+  assert property (mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(
+      mst_req_o.aw
+  ));
+  a_w_stable :
+  assert property (mst_req_o.w_valid && !mst_rsp_i.w_ready |=> mst_req_o.w_valid && $stable(
+      mst_req_o.w
+  ));
+  a_slv_b_stable :
+  assert property (slv_rsp_o.b_valid && !slv_req_i.b_ready && !ignore_i |=> ignore_i || slv_rsp_o.b_valid
+      && $stable(
+      slv_rsp_o.b
+  ));
+  a_entries_bound :
+  assert property (32'(entries_used) <= Writes);
+  a_beats_bound :
+  assert property (32'(beats_used) <= Beats);
+  a_beat_wr_order :
+  assert property (beat_wr_q - beat_rd_q <= beat_alloc_q - beat_rd_q);
+  a_release_order :
+  assert property (w_ptr_q - head_q <= aw_ptr_q - head_q
+      && aw_ptr_q - head_q <= commit_q - head_q && commit_q - head_q <= tail_q - head_q);
+  a_b_ptr_order :
+  assert property (b_ptr_q - head_q <= fill_q - head_q && fill_q - head_q <= tail_q - head_q);
+  a_release_committed :
+  assert property (aw_load |-> aw_ptr_q - head_q < commit_q - head_q);
+  a_write_space :
+  assert property (w_store |-> beat_wr_q != beat_alloc_q || !fill_open);
+  a_bus_b_known :
+  assert property (mst_rsp_i.b_valid |-> b_hit);
+  a_w_fifo_bound :
+  assert property (32'(w_fifo_count_q) <= WFifoDepth);
+  a_pop_released :
+  assert property (pop |-> bad_q[head_idx] || head_q != aw_ptr_q);
+`endif
+
+endmodule

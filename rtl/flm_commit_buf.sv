@@ -1,0 +1,237 @@
+// Output commit buffer on the main half's AXI4 port, with the CAN register bridge behind it.
+module flm_commit_buf
+  import flm_pkg::*;
+#(
+  parameter flm_cfg_t Cfg       = FLM_CFG_DEFAULT,
+  parameter type      axi_req_t = flm_pkg::axi_req_t,
+  parameter type      axi_rsp_t = flm_pkg::axi_rsp_t
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  flm_mode_e                     mode_i,
+  input  flm_regcfg_t                   cfg_i,
+  input  logic                          log_snap_i,
+  input  logic                          ckpt_commit_i,
+  input  logic         [CKPT_SEQ_W-1:0] ckpt_commit_seq_i,
+  input  logic                          rb_start_i,
+  input  logic                          rb_done_i,
+  input  logic         [CKPT_SEQ_W-1:0] rb_restored_seq_i,
+  input  logic                          fatal_i,
+  input  logic                          mismatch_i,
+  input  axi_req_t                      main_axi_req_i,
+  output axi_rsp_t                      main_axi_rsp_o,
+  output axi_req_t                      axi_req_o,
+  input  axi_rsp_t                      axi_rsp_i,
+  output can_reg_req_t                  main_can_reg_o,
+  input  can_reg_rsp_t                  main_can_reg_i,
+  output logic                          cb_ckpt_req_o,
+  output logic                          cb_bus_err_o,
+  output logic                          irq_mask_o
+);
+
+  // REQUEST GATING
+  // Nothing is taken in the first cycle after reset, during a rollback, under a fatal hold
+  // or in the cycle of a fail-silent mismatch.
+  logic run_q;
+  logic ignore_q;
+  logic ignore;
+  logic accept_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      ignore_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+      if (rb_start_i) begin
+        ignore_q <= 1'b1;
+      end else if (rb_done_i) begin
+        ignore_q <= 1'b0;
+      end
+    end
+  end
+
+  // The main half is in reset during a rollback and under a fatal hold.
+  assign ignore = ignore_q || rb_start_i || fatal_i;
+  assign accept_en = run_q && !ignore && !fatal_i && !(mismatch_i && mode_i == MODE_FAIL_SILENT);
+
+  // WRITE AND READ SIDES
+  // Each side drives its own channels of these structs, and the rest stays zero.
+  // verilator lint_off UNUSEDSIGNAL
+  axi_rsp_t wr_slv_rsp;
+  axi_req_t wr_mst_req;
+  axi_rsp_t rd_slv_rsp;
+  axi_req_t rd_mst_req;
+  // verilator lint_on UNUSEDSIGNAL
+  axi_req_t mst_req;
+  axi_rsp_t mst_rsp;
+  logic [AXI_ADDR_W-1:0] page_addr;
+  logic page_hit;
+  logic page_open;
+  logic drained;
+  logic wr_ckpt_req;
+  logic rd_ckpt_req;
+
+  flm_cb_write #(
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
+  ) u_write (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .mode_i       (mode_i),
+    .run_i        (run_q),
+    .accept_en_i  (accept_en),
+    .ignore_i     (ignore),
+    .log_snap_i   (log_snap_i),
+    .ckpt_commit_i(ckpt_commit_i),
+    .mismatch_i   (mismatch_i),
+    .fatal_i      (fatal_i),
+    .rb_done_i    (rb_done_i),
+    .slv_req_i    (main_axi_req_i),
+    .slv_rsp_o    (wr_slv_rsp),
+    .mst_req_o    (wr_mst_req),
+    .mst_rsp_i    (mst_rsp),
+    .page_addr_i  (page_addr),
+    .page_valid_i (main_axi_req_i.ar_valid),
+    .page_taken_i (main_axi_rsp_o.ar_ready),
+    .page_hit_o   (page_hit),
+    .page_open_o  (page_open),
+    .drained_o    (drained),
+    .ckpt_req_o   (wr_ckpt_req),
+    .bus_err_o    (cb_bus_err_o)
+  );
+
+  flm_cb_read #(
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
+  ) u_read (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .mode_i           (mode_i),
+    .cfg_i            (cfg_i),
+    .run_i            (run_q),
+    .accept_en_i      (accept_en),
+    .ignore_i         (ignore),
+    .log_snap_i       (log_snap_i),
+    .ckpt_commit_i    (ckpt_commit_i),
+    .ckpt_commit_seq_i(ckpt_commit_seq_i),
+    .rb_start_i       (rb_start_i),
+    .rb_done_i        (rb_done_i),
+    .rb_restored_seq_i(rb_restored_seq_i),
+    .fatal_i          (fatal_i),
+    .slv_req_i        (main_axi_req_i),
+    .slv_rsp_o        (rd_slv_rsp),
+    .mst_req_o        (rd_mst_req),
+    .mst_rsp_i        (mst_rsp),
+    .page_addr_o      (page_addr),
+    .page_hit_i       (page_hit),
+    .page_open_i      (page_open),
+    .drained_i        (drained),
+    .ckpt_req_o       (rd_ckpt_req),
+    .irq_mask_o       (irq_mask_o)
+  );
+
+  assign cb_ckpt_req_o = wr_ckpt_req || rd_ckpt_req;
+
+  // CHANNEL MERGE
+  always_comb begin
+    main_axi_rsp_o = '0;
+    main_axi_rsp_o.aw_ready = wr_slv_rsp.aw_ready;
+    main_axi_rsp_o.w_ready = wr_slv_rsp.w_ready;
+    main_axi_rsp_o.b_valid = wr_slv_rsp.b_valid;
+    main_axi_rsp_o.b = wr_slv_rsp.b;
+    main_axi_rsp_o.ar_ready = rd_slv_rsp.ar_ready;
+    main_axi_rsp_o.r_valid = rd_slv_rsp.r_valid;
+    main_axi_rsp_o.r = rd_slv_rsp.r;
+
+    mst_req = '0;
+    mst_req.aw_valid = wr_mst_req.aw_valid;
+    mst_req.aw = wr_mst_req.aw;
+    mst_req.w_valid = wr_mst_req.w_valid;
+    mst_req.w = wr_mst_req.w;
+    mst_req.b_ready = wr_mst_req.b_ready;
+    mst_req.ar_valid = rd_mst_req.ar_valid;
+    mst_req.ar = rd_mst_req.ar;
+    mst_req.r_ready = rd_mst_req.r_ready;
+  end
+
+  // CAN REGISTER BRIDGE
+  flm_can_bridge #(
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
+  ) u_can_bridge (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cfg_i    (cfg_i),
+    .slv_req_i(mst_req),
+    .slv_rsp_o(mst_rsp),
+    .axi_req_o(axi_req_o),
+    .axi_rsp_i(axi_rsp_i),
+    .can_reg_o(main_can_reg_o),
+    .can_reg_i(main_can_reg_i)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb_clk @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_aw_stable :
+  assert property (axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
+      axi_req_o.aw
+  ));
+  a_w_stable :
+  assert property (axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
+      axi_req_o.w
+  ));
+  a_ar_stable :
+  assert property (axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
+      axi_req_o.ar
+  ));
+  a_main_b_stable :
+  assert property (main_axi_rsp_o.b_valid && !main_axi_req_i.b_ready && !ignore
+      |=> ignore || main_axi_rsp_o.b_valid && $stable(
+      main_axi_rsp_o.b
+  ));
+  a_main_r_stable :
+  assert property (main_axi_rsp_o.r_valid && !main_axi_req_i.r_ready && !ignore
+      |=> ignore || (main_axi_rsp_o.r_valid && $stable(
+      main_axi_rsp_o.r
+  )));
+  a_main_aw_held :
+  assert property (main_axi_req_i.aw_valid && !main_axi_rsp_o.aw_ready && !ignore && !fatal_i
+      |=> ignore || fatal_i || (main_axi_req_i.aw_valid && $stable(
+      main_axi_req_i.aw
+  )));
+  a_main_w_held :
+  assert property (main_axi_req_i.w_valid && !main_axi_rsp_o.w_ready && !ignore && !fatal_i
+      |=> ignore || fatal_i || (main_axi_req_i.w_valid && $stable(
+      main_axi_req_i.w
+  )));
+  a_main_ar_held :
+  assert property (main_axi_req_i.ar_valid && !main_axi_rsp_o.ar_ready && !ignore && !fatal_i
+      |=> ignore || fatal_i || (main_axi_req_i.ar_valid && $stable(
+      main_axi_req_i.ar
+  )));
+  a_no_accept_in_rollback :
+  assert property (ignore |-> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.w_ready
+      && !main_axi_rsp_o.ar_ready);
+  a_ctrl_known :
+  assert property (!$isunknown(
+      {
+        main_axi_rsp_o.aw_ready,
+        main_axi_rsp_o.w_ready,
+        main_axi_rsp_o.b_valid,
+        main_axi_rsp_o.ar_ready,
+        main_axi_rsp_o.r_valid,
+        axi_req_o.aw_valid,
+        axi_req_o.w_valid,
+        axi_req_o.ar_valid,
+        main_can_reg_o.valid
+      }
+  ));
+`endif
+
+endmodule

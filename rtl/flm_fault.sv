@@ -1,0 +1,305 @@
+// Fault collection by severity, error pin pattern, FTTI timer and fatal latch.
+module flm_fault
+  import flm_pkg::*;
+#(
+  parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT
+) (
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  flm_mode_e                          mode_i,
+  // Only ftti of the register configuration are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  flm_regcfg_t                        cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic        [      NUM_SLICES-1:0] cmp_flag_raw_i,
+  input  logic        [      NUM_SLICES-1:0] cmp_flag_masked_i,
+  input  logic        [      NUM_SLICES-1:0] cmp_expect_i,
+  input  logic        [Cfg.can_channels-1:0] gd_disagree_i,
+  input  logic                               gd_repeat_i,
+  input  logic                               log_ue_i,
+  input  logic                               log_ce_i,
+  input  logic                               rb_no_slot_i,
+  input  logic                               rb_repeat_i,
+  input  logic                               slot_ce_i,
+  input  logic                               slot_torn_i,
+  input  logic                               st_miss_i,
+  input  logic                               cb_bus_err_i,
+  input  logic                               reg_locked_wr_i,
+  input  logic                               cmp_rearm_i,
+  input  logic                               rb_done_i,
+  input  logic                               ckpt_commit_i,
+  input  logic                               mode_done_i,
+  output logic                               mismatch_o,
+  output logic                               rb_start_o,
+  output logic                               fatal_o,
+  output flm_cause_e                         cause_o,
+  output logic                               rst_req_o,
+  output logic                               err_o,
+  output logic        [         NUM_IRQ-1:0] irq_event_o,
+  output logic                               cnt_mismatch_o,
+  output logic                               cnt_rollback_o,
+  output logic                               cnt_torn_o,
+  output logic                               cnt_corrected_o,
+  output logic                               cnt_commit_o
+);
+
+  localparam int unsigned RecovHalf = 8;  // recoverable pattern toggles every 8 cycles
+  localparam int unsigned FatalHalf = 2;  // fatal pattern toggles every 2 cycles
+  localparam int unsigned MinRun = 2 * RecovHalf;  // one recoverable period
+  localparam int unsigned TickW = $clog2(RecovHalf);
+  localparam int unsigned AgeW = $clog2(MinRun) + 1;
+
+  typedef enum logic [1:0] {
+    RB_IDLE  = 2'd0,  // no recovery under way
+    RB_OPEN  = 2'd1,  // rollback started, differences belong to its event
+    RB_ARMED = 2'd2   // comparator re-armed, any mismatch is fatal
+  } rb_phase_e;
+
+  typedef enum logic [1:0] {
+    PAT_IDLE  = 2'd0,
+    PAT_RECOV = 2'd1,
+    PAT_FATAL = 2'd2
+  } pattern_e;
+
+  // EVENT DETECTION
+  logic lockstep;
+  logic cmp_event;
+  logic gd_event;
+  logic recov_event;
+  logic fatal_any;
+  logic fatal_event;
+  logic ftti_expired;
+  flm_cause_e cause_d;
+  rb_phase_e rb_phase_q;
+  logic fatal_q;
+
+  assign lockstep = mode_i != MODE_SPLIT;
+  assign cmp_event = lockstep && |(cmp_flag_masked_i | (cmp_flag_raw_i ^ cmp_expect_i));
+  assign gd_event = lockstep && |gd_disagree_i;
+
+  assign recov_event = !fatal_q && mode_i == MODE_ROLLBACK && rb_phase_q == RB_IDLE &&
+                       (cmp_event || gd_event);
+
+  always_comb begin
+    cause_d = CAUSE_NONE;
+    if (mode_i == MODE_FAIL_SILENT && cmp_event) cause_d = CAUSE_MISMATCH;
+    else if (rb_phase_q == RB_ARMED && cmp_event) cause_d = CAUSE_RB_MISMATCH;
+    else if (log_ue_i) cause_d = CAUSE_LOG_UE;
+    else if (rb_no_slot_i) cause_d = CAUSE_NO_SLOT;
+    else if (ftti_expired) cause_d = CAUSE_FTTI;
+    else if (st_miss_i) cause_d = CAUSE_SELFTEST;
+    else if (gd_repeat_i) cause_d = CAUSE_CAN_REPEAT;
+    else if (rb_repeat_i) cause_d = CAUSE_RB_REPEAT;
+    else if (mode_i == MODE_FAIL_SILENT && gd_event) cause_d = CAUSE_CAN_FAILSILENT;
+  end
+
+  assign fatal_any   = cause_d != CAUSE_NONE;
+  assign fatal_event = fatal_any && !fatal_q;
+
+  assign mismatch_o  = cmp_event;
+  assign rb_start_o  = recov_event && !fatal_any;
+
+  // ROLLBACK PHASE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_phase_q <= RB_IDLE;
+    end else begin
+      unique case (rb_phase_q)
+        RB_IDLE:  if (rb_start_o) rb_phase_q <= RB_OPEN;
+        RB_OPEN: begin
+          if (rb_done_i) rb_phase_q <= RB_IDLE;
+          else if (cmp_rearm_i) rb_phase_q <= RB_ARMED;
+        end
+        RB_ARMED: if (rb_done_i) rb_phase_q <= RB_IDLE;
+        default:  rb_phase_q <= RB_IDLE;
+      endcase
+    end
+  end
+
+  // FTTI TIMER
+  logic ftti_run_q;
+  logic [31:0] ftti_left_q;
+
+  assign ftti_expired = ftti_run_q && !rb_done_i && ftti_left_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ftti_run_q  <= 1'b0;
+      ftti_left_q <= '0;
+    end else if (fatal_q || fatal_event) begin
+      ftti_run_q <= 1'b0;
+    end else if (rb_start_o) begin
+      ftti_run_q  <= 1'b1;
+      ftti_left_q <= (cfg_i.ftti == '0) ? '0 : cfg_i.ftti - 32'd1;
+    end else if (ftti_run_q) begin
+      if (rb_done_i) ftti_run_q <= 1'b0;
+      else ftti_left_q <= ftti_left_q - 32'd1;
+    end
+  end
+
+  // FATAL LATCH
+  flm_cause_e cause_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+      cause_q <= CAUSE_NONE;
+    end else if (fatal_event) begin
+      fatal_q <= 1'b1;
+      cause_q <= cause_d;
+    end
+  end
+
+  assign fatal_o   = fatal_q;
+  assign rst_req_o = fatal_q;
+  assign cause_o   = cause_q;
+
+  // ERROR PIN
+  // Every event inverts the pin in the next cycle and restarts the pattern there, so the
+  // path from the stage-2 flags to err_o is one OR tree and this register.
+  pattern_e pattern_q;
+  logic pin_q;
+  logic [TickW-1:0] tick_q;
+  logic [AgeW-1:0] age_q;
+  logic recovered_q;
+  logic aged;
+  logic toggle;
+
+  assign aged = age_q >= AgeW'(MinRun);
+
+  always_comb begin
+    toggle = 1'b0;
+    unique case (pattern_q)
+      PAT_RECOV: toggle = tick_q == TickW'(RecovHalf - 1);
+      PAT_FATAL: toggle = tick_q[0] == 1'b1;
+      default:   toggle = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pattern_q <= PAT_IDLE;
+      pin_q <= 1'b0;
+      tick_q <= '0;
+      age_q <= '0;
+      recovered_q <= 1'b0;
+    end else if (fatal_event) begin
+      pattern_q <= PAT_FATAL;
+      pin_q <= !pin_q;
+      tick_q <= '0;
+    end else if (rb_start_o) begin
+      pattern_q <= PAT_RECOV;
+      pin_q <= !pin_q;
+      tick_q <= '0;
+      age_q <= '0;
+      recovered_q <= 1'b0;
+    end else begin
+      tick_q <= tick_q + TickW'(1);
+      if (!aged) age_q <= age_q + AgeW'(1);
+      if (rb_done_i) recovered_q <= 1'b1;
+      if (toggle) pin_q <= !pin_q;
+
+      // Stop only on a low pin, so the last level seen is always a full half period.
+      if (pattern_q == PAT_RECOV && recovered_q && aged && (!pin_q || toggle)) begin
+        pattern_q <= PAT_IDLE;
+      end
+    end
+  end
+
+  assign err_o = pin_q;
+
+  // EVENTS AND COUNTERS
+  logic [NUM_IRQ-1:0] irq_d;
+  logic [NUM_IRQ-1:0] irq_q;
+  logic cnt_mismatch_q;
+  logic cnt_rollback_q;
+  logic cnt_torn_q;
+  logic cnt_corrected_q;
+  logic cnt_commit_q;
+
+  always_comb begin
+    irq_d = '0;
+    irq_d[IRQ_RECOVERABLE] = rb_start_o;
+    irq_d[IRQ_FATAL] = fatal_event;
+    irq_d[IRQ_RB_DONE] = rb_done_i;
+    irq_d[IRQ_CORRECTED] = log_ce_i || slot_ce_i;
+    irq_d[IRQ_TORN] = slot_torn_i;
+    irq_d[IRQ_BUS_ERR] = cb_bus_err_i;
+    irq_d[IRQ_LOCKED_WR] = reg_locked_wr_i;
+    irq_d[IRQ_CAN] = gd_event;
+    irq_d[IRQ_MODE_DONE] = mode_done_i;
+    irq_d[IRQ_COMMIT] = ckpt_commit_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= '0;
+      cnt_mismatch_q <= 1'b0;
+      cnt_rollback_q <= 1'b0;
+      cnt_torn_q <= 1'b0;
+      cnt_corrected_q <= 1'b0;
+      cnt_commit_q <= 1'b0;
+    end else begin
+      irq_q <= irq_d;
+      cnt_mismatch_q <= rb_start_o ||
+                        (fatal_event && (cause_d == CAUSE_MISMATCH ||
+                                         cause_d == CAUSE_RB_MISMATCH ||
+                                         cause_d == CAUSE_CAN_FAILSILENT));
+      cnt_rollback_q <= rb_start_o;
+      cnt_torn_q <= slot_torn_i;
+      cnt_corrected_q <= log_ce_i || slot_ce_i;
+      cnt_commit_q <= ckpt_commit_i;
+    end
+  end
+
+  assign irq_event_o = irq_q;
+  assign cnt_mismatch_o = cnt_mismatch_q;
+  assign cnt_rollback_o = cnt_rollback_q;
+  assign cnt_torn_o = cnt_torn_q;
+  assign cnt_corrected_o = cnt_corrected_q;
+  assign cnt_commit_o = cnt_commit_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_event_edge :
+  assert property (fatal_event || rb_start_o |=> err_o != $past(err_o));
+
+  a_quiet_without_fault :
+  assert property (pattern_q == PAT_IDLE |-> !err_o);
+
+  a_fatal_pattern :
+  assert property (pattern_q == PAT_FATAL && $past(
+      pattern_q
+  ) == PAT_FATAL && $past(
+      pattern_q, 2
+  ) == PAT_FATAL && !$past(
+      fatal_event
+  ) |-> err_o != $past(
+      err_o, FatalHalf
+  ));
+
+  a_pin_changes_on_schedule :
+  assert property ($changed(err_o) |-> $past(toggle || rb_start_o || fatal_event));
+
+  a_fatal_sticky :
+  assert property (fatal_o |=> fatal_o && rst_req_o && pattern_q == PAT_FATAL);
+
+  a_cause_set :
+  assert property (fatal_o |-> cause_o != CAUSE_NONE);
+
+  a_rb_start_rollback_mode :
+  assert property (rb_start_o |-> mode_i == MODE_ROLLBACK && !fatal_o);
+
+  a_no_flag_in_split :
+  assert property (mode_i == MODE_SPLIT |-> !mismatch_o && !rb_start_o);
+
+  a_phase_legal :
+  assert property (rb_phase_q inside {RB_IDLE, RB_OPEN, RB_ARMED});
+
+  a_pattern_legal :
+  assert property (pattern_q inside {PAT_IDLE, PAT_RECOV, PAT_FATAL});
+`endif
+
+endmodule

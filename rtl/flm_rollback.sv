@@ -1,0 +1,404 @@
+// Rollback engine of the lockstep pair.
+module flm_rollback
+  import flm_pkg::*;
+#(
+    parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT,
+    localparam int unsigned NumSlots = 2
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    // Only the rollback limit is read from the register configuration.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input flm_regcfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // REQUESTS
+    input logic rb_start_i,
+    input logic restore_req_i,
+    input logic fatal_i,
+
+    // HALVES AND COMPARATOR
+    input  logic tap_idle_i,
+    output logic half_rst_req_o,
+    output logic rb_halt_o,
+    output logic cmp_rearm_o,
+    output logic rb_active_o,
+
+    // LOG REPLAY
+    output logic             replay_req_o,
+    output logic [SEQ_W-1:0] replay_mark_o,
+    input  logic             replay_done_i,
+    input  logic             log_ue_i,
+
+    // SLOT STORE
+    output logic                        hdr_req_o,
+    output logic                        scan_req_o,
+    output logic                        scan_slot_o,
+    output logic                        scan_stream_o,
+    input  logic                        store_busy_i,
+    input  logic                        hdr_valid_i,
+    input  slot_hdr0_t   [NumSlots-1:0] hdr0_i,
+    input  slot_hdr1_t   [NumSlots-1:0] hdr1_i,
+    input  logic         [NumSlots-1:0] hdr_ue_i,
+    input  logic                        scan_done_i,
+    input  slot_status_t [NumSlots-1:0] status_i,
+    input  logic                        stream_valid_i,
+    input  logic         [  DATA_W-1:0] stream_data_i,
+    input  logic                        stream_last_i,
+    output logic                        stream_ready_o,
+
+    // RESTORE PORT OF THE MAIN
+    output logic              restore_valid_o,
+    output logic [DATA_W-1:0] restore_data_o,
+    output logic              restore_last_o,
+    input  logic              restore_ready_i,
+
+    // CHECKPOINT STATE
+    input logic [  NumSlots-1:0] slot_valid_i,
+    input logic                  newest_slot_i,
+    input logic [CKPT_SEQ_W-1:0] committed_seq_i,
+    input logic                  ckpt_commit_i,
+
+    // EVENTS
+    output logic                  rb_done_o,
+    output logic [CKPT_SEQ_W-1:0] rb_restored_seq_o,
+    output logic                  restore_done_o,
+    output logic                  rb_no_slot_o,
+    output logic                  rb_repeat_o,
+    output logic                  rb_slot_torn_o
+);
+
+  // Both halves stay in reset long enough for the output delay line and both compare
+  // stages to hold reset values before the comparator is re-armed.
+  localparam int unsigned ResetHold = Cfg.stagger + 4;
+  localparam int unsigned CountMax = Cfg.rb_quiesce > ResetHold ? Cfg.rb_quiesce : ResetHold;
+  localparam int unsigned CountW = $clog2(CountMax + 1);
+  localparam int unsigned RepeatW = 8;
+
+  typedef enum logic [1:0] {
+    RbIdle,
+    RbHeader,
+    RbRun,
+    RbStop
+  } rb_phase_e;
+
+  typedef enum logic [1:0] {
+    ResetWait,
+    ResetOn,
+    ResetOff
+  } reset_phase_e;
+
+  typedef enum logic [1:0] {
+    ReplayPending,
+    ReplayBusy,
+    ReplayDone
+  } replay_state_e;
+
+  typedef enum logic [1:0] {
+    ScanPending,
+    ScanBusy,
+    ScanGood
+  } scan_state_e;
+
+  rb_phase_e phase_q;
+  reset_phase_e reset_q;
+  replay_state_e replay_q;
+  scan_state_e scan_q;
+  logic [CountW-1:0] count_q;
+  logic restore_only_q;
+  logic hdr_sent_q;
+  logic second_replay_q;
+  logic fallback_q;
+  logic restored_q;
+  logic target_q;
+  logic [CKPT_SEQ_W-1:0] target_seq_q;
+  logic [SEQ_W-1:0] target_mark_q;
+  logic [CKPT_SEQ_W-1:0] restored_seq_q;
+  logic [RepeatW-1:0] repeat_q;
+  logic rb_done_q;
+  logic restore_done_q;
+  logic no_slot_q;
+  logic repeat_hit_q;
+  logic torn_q;
+  logic rearm_q;
+
+  // CANDIDATE CHOICE
+  logic [NumSlots-1:0] agree;
+  logic candidate;
+  logic other;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      agree[s] = !hdr_ue_i[s] && hdr0_i[s].seq == hdr1_i[s].seq;
+    end
+    unique case (agree)
+      2'b11:   candidate = $signed(hdr0_i[1].seq - hdr0_i[0].seq) > 0;
+      2'b10:   candidate = 1'b1;
+      default: candidate = 1'b0;
+    endcase
+  end
+
+  assign other = !target_q;
+
+  // STEP CONDITIONS
+  logic start_rb;
+  logic repeat_hit;
+  logic start_restore;
+  logic stop;
+  logic hdr_choose;
+  logic scan_check;
+  logic target_good;
+  logic fall_back;
+  logic replay_issue;
+  logic scan_issue;
+  logic restore_end;
+  logic release_now;
+  logic reset_end;
+
+  assign repeat_hit = cfg_i.rb_limit != '0 && repeat_q >= RepeatW'(cfg_i.rb_limit);
+  assign start_rb = phase_q == RbIdle && rb_start_i;
+  assign start_restore = phase_q == RbIdle && !rb_start_i && restore_req_i;
+  assign stop = phase_q inside {RbHeader, RbRun} && (fatal_i || log_ue_i);
+  assign hdr_choose = phase_q == RbHeader && hdr_sent_q && hdr_valid_i;
+  assign scan_check = phase_q == RbRun && scan_q == ScanBusy && scan_done_i;
+  assign target_good = status_i[target_q].hdr_agree && status_i[target_q].crc_ok &&
+      !status_i[target_q].ue && status_i[target_q].seq == target_seq_q;
+
+  // A candidate that was committed cannot fall back, because its commit moved the log
+  // base past the other slot's mark and released that interval's writes.
+  assign fall_back = !fallback_q && agree[other] &&
+      !(slot_valid_i[newest_slot_i] && target_seq_q == committed_seq_i);
+
+  assign replay_issue = phase_q == RbRun && replay_q == ReplayPending && reset_q != ResetWait &&
+      tap_idle_i;
+  assign scan_issue = phase_q == RbRun && scan_q == ScanPending && !store_busy_i;
+  assign restore_end = restore_valid_o && restore_ready_i && restore_last_o;
+  assign reset_end = reset_q == ResetOn && count_q >= CountW'(ResetHold) && tap_idle_i;
+  assign release_now = phase_q == RbRun && reset_q == ResetOff && replay_q == ReplayDone &&
+      scan_q == ScanGood && restored_q;
+
+  // PHASE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= RbIdle;
+      restore_only_q <= 1'b0;
+      hdr_sent_q <= 1'b0;
+    end else begin
+      unique case (phase_q)
+        RbIdle: begin
+          if (start_rb) begin
+            phase_q <= repeat_hit ? RbStop : RbHeader;
+            restore_only_q <= 1'b0;
+          end else if (start_restore) begin
+            phase_q <= RbHeader;
+            restore_only_q <= 1'b1;
+          end
+          hdr_sent_q <= 1'b0;
+        end
+        RbHeader: begin
+          if (!hdr_sent_q && !store_busy_i) begin
+            hdr_sent_q <= 1'b1;
+          end
+          if (hdr_choose) begin
+            phase_q <= agree == '0 ? RbStop : RbRun;
+          end
+        end
+        RbRun: begin
+          if (scan_check && !target_good && !fall_back) begin
+            phase_q <= RbStop;
+          end else if (release_now) begin
+            phase_q <= RbIdle;
+          end
+        end
+        RbStop:  ;
+        default: phase_q <= RbIdle;
+      endcase
+      if (stop) begin
+        phase_q <= RbStop;
+      end
+    end
+  end
+
+  // FORCED QUIESCE AND HALF RESET
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_q <= ResetWait;
+      count_q <= '0;
+      rearm_q <= 1'b0;
+    end else begin
+      rearm_q <= 1'b0;
+      if (start_rb || start_restore) begin
+        reset_q <= start_restore ? ResetOn : ResetWait;
+        count_q <= '0;
+      end else if (phase_q inside {RbHeader, RbRun}) begin
+        unique case (reset_q)
+          ResetWait: begin
+            if (count_q >= CountW'(Cfg.rb_quiesce - 2)) begin
+              reset_q <= ResetOn;
+              count_q <= '0;
+            end else begin
+              count_q <= count_q + 1'b1;
+            end
+          end
+          ResetOn: begin
+            if (reset_end) begin
+              reset_q <= ResetOff;
+              rearm_q <= !restore_only_q;
+            end else if (count_q != CountW'(CountMax)) begin
+              count_q <= count_q + 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // TARGET, REPLAY AND SCAN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q <= ReplayDone;
+      scan_q <= ScanGood;
+      second_replay_q <= 1'b0;
+      fallback_q <= 1'b0;
+      restored_q <= 1'b0;
+      target_q <= 1'b0;
+      target_seq_q <= '0;
+      target_mark_q <= '0;
+      torn_q <= 1'b0;
+    end else begin
+      torn_q <= 1'b0;
+
+      if (hdr_choose) begin
+        target_q <= candidate;
+        target_seq_q <= hdr0_i[candidate].seq;
+        target_mark_q <= hdr0_i[candidate].mark;
+        replay_q <= restore_only_q ? ReplayDone : ReplayPending;
+        scan_q <= ScanPending;
+        second_replay_q <= 1'b0;
+        fallback_q <= 1'b0;
+      end
+
+      if (replay_issue) begin
+        replay_q <= ReplayBusy;
+      end else if (replay_q == ReplayBusy && replay_done_i) begin
+        replay_q <= second_replay_q ? ReplayPending : ReplayDone;
+        second_replay_q <= 1'b0;
+      end
+
+      if (scan_issue) begin
+        scan_q <= ScanBusy;
+        restored_q <= 1'b0;
+      end else if (restore_end) begin
+        restored_q <= 1'b1;
+      end
+
+      // Fallback to the other slot
+      if (scan_check) begin
+        if (target_good) begin
+          scan_q <= ScanGood;
+        end else if (fall_back) begin
+          scan_q <= ScanPending;
+          target_q <= other;
+          target_seq_q <= hdr0_i[other].seq;
+          target_mark_q <= hdr0_i[other].mark;
+          fallback_q <= 1'b1;
+          torn_q <= 1'b1;
+          if (!restore_only_q) begin
+            if (replay_q == ReplayBusy && !replay_done_i) begin
+              second_replay_q <= 1'b1;
+            end else if (replay_q != ReplayPending) begin
+              replay_q <= ReplayPending;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // EVENTS AND REPEAT COUNT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_done_q <= 1'b0;
+      restore_done_q <= 1'b0;
+      no_slot_q <= 1'b0;
+      repeat_hit_q <= 1'b0;
+      restored_seq_q <= '0;
+      repeat_q <= '0;
+    end else begin
+      rb_done_q <= release_now && !restore_only_q;
+      restore_done_q <= release_now && restore_only_q;
+      no_slot_q <= (hdr_choose && agree == '0) || (scan_check && !target_good && !fall_back);
+      repeat_hit_q <= start_rb && repeat_hit;
+      if (release_now) begin
+        restored_seq_q <= target_seq_q;
+      end
+      if (ckpt_commit_i) begin
+        repeat_q <= '0;
+      end else if (release_now && !restore_only_q) begin
+        if (repeat_q != '0 && target_seq_q == restored_seq_q) begin
+          repeat_q <= repeat_q + RepeatW'(repeat_q != '1);
+        end else begin
+          repeat_q <= RepeatW'(1);
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign rb_active_o = phase_q != RbIdle;
+  assign rb_halt_o = phase_q != RbIdle;
+  assign half_rst_req_o = phase_q == RbStop ||
+      (phase_q inside {RbHeader, RbRun} && reset_q == ResetOn);
+  assign cmp_rearm_o = rearm_q;
+  assign replay_req_o = replay_issue;
+  assign replay_mark_o = target_mark_q;
+  assign hdr_req_o = phase_q == RbHeader && !hdr_sent_q && !store_busy_i;
+  assign scan_req_o = scan_issue;
+  assign scan_slot_o = target_q;
+  assign scan_stream_o = 1'b1;
+  assign restore_valid_o = phase_q == RbRun && stream_valid_i;
+  assign restore_data_o = stream_data_i;
+  assign restore_last_o = stream_last_i;
+  assign stream_ready_o = phase_q == RbRun && restore_ready_i;
+  assign rb_done_o = rb_done_q;
+  assign rb_restored_seq_o = restored_seq_q;
+  assign restore_done_o = restore_done_q;
+  assign rb_no_slot_o = no_slot_q;
+  assign rb_repeat_o = repeat_hit_q;
+  assign rb_slot_torn_o = torn_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  if (Cfg.rb_quiesce < 2) begin : gen_bad_quiesce
+    $error("flm_rollback: rb_quiesce %0d is below 2", Cfg.rb_quiesce);
+  end
+
+  a_no_start_while_active :
+  assert property (rb_start_i |-> phase_q == RbIdle || phase_q == RbStop);
+  a_restore_stable :
+  assert property (restore_valid_o && !restore_ready_i && phase_q == RbRun |=>
+      restore_valid_o && $stable(
+      restore_data_o
+  ) && $stable(
+      restore_last_o
+  ));
+  a_release_after_reset :
+  assert property (rb_done_o || restore_done_o |-> !half_rst_req_o);
+  a_halt_through_reset :
+  assert property (half_rst_req_o |-> rb_halt_o);
+  a_replay_once_in_flight :
+  assert property (replay_req_o |-> replay_q == ReplayPending);
+  a_no_replay_for_restore :
+  assert property (replay_req_o |-> !restore_only_q);
+  a_rearm_after_reset :
+  assert property (cmp_rearm_o |-> tap_idle_i || $past(tap_idle_i));
+  a_stream_only_in_run :
+  assert property (stream_ready_o |-> phase_q == RbRun);
+`endif
+
+endmodule

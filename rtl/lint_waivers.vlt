@@ -1,0 +1,9 @@
+`verilator_config
+
+// Every reset named in the disable iff clause of an assertion is reported as a
+// synchronous use of that reset. All resets are asynchronous in the RTL.
+lint_off -rule SYNCASYNCNET
+
+// The package also serves the testbenches, so some of its constants are not
+// used by the RTL.
+lint_off -rule UNUSEDPARAM -file "*/flm_pkg.sv"
