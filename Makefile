@@ -3,6 +3,7 @@ SHELL := /bin/bash
 
 BUILD ?= build
 SEED ?= 1
+JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -47,9 +48,8 @@ TOP_BUILD ?= $(BUILD)/top
 test:
 	@mkdir -p $(TEST_DIR)
 	@: > $(TEST_DIR)/results.txt
-	@for unit in $(UNITS); do \
-	  scripts/unit_test.sh $$unit $(SEED) $(BUILD)/unit | tee -a $(TEST_DIR)/results.txt; \
-	done; true
+	@printf '%s\n' $(UNITS) | xargs -P $(JOBS) -I{} scripts/unit_test.sh {} $(SEED) $(BUILD)/unit \
+	  | tee -a $(TEST_DIR)/results.txt; true
 	@if [ -f dv/top/top.mk ]; then \
 	  if $(MAKE) --no-print-directory top-build > $(TEST_DIR)/top-build.log 2>&1; then \
 	    $(MAKE) --no-print-directory top-test 2>&1 | tee $(TEST_DIR)/top.log \
@@ -77,11 +77,27 @@ model:
 	done
 
 # SYNTHESIS
+# Setup is timed at the slow corner and hold at the fast one, in parallel.
 synth:
 	@mkdir -p $(BUILD)/synth
+	@rm -f $(BUILD)/synth/flm_top.v $(BUILD)/synth/area_units.txt $(BUILD)/synth/sta_*
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
-	@grep -E '^ +[0-9]+ +[0-9.E+]+ +cells$$|Chip area' $(BUILD)/synth/area.txt \
-	  || { echo "synth: the netlist has no cells"; exit 1; }
+	@cat $(BUILD)/synth/area_units.txt
+	@for corner in slow fast; do \
+	  STA_CORNER=$$corner BUILD=$(BUILD) sta -no_init -no_splash -exit syn/sta.tcl \
+	    > $(BUILD)/synth/sta_$$corner.log 2>&1 & \
+	done; wait
+	@for corner in slow fast; do \
+	  echo "$$corner corner:"; \
+	  sed -n '/^unit /,/^$$/p' $(BUILD)/synth/sta_$$corner.rpt 2>/dev/null; \
+	done
+	@setup=$$(sed -n 's/^sta: slow wns \([^ ]*\) .*/\1/p' $(BUILD)/synth/sta_slow.log); \
+	hold=$$(sed -n 's/^sta: fast wns \([^ ]*\) .*/\1/p' $(BUILD)/synth/sta_fast.log); \
+	if [ -z "$$setup" ] || [ -z "$$hold" ]; then \
+	  echo "synth: the timing could not be computed, see $(BUILD)/synth/sta_*.log"; \
+	  exit 1; \
+	fi; \
+	echo "synth: setup WNS $$setup ns at slow corner, hold WNS $$hold ns at fast corner"
 
 # MUTANTS
 mutants:

@@ -73,7 +73,7 @@ module flm_can_bridge
   assign bus_w_accept = w_to_bus && slv_req_i.w_valid && axi_rsp_i.w_ready;
   assign bus_w_last = bus_w_accept && slv_req_i.w.last;
   assign can_w_accept = w_to_can && slv_req_i.w_valid;
-  assign bus_b_accept = axi_rsp_i.b_valid && !local_b_valid_q && slv_req_i.b_ready;
+  assign bus_b_accept = axi_rsp_i.b_valid && slv_req_i.b_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,7 +208,9 @@ module flm_can_bridge
     axi_req_o.aw = slv_req_i.aw;
     axi_req_o.w_valid = w_to_bus && slv_req_i.w_valid;
     axi_req_o.w = slv_req_i.w;
-    axi_req_o.b_ready = slv_req_i.b_ready && !local_b_valid_q;
+    // No bus write is outstanding while the CAN write is answered, so b_ready need not
+    // wait for it.
+    axi_req_o.b_ready = slv_req_i.b_ready;
     axi_req_o.ar_valid = bus_ar_valid;
     axi_req_o.ar = slv_req_i.ar;
     axi_req_o.r_ready = slv_req_i.r_ready && rd_state_q != RD_RESP;

@@ -20,8 +20,11 @@ module flm_cb_read
   input  logic                         ckpt_commit_i,
   input  logic        [CKPT_SEQ_W-1:0] ckpt_commit_seq_i,
   input  logic                         rb_start_i,
+  // The release and the restored sequence are only checked by an assertion.
+  // verilator lint_off UNUSEDSIGNAL
   input  logic                         rb_done_i,
   input  logic        [CKPT_SEQ_W-1:0] rb_restored_seq_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic                         fatal_i,
   // The read side uses the read channels of the port structs only.
   // verilator lint_off UNUSEDSIGNAL
@@ -34,6 +37,7 @@ module flm_cb_read
   input  logic                         page_hit_i,
   input  logic                         page_open_i,
   input  logic                         drained_i,
+  input  logic                         writes_busy_i,
   output logic                         ckpt_req_o,
   output logic                         irq_mask_o
 );
@@ -51,9 +55,16 @@ module flm_cb_read
   } se_state_e;
 
   // CLASSIFY AR
+  // The wide compares of a presented AR are registered, and a read is decided from its
+  // second cycle at the port, since AXI4 keeps it stable until accepted. Only a read that
+  // nothing can hold is accepted in its first cycle.
   logic se_window;
+  logic se_now;
+  logic seen_q;  // the AR at the port was there last cycle, unaccepted
+  logic se_window_q;
+  logic single_q;
+  logic addr_match_q;
   logic is_se;
-  logic single;
   logic replay_q;
   logic replay_match;
   logic present;
@@ -68,7 +79,9 @@ module flm_cb_read
   axi_ax_t ar_out_q;
   logic ar_free;
 
-  logic rec_valid_q;
+  logic rec_valid_q;  // the record lives
+  logic rec_answered_q;  // its read was answered to the main since the last rollback
+  logic rec_snap_after_q;  // a snapshot came after that answer
   logic [CKPT_SEQ_W-1:0] rec_seq_q;
   logic [AXI_ADDR_W-1:0] rec_addr_q;
   logic rec_filled_q;
@@ -77,7 +90,7 @@ module flm_cb_read
   logic se_out_q;  // the recorded read is on the bus
   logic [AXI_ID_W-1:0] se_id_q;
   se_state_e se_state_q, se_state_d;
-  logic [CKPT_SEQ_W-1:0] se_seq_q;
+  logic [CKPT_SEQ_W-1:0] last_seq_q;  // last committed checkpoint
 
   logic local_valid_q;
   logic [AXI_ID_W-1:0] local_id_q;
@@ -98,10 +111,24 @@ module flm_cb_read
     end
   end
 
-  assign is_se = mode_i == MODE_ROLLBACK && se_window;
-  assign single = slv_req_i.ar.len == '0;
-  assign replay_match = replay_q && rec_valid_q && single && slv_req_i.ar.addr == rec_addr_q;
-  assign present = slv_req_i.ar_valid && accept_en_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= 1'b0;
+    end else begin
+      seen_q <= slv_req_i.ar_valid && !slv_rsp_o.ar_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    se_window_q  <= se_window;
+    single_q     <= slv_req_i.ar.len == '0;
+    addr_match_q <= slv_req_i.ar.addr == rec_addr_q;
+  end
+
+  assign se_now = mode_i == MODE_ROLLBACK && se_window;
+  assign is_se = mode_i == MODE_ROLLBACK && se_window_q;
+  assign replay_match = replay_q && rec_valid_q && single_q && addr_match_q;
+  assign present = slv_req_i.ar_valid;
   assign id_idle = out_count_q[slv_req_i.ar.id] == '0;
   assign id_room = out_count_q[slv_req_i.ar.id] != '1;
   assign ar_free = !ar_out_valid_q || mst_rsp_i.ar_ready;
@@ -117,6 +144,7 @@ module flm_cb_read
   logic replay_abandon;
   logic se_enter;
   logic page_wait;
+  logic take_any;
 
   always_comb begin
     accept_bus = 1'b0;
@@ -128,22 +156,36 @@ module flm_cb_read
     page_wait = 1'b0;
     if (mode_i == MODE_SPLIT) begin
       accept_bus = present && ar_free && id_room;
+    end else if (!seen_q) begin
+      accept_bus = present && !writes_busy_i && !replay_q && !se_now && ar_free && id_room;
     end else if (is_se) begin
       // A local answer must not displace a bus beat already shown to the main.
       if (replay_match) begin
         accept_replay = present && rec_filled_q && !local_valid_q && !bus_r_shown && id_idle;
       end else if (replay_q) begin
         replay_abandon = present;
-      end else if (!single) begin
+      end else if (!single_q) begin
         accept_error = present && !local_valid_q && !bus_r_shown && id_idle;
       end else begin
-        se_enter  = present && se_state_q == SE_IDLE;
-        accept_se = present && se_state_q == SE_GO && drained_i && id_idle && !se_out_q && ar_free;
+        se_enter = present && se_state_q == SE_IDLE;
+        accept_se = present && se_state_q == SE_GO && drained_i && !page_hit_i && id_idle
+            && !se_out_q && ar_free;
       end
     end else begin
       page_wait  = present && page_hit_i;
       accept_bus = present && !page_hit_i && ar_free && id_room;
     end
+
+    // The enable falls in the rollback start cycle, which is decided late, so it is
+    // applied last.
+    take_any = accept_bus || accept_error || accept_replay || accept_se;
+    accept_bus = accept_bus && accept_en_i;
+    accept_error = accept_error && accept_en_i;
+    accept_replay = accept_replay && accept_en_i;
+    accept_se = accept_se && accept_en_i;
+    replay_abandon = replay_abandon && accept_en_i;
+    se_enter = se_enter && accept_en_i;
+    page_wait = page_wait && accept_en_i;
   end
 
   // SIDE-EFFECTING READ HOLD
@@ -179,11 +221,11 @@ module flm_cb_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       se_state_q <= SE_IDLE;
-      se_seq_q   <= '0;
+      last_seq_q <= '0;
     end else begin
       se_state_q <= se_state_d;
-      if (se_state_q == SE_WAIT_COMMIT && ckpt_commit_i) begin
-        se_seq_q <= ckpt_commit_seq_i;
+      if (ckpt_commit_i) begin
+        last_seq_q <= ckpt_commit_seq_i;
       end
     end
   end
@@ -236,7 +278,13 @@ module flm_cb_read
   assign rec_fill = r_accept && se_out_q && r_id == se_id_q;
 
   // Every read still outstanding when a rollback starts is discarded, the one in the
-  // AR register included.
+  // AR register included. Nothing is accepted in the start cycle, so the counts to discard
+  // are taken from the outstanding counts and the beat that ends this cycle alone. That
+  // keeps the late start signal off the acceptance logic.
+  logic start_r_done;
+
+  assign start_r_done = run_i && mst_rsp_i.r_valid && mst_rsp_i.r.last && (r_discard || fatal_i);
+
   always_comb begin
     for (int unsigned i = 0; i < NumIds; i++) begin
       out_count_d[i] = out_count_q[i];
@@ -253,7 +301,7 @@ module flm_cb_read
     end
     if (rb_start_i) begin
       for (int unsigned i = 0; i < NumIds; i++) begin
-        discard_d[i] = out_count_d[i];
+        discard_d[i] = out_count_q[i] - CountW'(start_r_done && r_id == AXI_ID_W'(i));
       end
     end
   end
@@ -271,9 +319,29 @@ module flm_cb_read
   end
 
   // SIDE-EFFECTING READ RECORD
+  // The record lives until a checkpoint commits whose snapshot came after the read was
+  // answered to the main. A snapshot in the answer cycle counts, because the shadow holds
+  // the results of that cycle. Any rollback while the record lives restores a state from
+  // before the answer, so the record turns pending and the re-executed read is answered
+  // from it. A commit in the rollback start cycle stands, and if it frees the record the
+  // rollback restores a state after the answer.
+  logic answer_bus;
+  logic answer_replay;
+  logic answered;
+  logic rec_free;
+  logic rec_pend;
+
+  assign answer_bus = rec_fill && !r_discard;
+  assign answer_replay = local_accept && local_replay_q;
+  assign answered = rec_answered_q || answer_bus || answer_replay;
+  assign rec_free = rec_valid_q && ckpt_commit_i && rec_snap_after_q;
+  assign rec_pend = rb_start_i && rec_valid_q && !rec_free;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= 1'b0;
+      rec_answered_q <= 1'b0;
+      rec_snap_after_q <= 1'b0;
       rec_seq_q <= '0;
       rec_addr_q <= '0;
       rec_filled_q <= 1'b0;
@@ -283,24 +351,43 @@ module flm_cb_read
       se_id_q <= '0;
       replay_q <= 1'b0;
     end else begin
-      if (accept_se) begin
-        rec_valid_q <= 1'b1;
-        rec_seq_q <= se_seq_q;
-        rec_addr_q <= slv_req_i.ar.addr;
-        rec_filled_q <= 1'b0;
-        se_out_q <= 1'b1;
-        se_id_q <= slv_req_i.ar.id;
+      if (rb_start_i) begin
+        rec_answered_q   <= 1'b0;
+        rec_snap_after_q <= 1'b0;
+      end else begin
+        rec_answered_q <= answered;
+        if (log_snap_i && answered) begin
+          rec_snap_after_q <= 1'b1;
+        end
       end
+
+      if (rec_pend) begin
+        replay_q <= 1'b1;
+      end else if (replay_abandon || answer_replay || mode_i != MODE_ROLLBACK) begin
+        replay_q <= 1'b0;
+      end
+
+      // Another side-effecting read in place of the recorded one makes the record useless.
+      if (rec_free || replay_abandon || mode_i != MODE_ROLLBACK) begin
+        rec_valid_q <= 1'b0;
+      end
+
       if (rec_fill) begin
         rec_filled_q <= 1'b1;
         rec_data_q <= mst_rsp_i.r.data;
         rec_resp_q <= mst_rsp_i.r.resp;
         se_out_q <= 1'b0;
       end
-      if (rb_done_i && rec_valid_q && rb_restored_seq_i == rec_seq_q) begin
-        replay_q <= 1'b1;
-      end else if (replay_abandon || (local_accept && local_replay_q)) begin
-        replay_q <= 1'b0;
+
+      if (accept_se) begin
+        rec_valid_q <= 1'b1;
+        rec_answered_q <= 1'b0;
+        rec_snap_after_q <= 1'b0;
+        rec_seq_q <= last_seq_q;
+        rec_addr_q <= slv_req_i.ar.addr;
+        rec_filled_q <= 1'b0;
+        se_out_q <= 1'b1;
+        se_id_q <= slv_req_i.ar.id;
       end
     end
   end
@@ -349,7 +436,7 @@ module flm_cb_read
 
   always_comb begin
     slv_rsp_o = '0;
-    slv_rsp_o.ar_ready = accept_bus || accept_error || accept_replay || accept_se;
+    slv_rsp_o.ar_ready = accept_en_i && take_any;
     if (local_valid_q) begin
       slv_rsp_o.r_valid = !ignore_i;
       slv_rsp_o.r.id = local_id_q;
@@ -387,7 +474,17 @@ module flm_cb_read
   a_count_no_wrap :
   assert property (ar_load |-> out_count_q[slv_req_i.ar.id] != '1);
   a_se_single :
-  assert property (accept_se |-> single);
+  assert property (accept_se |-> slv_req_i.ar.len == '0);
+  a_start_no_accept :
+  assert property (rb_start_i |-> !ar_load && (r_done == start_r_done));
+  a_one_record :
+  assert property (accept_se |-> !rec_valid_q || rec_free);
+  a_replay_live :
+  assert property (replay_q && mode_i == MODE_ROLLBACK |-> rec_valid_q);
+  a_mask_from_start :
+  assert property (rb_start_i && rec_valid_q && !rec_free |=> irq_mask_o);
+  a_restore_not_older :
+  assert property (rb_done_i && replay_q |-> rb_restored_seq_i - rec_seq_q < 32'h8000_0000);
   a_one_accept :
   assert property ($onehot0({accept_bus, accept_error, accept_replay, accept_se}));
   a_no_accept_held :

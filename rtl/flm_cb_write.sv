@@ -9,7 +9,6 @@ module flm_cb_write
   input  logic                       clk_i,
   input  logic                       rst_ni,
   input  flm_mode_e                  mode_i,
-  input  logic                       run_i,          // out of reset
   input  logic                       accept_en_i,    // requests of the main may be taken
   input  logic                       ignore_i,       // main in reset, it gets no responses
   input  logic                       log_snap_i,
@@ -26,11 +25,10 @@ module flm_cb_write
   input  axi_rsp_t                   mst_rsp_i,
   input  logic      [AXI_ADDR_W-1:0] page_addr_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic                       page_valid_i,   // a read is shown at the lookup
-  input  logic                       page_taken_i,   // and is accepted this cycle
   output logic                       page_hit_o,
   output logic                       page_open_o,
   output logic                       drained_o,
+  output logic                       writes_busy_o,  // some write waits for its bus B
   output logic                       ckpt_req_o,
   output logic                       bus_err_o
 );
@@ -286,6 +284,42 @@ module flm_cb_write
   end
 
   // BUS B
+  // Bus responses are registered before the ID lookup, so b_ready never waits on the
+  // search over the entries. The two places keep one response per cycle.
+  localparam int unsigned BStage = 2;
+
+  axi_b_t [BStage-1:0] bq_q;
+  logic [1:0] bq_count_q;
+  logic bq_valid;
+  logic bq_push;
+  logic bq_pop;
+  logic mst_b_ready;
+
+  assign bq_valid = bq_count_q != '0;
+  // The synchronized reset gates b_ready directly, so responses are taken from the first
+  // cycle out of reset and never during it.
+  assign mst_b_ready = rst_ni && 32'(bq_count_q) < BStage;
+  assign bq_push = mst_rsp_i.b_valid && mst_b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bq_count_q <= '0;
+    end else begin
+      bq_count_q <= bq_count_q + 2'(bq_push) - 2'(bq_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bq_push && (bq_count_q == 2'd0 || (bq_count_q == 2'd1 && bq_pop))) begin
+      bq_q[0] <= mst_rsp_i.b;
+    end else if (bq_pop) begin
+      bq_q[0] <= bq_q[1];
+    end
+    if (bq_push && bq_count_q == 2'd1 && !bq_pop) begin
+      bq_q[1] <= mst_rsp_i.b;
+    end
+  end
+
   // A bus response belongs to the oldest entry of its ID whose AW has left and
   // whose response has not come back.
   logic [Writes-1:0] issued;
@@ -293,14 +327,12 @@ module flm_cb_write
   logic b_hit;
   entry_idx_t b_hit_idx;
   logic b_fwd;
-  logic mst_b_ready;
-  logic mst_b_accept;
 
   assign issued = entry_range(head_q, aw_ptr_q);
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
-      b_cand[i] = issued[i] && !bad_q[i] && !bdone_q[i] && id_q[i] == mst_rsp_i.b.id;
+      b_cand[i] = issued[i] && !bad_q[i] && !bdone_q[i] && id_q[i] == bq_q[0].id;
     end
   end
 
@@ -330,10 +362,11 @@ module flm_cb_write
   assign early_valid = b_pend && !b_skip && !ignore_i;
   assign early_accept = early_valid && slv_req_i.b_ready;
 
-  // Early responses are older than forwarded ones and go first.
-  assign b_fwd = b_hit && fwd_q[b_hit_idx] && !ignore_i;
-  assign mst_b_ready = run_i && (b_fwd ? !early_valid && slv_req_i.b_ready : 1'b1);
-  assign mst_b_accept = mst_rsp_i.b_valid && mst_b_ready;
+  // Only split mode forwards bus responses. Early responses are older than forwarded
+  // ones and go first. In the lockstep modes every response is absorbed in the cycle
+  // after it arrives, so b_ready stays 1 there.
+  assign b_fwd = bq_valid && fwd_q[b_hit_idx] && mode_i == MODE_SPLIT && !ignore_i;
+  assign bq_pop = bq_valid && (!b_fwd || (!early_valid && slv_req_i.b_ready));
 
   // COMMIT
   // A mismatch in fail-silent mode stops every later commit. The writes left over
@@ -428,7 +461,7 @@ module flm_cb_write
     end
 
     bdone_d = bdone_q;
-    if (mst_b_accept && b_hit) begin
+    if (bq_pop && b_hit) begin
       bdone_d[b_hit_idx] = 1'b1;
     end
     if (aw_accept) begin
@@ -493,47 +526,44 @@ module flm_cb_write
   end
 
   // PAGE LOOKUP AND DRAIN STATE
-  // A waiting read is ordered only behind the writes accepted before it was shown,
-  // so a stream of younger writes to its page cannot starve it.
+  // The page compare of the presented read is registered, so the hit is valid from its
+  // second cycle at the port. An entry taken in the same cycle is compared with its AW.
   logic [Writes-1:0] live;
   logic [Writes-1:0] open;
   logic [Writes-1:0] busy;
-  logic [Writes-1:0] older;
-  logic [Writes-1:0] page_match;
-  logic page_wait_q;
-  entry_ptr_t page_limit_q;
-  entry_ptr_t page_limit;
+  logic [Writes-1:0] page_match_q;
 
   assign live = entry_range(head_q, tail_q);
   assign open = entry_range(commit_q, tail_q);
-  assign page_limit = page_wait_q ? page_limit_q : tail_q;
-  assign older = page_limit - head_q <= tail_q - head_q ? entry_range(head_q, page_limit) : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      page_wait_q  <= 1'b0;
-      page_limit_q <= '0;
-    end else begin
-      page_wait_q  <= page_valid_i && !page_taken_i;
-      page_limit_q <= page_limit;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Writes; i++) begin
+      if (aw_accept && entry_idx_t'(i) == tail_idx) begin
+        page_match_q[i] <= slv_req_i.aw.addr[AXI_ADDR_W-1:PageLsb]
+            == page_addr_i[AXI_ADDR_W-1:PageLsb];
+      end else begin
+        page_match_q[i] <= addr_q[i][AXI_ADDR_W-1:PageLsb] == page_addr_i[AXI_ADDR_W-1:PageLsb];
+      end
     end
   end
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
       busy[i] = live[i] && !bad_q[i] && !bdone_q[i];
-      page_match[i] = addr_q[i][AXI_ADDR_W-1:PageLsb] == page_addr_i[AXI_ADDR_W-1:PageLsb];
     end
   end
 
-  assign page_hit_o = |(busy & older & page_match);
-  assign page_open_o = |(busy & older & page_match & open);
+  assign page_hit_o = |(busy & page_match_q);
+  assign page_open_o = |(busy & page_match_q & open);
   assign drained_o = !(|(busy & ~open));
+  assign writes_busy_o = |busy;
 
-  // A full buffer forces a checkpoint, since only a commit frees room.
-  assign ckpt_req_o = mode_i == MODE_ROLLBACK
+  // A full buffer forces a checkpoint only while it holds a write of an uncommitted
+  // interval. Committed writes leave without one, and a request then would only start
+  // checkpoint after checkpoint while they drain.
+  assign ckpt_req_o = mode_i == MODE_ROLLBACK && commit_q != tail_q
       && (!room_entry || (slv_req_i.aw_valid && !long_burst && !room_beats));
-  assign bus_err_o = mst_b_accept && b_hit && !b_fwd && mst_rsp_i.b.resp[1];
+  assign bus_err_o = bq_pop && b_hit && !fwd_q[b_hit_idx] && bq_q[0].resp[1];
 
   // OUTPUTS
   always_comb begin
@@ -545,8 +575,8 @@ module flm_cb_write
       slv_rsp_o.b.id = id_q[b_idx];
       slv_rsp_o.b.resp = bad_q[b_idx] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end else if (b_fwd) begin
-      slv_rsp_o.b_valid = mst_rsp_i.b_valid;
-      slv_rsp_o.b = mst_rsp_i.b;
+      slv_rsp_o.b_valid = 1'b1;
+      slv_rsp_o.b = bq_q[0];
     end
 
     mst_req_o = '0;
@@ -592,7 +622,11 @@ module flm_cb_write
   a_write_space :
   assert property (w_store |-> beat_wr_q != beat_alloc_q || !fill_open);
   a_bus_b_known :
-  assert property (mst_rsp_i.b_valid |-> b_hit);
+  assert property (bq_valid |-> b_hit);
+  a_b_stage_bound :
+  assert property (32'(bq_count_q) <= BStage);
+  a_b_ready_lockstep :
+  assert property (mode_i != MODE_SPLIT && $past(mode_i != MODE_SPLIT) |-> mst_b_ready);
   a_w_fifo_bound :
   assert property (32'(w_fifo_count_q) <= WFifoDepth);
   a_pop_released :

@@ -2,62 +2,62 @@
 module flm_ckpt_ctrl
   import flm_pkg::*;
 #(
-    parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT,
-    localparam int unsigned NumSlots = 2
+  parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT,
+  localparam int unsigned NumSlots = 2
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input flm_mode_e   mode_i,
-    // Only the timer and the software request are read from the register configuration.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input flm_regcfg_t cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+  input logic        clk_i,
+  input logic        rst_ni,
+  input flm_mode_e   mode_i,
+  // Only the timer and the software request are read from the register configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input flm_regcfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // TRIGGERS
-    input logic log_high_water_i,
-    input logic cb_ckpt_req_i,
-    input logic mode_ckpt_req_i,
-    input logic mode_ckpt_main_only_i,
-    input logic mode_ckpt_hold_i,
+  // TRIGGERS
+  input logic log_high_water_i,
+  input logic cb_ckpt_req_i,
+  input logic mode_ckpt_req_i,
+  input logic mode_ckpt_main_only_i,
+  input logic mode_ckpt_hold_i,
 
-    // MAIN HALF
-    // The halt and restore acknowledges belong to other units.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  core_stat_t main_stat_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic       snap_req_o,
-    output logic       ckpt_ready_o,
-    output logic       ckpt_hold_o,
+  // MAIN HALF
+  // The halt and restore acknowledges belong to other units.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  core_stat_t main_stat_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic       snap_req_o,
+  output logic       ckpt_ready_o,
+  output logic       ckpt_hold_o,
 
-    // LOG, SELF-TEST AND ROLLBACK
-    input  logic [SEQ_W-1:0] log_mark_i,
-    output logic             st_start_o,
-    input  logic             st_done_i,
-    input  logic             st_pass_i,
-    input  logic             rb_start_i,
-    input  logic             rb_active_i,
-    input  logic             fatal_i,
+  // LOG, SELF-TEST AND ROLLBACK
+  input  logic [SEQ_W-1:0] log_mark_i,
+  output logic             st_start_o,
+  input  logic             st_done_i,
+  input  logic             st_pass_i,
+  input  logic             rb_start_i,
+  input  logic             rb_active_i,
+  input  logic             fatal_i,
 
-    // CHECKPOINT EVENTS
-    output logic                  ckpt_busy_o,
-    output logic                  ckpt_commit_o,
-    output logic [CKPT_SEQ_W-1:0] ckpt_commit_seq_o,
-    output logic                  ckpt_abort_o,
+  // CHECKPOINT EVENTS
+  output logic                  ckpt_busy_o,
+  output logic                  ckpt_commit_o,
+  output logic [CKPT_SEQ_W-1:0] ckpt_commit_seq_o,
+  output logic                  ckpt_abort_o,
 
-    // COMMITTED STATE
-    output logic [  NumSlots-1:0]                 slot_valid_o,
-    output logic                                  newest_slot_o,
-    output logic [CKPT_SEQ_W-1:0]                 committed_seq_o,
-    output logic [  NumSlots-1:0][CKPT_SEQ_W-1:0] slot_seq_o,
-    output logic                                  slot_torn_o,
+  // COMMITTED STATE
+  output logic [  NumSlots-1:0]                 slot_valid_o,
+  output logic                                  newest_slot_o,
+  output logic [CKPT_SEQ_W-1:0]                 committed_seq_o,
+  output logic [  NumSlots-1:0][CKPT_SEQ_W-1:0] slot_seq_o,
+  output logic                                  slot_torn_o,
 
-    // SLOT STORE
-    output logic                        wr_en_o,
-    output logic                        wr_slot_o,
-    output logic         [ SLOT_AW-1:0] wr_addr_o,
-    output logic         [  DATA_W-1:0] wr_data_o,
-    input  logic                        init_done_i,
-    input  slot_status_t [NumSlots-1:0] status_i
+  // SLOT STORE
+  output logic                        wr_en_o,
+  output logic                        wr_slot_o,
+  output logic         [ SLOT_AW-1:0] wr_addr_o,
+  output logic         [  DATA_W-1:0] wr_data_o,
+  input  logic                        init_done_i,
+  input  slot_status_t [NumSlots-1:0] status_i
 );
 
   localparam int unsigned CountW = 16;
@@ -254,9 +254,9 @@ module flm_ckpt_ctrl
 
   // CRC OVER WORDS AND HEADER WORD 0
   flm_crc32_64 u_crc (
-      .crc_i (crc_q),
-      .data_i(word_valid_q ? word_q : hdr0),
-      .crc_o (crc_next)
+    .crc_i (crc_q),
+    .data_i(word_valid_q ? word_q : hdr0),
+    .crc_o (crc_next)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -69,6 +69,7 @@ module flm_commit_buf
   logic page_hit;
   logic page_open;
   logic drained;
+  logic writes_busy;
   logic wr_ckpt_req;
   logic rd_ckpt_req;
 
@@ -80,7 +81,6 @@ module flm_commit_buf
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .mode_i       (mode_i),
-    .run_i        (run_q),
     .accept_en_i  (accept_en),
     .ignore_i     (ignore),
     .log_snap_i   (log_snap_i),
@@ -93,11 +93,10 @@ module flm_commit_buf
     .mst_req_o    (wr_mst_req),
     .mst_rsp_i    (mst_rsp),
     .page_addr_i  (page_addr),
-    .page_valid_i (main_axi_req_i.ar_valid),
-    .page_taken_i (main_axi_rsp_o.ar_ready),
     .page_hit_o   (page_hit),
     .page_open_o  (page_open),
     .drained_o    (drained),
+    .writes_busy_o(writes_busy),
     .ckpt_req_o   (wr_ckpt_req),
     .bus_err_o    (cb_bus_err_o)
   );
@@ -129,6 +128,7 @@ module flm_commit_buf
     .page_hit_i       (page_hit),
     .page_open_i      (page_open),
     .drained_i        (drained),
+    .writes_busy_i    (writes_busy),
     .ckpt_req_o       (rd_ckpt_req),
     .irq_mask_o       (irq_mask_o)
   );

@@ -2,11 +2,11 @@
 module flm_crc32_64
   import flm_pkg::*;
 #(
-    localparam int unsigned CrcW = 32
+  localparam int unsigned CrcW = 32
 ) (
-    input  logic [  CrcW-1:0] crc_i,
-    input  logic [DATA_W-1:0] data_i,
-    output logic [  CrcW-1:0] crc_o
+  input  logic [  CrcW-1:0] crc_i,
+  input  logic [DATA_W-1:0] data_i,
+  output logic [  CrcW-1:0] crc_o
 );
 
   // Reflected polynomial, so bit 0 of byte 0 enters first and the word is taken

@@ -17,17 +17,17 @@ package flm_pkg;
   } flm_cfg_t;
 
   localparam flm_cfg_t FLM_CFG_DEFAULT = '{
-    log_depth:      1024,
-    log_high_water: 768,
-    ckpt_words:     96,
-    cb_writes:      32,
-    cb_beats:       128,
-    cb_max_burst:   16,
-    can_channels:   4,
-    stagger:        2,
-    se_windows:     4,
-    irq_width:      4,
-    rb_quiesce:     8
+      log_depth: 1024,
+      log_high_water: 768,
+      ckpt_words: 96,
+      cb_writes: 32,
+      cb_beats: 128,
+      cb_max_burst: 16,
+      can_channels: 4,
+      stagger: 2,
+      se_windows: 4,
+      irq_width: 4,
+      rb_quiesce: 8
   };
 
   // FIXED WIDTHS
@@ -87,15 +87,15 @@ package flm_pkg;
   // The first fatal cause is latched and shown in FAULT_CAUSE.
   typedef enum logic [3:0] {
     CAUSE_NONE           = 4'd0,
-    CAUSE_MISMATCH       = 4'd1,   // mismatch in fail-silent mode
-    CAUSE_RB_MISMATCH    = 4'd2,   // mismatch after rollback re-arm
-    CAUSE_LOG_UE         = 4'd3,   // uncorrectable or out-of-sequence log entry
-    CAUSE_NO_SLOT        = 4'd4,   // no usable checkpoint slot
-    CAUSE_FTTI           = 4'd5,   // recovery overran the FTTI
-    CAUSE_SELFTEST       = 4'd6,   // latent fault found by the self-test
-    CAUSE_CAN_REPEAT     = 4'd7,   // second CAN disagreement within the FTTI
-    CAUSE_RB_REPEAT      = 4'd8,   // rollback limit to one checkpoint reached
-    CAUSE_CAN_FAILSILENT = 4'd9    // CAN disagreement in fail-silent mode
+    CAUSE_MISMATCH       = 4'd1,  // mismatch in fail-silent mode
+    CAUSE_RB_MISMATCH    = 4'd2,  // mismatch after rollback re-arm
+    CAUSE_LOG_UE         = 4'd3,  // uncorrectable or out-of-sequence log entry
+    CAUSE_NO_SLOT        = 4'd4,  // no usable checkpoint slot
+    CAUSE_FTTI           = 4'd5,  // recovery overran the FTTI
+    CAUSE_SELFTEST       = 4'd6,  // latent fault found by the self-test
+    CAUSE_CAN_REPEAT     = 4'd7,  // second CAN disagreement within the FTTI
+    CAUSE_RB_REPEAT      = 4'd8,  // rollback limit to one checkpoint reached
+    CAUSE_CAN_FAILSILENT = 4'd9   // CAN disagreement in fail-silent mode
   } flm_cause_e;
 
   // INTERRUPT STATUS BITS
@@ -238,9 +238,7 @@ package flm_pkg;
     logic [STRB_W-1:0] wstrb;
   } tcm_mem_req_t;
 
-  typedef struct packed {
-    logic [DATA_W-1:0] rdata;
-  } tcm_mem_rsp_t;
+  typedef struct packed {logic [DATA_W-1:0] rdata;} tcm_mem_rsp_t;
 
   // CAN CONTROLLER COPIES
   typedef struct packed {
@@ -257,9 +255,7 @@ package flm_pkg;
     logic [STRB_W-1:0]     strb;
   } can_reg_req_t;
 
-  typedef struct packed {
-    logic [DATA_W-1:0] rdata;
-  } can_reg_rsp_t;
+  typedef struct packed {logic [DATA_W-1:0] rdata;} can_reg_rsp_t;
 
   typedef struct packed {
     logic [7:0] brp;     // time quantum is brp + 1 clocks
@@ -332,11 +328,11 @@ package flm_pkg;
   localparam logic [7:0] RB_LIMIT_RESET = 8'd3;
   localparam logic [31:0] ENTRY_TIMEOUT_RESET = 32'd131072;
   localparam can_timing_t CAN_TIMING_RESET = '{
-    brp: 8'd4,
-    prop: 4'd6,
-    phase1: 4'd3,
-    phase2: 4'd3,
-    sjw: 2'd0
+      brp: 8'd4,
+      prop: 4'd6,
+      phase1: 4'd3,
+      phase2: 4'd3,
+      sjw: 2'd0
   };
 
   // Configuration and commands from the register file
@@ -368,8 +364,8 @@ package flm_pkg;
     logic [CKPT_SEQ_W-1:0] slot0_seq;
     logic [CKPT_SEQ_W-1:0] slot1_seq;
     logic [CAN_CH-1:0]     can_armed;
-    logic [NUM_IRQ-1:0]    irq_event;       // pulses, set IRQ_STATUS bits
-    logic                  cnt_mismatch;    // pulses, counter increments
+    logic [NUM_IRQ-1:0]    irq_event;      // pulses, set IRQ_STATUS bits
+    logic                  cnt_mismatch;   // pulses, counter increments
     logic                  cnt_rollback;
     logic                  cnt_torn;
     logic                  cnt_corrected;

@@ -207,7 +207,7 @@ module flm_regs
                                                    mode_invalid));
   assign write_ok = write && !error;
 
-  assign apb_rsp_o.pready = 1'b1;
+  assign apb_rsp_o.pready = rst_ni;
   assign apb_rsp_o.prdata = (access && !apb_req_i.pwrite && mapped) ? rdata : '0;
   assign apb_rsp_o.pslverr = access && error;
 

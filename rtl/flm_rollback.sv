@@ -2,70 +2,70 @@
 module flm_rollback
   import flm_pkg::*;
 #(
-    parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT,
-    localparam int unsigned NumSlots = 2
+  parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT,
+  localparam int unsigned NumSlots = 2
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    // Only the rollback limit is read from the register configuration.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input flm_regcfg_t cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+  input logic        clk_i,
+  input logic        rst_ni,
+  // Only the rollback limit is read from the register configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input flm_regcfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // REQUESTS
-    input logic rb_start_i,
-    input logic restore_req_i,
-    input logic fatal_i,
+  // REQUESTS
+  input logic rb_start_i,
+  input logic restore_req_i,
+  input logic fatal_i,
 
-    // HALVES AND COMPARATOR
-    input  logic tap_idle_i,
-    output logic half_rst_req_o,
-    output logic rb_halt_o,
-    output logic cmp_rearm_o,
-    output logic rb_active_o,
+  // HALVES AND COMPARATOR
+  input  logic tap_idle_i,
+  output logic half_rst_req_o,
+  output logic rb_halt_o,
+  output logic cmp_rearm_o,
+  output logic rb_active_o,
 
-    // LOG REPLAY
-    output logic             replay_req_o,
-    output logic [SEQ_W-1:0] replay_mark_o,
-    input  logic             replay_done_i,
-    input  logic             log_ue_i,
+  // LOG REPLAY
+  output logic             replay_req_o,
+  output logic [SEQ_W-1:0] replay_mark_o,
+  input  logic             replay_done_i,
+  input  logic             log_ue_i,
 
-    // SLOT STORE
-    output logic                        hdr_req_o,
-    output logic                        scan_req_o,
-    output logic                        scan_slot_o,
-    output logic                        scan_stream_o,
-    input  logic                        store_busy_i,
-    input  logic                        hdr_valid_i,
-    input  slot_hdr0_t   [NumSlots-1:0] hdr0_i,
-    input  slot_hdr1_t   [NumSlots-1:0] hdr1_i,
-    input  logic         [NumSlots-1:0] hdr_ue_i,
-    input  logic                        scan_done_i,
-    input  slot_status_t [NumSlots-1:0] status_i,
-    input  logic                        stream_valid_i,
-    input  logic         [  DATA_W-1:0] stream_data_i,
-    input  logic                        stream_last_i,
-    output logic                        stream_ready_o,
+  // SLOT STORE
+  output logic                        hdr_req_o,
+  output logic                        scan_req_o,
+  output logic                        scan_slot_o,
+  output logic                        scan_stream_o,
+  input  logic                        store_busy_i,
+  input  logic                        hdr_valid_i,
+  input  slot_hdr0_t   [NumSlots-1:0] hdr0_i,
+  input  slot_hdr1_t   [NumSlots-1:0] hdr1_i,
+  input  logic         [NumSlots-1:0] hdr_ue_i,
+  input  logic                        scan_done_i,
+  input  slot_status_t [NumSlots-1:0] status_i,
+  input  logic                        stream_valid_i,
+  input  logic         [  DATA_W-1:0] stream_data_i,
+  input  logic                        stream_last_i,
+  output logic                        stream_ready_o,
 
-    // RESTORE PORT OF THE MAIN
-    output logic              restore_valid_o,
-    output logic [DATA_W-1:0] restore_data_o,
-    output logic              restore_last_o,
-    input  logic              restore_ready_i,
+  // RESTORE PORT OF THE MAIN
+  output logic              restore_valid_o,
+  output logic [DATA_W-1:0] restore_data_o,
+  output logic              restore_last_o,
+  input  logic              restore_ready_i,
 
-    // CHECKPOINT STATE
-    input logic [  NumSlots-1:0] slot_valid_i,
-    input logic                  newest_slot_i,
-    input logic [CKPT_SEQ_W-1:0] committed_seq_i,
-    input logic                  ckpt_commit_i,
+  // CHECKPOINT STATE
+  input logic [  NumSlots-1:0] slot_valid_i,
+  input logic                  newest_slot_i,
+  input logic [CKPT_SEQ_W-1:0] committed_seq_i,
+  input logic                  ckpt_commit_i,
 
-    // EVENTS
-    output logic                  rb_done_o,
-    output logic [CKPT_SEQ_W-1:0] rb_restored_seq_o,
-    output logic                  restore_done_o,
-    output logic                  rb_no_slot_o,
-    output logic                  rb_repeat_o,
-    output logic                  rb_slot_torn_o
+  // EVENTS
+  output logic                  rb_done_o,
+  output logic [CKPT_SEQ_W-1:0] rb_restored_seq_o,
+  output logic                  restore_done_o,
+  output logic                  rb_no_slot_o,
+  output logic                  rb_repeat_o,
+  output logic                  rb_slot_torn_o
 );
 
   // Both halves stay in reset long enough for the output delay line and both compare

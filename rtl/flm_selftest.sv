@@ -71,7 +71,16 @@ module flm_selftest
   logic miss;
   logic pending;
 
-  assign cancel = ckpt_abort_i || cmp_rearm_i || mode_cmp_clear_i;
+  // The abort is taken a cycle late because it follows rb_start, which itself depends on
+  // st_miss_o. A clear of the comparator stages cancels the outstanding checks at once.
+  logic abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) abort_q <= 1'b0;
+    else abort_q <= ckpt_abort_i;
+  end
+
+  assign cancel = abort_q || cmp_rearm_i || mode_cmp_clear_i;
 
   // OBSERVATION
   // CAN observations are taken ahead of the channel mask and the guardian state, and they must

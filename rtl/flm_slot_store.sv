@@ -2,40 +2,40 @@
 module flm_slot_store
   import flm_pkg::*;
 #(
-    parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT,
-    localparam int unsigned NumSlots = 2
+  parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT,
+  localparam int unsigned NumSlots = 2
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // WRITE PORT
-    input logic               wr_en_i,
-    input logic               wr_slot_i,
-    input logic [SLOT_AW-1:0] wr_addr_i,
-    input logic [ DATA_W-1:0] wr_data_i,
+  // WRITE PORT
+  input logic               wr_en_i,
+  input logic               wr_slot_i,
+  input logic [SLOT_AW-1:0] wr_addr_i,
+  input logic [ DATA_W-1:0] wr_data_i,
 
-    // COMMANDS
-    input  logic hdr_req_i,
-    input  logic scan_req_i,
-    input  logic scan_slot_i,
-    input  logic scan_stream_i,
-    output logic busy_o,
+  // COMMANDS
+  input  logic hdr_req_i,
+  input  logic scan_req_i,
+  input  logic scan_slot_i,
+  input  logic scan_stream_i,
+  output logic busy_o,
 
-    // RESULTS
-    output logic                        init_done_o,
-    output logic                        hdr_valid_o,
-    output slot_hdr0_t   [NumSlots-1:0] hdr0_o,
-    output slot_hdr1_t   [NumSlots-1:0] hdr1_o,
-    output logic         [NumSlots-1:0] hdr_ue_o,
-    output logic                        scan_done_o,
-    output slot_status_t [NumSlots-1:0] status_o,
-    output logic                        slot_ce_o,
+  // RESULTS
+  output logic                        init_done_o,
+  output logic                        hdr_valid_o,
+  output slot_hdr0_t   [NumSlots-1:0] hdr0_o,
+  output slot_hdr1_t   [NumSlots-1:0] hdr1_o,
+  output logic         [NumSlots-1:0] hdr_ue_o,
+  output logic                        scan_done_o,
+  output slot_status_t [NumSlots-1:0] status_o,
+  output logic                        slot_ce_o,
 
-    // WORD STREAM
-    output logic              stream_valid_o,
-    output logic [DATA_W-1:0] stream_data_o,
-    output logic              stream_last_o,
-    input  logic              stream_ready_i
+  // WORD STREAM
+  output logic              stream_valid_o,
+  output logic [DATA_W-1:0] stream_data_o,
+  output logic              stream_last_o,
+  input  logic              stream_ready_i
 );
 
   localparam int unsigned FifoDepth = 8;  // covers the four-cycle read latency
@@ -252,10 +252,10 @@ module flm_slot_store
     logic [SLOT_AW-1:0] ram_addr;
 
     flm_secded_enc #(
-        .DataW(DATA_W)
+      .DataW(DATA_W)
     ) u_enc (
-        .data_i (wr_data_i),
-        .check_o(wr_check)
+      .data_i (wr_data_i),
+      .check_o(wr_check)
     );
 
     assign ram_we   = wr_en_i && wr_slot_i == s;
@@ -263,34 +263,34 @@ module flm_slot_store
     assign ram_addr = ram_we ? wr_addr_i : issue_tag.addr;
 
     flm_ram_1p #(
-        .Depth(SLOT_DEPTH),
-        .Width(SLOT_WORD_W)
+      .Depth(SLOT_DEPTH),
+      .Width(SLOT_WORD_W)
     ) u_ram (
-        .clk_i  (clk_i),
-        .en_i   (ram_en),
-        .we_i   (ram_we),
-        .addr_i (ram_addr),
-        .wdata_i({wr_check, wr_data_i}),
-        .rdata_o(ram_rdata[s])
+      .clk_i  (clk_i),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i({wr_check, wr_data_i}),
+      .rdata_o(ram_rdata[s])
     );
 
     flm_secded_dec #(
-        .DataW(DATA_W)
+      .DataW(DATA_W)
     ) u_dec (
-        .data_i (raw_q[s][DATA_W-1:0]),
-        .check_i(raw_q[s][SLOT_WORD_W-1:DATA_W]),
-        .data_o (dec_data[s]),
-        .ce_o   (dec_ce[s]),
-        .ue_o   (dec_ue[s])
+      .data_i (raw_q[s][DATA_W-1:0]),
+      .check_i(raw_q[s][SLOT_WORD_W-1:DATA_W]),
+      .data_o (dec_data[s]),
+      .ce_o   (dec_ce[s]),
+      .ue_o   (dec_ue[s])
     );
 
     assign word_used[s] = count_ok_q[s] && CountW'(tag_dec_q.addr) < hdr0_q[s].count;
     assign crc_data[s]  = (tag_dec_q.kind == TagFinal) ? hdr0_q[s] : dec_q[s];
 
     flm_crc32_64 u_crc (
-        .crc_i (crc_q[s]),
-        .data_i(crc_data[s]),
-        .crc_o (crc_next[s])
+      .crc_i (crc_q[s]),
+      .data_i(crc_data[s]),
+      .crc_o (crc_next[s])
     );
   end
 

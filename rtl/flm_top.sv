@@ -8,69 +8,69 @@ module flm_top
   parameter type      apb_req_t = flm_pkg::apb_req_t,
   parameter type      apb_rsp_t = flm_pkg::apb_rsp_t
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // MAIN HALF
-  output logic                     main_rst_no,
-  input  axi_req_t                 main_axi_req_i,
-  output axi_rsp_t                 main_axi_rsp_o,
-  input  tcm_req_t                 main_tcm_req_i,
-  output tcm_rsp_t                 main_tcm_rsp_o,
-  input  retire_t                  main_retire_i,
-  input  core_stat_t               main_stat_i,
-  output core_ctrl_t               main_ctrl_o,
-  output logic [IRQ_W-1:0]         main_irq_o,
+  output logic                   main_rst_no,
+  input  axi_req_t               main_axi_req_i,
+  output axi_rsp_t               main_axi_rsp_o,
+  input  tcm_req_t               main_tcm_req_i,
+  output tcm_rsp_t               main_tcm_rsp_o,
+  input  retire_t                main_retire_i,
+  input  core_stat_t             main_stat_i,
+  output core_ctrl_t             main_ctrl_o,
+  output logic       [IRQ_W-1:0] main_irq_o,
 
   // CHECKER HALF
-  output logic                     chk_rst_no,
-  input  axi_req_t                 chk_axi_req_i,
-  output axi_rsp_t                 chk_axi_rsp_o,
-  input  tcm_req_t                 chk_tcm_req_i,
-  output tcm_rsp_t                 chk_tcm_rsp_o,
-  input  retire_t                  chk_retire_i,
-  input  core_stat_t               chk_stat_i,
-  output core_ctrl_t               chk_ctrl_o,
-  output logic [IRQ_W-1:0]         chk_irq_o,
+  output logic                   chk_rst_no,
+  input  axi_req_t               chk_axi_req_i,
+  output axi_rsp_t               chk_axi_rsp_o,
+  input  tcm_req_t               chk_tcm_req_i,
+  output tcm_rsp_t               chk_tcm_rsp_o,
+  input  retire_t                chk_retire_i,
+  input  core_stat_t             chk_stat_i,
+  output core_ctrl_t             chk_ctrl_o,
+  output logic       [IRQ_W-1:0] chk_irq_o,
 
   // CAN CONTROLLER COPIES
-  input  logic [CAN_CH-1:0]        main_can_tx_i,
-  output logic [CAN_CH-1:0]        main_can_rx_o,
-  output can_ctl_t                 main_can_ctl_o,
-  output can_reg_req_t             main_can_reg_o,
-  input  can_reg_rsp_t             main_can_reg_i,
-  input  logic [CAN_CH-1:0]        chk_can_tx_i,
-  output logic [CAN_CH-1:0]        chk_can_rx_o,
-  output can_ctl_t                 chk_can_ctl_o,
-  output can_reg_req_t             chk_can_reg_o,
+  input  logic         [CAN_CH-1:0] main_can_tx_i,
+  output logic         [CAN_CH-1:0] main_can_rx_o,
+  output can_ctl_t                  main_can_ctl_o,
+  output can_reg_req_t              main_can_reg_o,
+  input  can_reg_rsp_t              main_can_reg_i,
+  input  logic         [CAN_CH-1:0] chk_can_tx_i,
+  output logic         [CAN_CH-1:0] chk_can_rx_o,
+  output can_ctl_t                  chk_can_ctl_o,
+  output can_reg_req_t              chk_can_reg_o,
 
   // SYSTEM AXI4 MASTERS
-  output axi_req_t                 axi_req_o,
-  input  axi_rsp_t                 axi_rsp_i,
-  output axi_req_t                 chk_axi_req_o,  // split mode only
-  input  axi_rsp_t                 chk_axi_rsp_i,
+  output axi_req_t axi_req_o,
+  input  axi_rsp_t axi_rsp_i,
+  output axi_req_t chk_axi_req_o,  // split mode only
+  input  axi_rsp_t chk_axi_rsp_i,
 
   // TCM MACROS
-  output tcm_mem_req_t             tcm_mem_req_o,
-  input  tcm_mem_rsp_t             tcm_mem_rsp_i,
-  output tcm_mem_req_t             chk_tcm_mem_req_o,  // split mode only
-  input  tcm_mem_rsp_t             chk_tcm_mem_rsp_i,
+  output tcm_mem_req_t tcm_mem_req_o,
+  input  tcm_mem_rsp_t tcm_mem_rsp_i,
+  output tcm_mem_req_t chk_tcm_mem_req_o,  // split mode only
+  input  tcm_mem_rsp_t chk_tcm_mem_rsp_i,
 
   // CAN TRANSCEIVERS
-  output logic [CAN_CH-1:0]        can_txd_o,
-  input  logic [CAN_CH-1:0]        can_rxd_i,
+  output logic [CAN_CH-1:0] can_txd_o,
+  input  logic [CAN_CH-1:0] can_rxd_i,
 
   // EXTERNAL INTERRUPTS
-  input  logic [IRQ_W-1:0]         irq_i,
+  input logic [IRQ_W-1:0] irq_i,
 
   // APB4
-  input  apb_req_t                 apb_req_i,
-  output apb_rsp_t                 apb_rsp_o,
+  input  apb_req_t apb_req_i,
+  output apb_rsp_t apb_rsp_o,
 
   // SAFETY OUTPUTS
-  output logic                     err_o,
-  output logic                     irq_o,
-  output logic                     rst_req_o
+  output logic err_o,
+  output logic irq_o,
+  output logic rst_req_o
 );
 
   // RESET AND INPUT SYNCHRONIZERS
@@ -455,7 +455,7 @@ module flm_top
   );
 
   // TCM WRITE TAP AND UNDO LOG
-  assign tap_hold = rb_active | fatal;
+  assign tap_hold   = rb_active | fatal;
   assign log_enable = mode != MODE_SPLIT;
 
   flm_tcm_tap #(

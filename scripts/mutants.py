@@ -9,14 +9,29 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
+from collections import Counter
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+BASE = os.path.join(ROOT, "build", "mutants", "base")
 COLUMNS = ["id", "file", "line", "old", "new", "test", "waiver"]
 SHARED = {"flm_pkg.sv", "flm_ram_1p.sv", "flm_ram_1r1w.sv", "flm_sync.sv", "flm_rst_sync.sv"}
 TREE = ["Makefile", "rtl", "dv", "include", "scripts"]
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1200"))
+# Shares of the 30 mutants in proportion to each unit's lines of logic at the first draw
+# (non-blank, non-comment lines outside the simulation-only sections).
+SHARES = {"tcm_log": 3, "rollback": 7, "can_guardian": 3, "regs": 2, "commit_buf": 9,
+          "comparator": 6}
+# Files that more than one unit testbench compiles belong to one unit.
+OWNER = {"rtl/flm_secded_enc.sv": "tcm_log", "rtl/flm_secded_dec.sv": "tcm_log"}
+# The model is compiled without optimisation, which halves the build of the larger
+# testbenches. The runtime objects do not depend on the design, so every mutant links those
+# of its unit's base build, compiled once with the default optimisation.
+RUNTIME = ["verilated", "verilated_timing", "verilated_threads"]
+FAST_BUILD = "OPT_FAST=-O0 OPT_SLOW=-O0"
+REUSE = " ".join(f"--old-file={name}.o" for name in RUNTIME)
 
 SKIP = re.compile(
     r"^\s*($|`|\.|\)|end\s*(:\s*\w+)?$|end\s+else\s+begin|else\s+begin|end(case|module|function)|"
@@ -71,20 +86,31 @@ def split_comment(text):
     return (text, "") if pos < 0 else (text[:pos], text[pos:])
 
 
-def candidates(path):
-    """Logic lines of one RTL file with their applicable operators."""
-    found = []
+def logic_lines(path):
+    """Numbered non-blank lines of one RTL file outside simulation-only sections."""
     skip_depth = 0
     with open(os.path.join(ROOT, path)) as handle:
         lines = handle.read().split("\n")
     for number, text in enumerate(lines, 1):
-        code, _ = split_comment(text)
-        directive = code.strip()
+        directive = split_comment(text)[0].strip()
         if directive.startswith("`ifndef SYNTHESIS") or skip_depth and directive.startswith("`if"):
             skip_depth += 1
         elif skip_depth and directive.startswith("`endif"):
             skip_depth -= 1
-        if skip_depth or SKIP.match(code) or NOT_LOGIC.search(code) or text.endswith("\\"):
+        elif not skip_depth and directive:
+            yield number, text
+
+
+def candidates(path):
+    """Logic lines of one RTL file with their applicable operators."""
+    # A line that has moved is found again by its text, so only unique lines are drawn.
+    with open(os.path.join(ROOT, path)) as handle:
+        copies = Counter(line.strip() for line in handle)
+    found = []
+    for number, text in logic_lines(path):
+        code, _ = split_comment(text)
+        if (SKIP.match(code) or NOT_LOGIC.search(code) or text.endswith("\\")
+                or copies[text.strip()] > 1):
             continue
         ops = [name for name, op in OPERATORS if op(code) is not None]
         if ops:
@@ -126,24 +152,30 @@ def shuffled(items, count, seed):
 
 def unit_files(unit):
     with open(os.path.join(ROOT, "dv", "unit", unit, "files.f")) as handle:
-        return [line.strip() for line in handle
-                if line.strip().startswith("rtl/") and line.strip().endswith(".sv")
-                and os.path.basename(line.strip()) not in SHARED]
+        paths = [line.strip() for line in handle]
+    return [path for path in paths if path.startswith("rtl/") and path.endswith(".sv")
+            and os.path.basename(path) not in SHARED and OWNER.get(path, unit) == unit]
 
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], int(row["line"])) for row in rows}
+    test = args.test or f"unit/{args.unit}"
+    count = args.count
+    if count is None:
+        count = SHARES[args.unit] - sum(row["test"] == test for row in rows)
+    taken = {(row["file"], row["old"]) for row in rows}
     pool = [c for path in (args.files or unit_files(args.unit)) for c in candidates(path)
-            if (c[0], c[1]) not in taken]
+            if (c[0], c[2].strip()) not in taken]
     control = [c for c in pool if c[4]]
     data = [c for c in pool if not c[4]]
-    want_control = min(len(control), (args.count + 1) // 2)
+    # Half of the whole table is control logic, so this draw makes up the balance.
+    drawn_control = sum(bool(CONTROL.search(split_comment(row["old"])[0])) for row in rows)
+    want_control = min(len(control), count, max(0, (len(rows) + count + 1) // 2 - drawn_control))
     picked = shuffled(control, want_control, f"{args.seed}/{args.unit}/control")
-    picked += shuffled(data, args.count - len(picked), f"{args.seed}/{args.unit}/data")
-    if len(picked) < args.count:
+    picked += shuffled(data, count - len(picked), f"{args.seed}/{args.unit}/data")
+    if len(picked) < count:
         rest = [c for c in control if c not in picked]
-        picked += shuffled(rest, args.count - len(picked), f"{args.seed}/{args.unit}/rest")
+        picked += shuffled(rest, count - len(picked), f"{args.seed}/{args.unit}/rest")
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     for path, number, text, ops, _ in picked:
         digest = hashlib.sha256(f"{args.seed}/{path}/{number}".encode()).digest()
@@ -151,68 +183,123 @@ def draw(args):
         code, comment = split_comment(text)
         new = dict(OPERATORS)[name](code) + comment
         rows.append({"id": f"M{next_id:03d}", "file": path, "line": number,
-                     "old": text.strip(), "new": new.strip(),
-                     "test": args.test or f"unit/{args.unit}", "waiver": ""})
+                     "old": text.strip(), "new": new.strip(), "test": test, "waiver": ""})
         print(f"M{next_id:03d} {path}:{number} {name}")
         next_id += 1
     write_table(rows)
 
 
 def apply(row, tree):
+    """Mutates the copy in tree and returns the line used, or None when the line is gone."""
     path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return None
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return False
+        # The line has moved. Only a unique exact match stands for it.
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return True
+    return number + 1
 
 
-def run_one(row):
-    tree = os.path.join(ROOT, "build", "mutants", row["id"])
-    shutil.rmtree(tree, ignore_errors=True)
-    os.makedirs(tree)
-    for item in TREE:
-        source = os.path.join(ROOT, item)
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(tree, item))
-        elif os.path.exists(source):
-            shutil.copy(source, tree)
-    if not apply(row, tree):
-        return row, "survived", "line gone"
-    kind, name = row["test"].split("/", 1)
+def test(tree, kind, name, limit, flags=FAST_BUILD):
+    """Runs one test in tree and returns its exit status (3 is a time-out) and output."""
     if kind == "unit":
         command = ["scripts/unit_test.sh", name, "1", "build/unit"]
     else:
         command = ["make", "--no-print-directory", "top-test", f"TOP_TESTS={name}"]
+    # The test script takes no build options, so they reach Verilator's make as MAKEFLAGS.
+    env = dict(os.environ, MAKEFLAGS=flags, UNIT_TIMEOUT=str(limit))
     try:
-        result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
+        result = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
                                 timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
-        return row, "survived", "wall-clock time-out"
+        return 3, "wall-clock time-out"
     output = result.stdout + result.stderr
-    if "build error" in output or (kind == "top" and f"top/{name}:" not in output):
-        return row, "survived", "build error"
-    if result.returncode == 3:
-        return row, "survived", "wall-clock time-out"
-    if result.returncode == 0:
-        return row, "survived", "test passed"
+    if result.returncode == 2 or "build error" in output or (
+            kind == "top" and f"top/{name}:" not in output):
+        return 2, output
+    return result.returncode, output
+
+
+def run_base(unit):
+    """Builds and runs one unit testbench on the unmutated copy."""
+    start = time.time()
+    status, output = test(BASE, "unit", unit, TIMEOUT)
+    return unit, status == 0, time.time() - start, output.strip()
+
+
+def run_one(row, limits):
+    start = time.time()
+    tree = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(tree, ignore_errors=True)
-    return row, "killed", ""
+    shutil.copytree(BASE, tree, ignore=shutil.ignore_patterns("build"))
+    line = apply(row, tree)
+    if line is None:
+        return row, "removed", "line gone"
+    kind, name = row["test"].split("/", 1)
+    if kind == "unit":
+        build = os.path.join(tree, "build", "unit", name)
+        os.makedirs(build)
+        for obj in RUNTIME:
+            shutil.copy2(os.path.join(BASE, "build", "unit", name, obj + ".o"), build)
+        status, _ = test(tree, kind, name, limits[name], f"{FAST_BUILD} {REUSE}")
+    else:
+        status, _ = test(tree, kind, name, TIMEOUT)
+    notes = [f"at line {line}"] if line != int(row["line"]) else []
+    notes.append(f"{time.time() - start:.0f} s")
+    outcome = "killed"
+    if status == 2:
+        outcome = "removed"
+        notes.insert(0, "does not build")
+    elif status == 3:
+        outcome = "survived"
+        notes.insert(0, "wall-clock time-out")
+    elif status == 0:
+        outcome = "survived"
+        notes.insert(0, "test passed")
+    else:
+        shutil.rmtree(tree, ignore_errors=True)
+    return row, outcome, ", ".join(notes)
 
 
 def run(args):
+    start = time.time()
     rows = [row for row in read_table() if not args.id or row["id"] in args.id]
-    killed = survived = unwaived = 0
+    shutil.rmtree(BASE, ignore_errors=True)
+    os.makedirs(BASE)
+    for item in TREE:
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(BASE, item))
+        elif os.path.exists(source):
+            shutil.copy(source, BASE)
+    units = sorted({row["test"][5:] for row in rows if row["test"].startswith("unit/")})
+    limits = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, reason in pool.map(run_one, rows):
+        for unit, passed, seconds, line in pool.map(run_base, units):
+            print(f"base {line} in {seconds:.0f} s")
+            if not passed:
+                print(f"mutants: the unmutated unit/{unit} does not pass, no mutant was run")
+                return 1
+            limits[unit] = max(120, int(5 * seconds))
+        killed = survived = unwaived = 0
+        removed = []
+        for row, outcome, reason in pool.map(lambda row: run_one(row, limits), rows):
             note = f" ({reason})" if reason else ""
             if outcome == "killed":
                 killed += 1
+            elif outcome == "removed":
+                removed.append(row["id"])
+                outcome = "removed from the table"
             else:
                 survived += 1
                 if row.get("waiver"):
@@ -220,7 +307,10 @@ def run(args):
                 else:
                     unwaived += 1
             print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}{note}")
-    print(f"mutants: {killed} killed, {survived} survived")
+    if removed:
+        write_table([row for row in read_table() if row["id"] not in removed])
+    print(f"mutants: {killed} killed, {survived} survived, {len(removed)} removed "
+          f"in {time.time() - start:.0f} s")
     return 1 if unwaived or not rows else 0
 
 
@@ -230,13 +320,13 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("unit")
-    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("count", type=int, nargs="?")
     draw_parser.add_argument("--files", nargs="+")
     draw_parser.add_argument("--test")
     draw_parser.add_argument("--seed", default="fulmar")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--id", nargs="+")
-    run_parser.add_argument("--jobs", type=int, default=1)
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     os.chdir(ROOT)
     if args.command == "draw":

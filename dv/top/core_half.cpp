@@ -193,6 +193,7 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
     streaming_ = true;
     stream_pos_ = 0;
     stream_hold_ = stream_delay_;
+    snapshots_++;
     ev.snapped = true;
   } else if (streaming_ && stream_hold_ > 0) {
     stream_hold_--;
@@ -234,7 +235,9 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
   halt_ack_ = halted_;
 
   // NEXT INSTRUCTION
-  if (op_ == Op::IDLE && run_ && !halted_ && !suppress_issue_) issue(ev);
+  // Nothing new is issued while a snapshot is requested, so that only a request
+  // that was already waiting can be presented in the snap_ack cycle.
+  if (op_ == Op::IDLE && run_ && !halted_ && !suppress_issue_ && !in.ctrl.snap_req) issue(ev);
 
   drive();
   return ev;

@@ -67,6 +67,7 @@ class CoreHalf {
   void flip_shadow_bit(int word, int bit);
 
   size_t index() const { return index_; }
+  uint64_t snapshots() const { return snapshots_; }
   int stream_pos() const { return streaming_ && stream_hold_ == 0 ? stream_pos_ : -1; }
   void set_stream_delay(int cycles) { stream_delay_ = cycles; }
   bool halted() const { return halted_; }
@@ -106,6 +107,7 @@ class CoreHalf {
   int stream_pos_ = 0;
   int stream_delay_ = 0;  // cycles between snap_ack and the first stream word
   int stream_hold_ = 0;
+  uint64_t snapshots_ = 0;
   ArchState shadow_{};
 
   int restore_pos_ = 0;

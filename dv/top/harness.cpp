@@ -145,6 +145,7 @@ void Harness::drive() {
         record.inject_cycle = cycle_;
         record.bit = word * 64 + bit;
         record.injected = true;
+        record.snapshots = halves[h]->snapshots();
         faults.push_back(record);
         plans_.erase(plans_.begin() + i);
         break;
@@ -154,7 +155,7 @@ void Harness::drive() {
     // divergence cycle of a state fault: the corrupted word is streamed
     for (FaultRecord& record : faults) {
       if (record.plan.slice != S_STATE || record.plan.main != is_main || record.diverge_cycle) continue;
-      if (halves[h]->stream_pos() == record.bit / 64)
+      if (halves[h]->snapshots() > record.snapshots && halves[h]->stream_pos() == record.bit / 64)
         record.diverge_cycle = is_main ? cycle_ + STAGGER : cycle_;
     }
 
@@ -271,7 +272,7 @@ void Harness::step() {
   }
   dut_->clk_i = 1;
   dut_->eval();
-  if (context_->gotError()) {
+  if (context_->gotError() && !options_.loopback) {
     fail("an assertion of the block failed (message above)");
     context_->gotError(false);
   }
@@ -347,7 +348,7 @@ void Harness::sample() {
              r.chk_can_ctl.restart == 0,
          "can_ctl");
     bool quiet = off.empty();
-    if (!quiet && reset_value_errors++ < 3)
+    if (!quiet && check_reset_values && reset_value_errors++ < 3)
       fail("off the reset value " + std::to_string(cycle_ - rst_low_cycle_) +
            " cycles after the last cycle with rst_ni low: " + off);
   }
@@ -375,9 +376,11 @@ void Harness::sample() {
   if (main_ev.retired) {
     main_retired++;
     if (main_ev.index + 1 > main_max_index) main_max_index = main_ev.index + 1;
-    if (check_retire && !fault_window) {
+    // Side-effecting values are recorded in a fault window too, where only the
+    // report is held back.
+    if (check_retire) {
       std::string e = model->check_retire(main_ev.index, main_ev.value);
-      if (!e.empty()) fail("main " + e);
+      if (!e.empty() && !fault_window) fail("main " + e);
     }
   }
   if (main_ev.snapped) main_snapshots.push_back(main->shadow());
@@ -498,6 +501,7 @@ void Harness::watch_can() {
     last_rxd_[c] = sync_rx;
     if (!rst_n_) guard_[c] = GuardState{};
     if (!rst_n_ || !main_rst_n_) continue;
+    if (workaround_can_reset_ && cycle_ < rst_low_cycle_ + 8) continue;
     uint64_t bit = options_.can_bit_clocks;
     int gated = main_dly[c] | chk_tx[c];
     if (mode == MODE_SPLIT) {

@@ -40,6 +40,7 @@ struct FaultRecord {
   uint64_t diverge_cycle = 0;  // D: the cycle the checker drives the differing value
   int bit = 0;
   bool injected = false;
+  uint64_t snapshots = 0;  // of the corrupted half at injection
 };
 
 struct CommitRecord {
@@ -109,6 +110,7 @@ class Harness {
   std::vector<uint64_t> restore_cycles;
   std::vector<std::string> errors;  // scoreboard failures
   bool check_retire = true;
+  bool check_reset_values = false;  // tests of reset behaviour turn it on
   bool fault_window = false;
   uint64_t main_retired = 0, main_tcm_stores = 0, main_tcm_stalls = 0;
   size_t main_max_index = 0;

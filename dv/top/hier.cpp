@@ -60,8 +60,10 @@ bool RamView::flip(int index, int bit) {
 
 static void walk(vpiHandle scope, std::vector<RamInfo>& found, int depth_left) {
   if (depth_left == 0) return;
-  vpiHandle modules = vpi_iterate(vpiModule, scope);
-  if (!modules) return;
+  // generate blocks are internal scopes, instances are modules
+  for (PLI_INT32 kind : {vpiModule, vpiInternalScope}) {
+  vpiHandle modules = vpi_iterate(kind, scope);
+  if (!modules) continue;
   while (vpiHandle module = vpi_scan(modules)) {
     const char* name = vpi_get_str(vpiFullName, module);
     if (name) {
@@ -77,6 +79,7 @@ static void walk(vpiHandle scope, std::vector<RamInfo>& found, int depth_left) {
       }
     }
     walk(module, found, depth_left - 1);
+  }
   }
 }
 

@@ -1,10 +1,10 @@
 TOP_BUILD ?= build/top
 TOP_SEED ?= 1
 TOP_INSNS ?= 100000
-# Slot RAM arrays for the CRC check, as paths below flm_top (u_ckpt.u_slot0.mem). When
-# empty, the two 128 x 72 arrays with "slot" in their path are used.
-TOP_SLOT0 ?=
-TOP_SLOT1 ?=
+# Slot RAM arrays for the CRC check, as paths below flm_top. When empty, the two
+# 128 x 72 arrays with "slot" in their path are used.
+TOP_SLOT0 ?= u_slots.gen_slot[0].u_ram.mem
+TOP_SLOT1 ?= u_slots.gen_slot[1].u_ram.mem
 TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent rollback_full stall \
   reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent \
   split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \
@@ -58,7 +58,7 @@ top-test: top-build
 	@pass=0; fail=0; \
 	for t in $(TOP_TESTS); do \
 	  ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$(TOP_SEED) \
-	    $(if $(TOP_SLOT0),+slot0=$(TOP_SLOT0) +slot1=$(TOP_SLOT1)) > $(TOP_BUILD)/$$t.txt 2>&1; \
+	    $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") > $(TOP_BUILD)/$$t.txt 2>&1; \
 	  grep -E '^(mismatch-to-pin|rollback with|undo-logging)' $(TOP_BUILD)/$$t.txt; \
 	  line=$$(grep "^top/$$t:" $(TOP_BUILD)/$$t.txt | tail -1); \
 	  if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \

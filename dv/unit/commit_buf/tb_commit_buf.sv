@@ -98,6 +98,7 @@ module tb_commit_buf;
     bit se;
     bit can;
     bit presented;
+    bit replay;  // answered from the read record
     int beat;
   endclass
 
@@ -140,6 +141,7 @@ module tb_commit_buf;
   bit seen_full = 1'b0;  // AW stalled for room with a checkpoint requested
   int stat_main_b = 0;
   int stat_bus_err = 0;
+  longint unsigned bus_err_owed[$];
 
   function automatic bit [63:0] mem_read(ref bit [63:0] mem[bit [31:0]], input bit [31:0] addr);
     bit [31:0] key = {addr[31:3], 3'b0};
@@ -192,6 +194,7 @@ module tb_commit_buf;
   int stream_min = 4;
   int stream_max = 30;
   bit hold_ar_ready = 1'b0;
+  bit hold_aw_ready = 1'b0;
   bit hold_r = 1'b0;
 
   // MAIN MASTER
@@ -354,6 +357,14 @@ module tb_commit_buf;
     for (int b = 0; b <= w.len; b++) mem_write(arch_mem, w.addr + 32'(b * 8), w.data[b], w.strb[b]);
   endfunction
 
+  // A write holds its page from its AW acceptance until its bus B, or until its last
+  // access to the CAN copies.
+  function automatic bit page_held(bit [31:0] addr);
+    foreach (exp_release[i]) if (exp_release[i].addr[31:12] == addr[31:12]) return 1'b1;
+    foreach (bus_b_wait[i]) if (bus_b_wait[i].addr[31:12] == addr[31:12]) return 1'b1;
+    return can_cur != null && can_cur.addr[31:12] == addr[31:12];
+  endfunction
+
   // MAIN SIDE MONITOR
   Wr w_active[$];  // accepted AWs whose beats are still owed
 
@@ -362,6 +373,8 @@ module tb_commit_buf;
     bit w_hs = main_req.w_valid && main_rsp.w_ready;
     bit ar_hs = main_req.ar_valid && main_rsp.ar_ready;
     if (main_req.aw_valid && !main_rsp.aw_ready && cb_ckpt_req) seen_full = 1'b1;
+    if (ar_hs && mode != MODE_SPLIT && page_held(main_req.ar.addr))
+      fail($sformatf("read of %h accepted while a write holds its page", main_req.ar.addr));
     if (aw_hs) begin
       Wr w = aw_todo.pop_front();
       w.interval = cur_interval;
@@ -392,6 +405,7 @@ module tb_commit_buf;
     if (ar_hs) begin
       Rd r = ar_todo.pop_front();
       rd_out[r.id].push_back(r);
+      if (r.se && r.len == 0) record_accept(r);
     end
     if (main_rsp.b_valid && main_req.b_ready) check_main_b();
     if (main_rsp.r_valid && main_req.r_ready) check_main_r();
@@ -436,6 +450,7 @@ module tb_commit_buf;
       if (main_rsp.r.resp != AXI_RESP_SLVERR) fail("side-effecting burst not SLVERR");
     end else if (r.se) begin
       se_answers.push_back(int'(main_rsp.r.data));
+      record_answer(r, main_rsp.r.data);
     end else if (r.check && main_rsp.r.data != r.expect_data[r.beat]) begin
       fail($sformatf(
            "R data %h, expected %h, addr %h beat %0d",
@@ -450,6 +465,94 @@ module tb_commit_buf;
     if (main_rsp.r.last != (r.beat == r.len)) fail("R last misplaced");
     r.beat++;
     if (main_rsp.r.last) void'(rd_out[main_rsp.r.id].pop_front());
+  endfunction
+
+  // READ RECORD MODEL
+  // The record of a side-effecting read lives until a checkpoint commits whose snapshot
+  // came after the read was answered. A rollback while it lives makes it pending, and
+  // interrupts are masked from the cycle after the rollback start until the re-executed
+  // read has been answered from the record.
+  bit m_rec_live = 1'b0;
+  bit m_answered = 1'b0;
+  bit m_snap_after = 1'b0;
+  bit m_pending = 1'b0;
+  bit [31:0] m_rec_addr;
+  bit [63:0] m_rec_data;
+  int m_replays = 0;
+
+  function automatic void record_accept(Rd r);
+    if (m_pending && r.addr == m_rec_addr) begin
+      r.replay = 1'b1;
+    end else begin
+      if (m_pending) fail("side-effecting read to another address while a record is pending");
+      m_rec_live   = 1'b1;
+      m_answered   = 1'b0;
+      m_snap_after = 1'b0;
+      m_rec_addr   = r.addr;
+    end
+  endfunction
+
+  function automatic void record_answer(Rd r, bit [63:0] data);
+    if (r.replay) begin
+      if (data != m_rec_data)
+        fail($sformatf("re-executed read answered %h, recorded %h", data, m_rec_data));
+      m_pending = 1'b0;
+      m_replays++;
+    end else begin
+      m_rec_data = data;
+    end
+    m_answered = 1'b1;
+  endfunction
+
+  // Called after the main side has taken this cycle's responses
+  function automatic void record_model();
+    if (ckpt_commit && m_rec_live && m_snap_after) m_rec_live = 1'b0;
+    if (rb_start) begin
+      if (m_rec_live) m_pending = 1'b1;
+      m_answered   = 1'b0;
+      m_snap_after = 1'b0;
+    end else if (log_snap && m_answered) begin
+      m_snap_after = 1'b1;
+    end
+  endfunction
+
+  function automatic void record_reset();
+    m_rec_live = 1'b0;
+    m_answered = 1'b0;
+    m_snap_after = 1'b0;
+    m_pending = 1'b0;
+  endfunction
+
+  // OPEN WRITES
+  // Writes of uncommitted intervals held in rollback mode, long bursts included
+  int open_writes[$];
+  int ckpt_req_bad = 0;
+
+  function automatic void open_model();
+    if (ckpt_commit) begin
+      int keep[$];
+      foreach (open_writes[i]) begin
+        if (open_writes[i] > snapped_interval) keep.push_back(open_writes[i]);
+      end
+      open_writes = keep;
+    end
+    if (rb_done || mode != MODE_ROLLBACK) open_writes.delete();
+    if (main_req.aw_valid && main_rsp.aw_ready && mode == MODE_ROLLBACK && !master_reset)
+      open_writes.push_back(cur_interval);
+  endfunction
+
+  // Checks on the state of this cycle, before the edge updates any model
+  int run_cycles = 0;
+
+  function automatic void cycle_checks();
+    if (irq_mask != m_pending) fail($sformatf("irq_mask %0d, expected %0d", irq_mask, m_pending));
+    // A checkpoint is requested only while a held write or a waiting read needs a commit.
+    if (cb_ckpt_req && mode == MODE_ROLLBACK && open_writes.size() == 0 && !main_req.ar_valid) begin
+      ckpt_req_bad++;
+      if (ckpt_req_bad == 1) fail("checkpoint requested with no uncommitted write or held read");
+    end
+    // Bus responses are absorbed at once in the lockstep modes.
+    if (mode != MODE_SPLIT && run_cycles > 0 && !bus_req.b_ready) fail("bus b_ready is 0");
   endfunction
 
   // BUS SLAVE
@@ -472,7 +575,7 @@ module tb_commit_buf;
 
   function automatic void drive_bus();
     bit picked = 1'b0;
-    bus_rsp.aw_ready <= chance(p_awready);
+    bus_rsp.aw_ready <= !hold_aw_ready && chance(p_awready);
     bus_rsp.w_ready  <= bus_aw_q.size() != 0 && chance(p_wready);
     bus_rsp.ar_ready <= !hold_ar_ready && chance(p_arready);
     if (!bus_rsp.b_valid || bus_req.b_ready) begin
@@ -545,11 +648,19 @@ module tb_commit_buf;
         bus_b_wait.delete(idx);
       end
     end
-    // An error response to a held write is reported, and one forwarded in split mode is not.
-    if (cb_bus_err != (bus_req.b_ready && bus_rsp.b_valid && bus_rsp.b.resp[1]
-        && mode != MODE_SPLIT))
-      fail("bus error report wrong");
-    if (cb_bus_err) stat_bus_err++;
+    // An error response to a held write is reported within two cycles, and one forwarded
+    // in split mode is not.
+    if (bus_req.b_ready && bus_rsp.b_valid && bus_rsp.b.resp[1] && mode != MODE_SPLIT)
+      bus_err_owed.push_back(cycle);
+    if (cb_bus_err) begin
+      if (bus_err_owed.size() == 0) fail("bus error reported without an error response");
+      else void'(bus_err_owed.pop_front());
+      stat_bus_err++;
+    end
+    if (bus_err_owed.size() != 0 && cycle > bus_err_owed[0] + 2) begin
+      fail("bus error response not reported");
+      void'(bus_err_owed.pop_front());
+    end
   endfunction
 
   function automatic void bus_aw_seen();
@@ -736,6 +847,7 @@ module tb_commit_buf;
 
   // One ordered update per clock edge, sampling the values before the edge
   always @(posedge clk) begin
+    run_cycles = rst_n ? run_cycles + 1 : 0;
     if (!rst_n) begin
       ck_state = CK_IDLE;
       ckpt_commit <= 1'b0;
@@ -747,6 +859,8 @@ module tb_commit_buf;
       main_req.b_ready <= 1'b0;
       main_req.r_ready <= 1'b0;
     end else begin
+      cycle_checks();
+      open_model();
       fail_silent_model();
       bus_b_monitor();
       if (master_reset) begin
@@ -758,6 +872,7 @@ module tb_commit_buf;
       end else begin
         main_monitor();
       end
+      record_model();
       checkpoint_model();
       bus_monitor();
       drive_bus();
@@ -771,7 +886,7 @@ module tb_commit_buf;
     #2;
   endtask
 
-  task automatic rollback(int wait_cycles);
+  task automatic rollback(int wait_cycles, bit expect_mask = 1'b0);
     @(posedge clk);
     #2;
     rb_start = 1'b1;
@@ -779,6 +894,8 @@ module tb_commit_buf;
     @(posedge clk);
     #2;
     rb_start = 1'b0;
+    if (expect_mask && !irq_mask)
+      fail("interrupts not masked in the cycle after the rollback start");
     aw_todo.delete();
     w_todo.delete();
     ar_todo.delete();
@@ -786,6 +903,11 @@ module tb_commit_buf;
     exp_b.delete();
     for (int id = 0; id < 16; id++) rd_out[id].delete();
     beats_owed = 0;
+    rollback_finish(wait_cycles);
+  endtask
+
+  task automatic rollback_finish(int wait_cycles);
+    master_reset = 1'b1;
     tick(wait_cycles);
     rb_restored_seq = 32'(committed_seq);
     rb_done = 1'b1;
@@ -877,7 +999,13 @@ module tb_commit_buf;
     arch_mem.delete();
     device_reads = 0;
     hold_ar_ready = 1'b0;
+    hold_aw_ready = 1'b0;
     hold_r = 1'b0;
+    record_reset();
+    m_replays = 0;
+    open_writes.delete();
+    bus_err_owed.delete();
+    ckpt_req_bad = 0;
     rst_n = 1'b1;
     master_reset = 1'b0;
   endtask
@@ -1191,6 +1319,157 @@ module tb_commit_buf;
         : "rollback with a side-effecting read held");
   endtask
 
+  task automatic wait_answer(int first, string what);
+    for (int n = 0; n < 3000 && se_answers.size() == first; n++) tick();
+    if (se_answers.size() == first) fail({what, " never answered"});
+  endtask
+
+  // A checkpoint snapshotted while the side-effecting read is on the bus commits after
+  // the answer. A rollback to it re-executes the read, which must come from the record.
+  // A later checkpoint whose snapshot follows that answer frees the record, and the read
+  // after the next rollback reaches the device again.
+  task automatic t_se_late_commit();
+    int first;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    cfg.se_en = 4'b0001;
+    ckpt_auto = 1'b0;
+    stream_min = 4;
+    stream_max = 4;
+    hold_r = 1'b1;
+    push_read(new_read(SeBase + 32'h18, 0, 4'd1));
+    tick(5);
+    if (!cb_ckpt_req) fail("held side-effecting read requested no checkpoint");
+    ck_force = 1'b1;
+    for (int n = 0; n < 200 && device_reads == 0; n++) tick();
+    if (device_reads != 1) fail("side-effecting read not issued after its checkpoint");
+
+    // checkpoint with its snapshot before the answer, committed after it
+    stream_min = 80;
+    stream_max = 80;
+    ck_force   = 1'b1;
+    while (ck_state != CK_STREAM) tick();
+    first  = se_answers.size();
+    hold_r = 1'b0;
+    wait_answer(first, "side-effecting read");
+    if (ck_state != CK_STREAM) fail("checkpoint committed before the answer");
+    while (!ckpt_commit) tick();
+    tick(3);
+    if (!m_rec_live) fail("model freed the record too early");
+    rollback(20);
+
+    // the re-executed read is answered from the record
+    tick(4);
+    first = se_answers.size();
+    push_read(new_read(SeBase + 32'h18, 0, 4'd1));
+    wait_answer(first, "re-executed side-effecting read");
+    if (device_reads != 1) fail($sformatf("device saw %0d side-effecting reads", device_reads));
+    if (m_replays != 1) fail("re-executed read was not answered from the record");
+
+    // a checkpoint after that answer frees the record
+    stream_min = 4;
+    stream_max = 4;
+    ck_force   = 1'b1;
+    while (!ckpt_commit) tick();
+    tick(2);
+    if (m_rec_live) fail("model kept the record past a checkpoint after the answer");
+    rollback(10);
+    tick(4);
+    first = se_answers.size();
+    push_read(new_read(SeBase + 32'h18, 0, 4'd1));
+    tick(6);
+    ck_force = 1'b1;
+    wait_answer(first, "side-effecting read after the record ended");
+    if (device_reads != 2)
+      fail($sformatf("device saw %0d side-effecting reads, expected 2", device_reads));
+    if (se_answers[$] != 32'h5E02) fail("new side-effecting read not answered by the device");
+    drain();
+    cfg.se_en = '0;
+    m_replays = 0;
+    finish_test("record outlives a commit whose snapshot came before the answer");
+  endtask
+
+  // A rollback with a record that was answered before the last commit. Interrupts are
+  // masked from the cycle after the rollback start, checked against the model every cycle.
+  task automatic t_se_mask_window();
+    int first;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    cfg.se_en  = 4'b0001;
+    ckpt_auto  = 1'b0;
+    stream_min = 4;
+    stream_max = 4;
+    push_read(new_read(SeBase + 32'h28, 0, 4'd2));
+    tick(3);
+    ck_force = 1'b1;
+    first = se_answers.size();
+    wait_answer(first, "side-effecting read");
+    tick(2);
+    rollback(15, 1'b1);
+    first = se_answers.size();
+    push_read(new_read(SeBase + 32'h28, 0, 4'd2));
+    wait_answer(first, "re-executed side-effecting read");
+    tick(2);
+    if (irq_mask) fail("interrupts still masked after the recorded answer");
+    if (device_reads != 1) fail($sformatf("device saw %0d side-effecting reads", device_reads));
+    drain();
+    cfg.se_en = '0;
+    m_replays = 0;
+    finish_test("interrupt mask from the cycle after the rollback start");
+  endtask
+
+  // A buffer full of committed writes that cannot leave requests no checkpoint.
+  task automatic t_full_committed();
+    int snaps;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_timer = 1000000;
+    stream_min = 4;
+    stream_max = 4;
+    hold_aw_ready = 1'b1;
+    seen_full = 1'b0;
+    for (int i = 0; i < Writes + 1; i++) begin
+      Wr w = new_write(MemBase + 32'(i * 8), 0, 4'(i % 4));
+      w.aw_delay = 0;
+      push_write(w);
+    end
+    for (
+        int n = 0;
+        n < 2000 && !(aw_todo.size() == 1 && open_writes.size() == 0 && ck_state == CK_IDLE);
+        n++
+    )
+      tick();
+    if (aw_todo.size() != 1 || open_writes.size() != 0)
+      fail("the first 32 writes were not accepted and committed");
+    if (!seen_full) fail("the full buffer never requested a checkpoint");
+    snaps = 0;
+    for (int n = 0; n < 200; n++) begin
+      if (cb_ckpt_req) fail("checkpoint requested by a buffer of committed writes");
+      if (log_snap) snaps++;
+      tick();
+    end
+    if (snaps != 0) fail($sformatf("%0d checkpoints started while committed writes wait", snaps));
+    hold_aw_ready = 1'b0;
+    drain();
+    finish_test("full buffer of committed writes requests no checkpoint");
+  endtask
+
+  // With no write waiting, a read is accepted in its first cycle at the port.
+  task automatic t_read_at_once();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    p_ar = 0;
+    push_read(new_read(MemBase + 32'h300, 0, 4'd0));
+    while (!main_req.ar_valid) tick();
+    if (!main_rsp.ar_ready) fail("read on an idle buffer not accepted at once");
+    drain();
+    finish_test("read accepted at once with no write waiting");
+  endtask
+
   task automatic t_ar_held();
     do_reset();
     mode = MODE_ROLLBACK;
@@ -1272,6 +1551,10 @@ module tb_commit_buf;
     t_fail_silent_drop();
     t_se_rollback(1'b0);
     t_se_rollback(1'b1);
+    t_se_late_commit();
+    t_se_mask_window();
+    t_full_committed();
+    t_read_at_once();
     t_ar_held();
     t_can_window();
     t_reset_under_traffic();

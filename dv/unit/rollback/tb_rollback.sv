@@ -859,6 +859,25 @@ module tb_rollback;
     do_reset();
     expect_power_up(0);
 
+    // Power-up noise in slot 1 that reads as an agreeing header of checkpoint 1
+    // Checkpoint 1 goes to slot 0 after an empty check, so slot 1 still holds the noise when
+    // the rollback compares the two headers.
+    for (int s = 0; s < 2; s++) begin
+      exp_valid[s] = 1'b0;
+      for (int a = 0; a < int'(SLOT_DEPTH); a++) ram_poke(s[0], a, {$urandom, $urandom, $urandom});
+    end
+    h0 = '{seq: 32'd1, mark: 16'd0, count: 16'(Words)};
+    h1 = '{crc: 32'h1234_5678, seq: 32'd1};
+    ram_poke(1'b1, SLOT_HDR0_ADDR, {ref_check(h0), h0});
+    ram_poke(1'b1, SLOT_HDR1_ADDR, {ref_check(h1), h1});
+    do_reset();
+    expect_power_up(2);
+    checkpoint();
+    check(ckpt_commit_seq == 32'd1 && newest_slot == 1'b0,
+          "checkpoint 1 goes to slot 0 after an empty check");
+    cycles(100);
+    expect_rollback(32'd1, "noise header with the committed sequence in the other slot");
+
     $display("rollback: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rollback failed");
     $finish;
