@@ -237,7 +237,8 @@ module flm_cb_write
   logic w_read_last;
   logic read_pend_q;
   logic read_last_q;
-  w_beat_t [WFifoDepth-1:0] w_fifo_q;
+  // Storage is rounded up to a power of two so that the read mux has no undefined input.
+  w_beat_t [(1 << WFifoW)-1:0] w_fifo_q;
   logic [WFifoW-1:0] w_fifo_rd_q;
   logic [WFifoW-1:0] w_fifo_wr_q;
   logic [WFifoW:0] w_fifo_count_q;

@@ -96,8 +96,15 @@ module flm_fault
   assign fatal_any   = cause_d != CAUSE_NONE;
   assign fatal_event = fatal_any && !fatal_q;
 
+  // A self-test miss is left out of the rollback gate. The rollback start aborts the
+  // checkpoint, which cancels the self-test check in the same cycle, and gating on the miss
+  // would close a combinational loop through the checkpoint controller.
+  logic fatal_other;
+
+  assign fatal_other = fatal_any && !(cause_d == CAUSE_SELFTEST);
+
   assign mismatch_o  = cmp_event;
-  assign rb_start_o  = recov_event && !fatal_any;
+  assign rb_start_o  = recov_event && !fatal_other;
 
   // ROLLBACK PHASE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,21 +126,29 @@ module flm_fault
   // FTTI TIMER
   logic ftti_run_q;
   logic [31:0] ftti_left_q;
+  logic ftti_zero_q;  // ftti_left_q is zero
 
-  assign ftti_expired = ftti_run_q && !rb_done_i && ftti_left_q == '0;
+  // The zero flag is registered because the compare feeds the rollback start.
+  assign ftti_expired = ftti_run_q && !rb_done_i && ftti_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ftti_run_q  <= 1'b0;
       ftti_left_q <= '0;
+      ftti_zero_q <= 1'b1;
     end else if (fatal_q || fatal_event) begin
       ftti_run_q <= 1'b0;
     end else if (rb_start_o) begin
       ftti_run_q  <= 1'b1;
       ftti_left_q <= (cfg_i.ftti == '0) ? '0 : cfg_i.ftti - 32'd1;
+      ftti_zero_q <= cfg_i.ftti <= 32'd1;
     end else if (ftti_run_q) begin
-      if (rb_done_i) ftti_run_q <= 1'b0;
-      else ftti_left_q <= ftti_left_q - 32'd1;
+      if (rb_done_i) begin
+        ftti_run_q <= 1'b0;
+      end else begin
+        ftti_left_q <= ftti_left_q - 32'd1;
+        ftti_zero_q <= ftti_left_q == 32'd1;
+      end
     end
   end
 

@@ -172,7 +172,6 @@ module flm_top
   logic snap_req;
   logic ckpt_ready;
   logic ckpt_hold;
-  logic ckpt_busy;
   logic ckpt_commit;
   logic [CKPT_SEQ_W-1:0] ckpt_commit_seq;
   logic ckpt_abort;
@@ -532,7 +531,7 @@ module flm_top
     .rb_start_i           (rb_start),
     .rb_active_i          (rb_active),
     .fatal_i              (fatal),
-    .ckpt_busy_o          (ckpt_busy),
+    .ckpt_busy_o          (),
     .ckpt_commit_o        (ckpt_commit),
     .ckpt_commit_seq_o    (ckpt_commit_seq),
     .ckpt_abort_o         (ckpt_abort),

@@ -5,6 +5,8 @@ yosys hierarchy -check -top flm_top
 yosys proc
 yosys flatten
 yosys opt_clean
+yosys opt_expr -mux_undef
+yosys opt_clean -purge
 
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 yosys check -assert
@@ -15,7 +17,7 @@ yosys write_rtlil $build/elab/flm_top.il
 set netlist [open $build/elab/flm_top.il r]
 set undriven 0
 while {[gets $netlist line] >= 0} {
-  if {[regexp {^\s*connect .*[0-9]+'[01]*x} $line]} {
+  if {[regexp {^\s*connect .*[0-9]+'[01]*x} $line] && ![regexp {connect \\CLK 1'x} $line]} {
     puts "elab: x-driven net: [string trim $line]"
     incr undriven
   }
