@@ -7,3 +7,6 @@ lint_off -rule SYNCASYNCNET
 // The package also serves the testbenches, so some of its constants are not
 // used by the RTL.
 lint_off -rule UNUSEDPARAM -file "*/flm_pkg.sv"
+
+// Status outputs that the top does not use are left open on purpose.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/flm_top.sv"
