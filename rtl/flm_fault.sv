@@ -75,7 +75,16 @@ module flm_fault
 
   assign lockstep = mode_i != MODE_SPLIT;
   assign cmp_event = lockstep && |(cmp_flag_masked_i | (cmp_flag_raw_i ^ cmp_expect_i));
-  assign gd_event = lockstep && |gd_disagree_i;
+  // The guardian reports a disagreement of cycle D in D+1. It is delayed by one more cycle so
+  // that its pin edge falls in D+3, together with the comparator's CAN slice.
+  logic gd_disagree_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) gd_disagree_q <= 1'b0;
+    else gd_disagree_q <= |gd_disagree_i;
+  end
+
+  assign gd_event = lockstep && gd_disagree_q;
 
   assign recov_event = !fatal_q && mode_i == MODE_ROLLBACK && rb_phase_q == RB_IDLE &&
                        (cmp_event || gd_event);

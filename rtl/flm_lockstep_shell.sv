@@ -88,7 +88,8 @@ module flm_lockstep_shell
   // value the main saw.
   assign main_irq_o = irq_mask_i ? '0 : irq_sync_i;
 
-  assign main_can_ctl_o.reset = mode_can_reset_i;
+  // The controller copies are held in reset together with the block.
+  assign main_can_ctl_o.reset = mode_can_reset_i | {CAN_CH{!rst_ni}};
   assign main_can_ctl_o.restart = gd_restart_i;
 
   // INPUT DELAY LINE
@@ -107,7 +108,11 @@ module flm_lockstep_shell
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_line_q <= '0;
+      for (int i = 0; i < Stagger; i++) begin
+        in_line_q[i] <= '0;
+        in_line_q[i].can_rx <= '1;
+        in_line_q[i].can_ctl.reset <= '1;
+      end
     end else begin
       in_line_q[0] <= to_checker;
       for (int i = 1; i < Stagger; i++) in_line_q[i] <= in_line_q[i-1];
@@ -128,7 +133,10 @@ module flm_lockstep_shell
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_line_q <= '0;
+      for (int i = 0; i < Stagger; i++) begin
+        out_line_q[i] <= '0;
+        out_line_q[i].can_tx <= '1;
+      end
     end else begin
       out_line_q[0] <= from_main;
       for (int i = 1; i < Stagger; i++) out_line_q[i] <= out_line_q[i-1];
