@@ -87,7 +87,10 @@ module flm_ckpt_ctrl
   // TRIGGERS
   logic lockstep;
   logic [TimerW-1:0] timer_q;
+  logic timer_fired_q;  // one fire per count
+  logic timer_clear;
   logic timer_fire;
+  flm_mode_e mode_q;
   logic pending_q;
   logic start;
   logic mode_start;
@@ -95,20 +98,31 @@ module flm_ckpt_ctrl
   logic abort;
 
   assign lockstep = mode_i != MODE_SPLIT;
-  assign timer_fire = lockstep && cfg_i.ckpt_timer != '0 && timer_q >= cfg_i.ckpt_timer - 1'b1;
+  assign timer_fire = lockstep && cfg_i.ckpt_timer != '0 && !timer_fired_q &&
+      timer_q >= cfg_i.ckpt_timer - 1'b1;
   assign snap_done = state_q == CkptSnap && main_stat_i.snap_ack;
   assign mode_start = mode_ckpt_req_i && (lockstep || mode_ckpt_main_only_i);
   assign start = state_q == CkptIdle && !rb_active_i && !rb_start_i && !fatal_i &&
       (mode_start || lockstep && (pending_q || log_high_water_i || cb_ckpt_req_i));
 
+  // The timer counts from the last commit, rollback release or mode change.
+  assign timer_clear = !lockstep || cfg_i.ckpt_timer == '0 || state_q == CkptCommit ||
+      rb_active_i || mode_i != mode_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timer_q   <= '0;
+      timer_q <= '0;
+      timer_fired_q <= 1'b0;
+      mode_q <= MODE_FAIL_SILENT;
       pending_q <= 1'b0;
     end else begin
-      if (!lockstep || cfg_i.ckpt_timer == '0 || timer_fire || snap_done) begin
+      mode_q <= mode_i;
+      if (timer_clear) begin
         timer_q <= '0;
-      end else begin
+        timer_fired_q <= 1'b0;
+      end else if (timer_fire) begin
+        timer_fired_q <= 1'b1;
+      end else if (!timer_fired_q) begin
         timer_q <= timer_q + 1'b1;
       end
       // Requests up to the snapshot are served by it, later ones by the next checkpoint.
@@ -126,6 +140,7 @@ module flm_ckpt_ctrl
   logic slot_q;
   logic [CKPT_SEQ_W-1:0] seq_q;
   logic [CKPT_SEQ_W-1:0] next_seq_q;
+  logic started_q;
   logic [CountW-1:0] count_q;
   logic [ClearW-1:0] clear_q;
   logic st_passed_q;
@@ -229,7 +244,7 @@ module flm_ckpt_ctrl
       end
 
       // State words
-      word_valid_q <= accept && !abort;
+      word_valid_q <= accept;
       if (snap_done) begin
         count_q <= '0;
       end else if (accept) begin
@@ -316,6 +331,7 @@ module flm_ckpt_ctrl
       newest_q <= 1'b1;
       committed_seq_q <= '0;
       next_seq_q <= 32'd1;
+      started_q <= 1'b0;
       slot_seq_q <= '0;
       torn_q <= '0;
     end else begin
@@ -336,8 +352,11 @@ module flm_ckpt_ctrl
       end
 
       // Overwrite and commit
-      if (start) begin
-        next_seq_q <= next_seq_q + 1'b1;
+      // The number is advanced a cycle after the start, from the registered copy, to keep
+      // the start decision out of the carry chain. No start can follow within two cycles.
+      started_q <= start;
+      if (started_q) begin
+        next_seq_q <= seq_q + 1'b1;
       end
       if (snap_done) begin
         slot_valid_q[slot_q] <= 1'b0;
@@ -386,6 +405,8 @@ module flm_ckpt_ctrl
   assert property (snap_req_o && !main_stat_i.snap_ack && !abort |=> snap_req_o);
   a_no_commit_without_selftest :
   assert property (ckpt_commit_o && selftest_q |-> st_passed_q);
+  a_no_start_after_start :
+  assert property (started_q |-> !start);
   a_no_checkpoint_in_split :
   assert property (start && !lockstep |-> mode_ckpt_main_only_i && mode_ckpt_req_i);
 `endif

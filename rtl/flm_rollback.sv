@@ -119,17 +119,20 @@ module flm_rollback
   logic restore_done_q;
   logic no_slot_q;
   logic repeat_hit_q;
-  logic torn_q;
+  logic first_check_q;
+  logic [NumSlots-1:0] torn_q;
   logic rearm_q;
 
   // CANDIDATE CHOICE
   logic [NumSlots-1:0] agree;
+  logic [NumSlots-1:0] slot_bad;
   logic candidate;
   logic other;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       agree[s] = !hdr_ue_i[s] && hdr0_i[s].seq == hdr1_i[s].seq;
+      slot_bad[s] = !status_i[s].hdr_agree || !status_i[s].crc_ok || status_i[s].ue;
     end
     unique case (agree)
       2'b11:   candidate = $signed(hdr0_i[1].seq - hdr0_i[0].seq) > 0;
@@ -265,11 +268,21 @@ module flm_rollback
       target_q <= 1'b0;
       target_seq_q <= '0;
       target_mark_q <= '0;
-      torn_q <= 1'b0;
+      first_check_q <= 1'b0;
+      torn_q <= '0;
     end else begin
-      torn_q <= 1'b0;
+      // Every invalid slot of the first check counts once, and a fallback scan counts nothing.
+      if (scan_check && first_check_q) begin
+        torn_q <= slot_bad;
+      end else begin
+        torn_q <= torn_q & (torn_q - 1'b1);
+      end
+      if (scan_check) begin
+        first_check_q <= 1'b0;
+      end
 
       if (hdr_choose) begin
+        first_check_q <= 1'b1;
         target_q <= candidate;
         target_seq_q <= hdr0_i[candidate].seq;
         target_mark_q <= hdr0_i[candidate].mark;
@@ -303,7 +316,6 @@ module flm_rollback
           target_seq_q <= hdr0_i[other].seq;
           target_mark_q <= hdr0_i[other].mark;
           fallback_q <= 1'b1;
-          torn_q <= 1'b1;
           if (!restore_only_q) begin
             if (replay_q == ReplayBusy && !replay_done_i) begin
               second_replay_q <= 1'b1;
@@ -357,16 +369,20 @@ module flm_rollback
   assign scan_req_o = scan_issue;
   assign scan_slot_o = target_q;
   assign scan_stream_o = 1'b1;
-  assign restore_valid_o = phase_q == RbRun && stream_valid_i;
+  // The last word waits for the slot verdict, so a slot that fails with no fallback never
+  // completes a restore. After a fallback the failed stream is finished and then replaced by
+  // the other slot's stream, because a restore stream has no start marker.
+  assign restore_valid_o = phase_q == RbRun && stream_valid_i &&
+      (!stream_last_i || scan_q != ScanBusy);
   assign restore_data_o = stream_data_i;
   assign restore_last_o = stream_last_i;
-  assign stream_ready_o = phase_q == RbRun && restore_ready_i;
+  assign stream_ready_o = restore_valid_o && restore_ready_i;
   assign rb_done_o = rb_done_q;
   assign rb_restored_seq_o = restored_seq_q;
   assign restore_done_o = restore_done_q;
   assign rb_no_slot_o = no_slot_q;
   assign rb_repeat_o = repeat_hit_q;
-  assign rb_slot_torn_o = torn_q;
+  assign rb_slot_torn_o = |torn_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -399,6 +415,10 @@ module flm_rollback
   assert property (cmp_rearm_o |-> tap_idle_i || $past(tap_idle_i));
   a_stream_only_in_run :
   assert property (stream_ready_o |-> phase_q == RbRun);
+  a_last_after_verdict :
+  assert property (restore_valid_o && restore_last_o |-> scan_q != ScanBusy);
+  a_release_after_good_slot :
+  assert property (release_now |-> target_good);
 `endif
 
 endmodule

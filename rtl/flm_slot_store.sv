@@ -82,6 +82,8 @@ module flm_slot_store
   logic op_init_q;
   logic op_stream_q;
   logic op_slot_q;
+  logic op_count_q;  // counts corrected slots at its end
+  logic hdr_seen_q;
   logic hdr_ready_q;
   logic [SLOT_AW-1:0] addr_q;
   logic [SLOT_AW-1:0] word_limit_q;
@@ -120,7 +122,8 @@ module flm_slot_store
   logic hdr_valid_q;
   logic scan_done_q;
   logic init_done_q;
-  logic slot_ce_q;
+  logic [NumSlots-1:0] ce_seen_q;
+  logic [NumSlots-1:0] ce_count_q;
 
   // STREAM FIFO
   fifo_entry_t fifo_q[FifoDepth];
@@ -218,6 +221,8 @@ module flm_slot_store
       op_init_q <= 1'b0;
       op_stream_q <= 1'b0;
       op_slot_q <= 1'b0;
+      op_count_q <= 1'b0;
+      hdr_seen_q <= 1'b0;
       addr_q <= '0;
       word_limit_q <= '0;
       count_ok_q <= '0;
@@ -229,10 +234,13 @@ module flm_slot_store
         op_init_q <= init_pending_q;
         op_stream_q <= !init_pending_q && scan_stream_i;
         op_slot_q <= !init_pending_q && scan_slot_i;
+        op_count_q <= init_pending_q || hdr_seen_q;
+        hdr_seen_q <= 1'b0;
       end else if (start_hdr) begin
         op_scan_q   <= 1'b0;
         op_init_q   <= 1'b0;
         op_stream_q <= 1'b0;
+        hdr_seen_q  <= 1'b1;
       end
       if (state_q == IssueHdrWait && hdr_ready_q) begin
         addr_q <= '0;
@@ -336,12 +344,13 @@ module flm_slot_store
       hdr_valid_q <= 1'b0;
       scan_done_q <= 1'b0;
       init_done_q <= 1'b0;
-      slot_ce_q <= 1'b0;
+      ce_seen_q <= '0;
+      ce_count_q <= '0;
     end else begin
       hdr_valid_q <= 1'b0;
       scan_done_q <= 1'b0;
       init_done_q <= 1'b0;
-      slot_ce_q   <= 1'b0;
+      ce_count_q  <= ce_count_q & (ce_count_q - 1'b1);
       if (state_q == IssueIdle) begin
         hdr_ready_q <= 1'b0;
       end
@@ -351,14 +360,14 @@ module flm_slot_store
           hdr_ue_q <= ue_q;
           word_ue_q <= '0;
           crc_q <= {NumSlots{CrcInit}};
-          slot_ce_q <= op_scan_q && |ce_q;
+          ce_seen_q <= ce_q;
         end
         TagHdr1: begin
           hdr1_q <= dec_q;
           hdr_ue_q <= hdr_ue_q | ue_q;
           hdr_ready_q <= 1'b1;
           hdr_valid_q <= 1'b1;
-          slot_ce_q <= op_scan_q && |ce_q;
+          ce_seen_q <= ce_seen_q | ce_q;
         end
         TagWord: begin
           for (int s = 0; s < NumSlots; s++) begin
@@ -367,7 +376,7 @@ module flm_slot_store
               word_ue_q[s] <= word_ue_q[s] | ue_q[s];
             end
           end
-          slot_ce_q <= |(ce_q & word_used);
+          ce_seen_q <= ce_seen_q | (ce_q & word_used);
         end
         TagFinal: begin
           crc_q <= crc_next;
@@ -383,6 +392,11 @@ module flm_slot_store
           end
           scan_done_q <= 1'b1;
           init_done_q <= op_init_q;
+          // A slot with corrected words counts once per check, and a rescan without a
+          // header read before it is the fallback of the same check.
+          if (op_count_q) begin
+            ce_count_q <= ce_seen_q;
+          end
         end
         default: ;
       endcase
@@ -425,7 +439,7 @@ module flm_slot_store
   assign hdr_ue_o = hdr_ue_q;
   assign scan_done_o = scan_done_q;
   assign status_o = status_q;
-  assign slot_ce_o = slot_ce_q;
+  assign slot_ce_o = |ce_count_q;
   assign stream_valid_o = !fifo_empty;
   assign stream_data_o = fifo_q[fifo_rd_q[FifoAw-1:0]].data;
   assign stream_last_o = !fifo_empty && fifo_q[fifo_rd_q[FifoAw-1:0]].last;

@@ -305,6 +305,7 @@ module tb_rollback;
   int store_percent = 30;
   bit high_water_on = 1'b1;
   bit st_fail = 1'b0;
+  bit restore_eager = 1'b0;
   int log_ue_at = -1;
   int ce_seen;
   int torn_seen;
@@ -313,6 +314,13 @@ module tb_rollback;
   bit check_pending;
   bit check_slot;
   logic [CKPT_SEQ_W-1:0] check_seq;
+  logic [CKPT_SEQ_W-1:0] exp_next_seq;
+  logic [CKPT_SEQ_W-1:0] exp_cur_seq;
+  logic snap_req_q;
+  longint unsigned last_word_cycle;
+  longint unsigned commit_cycle;
+  longint unsigned snap_rise_cycle;
+  longint unsigned release_cycle;
 
   // Expected committed checkpoints by sequence number
   state_t words_by_seq[int unsigned];
@@ -517,7 +525,7 @@ module tb_rollback;
           restore_streams++;
         end
       end
-      main_stat.restore_ready <= halt && $urandom_range(3) != 0;
+      main_stat.restore_ready <= halt && (restore_eager || $urandom_range(3) != 0);
       main_stat.halt_ack <= halt;
 
       // Running state changes
@@ -547,6 +555,30 @@ module tb_rollback;
     if (slot_torn || rb_slot_torn) torn_seen++;
   end
 
+  // Sequence numbers are taken when snap_req rises, and the commit is at L+8
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_req_q <= 1'b0;
+    end else begin
+      snap_req_q <= snap_req;
+      if (snap_req && !snap_req_q) begin
+        exp_cur_seq = exp_next_seq;
+        exp_next_seq = exp_next_seq + 1'b1;
+        snap_rise_cycle = cycle;
+      end
+      if (main_stat.ckpt_valid && ckpt_ready && main_stat.ckpt_last) begin
+        last_word_cycle = cycle;
+      end
+      if (ckpt_commit) begin
+        check(ckpt_commit_seq == exp_cur_seq, $sformatf(
+              "commit sequence %0d, taken at snap_req %0d", ckpt_commit_seq, exp_cur_seq));
+        check(cycle == last_word_cycle + 8, $sformatf(
+              "commit %0d cycles after the last word", cycle - last_word_cycle));
+        commit_cycle = cycle;
+      end
+    end
+  end
+
   // STIMULUS HELPERS
   task automatic cycles(input int n);
     repeat (n) @(negedge clk);
@@ -561,6 +593,7 @@ module tb_rollback;
     torn_seen = 0;
     ce_seen = 0;
     rst_n = 1'b1;
+    release_cycle = cycle;
   endtask
 
   // Power-up check: the controller must agree with the slots the model wrote
@@ -568,6 +601,8 @@ module tb_rollback;
     int valid_count;
     bit newest;
     while (ckpt_busy) cycles(1);
+    check(cycle - release_cycle < 128, $sformatf(
+          "slot check took %0d cycles", cycle - release_cycle));
     cycles(3);
     check(torn_seen == torn, $sformatf("torn slots %0d, expected %0d", torn_seen, torn));
     check(slot_valid == {exp_valid[1], exp_valid[0]}, $sformatf(
@@ -579,6 +614,7 @@ module tb_rollback;
       newest = exp_valid[1] || valid_count == 0;
     end
     exp_newest = newest;
+    exp_next_seq = valid_count != 0 ? exp_seq[newest] + 1'b1 : 32'd1;
     if (valid_count != 0) begin
       check(newest_slot == newest && committed_seq == exp_seq[newest], $sformatf(
             "newest slot %0d with sequence %0d after power-up check", newest_slot, committed_seq));
@@ -637,6 +673,7 @@ module tb_rollback;
     slot_hdr0_t h0;
     slot_hdr1_t h1;
     byte unsigned probe[$];
+    int streams;
     static string text = "123456789";
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -671,6 +708,10 @@ module tb_rollback;
     repeat (3) checkpoint();
     cfg.ckpt_timer = 32'd400;
     while (!ckpt_commit) cycles(1);
+    cycles(1);
+    while (!ckpt_commit) cycles(1);
+    check(snap_rise_cycle >= commit_cycle + 400 && snap_rise_cycle <= commit_cycle + 403,
+          $sformatf("timer checkpoint %0d cycles after the commit", snap_rise_cycle - commit_cycle));
     cfg.ckpt_timer = 32'd0;
     cycles(3);
     store_percent = 90;
@@ -690,7 +731,9 @@ module tb_rollback;
     cycles(1);
     cfg.ckpt_sw_req = 1'b0;
     wait_stream_words(40);
+    torn_seen = 0;
     expect_rollback(seq, "mismatch in mid-stream");
+    check(torn_seen == 1, $sformatf("rollback check counts the torn slot once (%0d)", torn_seen));
     check(slot_valid[!newest_slot] == 1'b0, "torn slot marked invalid");
 
     // Mismatch during the header writes
@@ -740,9 +783,11 @@ module tb_rollback;
     cycles(100);
     word = ram_peek(newest_slot, 17);
     ram_poke(newest_slot, 17, word ^ (72'd1 << 5));
+    word = ram_peek(newest_slot, 60);
+    ram_poke(newest_slot, 60, word ^ (72'd1 << 70));
     ce_seen = 0;
-    expect_rollback(committed_seq, "rollback with a corrected slot word");
-    check(ce_seen > 0, "slot_ce on the corrected word");
+    expect_rollback(committed_seq, "rollback with corrected slot words");
+    check(ce_seen == 1, $sformatf("a slot with corrected words counts once (%0d)", ce_seen));
 
     // Torn candidate falls back to the older slot
     checkpoint();
@@ -858,6 +903,24 @@ module tb_rollback;
     check(rb_active && half_rst_req && !rb_done, "rollback held after log_ue");
     do_reset();
     expect_power_up(0);
+
+    // Bits 3 and 23 of word 7 in the committed slot: the restore is never completed
+    // The main takes every word at once, so the last word would beat the slot verdict.
+    restore_eager = 1'b1;
+    checkpoint();
+    checkpoint();
+    cycles(200);
+    word = ram_peek(newest_slot, 7);
+    ram_poke(newest_slot, 7, word ^ (72'd1 << 3) ^ (72'd1 << 23));
+    exp_valid[newest_slot] = 1'b0;
+    streams = restore_streams;
+    rollback(result, latency);
+    check(result == 2, $sformatf("uncorrectable committed slot ends in rb_no_slot (%0d)", result));
+    cycles(300);
+    check(restore_streams == streams && !rb_done, "no restore completed from the failed slot");
+    restore_eager = 1'b0;
+    do_reset();
+    expect_power_up(1);
 
     // Power-up noise in slot 1 that reads as an agreeing header of checkpoint 1
     // Checkpoint 1 goes to slot 0 after an empty check, so slot 1 still holds the noise when
