@@ -5,8 +5,9 @@ module flm_can_bittiming
   input  logic        clk_i,
   input  logic        rst_ni,
   input  can_timing_t timing_i,
-  input  logic        rx_i,              // synchronized RXD
+  input  logic        rx_i,              // RXD as the checker copy sees it
   input  logic        tx_dominant_i,     // own TXD dominant in the previous clock
+  input  logic        tx_sof_i,          // own TXD turns dominant in the next clock
   output logic        bit_start_o,       // first clock of a bit
   output logic        bit_start_next_o,  // the next clock is the first of a bit
   output logic        sample_o,          // last clock of phase segment 1
@@ -17,6 +18,7 @@ module flm_can_bittiming
   localparam int unsigned QuantumW = 7;  // 49 quanta plus one jump
   localparam int unsigned IdleBits = 11;
   localparam int unsigned IdleW = $clog2(IdleBits + 1);
+  localparam int unsigned FrameEndBits = 7;  // recessive run found only after the ACK slot
 
   // NOMINAL SEGMENTS
   logic [QuantumW-1:0] sample_nominal;  // quantum that ends at the sample point
@@ -45,6 +47,8 @@ module flm_can_bittiming
   logic [IdleW-1:0] idle_count_d;
   logic bus_idle_q;
   logic bit_start_q;
+  logic own_frame_q;  // own start of frame sent, end of frame not yet seen
+  logic own_frame_d;
 
   // EDGE AND PHASE ERROR
   logic quantum_end;
@@ -64,14 +68,16 @@ module flm_can_bittiming
 
   assign quantum_end = presc_q >= timing_i.brp;
   assign falling_edge = rx_q & ~rx_i;
-  assign hard_sync = falling_edge & bus_idle_q;
+  assign hard_sync = (falling_edge | tx_sof_i) & bus_idle_q;
   assign resync_edge = falling_edge & ~bus_idle_q & ~synced_q & sampled_q;
   assign early = quantum_q <= sample_at_q;
   assign phase_error = early ? quantum_q : last_q - quantum_q + QuantumW'(1);
 
   // A transmitter does not resynchronize on its own dominant edge, which comes back late by
-  // the loop delay and would otherwise stretch every bit it drives.
-  assign resync = resync_edge & (quantum_q != '0) & ~(early & tx_dominant_i);
+  // the loop delay and would otherwise stretch every bit it drives. Through its own frame it
+  // also ignores late edges of other nodes (the ACK slot), so that its bit boundaries stay
+  // on those of the copies and a flag never starts inside the bit that disagreed.
+  assign resync = resync_edge & (quantum_q != '0) & ~(early & (tx_dominant_i | own_frame_q));
   assign restart = hard_sync | (resync & (phase_error <= jump));
   assign lengthen = resync & early & (phase_error > jump);
   assign shorten = resync & ~early & (phase_error > jump);
@@ -124,8 +130,16 @@ module flm_can_bittiming
     if (hard_sync || resync_edge) begin
       synced_d = 1'b1;
     end
-    if (falling_edge) begin
+    if (falling_edge || hard_sync) begin
       idle_count_d = '0;
+    end
+  end
+
+  // OWN FRAME
+  always_comb begin
+    own_frame_d = own_frame_q;
+    if (idle_count_q >= IdleW'(FrameEndBits)) begin
+      own_frame_d = tx_sof_i;
     end
   end
 
@@ -143,6 +157,7 @@ module flm_can_bittiming
       idle_count_q <= '0;
       bus_idle_q <= 1'b0;
       bit_start_q <= 1'b0;
+      own_frame_q <= 1'b0;
     end else begin
       presc_q <= presc_d;
       quantum_q <= quantum_d;
@@ -154,6 +169,7 @@ module flm_can_bittiming
       idle_count_q <= idle_count_d;
       bus_idle_q <= idle_count_d == IdleW'(IdleBits);
       bit_start_q <= restart | bit_end;
+      own_frame_q <= own_frame_d;
     end
   end
 
@@ -176,6 +192,9 @@ module flm_can_bittiming
 
   a_idle_after_recessive :
   assert property (bus_idle_o |-> sampled_q);
+
+  a_own_start_of_frame :
+  assert property (tx_sof_i && bus_idle_q |=> bit_start_o && !bus_idle_o);
 `endif
 
 endmodule

@@ -55,6 +55,7 @@ module flm_can_guardian
   logic [31:0] window_q;  // repeat window after a re-arm
   logic [31:0] window_d;
   logic [Stagger-1:0] main_dly_q;
+  logic [Stagger-1:0] rx_dly_q;  // RXD as the checker copy sees it
   logic pass_q;  // TXD follows the main copy
   logic gate_q;  // TXD also needs the checker copy
   logic flag_q;  // TXD dominant
@@ -65,36 +66,47 @@ module flm_can_guardian
   logic st_detect_q;
   logic st_raw_q;
 
+  // MAIN COPY DELAY
+  logic main_dly;
+  logic main_dly_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_dly_q <= '1;
+      rx_dly_q   <= '1;
+    end else begin
+      main_dly_q <= {main_dly_q[Stagger-2:0], main_tx_i};
+      rx_dly_q   <= {rx_dly_q[Stagger-2:0], rxd_i};
+    end
+  end
+
+  assign main_dly = main_dly_q[Stagger-1];
+  assign main_dly_next = main_dly_q[Stagger-2];
+
   // BIT TIMING
+  // The bit timing is that of the transmitting copies as seen at TXD. It receives RXD late by
+  // STAGGER, as the checker copy does, and hard-synchronizes on its own start of frame one
+  // clock ahead, so that a bit boundary is the first clock of a bit on TXD.
   logic bit_start;
   logic bit_start_next;
   logic sample;
   logic bus_idle;
+  logic tx_sof;
+
+  assign tx_sof = pass_q & main_dly & ~main_dly_next;
 
   flm_can_bittiming u_bittiming (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .timing_i        (timing_i),
-    .rx_i            (rxd_i),
+    .rx_i            (rx_dly_q[Stagger-1]),
     .tx_dominant_i   (~txd_q),
+    .tx_sof_i        (tx_sof),
     .bit_start_o     (bit_start),
     .bit_start_next_o(bit_start_next),
     .sample_o        (sample),
     .bus_idle_o      (bus_idle)
   );
-
-  // MAIN COPY DELAY
-  logic main_dly;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      main_dly_q <= '1;
-    end else begin
-      main_dly_q <= {main_dly_q[Stagger-2:0], main_tx_i};
-    end
-  end
-
-  assign main_dly = main_dly_q[Stagger-1];
 
   // COMPARE
   logic differ;

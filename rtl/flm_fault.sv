@@ -223,8 +223,9 @@ module flm_fault
       if (rb_done_i) recovered_q <= 1'b1;
       if (toggle) pin_q <= !pin_q;
 
-      // Stop only on a low pin, so the last level seen is always a full half period.
-      if (pattern_q == PAT_RECOV && recovered_q && aged && (!pin_q || toggle)) begin
+      // Stop only where the next pin level is low, so the last level seen is always a full
+      // half period.
+      if (pattern_q == PAT_RECOV && recovered_q && aged && (pin_q == toggle)) begin
         pattern_q <= PAT_IDLE;
       end
     end

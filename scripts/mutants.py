@@ -234,10 +234,17 @@ def run_base(unit):
     """Builds and runs one unit testbench on the unmutated copy."""
     start = time.time()
     status, output = test(BASE, "unit", unit, TIMEOUT)
-    return unit, status == 0, time.time() - start, output.strip()
+    seconds = time.time() - start
+    # A testbench that simulates for long is worth an optimised model, all the more as a
+    # mutant that stalls it runs on to its watchdog.
+    log = os.path.join(BASE, "build", "unit", unit, "run.log")
+    simulation = os.path.exists(log) and re.search(r"walltime ([0-9.]+) s", open(log).read())
+    optimise = "-O1" if simulation and float(simulation.group(1)) > 10 else "-O0"
+    flags = f"OPT_FAST={optimise} OPT_SLOW=-O0 {REUSE}"
+    return unit, status == 0, (max(120, int(5 * seconds)), flags), seconds, output.strip()
 
 
-def run_one(row, limits):
+def run_one(row, settings):
     start = time.time()
     tree = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(tree, ignore_errors=True)
@@ -251,7 +258,7 @@ def run_one(row, limits):
         os.makedirs(build)
         for obj in RUNTIME:
             shutil.copy2(os.path.join(BASE, "build", "unit", name, obj + ".o"), build)
-        status, _ = test(tree, kind, name, limits[name], f"{FAST_BUILD} {REUSE}")
+        status, _ = test(tree, kind, name, *settings[name])
     else:
         status, _ = test(tree, kind, name, TIMEOUT)
     notes = [f"at line {line}"] if line != int(row["line"]) else []
@@ -283,17 +290,17 @@ def run(args):
         elif os.path.exists(source):
             shutil.copy(source, BASE)
     units = sorted({row["test"][5:] for row in rows if row["test"].startswith("unit/")})
-    limits = {}
+    settings = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for unit, passed, seconds, line in pool.map(run_base, units):
-            print(f"base {line} in {seconds:.0f} s")
+        for unit, passed, setting, seconds, line in pool.map(run_base, units):
+            print(f"base {line} in {seconds:.0f} s, mutants with {setting[1].split()[0]}")
             if not passed:
                 print(f"mutants: the unmutated unit/{unit} does not pass, no mutant was run")
                 return 1
-            limits[unit] = max(120, int(5 * seconds))
+            settings[unit] = setting
         killed = survived = unwaived = 0
         removed = []
-        for row, outcome, reason in pool.map(lambda row: run_one(row, limits), rows):
+        for row, outcome, reason in pool.map(lambda row: run_one(row, settings), rows):
             note = f" ({reason})" if reason else ""
             if outcome == "killed":
                 killed += 1

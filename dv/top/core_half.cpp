@@ -168,12 +168,17 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
         op_ = Op::AXI_WAIT;
         outstanding_r_++;
         ev.fifo_read = in_fifo(insn->addr);
-        if (ack_cycle) ev.protocol_error = name_ + ": read accepted in the snap_ack cycle";
+        // An ordinary read that was already waiting may be taken in the snap_ack
+        // cycle, because a rollback re-executes it. A side-effecting one may not.
+        if (ack_cycle && ev.fifo_read && se_windows_)
+          ev.protocol_error = name_ + ": side-effecting read accepted in the snap_ack cycle";
       }
       break;
     case Op::AXI_WAIT:
       if (in.axi.r_valid) {
         outstanding_r_--;
+        ev.read_answer = true;
+        ev.fifo_answer = in_fifo(insn->addr);
         complete(load_extract(in.axi.r_data, insn->addr, insn->size, insn->sign), ev);
       }
       break;

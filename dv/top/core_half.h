@@ -44,6 +44,8 @@ struct HalfEvents {
   bool axi_write = false;
   uint64_t axi_addr = 0, axi_data = 0, axi_strb = 0;
   bool fifo_read = false;
+  bool read_answer = false;  // an AXI4 read answered to this half
+  bool fifo_answer = false;  // the same, for the side-effecting window
   std::string protocol_error;
 };
 
@@ -70,6 +72,7 @@ class CoreHalf {
   uint64_t snapshots() const { return snapshots_; }
   int stream_pos() const { return streaming_ && stream_hold_ == 0 ? stream_pos_ : -1; }
   void set_stream_delay(int cycles) { stream_delay_ = cycles; }
+  void set_se_windows(bool active) { se_windows_ = active; }
   bool halted() const { return halted_; }
   bool running() const { return run_ && !halted_; }
   bool in_reset() const { return in_reset_; }
@@ -113,4 +116,5 @@ class CoreHalf {
   int restore_pos_ = 0;
   ArchState restore_buf_{};
   bool just_released_ = false;
+  bool se_windows_ = false;  // side-effecting windows apply (rollback mode)
 };

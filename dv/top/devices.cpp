@@ -90,6 +90,7 @@ void AxiPeripheral::clock(const AxiReq& req, bool rst_n) {
   // READ ADDRESS AND DATA
   if (req.ar_valid && out_.ar_ready) {
     Pending p{req.ar.id, req.ar.addr, req.ar.len, req.ar.size, int(req.ar.len) + 1, 0, 0};
+    reads.push_back(req.ar.addr);
     uint64_t due = cycle_ + delay(rng_);
     for (uint64_t beat = 0; beat <= p.len; beat++) {
       AxiRsp r;
@@ -115,7 +116,7 @@ void AxiPeripheral::drive() {
   AxiRsp o;
   o.aw_ready = aw_ready_;
   o.w_ready = w_ready_ && !aw_q_.empty();
-  o.ar_ready = ar_ready_;
+  o.ar_ready = ar_ready_ && !hold_ar;
   if (!b_q_.empty() && b_q_.front().due <= cycle_) {
     o.b_valid = true;
     o.b_id = b_q_.front().id;

@@ -59,7 +59,6 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   last_rxd_.fill(1);
   if (!options.vcd.empty()) vcd_.open(options.vcd, CAN_CHANNELS);
   if (const char* trace = std::getenv("TOP_TRACE")) trace_until_ = std::strtoull(trace, nullptr, 0);
-  workaround_can_reset_ = std::getenv("TOP_WORKAROUND_CAN_RESET") != nullptr;
 
   // Power-up: rst_ni falls after time 0, so that every asynchronous reset sees
   // its edge instead of keeping a random initial value until the first clock.
@@ -170,6 +169,10 @@ void Harness::drive() {
     BitVec tcm_bits = pack(o.tcm);
     apply_faults(tcm_bits, is_main, S_TCM, true, 0, 87, 88);
     BitVec retire = pack(o.retire);
+    if (!is_main && stuck_retire_bit >= 0 && retire.get(stuck_retire_bit, 1)) {
+      retire.set(stuck_retire_bit, 1, 0);
+      stuck_changes.push_back(cycle_);
+    }
     apply_faults(retire, is_main, S_RETIRE, true, 0, 133, 134);
     BitVec stat = pack(o.stat);
     if (is_main) apply_faults(stat, is_main, S_CKPT, true, 1, 64, -1);
@@ -178,10 +181,6 @@ void Harness::drive() {
     uint32_t can_tx = 0;
     for (int c = 0; c < CAN_CHANNELS; c++)
       can_tx |= uint32_t(is_main ? main_can[c].tx() : chk_can[c].tx()) << c;
-    // Opt-in stimulus change for exploring past the reset-release CAN mismatch:
-    // each half's copies drive dominant until its own side of the compare is
-    // aligned. Never used by make top-test.
-    if (workaround_can_reset_ && cycle_ < rst_low_cycle_ + 1 + (is_main ? 2 : 4)) can_tx = 0;
     BitVec can_bits;
     can_bits.w[0] = can_tx;
     apply_faults(can_bits, is_main, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
@@ -218,13 +217,14 @@ void Harness::drive() {
 
   BitVec zero;
   dut_->rst_ni = rst_n_;
-  to_port(dut_->main_can_reg_i, zero);
+  dut_->main_can_reg_i = can_reg_rdata_;
   to_port(dut_->axi_rsp_i, pack(in.axi_rsp));
   to_port(dut_->chk_axi_rsp_i, pack(in.chk_axi_rsp));
   dut_->tcm_mem_rsp_i = in.tcm_rdata;
   dut_->chk_tcm_mem_rsp_i = in.chk_tcm_rdata;
   dut_->can_rxd_i = in.can_rxd;
-  dut_->irq_i = 0;
+  if (irq_toggle) irq_lines = 1u | ((uint32_t((cycle_ / 5) * 2654435761u) >> 11) & 0xe);
+  dut_->irq_i = irq_lines & 0xf;
   to_port(dut_->apb_req_i, pack(in.apb));
 }
 
@@ -255,6 +255,10 @@ void Harness::read_outputs() {
   o.main_can_rx = dut_->main_can_rx_o;
   o.chk_can_rx = dut_->chk_can_rx_o;
   o.can_txd = dut_->can_txd_o;
+  o.main_irq = dut_->main_irq_o;
+  o.chk_irq = dut_->chk_irq_o;
+  o.main_can_reg = from_port(dut_->main_can_reg_o);
+  o.chk_can_reg = from_port(dut_->chk_can_reg_o);
 }
 
 void Harness::step() {
@@ -364,6 +368,21 @@ void Harness::sample() {
   chk_in.tcm = o.chk_tcm;
   chk_in.axi = o.chk_axi;
 
+  if (!options_.loopback) watch_ports();
+  const HalfOutputs& mo = main->outputs();
+  if (first_req_pending_ && main_rst_n_) {
+    char kind = mo.tcm.valid ? 't' : mo.axi.aw_valid ? 'w' : mo.axi.ar_valid ? 'r' : 0;
+    if (kind) {
+      bool accepted = kind == 't' ? main_in.tcm.ready : kind == 'w' ? main_in.axi.aw_ready : main_in.axi.ar_ready;
+      first_requests.push_back({cycle_, kind, accepted});
+      first_req_pending_ = false;
+    }
+  }
+  if (mo.axi.ar_valid && main_in.axi.ar_ready) main_ar_count++;
+  if (mo.axi.r_ready && main_in.axi.r_valid) main_r_count++;
+  main->set_se_windows(mode == MODE_ROLLBACK);
+  chk->set_se_windows(mode == MODE_ROLLBACK);
+
   if (main->outputs().tcm.valid && main->outputs().tcm.write) {
     main_tcm_stores++;
     if (!main_in.tcm.ready) main_tcm_stalls++;
@@ -384,6 +403,11 @@ void Harness::sample() {
     }
   }
   if (main_ev.snapped) main_snapshots.push_back(main->shadow());
+  if (main_ev.fifo_answer) {
+    fifo_answer_cycles.push_back(cycle_);
+    fifo_answer_index.push_back(main_ev.index);
+  }
+  if (main_ev.started) first_req_pending_ = true;
   if (main_ev.started) {
     main_restart_cycles.push_back(cycle_);
     if (tcm_check_pending_ && !commits.empty()) {
@@ -501,7 +525,6 @@ void Harness::watch_can() {
     last_rxd_[c] = sync_rx;
     if (!rst_n_) guard_[c] = GuardState{};
     if (!rst_n_ || !main_rst_n_) continue;
-    if (workaround_can_reset_ && cycle_ < rst_low_cycle_ + 8) continue;
     uint64_t bit = options_.can_bit_clocks;
     int gated = main_dly[c] | chk_tx[c];
     if (mode == MODE_SPLIT) {
@@ -542,7 +565,7 @@ void Harness::watch_can() {
 
   // transceiver loop
   for (int c = 0; c < CAN_CHANNELS; c++) {
-    bus_[c] = txd_line_.front()[c] & can_node[c].tx();
+    bus_[c] = txd_line_.front()[c] & can_node[c].tx() & !bus_stuck[c];
   }
   txd_line_.pop_front();
   txd_line_.push_back(txd);
@@ -631,4 +654,84 @@ bool Harness::set_mode(Mode target, uint64_t limit) {
   }
   fail("mode change to " + std::to_string(target) + " did not take effect");
   return false;
+}
+
+// PORT INVARIANTS
+// Interrupt delays, the CAN register ports and the stability of the system
+// master's requests, checked every cycle.
+void Harness::watch_ports() {
+  const BlockOut& o = out_;
+  bool settled = rst_n_ && cycle_ > rst_low_cycle_ + 4;
+
+  // main_irq_o is irq_i two cycles late or forced to 0, and the checker's is the main's two cycles late
+  irq_hist_.push_back(irq_lines & 0xf);
+  main_irq_hist_.push_back(o.main_irq);
+  while (irq_hist_.size() > 3) irq_hist_.pop_front();
+  while (main_irq_hist_.size() > 3) main_irq_hist_.pop_front();
+  if (settled && irq_hist_.size() == 3) {
+    uint32_t want = irq_hist_.front();
+    if (o.main_irq != want && o.main_irq != 0)
+      fail("main_irq_o is " + std::to_string(o.main_irq) + ", irq_i two cycles earlier was " + std::to_string(want));
+    if (o.main_irq == 0 && want != 0) irq_masked_cycles.push_back(cycle_);
+    if (o.chk_irq != main_irq_hist_.front())
+      fail("chk_irq_o is not main_irq_o delayed by STAGGER");
+  }
+
+  // CAN register ports: main copies answer, checker copies get the same access two cycles later
+  CanReg m = unpack_can_reg(o.main_can_reg);
+  CanReg k = unpack_can_reg(o.chk_can_reg);
+  if (m.valid) {
+    uint64_t& word = can_regs[m.addr >> 3];
+    if (m.write) {
+      uint64_t mask = 0;
+      for (int b = 0; b < 8; b++)
+        if ((m.strb >> b) & 1) mask |= 0xffull << (8 * b);
+      word = (word & ~mask) | (m.wdata & mask);
+      can_reg_writes.push_back({m.addr, m.wdata, m.strb});
+    } else {
+      can_reg_reads++;
+      can_reg_rdata_ = word;
+    }
+  }
+  if (k.valid) {
+    chk_can_reg_accesses++;
+    if (k.write) {
+      uint64_t mask = 0;
+      for (int b = 0; b < 8; b++)
+        if ((k.strb >> b) & 1) mask |= 0xffull << (8 * b);
+      uint64_t& word = chk_can_regs[k.addr >> 3];
+      word = (word & ~mask) | (k.wdata & mask);
+    }
+  }
+  main_can_reg_hist_.push_back(o.main_can_reg);
+  while (main_can_reg_hist_.size() > 3) main_can_reg_hist_.pop_front();
+  if (settled && main_can_reg_hist_.size() == 3) {
+    const BitVec& d = main_can_reg_hist_.front();
+    bool same = true;
+    for (int i = 0; i < 3; i++) same &= d.w[i] == o.chk_can_reg.w[i];
+    if (!same) fail("chk_can_reg_o is not main_can_reg_o delayed by STAGGER");
+  }
+  if (can_window) {
+    if (o.axi.aw_valid && (o.axi.aw.addr >> 16) == can_window) fail("a CAN window write reached axi_req_o");
+    if (o.axi.ar_valid && (o.axi.ar.addr >> 16) == can_window) fail("a CAN window read reached axi_req_o");
+  }
+
+  // a presented AR, AW or W beat holds still until the bus takes it
+  if (settled) {
+    const AxiReq& p = last_axi_;
+    const AxiRsp& pr = last_axi_rsp_;
+    auto same_ax = [](const AxiAx& a, const AxiAx& b) {
+      return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
+             a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
+    };
+    if (p.ar_valid && !pr.ar_ready && (!o.axi.ar_valid || !same_ax(p.ar, o.axi.ar)))
+      fail("axi_req_o AR withdrawn or changed before the bus accepted it");
+    if (p.aw_valid && !pr.aw_ready && (!o.axi.aw_valid || !same_ax(p.aw, o.axi.aw)))
+      fail("axi_req_o AW withdrawn or changed before the bus accepted it");
+    if (p.w_valid && !pr.w_ready &&
+        (!o.axi.w_valid || p.w_data != o.axi.w_data || p.w_strb != o.axi.w_strb || p.w_last != o.axi.w_last))
+      fail("axi_req_o W beat withdrawn or changed before the bus accepted it");
+  }
+  last_axi_ = o.axi;
+  last_axi_rsp_ = device->outputs();
 }

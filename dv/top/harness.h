@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -116,6 +117,35 @@ class Harness {
   size_t main_max_index = 0;
   std::array<std::vector<uint64_t>, CAN_CHANNELS> disagree_cycles, flag_starts, flag_boundaries;
   int txd_violations = 0;
+
+  // INTERRUPT LINES
+  uint32_t irq_lines = 0;                   // driven on irq_i
+  bool irq_toggle = false;                  // irq_i changes every few cycles, line 0 always set
+  std::vector<uint64_t> irq_masked_cycles;  // main_irq_o forced to 0 with irq_i set
+  std::vector<uint64_t> fifo_answer_cycles;  // side-effecting reads answered to the main
+  std::vector<size_t> fifo_answer_index;
+
+  // CAN REGISTER PORT
+  uint32_t can_window = 0;  // CAN_WIN base (address bits 31:16), 0 when off
+  std::vector<DeviceWrite> can_reg_writes;
+  uint64_t can_reg_reads = 0, chk_can_reg_accesses = 0;
+  std::map<uint64_t, uint64_t> can_regs, chk_can_regs;
+
+  // FIRST REQUEST AFTER A RESET OR RELEASE
+  struct FirstRequest {
+    uint64_t cycle;
+    char kind;  // t (TCM), w (AXI4 write), r (AXI4 read)
+    bool accepted;
+  };
+  std::vector<FirstRequest> first_requests;
+
+  // PERMANENT FAULTS AND BUS FAULTS
+  int stuck_retire_bit = -1;  // checker retire bit stuck at 0
+  std::vector<uint64_t> stuck_changes;  // cycles in which the stuck bit differed
+  std::array<bool, CAN_CHANNELS> bus_stuck{};  // bus held dominant
+
+  // main half AXI4 handshakes, for responses after a rollback
+  uint64_t main_ar_count = 0, main_r_count = 0;
   bool slots_attached() const { return slot_view_[0].attached() && slot_view_[1].attached(); }
 
   // MODELS
@@ -171,7 +201,7 @@ class Harness {
   bool tcm_check_pending_ = false;
   uint64_t rst_low_cycle_ = 0;
   uint64_t trace_until_ = 0;
-  bool workaround_can_reset_ = false;  // TOP_TRACE=N prints the pins of the first N cycles
+  // TOP_TRACE=N prints the pins of the first N cycles
   BlockIn in_;
   BlockOut out_;
   Loopback loopback_;
@@ -189,4 +219,11 @@ class Harness {
   };
   std::array<GuardState, CAN_CHANNELS> guard_{};
   PinVcd vcd_;
+  std::deque<uint32_t> irq_hist_, main_irq_hist_;
+  std::deque<BitVec> main_can_reg_hist_;
+  uint64_t can_reg_rdata_ = 0;
+  AxiReq last_axi_;
+  AxiRsp last_axi_rsp_;
+  bool first_req_pending_ = false;
+  void watch_ports();
 };

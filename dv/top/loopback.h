@@ -28,6 +28,8 @@ struct BlockOut {
   AxiReq axi, chk_axi_out;
   CanCtl main_can_ctl, chk_can_ctl;
   uint32_t main_can_rx = 0xf, chk_can_rx = 0xf, can_txd = 0xf;
+  uint32_t main_irq = 0, chk_irq = 0;
+  BitVec main_can_reg, chk_can_reg;
 };
 
 // Stand-in for the block in split mode, with wires and flops only. It checks the

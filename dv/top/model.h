@@ -25,6 +25,7 @@ class RefModel {
   ArchState state_at(size_t index) const;
   std::vector<DeviceWrite> writes_before(size_t index) const;
   size_t fifo_reads_before(size_t index) const;
+  size_t fifo_read_index(size_t rank) const { return rank < fifo_index_.size() ? fifo_index_[rank] : ~size_t(0); }
 
   // CHECKS, each returns an empty string when the outcome is the predicted one
   std::string check_retire(size_t index, uint64_t value);

@@ -325,6 +325,22 @@ inline ApbRsp unpack_apb_rsp(const BitVec& b) {
 struct CanCtl {
   uint64_t reset = 0, restart = 0;
 };
+struct CanReg {
+  bool valid = false, write = false;
+  uint64_t addr = 0, wdata = 0, strb = 0;
+};
+constexpr int CAN_REG_REQ_BITS = 86;
+inline CanReg unpack_can_reg(const BitVec& b) {
+  Unpacker u(b, CAN_REG_REQ_BITS);
+  CanReg r;
+  r.valid = u.take(1);
+  r.write = u.take(1);
+  r.addr = u.take(12);
+  r.wdata = u.take(64);
+  r.strb = u.take(8);
+  return r;
+}
+
 inline CanCtl unpack_can_ctl(const BitVec& b) {
   Unpacker u(b, 8);
   CanCtl c;

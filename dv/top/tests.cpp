@@ -237,8 +237,8 @@ static std::vector<uint64_t> recoverable_edges(uint64_t start, uint64_t release,
 
 static std::string edge_text(const std::vector<uint64_t>& edges) {
   std::string text = "{";
-  for (size_t i = 0; i < edges.size() && i < 8; i++) text += (i ? " " : "") + std::to_string(edges[i]);
-  if (edges.size() > 8) text += " ... (" + std::to_string(edges.size()) + ")";
+  for (size_t i = 0; i < edges.size() && i < 64; i++) text += (i ? " " : "") + std::to_string(edges[i]);
+  if (edges.size() > 64) text += " ... (" + std::to_string(edges.size()) + ")";
   return text + "}";
 }
 
@@ -322,8 +322,18 @@ static Result test_faults(Mode mode) {
           if (c > f.diverge_cycle && !release) release = c;
         std::vector<uint64_t> want = recoverable_edges(f.diverge_cycle + PIN_LATENCY, release, false);
         std::vector<uint64_t> other = recoverable_edges(f.diverge_cycle + PIN_LATENCY, release, true);
-        r.expect(release && (seen == want || seen == other),
-                 name + ": error pin edges " + edge_text(seen) + ", expected " + edge_text(want));
+        bool pin_ok = release && (seen == want || seen == other);
+        r.expect(pin_ok, name + ": error pin edges " + edge_text(seen) + ", expected " + edge_text(want));
+        if (!pin_ok) {
+          std::vector<uint64_t> snaps, restores;
+          for (const CommitRecord& c : h.commits)
+            if (c.cycle > f.diverge_cycle) snaps.push_back(c.cycle);
+          for (uint64_t c : h.restore_cycles)
+            if (c > f.diverge_cycle) restores.push_back(c);
+          std::printf("  %s: commits seen at %s, restores at %s, CNT_ROLLBACK %u, CNT_MISMATCH %u\n",
+                      name.c_str(), edge_text(snaps).c_str(), edge_text(restores).c_str(),
+                      h.read_reg(reg::CNT_ROLLBACK) & 0xffff, h.read_reg(reg::CNT_MISMATCH) & 0xffff);
+        }
         r.expect(!h.err(), name + ": error pin back to static after recovery");
       }
       for (size_t i = 0; i < h.errors.size() && i < 3; i++) r.failures.push_back(name + ": " + h.errors[i]);
@@ -872,6 +882,448 @@ static Result test_reset_traffic() {
   return r;
 }
 
+// INTERRUPTS ACROSS A ROLLBACK
+// irq_i changes every few cycles with line 0 always set, so every masked cycle
+// shows. A rollback that restores a checkpoint from before a side-effecting
+// read's answer masks main_irq_o from S+1 until the main has taken the
+// re-executed read's answer from the record.
+static Result test_irq_rollback() {
+  Result r;
+  HarnessOptions o = options_for("basic");
+  o.axi_max_delay = 60;
+  Harness h(o);
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  h.irq_toggle = true;
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  r.expect(h.irq_masked_cycles.empty(), "main_irq_o not masked before any rollback");
+  int pending_rounds = 0;
+  for (int round = 0; round < 3; round++) {
+    // round 0 faults while the device holds the read, the others after its answer
+    size_t pops = h.device->pops.size(), answers = h.fifo_answer_cycles.size();
+    if (round == 0) h.run_until(40000, [&] { return h.device->pops.size() > pops; });
+    else h.run_until(40000, [&] { return h.fifo_answer_cycles.size() > answers; });
+    h.run(round == 2 ? 3 : 0);
+    size_t read_index = h.model->fifo_read_index(h.device->pops.size() - 1);
+    size_t masked_before = h.irq_masked_cycles.size();
+    h.fault_window = true;
+    h.plan_fault({h.cycle(), false, S_RETIRE});
+    size_t restores = h.restore_cycles.size();
+    h.run_until(5000, [&] { return h.restore_cycles.size() > restores; });
+    std::string name = "round " + std::to_string(round);
+    if (h.restore_cycles.size() <= restores || h.faults.size() != size_t(round + 1)) {
+      r.expect(false, name + ": no rollback");
+      break;
+    }
+    uint64_t d = h.faults.back().diverge_cycle;
+    size_t restored = h.commits.empty() ? 0 : h.commits.back().index;
+    bool pending = restored <= read_index;
+    pending_rounds += pending;
+    size_t answers_before = h.fifo_answer_cycles.size();
+    uint64_t pops_at_restore = h.device->pops.size();
+    h.run_until(20000, [&] { return h.fifo_answer_cycles.size() > answers_before || !pending; });
+    h.fault_window = false;
+    h.run(pending ? 50 : 500);
+    r.expect(h.device->pops.size() == pops_at_restore || !pending,
+             name + ": the re-executed side-effecting read reached the device");
+    std::vector<uint64_t> masked(h.irq_masked_cycles.begin() + masked_before, h.irq_masked_cycles.end());
+    if (!pending) {
+      r.expect(masked.empty(), name + ": main_irq_o masked " + std::to_string(masked.size()) +
+                                   " cycles after a rollback with no pending read record");
+      continue;
+    }
+    if (h.fifo_answer_cycles.size() <= answers_before) {
+      r.expect(false, name + ": the re-executed side-effecting read was never answered");
+      continue;
+    }
+    uint64_t answer = h.fifo_answer_cycles[answers_before];
+    bool contiguous = !masked.empty();
+    for (size_t i = 1; i < masked.size(); i++) contiguous &= masked[i] == masked[i - 1] + 1;
+    uint64_t first = masked.empty() ? 0 : masked.front(), last = masked.empty() ? 0 : masked.back();
+    std::printf("  %s: D=%" PRIu64 " masked %" PRIu64 "..%" PRIu64 ", answer taken in %" PRIu64 "\n",
+                name.c_str(), d, first, last, answer);
+    r.expect(contiguous && first == d + PIN_LATENCY,
+             name + ": main_irq_o mask starts at D+" + std::to_string(int64_t(first - d)) + " (expected D+3, S+1)");
+    r.expect(last >= answer && last <= answer + 1,
+             name + ": mask ends " + std::to_string(int64_t(last - answer)) +
+                 " cycles after the answer was taken (expected 0 or 1)");
+  }
+  r.expect(pending_rounds >= 1, "no round restored a checkpoint with a pending read record");
+  r.detail = std::to_string(pending_rounds) + " rollbacks with a pending record, " +
+             std::to_string(h.device->pops.size()) + " pops";
+  take_errors(r, h);
+  return r;
+}
+
+// CAN REGISTER WINDOW
+static Result test_can_window() {
+  Result r;
+  Harness h(options_for("canwin"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  const uint32_t window = 0x5000;
+  std::vector<DeviceWrite> expected;
+  std::vector<size_t> expected_index;
+  for (size_t i = 0; i < h.main_log.insns.size(); i++) {
+    const Insn& insn = h.main_log.insns[i];
+    if (!insn.store || (insn.addr >> 16) != window) continue;
+    expected.push_back({insn.addr & 0xfff, lane_data(insn.addr, insn.store_value), lane_strb(insn.addr, insn.size)});
+    expected_index.push_back(i);
+  }
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CAN_WIN, (window << 16) | 1);
+  h.can_window = window;
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  h.run(8000);
+  // one rollback in the middle drops the writes of the open interval
+  h.fault_window = true;
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  size_t restores = h.restore_cycles.size();
+  r.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores; }), "rollback restored");
+  h.run(300);
+  h.fault_window = false;
+  h.run(8000);
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run(1500);
+
+  // every window write committed at least 200 cycles ago has reached main_can_reg_o once, in order
+  size_t committed = 0;
+  for (const CommitRecord& c : h.commits)
+    if (c.cycle + 200 <= h.cycle()) committed = c.index;
+  size_t due = 0;
+  while (due < expected_index.size() && expected_index[due] < committed) due++;
+  r.expect(h.can_reg_writes.size() >= due && h.can_reg_writes.size() <= expected.size(),
+           "main_can_reg_o carried " + std::to_string(h.can_reg_writes.size()) + " writes, " +
+               std::to_string(due) + " were committed");
+  for (size_t i = 0; i < h.can_reg_writes.size() && i < expected.size(); i++) {
+    const DeviceWrite& a = h.can_reg_writes[i];
+    const DeviceWrite& b = expected[i];
+    uint64_t mask = 0;
+    for (int k = 0; k < 8; k++)
+      if ((b.strb >> k) & 1) mask |= 0xffull << (8 * k);
+    if (a.addr != b.addr || a.strb != b.strb || (a.data & mask) != (b.data & mask)) {
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "CAN register write %zu is %03" PRIx64 "/%02" PRIx64 "/%016" PRIx64 ", expected %03" PRIx64
+                    "/%02" PRIx64 "/%016" PRIx64 " (duplicate, reordered or dropped)",
+                    i, a.addr, a.strb, a.data, b.addr, b.strb, b.data & mask);
+      r.expect(false, text);
+      break;
+    }
+  }
+  r.expect(h.can_reg_reads > 0, "window reads reached main_can_reg_o");
+  r.expect(h.chk_can_reg_accesses == h.can_reg_writes.size() + h.can_reg_reads,
+           "checker copies got " + std::to_string(h.chk_can_reg_accesses) + " accesses, the main copies " +
+               std::to_string(h.can_reg_writes.size() + h.can_reg_reads));
+  r.expect(h.chk_can_regs == h.can_regs, "checker copy registers equal the main copy registers");
+  r.expect(h.commits.size() > 10, "window reads after writes force checkpoints");
+  r.detail = std::to_string(h.can_reg_writes.size()) + " register writes, " + std::to_string(h.can_reg_reads) +
+             " reads, " + std::to_string(h.commits.size()) + " commits";
+  take_errors(r, h);
+  return r;
+}
+
+// AR HELD BY THE BUS ACROSS A ROLLBACK START
+static Result test_ar_held_rollback() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  h.run(1500);
+  h.device->hold_ar = true;
+  bool presented = h.run_until(20000, [&] { return h.pins().axi.ar_valid && !in_fifo(h.pins().axi.ar.addr); });
+  r.expect(presented, "an ordinary read presented on axi_req_o");
+  if (!presented) {
+    take_errors(r, h);
+    return r;
+  }
+  uint64_t addr = h.pins().axi.ar.addr;
+  size_t reads = h.device->reads.size();
+  h.fault_window = true;
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  h.run_until(200, [&] { return !h.faults.empty() && h.faults[0].diverge_cycle; });
+  uint64_t start = h.faults.empty() ? 0 : h.faults[0].diverge_cycle + 2;
+  // the AR stays presented through the start and the half resets
+  bool held = true;
+  h.run_until(start + 40 - std::min(h.cycle(), start + 40), [&] {
+    held &= h.pins().axi.ar_valid && h.pins().axi.ar.addr == addr;
+    return false;
+  });
+  r.expect(held, "AR stays presented with stable fields across the rollback start");
+  r.expect(h.main_rst_rise > start, "half resets asserted and released while the AR is held");
+  h.device->hold_ar = false;
+  h.run_until(200, [&] { return h.device->reads.size() > reads; });
+  r.expect(h.device->reads.size() == reads + 1 && h.device->reads[reads] == addr,
+           "the held AR is accepted by the bus exactly once");
+  size_t restores = h.restore_cycles.size();
+  r.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores && !h.main_restart_cycles.empty() &&
+                                          h.main_restart_cycles.back() > start; }),
+           "rollback released");
+  h.fault_window = false;
+  // no response reaches the main without a read of its own after the release
+  uint64_t ar0 = h.main_ar_count, r0 = h.main_r_count;
+  bool extra = false;
+  for (int i = 0; i < 3000; i++) {
+    h.step();
+    extra |= h.main_r_count - r0 > h.main_ar_count - ar0;
+  }
+  r.expect(!extra, "a response of the rolled-back read reached the main");
+  r.expect(!h.rst_req(), "no escalation");
+  take_errors(r, h);
+  return r;
+}
+
+// PERMANENT FAULT: A STUCK CHECKER OUTPUT BIT
+// Bit 0 of the checker's retire data is stuck at 0, so every retire of an odd
+// value mismatches. Each rollback restores the same checkpoint, and the fault
+// after the third release escalates.
+static Result test_rb_repeat() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  h.run(2000);
+  uint32_t limit = h.read_reg(reg::RB_LIMIT) & 0xff;
+  h.write_reg(reg::IRQ_STATUS, 0xffffffffu);
+  size_t commits = h.commits.size(), restores = h.restore_cycles.size();
+  h.fault_window = true;
+  h.stuck_retire_bit = 0;
+  h.run_until(40000, [&] { return h.rst_req(); });
+  h.stuck_retire_bit = -1;
+  h.run(20);
+  r.expect(h.rst_req(), "permanent fault ends in a reset request");
+  r.expect(h.commits.size() == commits, "no commit between the rollbacks (stimulus)");
+  size_t done = h.restore_cycles.size() - restores;
+  r.expect(done == limit, std::to_string(done) + " rollbacks completed before the escalation, RB_LIMIT is " +
+                              std::to_string(limit));
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  r.expect(cause == 8, "FAULT_CAUSE is CAUSE_RB_REPEAT, read " + std::to_string(cause));
+  uint32_t count = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
+  r.expect(count == limit + 1, "CNT_ROLLBACK " + std::to_string(count) + ", expected " + std::to_string(limit + 1));
+  // D of the last fault is the first stuck retire after the last release
+  uint64_t release = h.main_restart_cycles.empty() ? 0 : h.main_restart_cycles.back();
+  uint64_t d = 0;
+  for (uint64_t c : h.stuck_changes)
+    if (c > release) {
+      d = c;
+      break;
+    }
+  bool recoverable_edge = false, fatal_edge = false;
+  for (uint64_t e : h.err_edges) {
+    recoverable_edge |= e == d + 3;
+    fatal_edge |= e == d + 4;
+  }
+  r.expect(d && recoverable_edge && fatal_edge, "err_o edges at D+3 and D+4 of the escalating fault");
+  r.expect(h.rst_req_rise == d + 4, "rst_req_o rose at D+" + std::to_string(int64_t(h.rst_req_rise - d)) +
+                                        " (expected D+4)");
+  r.detail = std::to_string(done) + " rollbacks then CAUSE " + std::to_string(cause);
+  take_errors(r, h);
+  return r;
+}
+
+// SPLIT-TO-LOCKSTEP ENTRY WITH A BUS STUCK DOMINANT
+static Result test_entry_timeout() {
+  Result r;
+  Harness h(options_for("basic"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  const uint32_t timeout = 4000;
+  const int stuck = 1;
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::ENTRY_TIMEOUT, timeout);
+  r.expect(h.set_mode(MODE_SPLIT), "split mode entered");
+  h.bus_stuck[stuck] = true;
+  h.run(200);
+  size_t commits = h.commits.size();
+  h.write_reg(reg::MODE, MODE_ROLLBACK);
+  h.run_until(5000, [&] { return h.commits.size() > commits; });
+  r.expect(h.commits.size() > commits, "main-only mode checkpoint committed");
+  uint64_t commit = h.commits.empty() ? 0 : h.commits.back().cycle;
+  h.run_until(timeout + 2000, [&] { return h.main_in_reset(); });
+  uint64_t entry = h.cycle();
+  r.expect(h.main_in_reset(), "half resets asserted for the entry");
+  int64_t wait = int64_t(entry - commit);
+  std::printf("  entry %" PRId64 " cycles after the commit, ENTRY_TIMEOUT %u\n", wait, timeout);
+  // the commit is seen here one cycle after header word 1 is written
+  r.expect(wait >= int64_t(timeout) - 2 && wait <= int64_t(timeout) + 64,
+           "entry " + std::to_string(wait) + " cycles after the commit (ENTRY_TIMEOUT " + std::to_string(timeout) + ")");
+  h.mode = MODE_ROLLBACK;
+  h.run_until(3000, [&] { return !h.main_in_reset() && !h.pins().main_ctrl.halt; });
+  h.run(20);
+  r.expect((h.read_reg(reg::MODE) & 0x13) == MODE_ROLLBACK, "lockstep with rollback in effect");
+  uint32_t status = h.read_reg(reg::STATUS);
+  uint32_t armed = (status >> 12) & 0xf;
+  r.expect(armed == (0xfu & ~(1u << stuck)), "Armed channels " + std::to_string(armed) + ", expected all but channel 1");
+  r.expect((h.read_reg(reg::IRQ_STATUS) >> 8) & 1, "IRQ_MODE_DONE raised");
+  bool recessive = true, restart = false, chk_restart = false;
+  uint64_t restart_cycle = 0, free_cycle = 0;
+  h.run_until(2000, [&] {
+    recessive &= ((h.pins().can_txd >> stuck) & 1) == 1;
+    return false;
+  });
+  r.expect(recessive, "the Held channel keeps TXD recessive");
+  // the bus comes free, and the channel restarts and re-arms after 11 recessive bits
+  h.bus_stuck[stuck] = false;
+  free_cycle = h.cycle();
+  h.run_until(11 * 80 + 400, [&] {
+    if (!restart && ((h.pins().main_can_ctl.restart >> stuck) & 1)) restart_cycle = h.cycle();
+    restart |= (h.pins().main_can_ctl.restart >> stuck) & 1;
+    chk_restart |= (h.pins().chk_can_ctl.restart >> stuck) & 1;
+    return false;
+  });
+  std::printf("  bus free at %" PRIu64 ", restart at %" PRIu64 "\n", free_cycle, restart_cycle);
+  r.expect(restart && chk_restart, "the Held channel's copies restarted at bus idle (main " +
+                                       std::to_string(restart) + ", checker " + std::to_string(chk_restart) + ")");
+  armed = (h.read_reg(reg::STATUS) >> 12) & 0xf;
+  r.expect(armed == 0xf, "every channel Armed after bus idle, read " + std::to_string(armed));
+  r.expect(h.err_edges.empty(), "no error from the entry");
+  take_errors(r, h);
+  return r;
+}
+
+// UNCORRECTABLE LOG ENTRY DURING REPLAY
+// Two bits of every log word are flipped just before the mismatch, so the
+// first replayed entry older than the flips is uncorrectable.
+static Result test_log_ue() {
+  Result r;
+  Harness h(options_for("fill"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  RamView log;
+  bool attached = log.attach("TOP.flm_top.u_log.u_ram.mem") || log.attach("u_log.u_ram.mem");
+  r.expect(attached, "log RAM u_log.u_ram.mem reachable");
+  if (!attached) return r;
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  h.run(400);
+  h.write_reg(reg::IRQ_STATUS, 0xffffffffu);
+  for (int i = 0; i < 1024; i++) {
+    log.flip(i, 5);
+    log.flip(i, 40);
+  }
+  h.fault_window = true;
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  h.run(2500);
+  r.expect(!h.faults.empty(), "mismatch injected");
+  uint64_t d = h.faults.empty() ? 0 : h.faults[0].diverge_cycle;
+  r.expect(h.rst_req(), "uncorrectable entry is fatal");
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  r.expect(cause == 3, "FAULT_CAUSE is CAUSE_LOG_UE, read " + std::to_string(cause));
+  bool released = false;
+  for (uint64_t c : h.main_restart_cycles) released |= c > d;
+  r.expect(!released, "main never released after the fatal fault");
+  bool recoverable_edge = false;
+  for (uint64_t e : h.err_edges) recoverable_edge |= e == d + 3;
+  r.expect(recoverable_edge, "recoverable edge at D+3");
+  uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+  r.expect((irq & 3) == 3, "IRQ_RECOVERABLE and IRQ_FATAL set");
+  // fatal pattern at the end: an edge every 2 cycles
+  size_t n = h.err_edges.size();
+  r.expect(n >= 3 && h.err_edges[n - 1] - h.err_edges[n - 2] == 2 && h.err_edges[n - 2] - h.err_edges[n - 3] == 2,
+           "fatal pattern on err_o");
+  r.detail = "rst_req at D+" + std::to_string(int64_t(h.rst_req_rise - d));
+  take_errors(r, h);
+  return r;
+}
+
+// EACH RESET ALONE IN MID-TRAFFIC
+// rst_ni alone, then the half resets of a rollback alone, each with a CAN frame
+// on the bus and an access in the first cycle after the reset ends.
+static Result test_reset_each() {
+  Result r;
+  Harness h(options_for("basic", "reset_each.vcd"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  reset_block(h);
+  h.configure_windows();
+  r.expect(wait_running(h), "main half runs");
+  h.run_until(20000, [&] { return h.pins().axi.aw_valid; });
+
+  // rst_ni alone, with a write on the bus
+  h.check_reset_values = true;
+  h.set_reset(true);
+  h.run(3);
+  h.set_reset(false);
+  h.restart_program();
+  bool err = false;
+  uint32_t id = h.read_reg(reg::ID, &err);
+  r.expect(id == reg::ID_VALUE && !err, "ID read in the first cycle after rst_ni");
+  size_t first = h.first_requests.size();
+  h.run_until(200, [&] { return h.first_requests.size() > first; });
+  r.expect(h.first_requests.size() > first && (h.first_requests.back().accepted || h.first_requests.back().kind == 'r'),
+           "first request of the main after rst_ni accepted at once");
+  h.check_reset_values = false;
+
+  // the half resets of a rollback alone, with a frame on channel 0
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  CanFrame frame{0x321, {0x11, 0x22, 0x33, 0x44, 0x55, 0x66}};
+  h.main_can[0].queue(frame, h.cycle() + 50);
+  h.chk_can[0].queue(frame, h.cycle() + 50 + STAGGER);
+  h.run_until(2000, [&] { return h.main_can[0].sending(); });
+  h.run(10 * 80);
+  h.fault_window = true;
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  h.run_until(200, [&] { return h.main_in_reset(); });
+  r.expect(h.main_in_reset(), "half resets asserted");
+  uint32_t status = h.read_reg(reg::STATUS);
+  r.expect((status >> 2) & 1, "APB works during the half resets, STATUS shows the rollback");
+  h.run_until(3000, [&] { return !h.main_in_reset(); });
+  status = h.read_reg(reg::STATUS, &err);
+  r.expect(!err && ((status >> 3) & 1) == 0, "STATUS read in the first cycle after main_rst_no rises");
+  first = h.first_requests.size();
+  h.run_until(3000, [&] { return h.first_requests.size() > first; });
+  if (h.first_requests.size() > first) {
+    const Harness::FirstRequest& q = h.first_requests.back();
+    std::printf("  first request after the release: %c, accepted at once %d\n", q.kind, q.accepted);
+    r.expect(q.accepted || q.kind == 'r', std::string("first request after the release (") + q.kind +
+                                              ") not accepted at once");
+  } else {
+    r.expect(false, "no request after the release");
+  }
+  h.fault_window = false;
+  h.run(150 * 80);
+  h.close_vcd();
+  r.expect(h.can_node[0].received.size() == 1, "the frame on the bus finished undisturbed by the rollback");
+  r.expect(h.txd_violations == 0, "no disagreeing bit on TXD");
+  SigrokResult decoded = sigrok_pieces(args.out + "/reset_each.vcd", 0, 80);
+  r.expect(decoded.ran && decoded.clean == 1, "sigrok read " + std::to_string(decoded.clean) + " clean frames");
+  r.expect(!h.rst_req(), "no escalation");
+  take_errors(r, h);
+  return r;
+}
+
 // HARNESS SELF-CHECK
 // The wire stand-in runs both halves in split mode, so the core replay, the
 // models, the scoreboards and the sigrok path are checked without the block.
@@ -1006,6 +1458,13 @@ int main(int argc, char** argv) {
       {"se_read_rollback", test_se_read_rollback},
       {"slot_upset_single", [] { return test_slot_upset(1); }},
       {"slot_upset_double", [] { return test_slot_upset(2); }},
+      {"irq_rollback", test_irq_rollback},
+      {"can_window", test_can_window},
+      {"ar_held_rollback", test_ar_held_rollback},
+      {"rb_repeat", test_rb_repeat},
+      {"entry_timeout", test_entry_timeout},
+      {"log_ue", test_log_ue},
+      {"reset_each", test_reset_each},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

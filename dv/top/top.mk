@@ -8,7 +8,8 @@ TOP_SLOT1 ?= u_slots.gen_slot[1].u_ram.mem
 TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent rollback_full stall \
   reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent \
   split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \
-  slot_upset_double reset_traffic
+  slot_upset_double reset_traffic irq_rollback can_window ar_held_rollback rb_repeat entry_timeout \
+  log_ue reset_each
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
@@ -21,8 +22,8 @@ TOP_BIN := $(TOP_BUILD)/obj/tb_top
 TOP_RISCV_CC ?= riscv64-unknown-elf-gcc
 TOP_RISCV_OBJCOPY ?= riscv64-unknown-elf-objcopy
 TOP_SPIKE ?= spike
-# TCM at 0x8000_0000 and peripherals at 0x4000_0000, as in the linker script
-TOP_SPIKE_MEM := -m0x80000000:0x40000,0x40000000:0x10000
+# TCM at 0x8000_0000, peripherals at 0x4000_0000 and the CAN window at 0x5000_0000
+TOP_SPIKE_MEM := -m0x80000000:0x40000,0x40000000:0x10000,0x50000000:0x1000
 
 .PHONY: top-progs top-build top-test top-selftest
 .SECONDARY: $(foreach p,$(TOP_PROGS),$(TOP_PROG_DIR)/$(p).elf)

@@ -106,6 +106,7 @@ module tb_can_guardian;
   int restarts[NumCh];
   int repeats_seen;
   int flags_measured[NumCh];
+  int flags_tx_timed[NumCh];  // flags checked against the transmitting copy's own bit starts
   int flag_bad[NumCh];
   longint fatal_cycle;
   longint silent_boundary[NumCh] = '{default: -1};
@@ -378,6 +379,23 @@ module tb_can_guardian;
       end
     end
 
+    // TRANSMITTER TIMING
+    // Bit starts of the main copy, moved by STAGGER to the TXD pin, and whether the
+    // disagreement came while it transmitted
+    logic [Stagger-1:0] main_start_line = '0;
+    logic tx_timed = 1'b0;
+    longint tx_boundary = -1;
+
+    always @(negedge clk) begin
+      main_start_line <= {main_start_line[Stagger-2:0], u_main.clock_in_bit == 0};
+      if (disagree[c]) begin
+        tx_timed = u_main.transmitter;
+        tx_boundary = main_start_line[Stagger-1] ? cycle : -1;
+      end else if (tx_boundary < 0 && main_start_line[Stagger-1]) begin
+        tx_boundary = cycle;
+      end
+    end
+
     // FLAG MEASUREMENT
     bit active = 0;
     longint disagree_at;
@@ -426,9 +444,13 @@ module tb_can_guardian;
             active = 0;
             flags_measured[c]++;
             if (!(shape_ok && first_dominant == first_boundary)) flag_bad[c]++;
+            if (tx_timed) begin
+              flags_tx_timed[c]++;
+              if (first_dominant != tx_boundary) flag_bad[c]++;
+            end
             $display(
-                "ch%0d %0d kbit/s: disagreement %0d, bit boundary %0d, flag from %0d (%0d clocks later), %0d dominant clocks over 6 bits, delimiter to %0d, then silent",
-                c, kbit(c), disagree_at, first_boundary, first_dominant,
+                "ch%0d %0d kbit/s: disagreement %0d, bit boundary %0d (transmitter %0d), flag from %0d (%0d clocks later), %0d dominant clocks over 6 bits, delimiter to %0d, then silent",
+                c, kbit(c), disagree_at, first_boundary, tx_boundary, first_dominant,
                 first_dominant - first_boundary, dominant_clocks, delimiter_end);
           end else if (armed[c] && !armed_prev && boundaries >= 15) begin
             active = 0;
@@ -438,9 +460,13 @@ module tb_can_guardian;
             if (!(shape_ok && first_dominant == first_boundary && restart_at > delimiter_end &&
                   held_bits > 10.0 && held_bits < 11.0))
               flag_bad[c]++;
+            if (tx_timed) begin
+              flags_tx_timed[c]++;
+              if (first_dominant != tx_boundary) flag_bad[c]++;
+            end
             $display(
-                "ch%0d %0d kbit/s: disagreement %0d, bit boundary %0d, flag from %0d (%0d clocks later), %0d dominant clocks over 6 bits (%0d per bit), delimiter to %0d, restart %0d (%.2f bit times after the last dominant RXD), re-armed %0d",
-                c, kbit(c), disagree_at, first_boundary, first_dominant,
+                "ch%0d %0d kbit/s: disagreement %0d, bit boundary %0d (transmitter %0d), flag from %0d (%0d clocks later), %0d dominant clocks over 6 bits (%0d per bit), delimiter to %0d, restart %0d (%.2f bit times after the last dominant RXD), re-armed %0d",
+                c, kbit(c), disagree_at, first_boundary, tx_boundary, first_dominant,
                 first_dominant - first_boundary, dominant_clocks,
                 (seventh_boundary - first_boundary) / 6, delimiter_end, restart_at, held_bits,
                 cycle);
@@ -658,6 +684,8 @@ module tb_can_guardian;
     check(restarts[0] == 1 && restarts[1] == 1 && restarts[2] == 1, "one restart pulse per flag");
     check(flags_measured[0] == 1 && flags_measured[1] == 1 && flags_measured[2] == 1,
           "one flag measured per rate");
+    check(flags_tx_timed[0] == 1 && flags_tx_timed[1] == 1 && flags_tx_timed[2] == 1,
+          "flag at the transmitting copy's next bit start at each rate");
     tick(10);
     clean_traffic(4'b0111, "next frame after re-arm");
 
@@ -667,6 +695,7 @@ module tb_can_guardian;
     wait_recovered(4'b1000, "re-armed after a disagreement on the last end-of-frame bit");
     check(received_other[3] == received_before + 1, "frame with a disagreeing last bit is valid");
     check(flags_measured[3] == 1 && restarts[3] == 1, "flag after the end of frame");
+    check(flags_tx_timed[3] == 1, "flag at the transmitting copy's first intermission bit");
     clean_traffic(4'b1000, "frame after the end-of-frame flag");
 
     // SECOND DISAGREEMENT WITHIN THE FTTI

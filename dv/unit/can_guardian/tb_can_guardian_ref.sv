@@ -50,6 +50,7 @@ module tb_can_guardian_ref
   bit rx_prev;
   bit txd_prev;
   bit boundary;
+  bit own_frame;
 
   // guardian
   int state;
@@ -58,6 +59,7 @@ module tb_can_guardian_ref
   bit recovering;
   longint window;
   bit [Stagger-1:0] main_line;
+  bit [Stagger-1:0] rx_line;
 
   function automatic bit predicted_txd(int st, bit main_delayed, bit chk);
     if (st == Split) return main_delayed;
@@ -90,6 +92,8 @@ module tb_can_guardian_ref
     bit lockstep;
     bit disagree_now;
     bit main_delayed;
+    bit rx_late;
+    bit own_sof;
     int next_state;
     bit txd_now;
     if (!rst_ni) begin
@@ -103,12 +107,14 @@ module tb_can_guardian_ref
       rx_prev = 1;
       txd_prev = 1;
       boundary = 0;
+      own_frame = 0;
       state = Held;
       bits_done = 0;
       restart_wait = 0;
       recovering = 0;
       window = 0;
       main_line = '1;
+      rx_line = '1;
       disagree_o <= 0;
       repeat_o <= 0;
       restart_o <= 0;
@@ -123,12 +129,16 @@ module tb_can_guardian_ref
       jump = int'(timing_i.sjw) + 1;
       quantum = clock_in_bit / tq;
       quantum_last_clock = (clock_in_bit % tq) == tq - 1;
-      fall = rx_prev && !rxd_i;
+      // the copies' own timing: RXD as late as the checker copy gets it, and a hard
+      // synchronization on the guardian's own start of frame at its first clock on TXD
+      rx_late = rx_line[Stagger-1];
+      own_sof = (state == Split || state == Armed) && main_delayed && !main_line[Stagger-2];
+      fall = rx_prev && !rx_late;
       early = quantum <= sample_quantum;
       error = early ? quantum : quanta_in_bit - quantum;
       eligible = fall && !idle && !synced && sampled;
-      act = eligible && quantum != 0 && !(early && !txd_prev);
-      restart_bit = (fall && idle) || (act && error <= jump);
+      act = eligible && quantum != 0 && !(early && (!txd_prev || own_frame));
+      restart_bit = ((fall || own_sof) && idle) || (act && error <= jump);
       if (act && error > jump) begin
         if (early) begin
           sample_quantum += jump;
@@ -141,13 +151,17 @@ module tb_can_guardian_ref
       bit_over = quantum_last_clock && quantum >= quanta_in_bit - 1;
       next_boundary = restart_bit || bit_over;
 
+      // from its own start of frame a transmitter ignores late edges until seven recessive
+      // bits in a row, which a frame holds only after its ACK slot
+      if (recessive_bits >= 7) own_frame = own_sof;
+
       if (sample_now) begin
         synced = 0;
-        sampled = rxd_i;
-        recessive_bits = rxd_i ? ((recessive_bits < 11) ? recessive_bits + 1 : 11) : 0;
+        sampled = rx_late;
+        recessive_bits = rx_late ? ((recessive_bits < 11) ? recessive_bits + 1 : 11) : 0;
       end
-      if ((fall && idle) || eligible) synced = 1;
-      if (fall) recessive_bits = 0;
+      if (((fall || own_sof) && idle) || eligible) synced = 1;
+      if (fall || (own_sof && idle)) recessive_bits = 0;
 
       // GUARDIAN
       lockstep = mode_i != MODE_SPLIT;
@@ -230,9 +244,10 @@ module tb_can_guardian_ref
       end
       boundary = next_boundary;
       idle = recessive_bits == 11;
-      rx_prev = rxd_i;
+      rx_prev = rx_late;
       txd_prev = txd_now;
       main_line = {main_line[Stagger-2:0], main_tx_i};
+      rx_line = {rx_line[Stagger-2:0], rxd_i};
     end
   end
 

@@ -31,7 +31,7 @@ module tb_comparator;
 
   // CLOCK AND SCOREBOARD
   logic clk;
-  logic rst_n = 1'b0;
+  logic rst_n;
   int unsigned cycle = 0;
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -1200,6 +1200,10 @@ module tb_comparator;
     end
     rb_starts = 0;
     fatal_events = 0;
+
+    // Start released so that the first reset is a real falling edge for every flop.
+    rst_n = 1'b1;
+    #2;
     do_reset();
 
     test_every_group();
