@@ -100,6 +100,15 @@ module flm_comparator
     assign flip[s] = cmp_inject_valid_i[s] ? (PadW'(1) << cmp_inject_bit_i[s]) : '0;
   end
 
+  // An injection into a masked CAN channel is kept out of both flags, as its difference is. The
+  // self-test observes that channel through the probe below instead.
+  logic [NUM_SLICES-1:0][PadW-1:0] flip_cmp;
+
+  always_comb begin
+    flip_cmp = flip;
+    flip_cmp[SLICE_CAN][CanW-1:0] = flip[SLICE_CAN][CanW-1:0] & ~gd_mask_i;
+  end
+
   // STAGE 1
   logic clear;
   logic [NUM_SLICES-1:0][Groups-1:0] raw_group_d;
@@ -118,8 +127,10 @@ module flm_comparator
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_stage1
     for (genvar g = 0; g < Groups; g++) begin : g_group
       if (g * GROUP_W < slice_width(s)) begin : g_used
-        assign raw_group_d[s][g] = |(diff[s][g*GROUP_W+:GROUP_W] ^ flip[s][g*GROUP_W+:GROUP_W]);
-        assign masked_group_d[s][g] = |(diff[s][g*GROUP_W+:GROUP_W] & ~flip[s][g*GROUP_W+:GROUP_W]);
+        assign raw_group_d[s][g] =
+            |(diff[s][g*GROUP_W+:GROUP_W] ^ flip_cmp[s][g*GROUP_W+:GROUP_W]);
+        assign masked_group_d[s][g] =
+            |(diff[s][g*GROUP_W+:GROUP_W] & ~flip_cmp[s][g*GROUP_W+:GROUP_W]);
       end else begin : g_unused
         assign raw_group_d[s][g] = 1'b0;
         assign masked_group_d[s][g] = 1'b0;
@@ -203,8 +214,8 @@ module flm_comparator
   logic [NUM_SLICES-1:0] raw_now;
   logic [NUM_SLICES-1:0] masked_now;
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_model
-    assign raw_now[s] = |(diff[s] ^ flip[s]);
-    assign masked_now[s] = |(diff[s] & ~flip[s]);
+    assign raw_now[s] = |(diff[s] ^ flip_cmp[s]);
+    assign masked_now[s] = |(diff[s] & ~flip_cmp[s]);
   end
 
   initial begin

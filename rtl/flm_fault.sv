@@ -91,7 +91,8 @@ module flm_fault
 
   always_comb begin
     cause_d = CAUSE_NONE;
-    if (mode_i == MODE_FAIL_SILENT && cmp_event) cause_d = CAUSE_MISMATCH;
+    if (mode_i == MODE_FAIL_SILENT && gd_event) cause_d = CAUSE_CAN_FAILSILENT;
+    else if (mode_i == MODE_FAIL_SILENT && cmp_event) cause_d = CAUSE_MISMATCH;
     else if (rb_phase_q == RB_ARMED && cmp_event) cause_d = CAUSE_RB_MISMATCH;
     else if (log_ue_i) cause_d = CAUSE_LOG_UE;
     else if (rb_no_slot_i) cause_d = CAUSE_NO_SLOT;
@@ -99,7 +100,6 @@ module flm_fault
     else if (st_miss_i) cause_d = CAUSE_SELFTEST;
     else if (gd_repeat_i) cause_d = CAUSE_CAN_REPEAT;
     else if (rb_repeat_i) cause_d = CAUSE_RB_REPEAT;
-    else if (mode_i == MODE_FAIL_SILENT && gd_event) cause_d = CAUSE_CAN_FAILSILENT;
   end
 
   assign fatal_any   = cause_d != CAUSE_NONE;
