@@ -208,8 +208,8 @@ module flm_regs
   assign write_ok = write && !error;
 
   assign apb_rsp_o.pready = rst_ni;
-  assign apb_rsp_o.prdata = (access && !apb_req_i.pwrite && mapped) ? rdata : '0;
-  assign apb_rsp_o.pslverr = access && error;
+  assign apb_rsp_o.prdata = (rst_ni && access && !apb_req_i.pwrite && mapped) ? rdata : '0;
+  assign apb_rsp_o.pslverr = rst_ni && access && error;
 
   // KEY AND LOCK
   logic key_write;

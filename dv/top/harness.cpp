@@ -370,13 +370,15 @@ void Harness::sample() {
 
   if (!options_.loopback) watch_ports();
   const HalfOutputs& mo = main->outputs();
-  if (first_req_pending_ && main_rst_n_) {
-    char kind = mo.tcm.valid ? 't' : mo.axi.aw_valid ? 'w' : mo.axi.ar_valid ? 'r' : 0;
-    if (kind) {
-      bool accepted = kind == 't' ? main_in.tcm.ready : kind == 'w' ? main_in.axi.aw_ready : main_in.axi.ar_ready;
-      first_requests.push_back({cycle_, kind, accepted});
-      first_req_pending_ = false;
-    }
+  // first request of each kind after a start, TCM, AXI4 write and AXI4 read
+  if (main_rst_n_) {
+    const bool presented[3] = {mo.tcm.valid, mo.axi.aw_valid, mo.axi.ar_valid};
+    const bool ready[3] = {main_in.tcm.ready, main_in.axi.aw_ready, main_in.axi.ar_ready};
+    for (int k = 0; k < 3; k++)
+      if (first_req_pending_[k] && presented[k]) {
+        first_requests.push_back({cycle_, "twr"[k], ready[k]});
+        first_req_pending_[k] = false;
+      }
   }
   if (mo.axi.ar_valid && main_in.axi.ar_ready) main_ar_count++;
   if (mo.axi.r_ready && main_in.axi.r_valid) main_r_count++;
@@ -407,7 +409,7 @@ void Harness::sample() {
     fifo_answer_cycles.push_back(cycle_);
     fifo_answer_index.push_back(main_ev.index);
   }
-  if (main_ev.started) first_req_pending_ = true;
+  if (main_ev.started) first_req_pending_.fill(true);
   if (main_ev.started) {
     main_restart_cycles.push_back(cycle_);
     if (tcm_check_pending_ && !commits.empty()) {

@@ -131,7 +131,7 @@ class Harness {
   uint64_t can_reg_reads = 0, chk_can_reg_accesses = 0;
   std::map<uint64_t, uint64_t> can_regs, chk_can_regs;
 
-  // FIRST REQUEST AFTER A RESET OR RELEASE
+  // FIRST REQUEST OF EACH KIND AFTER A RESET OR RELEASE
   struct FirstRequest {
     uint64_t cycle;
     char kind;  // t (TCM), w (AXI4 write), r (AXI4 read)
@@ -224,6 +224,6 @@ class Harness {
   uint64_t can_reg_rdata_ = 0;
   AxiReq last_axi_;
   AxiRsp last_axi_rsp_;
-  bool first_req_pending_ = false;
+  std::array<bool, 3> first_req_pending_{};
   void watch_ports();
 };

@@ -1278,10 +1278,22 @@ static Result test_reset_each() {
   bool err = false;
   uint32_t id = h.read_reg(reg::ID, &err);
   r.expect(id == reg::ID_VALUE && !err, "ID read in the first cycle after rst_ni");
+  // the first TCM request and the first write after each start are accepted at once
+  auto check_first = [&](size_t from, const std::string& when) {
+    int seen = 0;
+    for (size_t i = from; i < h.first_requests.size(); i++) {
+      const Harness::FirstRequest& q = h.first_requests[i];
+      std::printf("  first request (%c) after %s in cycle %" PRIu64 ", accepted at once %d\n", q.kind, when.c_str(),
+                  q.cycle, q.accepted);
+      if (q.kind == 'r') continue;
+      seen++;
+      r.expect(q.accepted, std::string("first request (") + q.kind + ") after " + when + " not accepted at once");
+    }
+    r.expect(seen == 2, "a TCM request and a write seen after " + when);
+  };
   size_t first = h.first_requests.size();
-  h.run_until(200, [&] { return h.first_requests.size() > first; });
-  r.expect(h.first_requests.size() > first && (h.first_requests.back().accepted || h.first_requests.back().kind == 'r'),
-           "first request of the main after rst_ni accepted at once");
+  h.run(1500);
+  check_first(first, "rst_ni");
   h.check_reset_values = false;
 
   // the half resets of a rollback alone, with a frame on channel 0
@@ -1303,15 +1315,9 @@ static Result test_reset_each() {
   status = h.read_reg(reg::STATUS, &err);
   r.expect(!err && ((status >> 3) & 1) == 0, "STATUS read in the first cycle after main_rst_no rises");
   first = h.first_requests.size();
-  h.run_until(3000, [&] { return h.first_requests.size() > first; });
-  if (h.first_requests.size() > first) {
-    const Harness::FirstRequest& q = h.first_requests.back();
-    std::printf("  first request after the release: %c, accepted at once %d\n", q.kind, q.accepted);
-    r.expect(q.accepted || q.kind == 'r', std::string("first request after the release (") + q.kind +
-                                              ") not accepted at once");
-  } else {
-    r.expect(false, "no request after the release");
-  }
+  h.run_until(3000, [&] { return !h.pins().main_ctrl.halt; });
+  h.run(1500);
+  check_first(first, "the rollback release");
   h.fault_window = false;
   h.run(150 * 80);
   h.close_vcd();
