@@ -554,6 +554,38 @@ block leaves reset (see `Reset`_). A struct port whose reset value is 0 has ever
      - 0
      - Reset request, level, active high.
 
+Port timing
+~~~~~~~~~~~
+
+The synthesis constraints (``syn/flm_top.sdc``) time the block at 80 MHz, a cycle of
+12.5 ns. The logic outside the block is taken to be registered on ``clk_i`` and to use
+the port budgets below. An integrating system must meet them.
+
+.. list-table:: Port budgets outside the block
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Ports
+     - Budget
+   * - Every synchronous input
+     - Arrives at most 3.75 ns (30 % of the cycle) after the clock edge.
+   * - Every output
+     - Needs at most 3.75 ns (30 % of the cycle) to its receiving register.
+   * - ``tcm_mem_rsp_i``, ``chk_tcm_mem_rsp_i``
+     - Arrive at most 8.0 ns after the clock edge (macro clock to output and read mux).
+   * - ``tcm_mem_req_o``, ``chk_tcm_mem_req_o``
+     - Need at most 2.5 ns to the macro (setup and bank decode).
+   * - ``rst_ni``, ``can_rxd_i``, ``irq_i``
+     - Asynchronous, not timed.
+
+The TCM read data passes through the block without a register. ``tcm_mem_rsp_i.rdata``
+reaches ``main_tcm_rsp_o.rdata`` through the tap's forwarding mux only, and in split mode
+``chk_tcm_mem_rsp_i.rdata`` reaches ``chk_tcm_rsp_o.rdata`` through one mux. The macro takes
+up to 8.0 ns, so each half must capture its load data within the output budget of 3.75 ns.
+This is the timing requirement of the TCM port on the integrating system. The checker copy's
+TX also reaches ``can_txd_o`` through one gate, with at most 2.5 ns inside the block, so
+that the transmit delay at the pin stays exactly 2 clocks.
+
 Reset
 -----
 
@@ -564,16 +596,17 @@ While ``rst_ni`` is 0 every output has its reset value and no port accepts a tra
 block leaves reset at the second rising edge of ``clk_i`` at which ``rst_ni`` is 1. We call
 the cycle after that edge R0, the first cycle out of reset. Then:
 
-- ``apb_rsp_o.pready`` is 1 from R0. An APB access whose access phase falls before R0 gets
-  wait states and completes in R0 or later. An access whose setup phase is in R0 completes
-  normally.
+- ``apb_rsp_o.pready`` is 1 from R0 and 0 before (see `Registers`_). An APB access whose
+  access phase falls before R0 gets wait states and completes in R0 or later. An access
+  whose setup phase is in R0 completes normally.
 - ``main_rst_no`` rises in R0+1 and ``chk_rst_no`` exactly STAGGER cycles later. ``halt``
   is 0 when each half leaves reset, so both halves fetch from their reset vector.
 - ``main_can_ctl_o.reset`` falls in R0, and ``chk_can_ctl_o.reset`` STAGGER cycles later.
 - The main's AXI4 and TCM ports accept requests from R0, so the first request of the main
   half after its reset is accepted at once.
 - The system AXI4 master and the TCM macro ports are idle until the main half issues
-  requests. ``axi_req_o.b_ready`` and ``axi_req_o.r_ready`` are 1 from R0.
+  requests. ``axi_req_o.b_ready`` is 1 from R0, and ``axi_req_o.r_ready`` follows the
+  main's ``r_ready`` (see `Reads`_).
 - The mode is fail-silent lockstep.
 - The slot check starts in R0 and ends within 128 cycles (see `Slot check`_).
 
@@ -651,10 +684,17 @@ pulses ``snap_ack`` for one cycle. At the boundary:
 - a request of a younger instruction may be presented and waiting unaccepted, with its valid
   at 1 (a write stalled by a full buffer, a held read). It belongs to the next interval.
 
-A request accepted in the ``snap_ack`` cycle belongs to the closing interval, so a core must
-not present a younger instruction's request in that cycle. The cycle of the main's
-``snap_ack`` is the interval boundary for the whole block: the undo log's snapshot mark and
-the commit buffer's interval tag both switch in it.
+A request accepted in the ``snap_ack`` cycle belongs to the closing interval. A core never
+presents a new request in that cycle. The cycle of the main's ``snap_ack`` is the interval
+boundary for the whole block, and the undo log's snapshot mark and the commit buffer's
+interval tag both switch in it.
+
+An ordinary read of a younger instruction that was already waiting at the boundary
+(``ar_valid`` at 1, outside the side-effecting windows) may be accepted in the ``snap_ack``
+cycle. A read has no effect that a rollback must undo, so such a read is simply executed
+again after a rollback to that checkpoint, and it does not matter which interval it is
+counted in. In rollback mode a waiting write or side-effecting read cannot be accepted in
+the ``snap_ack`` cycle, because it waits for a commit.
 
 The core copies into its shadow the architectural state that follows every older
 instruction, including the results of requests accepted in the ``snap_ack`` cycle. After
@@ -676,10 +716,10 @@ Restore stream
 
 The block drives ``restore_valid``, ``restore_data`` and ``restore_last`` only while the
 half is halted after a half reset. Word i is state word i, in the layout of the checkpoint
-stream, and ``restore_last`` is 1 on word N-1. The core takes a word when
-``restore_valid`` and ``restore_ready`` are both 1. A new stream that starts before
-``restore_last`` replaces a partial one. After ``restore_last`` the state is complete, and
-the core restarts from it at the release. The checker receives the same stream STAGGER
+stream, and ``restore_last`` is 1 on word N-1. The core takes a word when ``restore_valid``
+and ``restore_ready`` are both 1. A new stream replaces the earlier one, whether that was
+partial or complete. After ``restore_last`` the state is complete, and the core restarts
+from the last complete stream at the release. The checker receives the same stream STAGGER
 cycles later and its ``restore_ready`` is compared.
 
 TCM port
@@ -772,7 +812,8 @@ after the commit at the earliest. Release order is also AW order on ``axi_req_o`
 beats follow their AW order, as AXI4 requires. A released write is not waited for before
 the next one is released. B responses from the bus are absorbed (``axi_req_o.b_ready`` is
 1 out of reset). A B response other than OKAY raises the informational fault
-IRQ_BUS_ERR and is not reported to the core.
+IRQ_BUS_ERR, which fault collection sees in the cycle after the bus B, and is not reported
+to the core.
 
 A rollback drops every write of an uncommitted interval from the cycle it starts. Released
 writes keep draining.
@@ -780,11 +821,11 @@ writes keep draining.
 Error bursts
 ~~~~~~~~~~~~
 
-In both lockstep modes a write of more than 16 beats (AWLEN > 15) is accepted, its beats
-are taken and discarded, and it is answered SLVERR in its place in the B order. It takes
-no buffer room and never reaches the bus or the CAN copies. In rollback mode a read burst
-(ARLEN > 0) that starts in a side-effecting window is answered with ARLEN+1 SLVERR beats,
-the last with ``last`` = 1, and never reaches the bus.
+In both lockstep modes a write of more than 16 beats (AWLEN > 15) is accepted, its beats are
+taken and discarded, and it is answered SLVERR in its place in the B order. It takes a
+command entry but no beat space, and it never reaches the bus or the CAN copies. In rollback
+mode a read burst (ARLEN > 0) that starts in a side-effecting window is answered with
+ARLEN+1 SLVERR beats, the last with ``last`` = 1, and never reaches the bus.
 
 Reads
 ~~~~~
@@ -794,7 +835,12 @@ return to the main unchanged, in arrival order. Latency and the number of outsta
 are the buffer's choice, and ``ar_ready`` may be 0 while its limit is reached. There are two
 exceptions, a read to a page with a held write and a side-effecting read. A held read stays
 presented at the main's port with ``ar_ready`` = 0. Reads behind it wait too, because AXI4
-presents one AR at a time.
+presents one AR at a time. While any write waits for its B response from the bus, a read
+is decided in its second cycle at the port, so ``ar_ready`` is 0 in the first cycle in which
+an AR is presented.
+
+``axi_req_o.r_ready`` is the main's ``r_ready`` passed through, except that it is 1 while a
+response is discarded (see `Reads after a rollback`_).
 
 Page ordering
 ~~~~~~~~~~~~~
@@ -829,17 +875,19 @@ the main unless a rollback has started since the acceptance. The device sees the
 exactly once, even when a rollback or a fatal fault follows at any point.
 
 The record lives until a checkpoint commits whose snapshot came after the read was
-answered to the core. A rollback while the record lives restores a checkpoint from before
-that answer, so the core will present the same read again. Then:
+answered to the main. Any rollback while the record lives restores a checkpoint from before
+that answer, so the core will present the same read again, and the record becomes
+*pending*. Then:
 
-- the record is *pending*, and the first single-beat read from the main to the recorded
-  address is answered from it (RDATA and RRESP from the record, RID from the new AR,
-  ``last`` = 1) and is not sent to the bus. It needs no new checkpoint, and it waits until
-  the record is filled if the bus has not answered yet. A side-effecting read to another
-  address ends the pending state and is handled as a new side-effecting read,
-- ``main_irq_o`` is 0 from the cycle after the rollback start until that answer has been
-  accepted by the main, so that no interrupt can divert the re-executed path before the
-  read (the checker sees the same mask STAGGER cycles later),
+- the first single-beat read from the main to the recorded address is answered from it
+  (RDATA and RRESP from the record, RID from the new AR, ``last`` = 1) and is not sent to
+  the bus. It needs no new checkpoint, and it waits until the record is filled if the bus
+  has not answered yet. A side-effecting read to another address drops the record and is
+  handled as a new side-effecting read,
+- ``main_irq_o`` is 0 from the cycle after the rollback start (S+1) up to and including the
+  cycle in which the main accepts the answer from the record, so that no interrupt can
+  divert the re-executed path before the read (the checker sees the same mask STAGGER
+  cycles later),
 - the record is kept across every commit until that answer, and then lives until a
   checkpoint whose snapshot followed the answer commits.
 
@@ -854,9 +902,11 @@ Outstanding reads are not waited for at a rollback. Every read accepted from the
 the rollback start has its response discarded, whenever it arrives, and neither half ever
 sees it. The buffer counts such reads per ID and discards that many responses of each ID,
 which the AXI4 ordering within one ID makes safe. The only exception is a side-effecting
-read, whose response fills its record. From the rollback start until the release no new
-response is presented to either half, and a response already presented stays until it is
-accepted or the half reset is asserted.
+read, whose response fills its record. From the rollback start until the release no
+response is presented to either half. A B or R already presented to the main is withdrawn
+in cycle S. This is a deliberate exception to the AXI4 rule that a valid stays until it is
+accepted, taken because the halves are no longer trusted and are reset a few cycles
+later.
 
 The system master at a rollback or fatal fault
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -879,9 +929,10 @@ are no side-effecting windows.
 Split mode
 ~~~~~~~~~~
 
-The buffer is a pass-through in both directions, with latency of its choice and AXI4
-order kept. Bus B responses, including errors, reach the main. There is no write hold, no
-burst limit and no page rule. The CAN window stays decoded on the main's path.
+The buffer is a pass-through in both directions, with latency of its choice and AXI4 order
+kept. Bus B responses, including errors, reach the main one cycle after the bus B. There is
+no write hold, no burst limit and no page rule. The CAN window stays decoded on the main's
+path.
 
 CAN register window
 ~~~~~~~~~~~~~~~~~~~
@@ -943,7 +994,8 @@ Triggers
 A checkpoint is requested by any of:
 
 - the checkpoint timer, which counts cycles since the last commit, rollback release or
-  mode change and fires when it reaches CKPT_TIMER (0 turns it off),
+  mode change and fires once when the count reaches CKPT_TIMER (0 turns it off). A write
+  that takes CKPT_TIMER from 0 to a non-zero value starts the count at the write,
 - 768 or more live log entries,
 - a read held by the page rule while a write of an uncommitted interval holds its page,
 - a side-effecting read waiting at the main's port, until a checkpoint whose ``snap_ack``
@@ -953,9 +1005,11 @@ A checkpoint is requested by any of:
 - a write of 1 to CKPT_REQ bit 0,
 - a mode change.
 
-Checkpoints are taken in both lockstep modes. In split mode only a mode-change checkpoint
-is taken. A trigger that arrives while a checkpoint is in progress, or during a rollback,
-is remembered and starts the next checkpoint after the current one commits or the
+Checkpoints are taken in both lockstep modes. In split mode only a mode-change checkpoint is
+taken. A timer or software trigger that arrives while a checkpoint is in progress but before
+its ``snap_ack`` is served by that checkpoint. If a rollback abandons that checkpoint, the
+software request is not repeated. A trigger that arrives after the ``snap_ack``, or during a
+rollback, is remembered and starts the next checkpoint after the current one commits or the
 rollback releases. The level triggers (log, buffer, held reads) stay raised only while a
 commit would help, so that they cannot start checkpoint after checkpoint while committed
 writes drain. After reset no checkpoint starts before the slot check has ended.
@@ -967,8 +1021,8 @@ Sequence
    The checkpoint takes the next 32-bit checkpoint sequence number in this cycle, and a
    number taken by a checkpoint that is later abandoned is not reused. The target is the
    slot that does not hold the newest committed checkpoint.
-2. At the main's ``snap_ack`` the interval closes, and the target's STATUS valid bit
-   clears.
+2. At the main's ``snap_ack`` the interval closes. The target's STATUS valid bit clears
+   one cycle later.
 3. The main's stream is written word by word into the target slot as it is accepted. The
    checker's stream is compared two cycles later in the checkpoint slice. The self-test runs
    meanwhile (see `Self-test`_).
@@ -1064,7 +1118,8 @@ cycles of R0. The next checkpoint sequence number is the newest valid slot's plu
 the first checkpoint goes to the other slot. With no valid slot, the sequence restarts at
 1 in slot 0. Every invalid slot counts once in CNT_TORN and raises IRQ_TORN. A slot with at
 least one corrected word counts once in CNT_CORRECTED. A rollback checks both slots in the
-same way and counts them by the same rules.
+same way and counts them by the same rules, once per slot. A rescan of the other slot after
+a fallback counts nothing more.
 
 Reset leaves the block in fail-silent mode, and rollback mode can only be entered at a
 committed checkpoint, so a rollback never restores a checkpoint from before a reset.
@@ -1140,7 +1195,10 @@ Fault classes
        and IRQ_CAN.
    * - Mismatch in fail-silent mode
      - fatal
-     - CAUSE_MISMATCH, or CAUSE_CAN_FAILSILENT when a guardian disagreed in that cycle.
+     - CAUSE_MISMATCH.
+   * - Guardian disagreement in fail-silent mode
+     - fatal
+     - CAUSE_CAN_FAILSILENT, the guardian's flag and IRQ_CAN.
    * - Mismatch after the rollback re-armed the comparator
      - fatal
      - CAUSE_RB_MISMATCH.
@@ -1178,7 +1236,21 @@ A fatal fault, in the cycle after fault collection sees it:
 - latches FAULT_CAUSE and raises IRQ_FATAL.
 
 After the first fatal fault no further fault events are taken. When several fatal causes
-arise in the same cycle, FAULT_CAUSE holds the one with the highest code.
+arise in the same cycle, FAULT_CAUSE holds the first of this list that applies:
+
+1. CAUSE_CAN_FAILSILENT,
+2. CAUSE_MISMATCH,
+3. CAUSE_RB_MISMATCH,
+4. CAUSE_LOG_UE,
+5. CAUSE_NO_SLOT,
+6. CAUSE_FTTI,
+7. CAUSE_SELFTEST,
+8. CAUSE_CAN_REPEAT,
+9. CAUSE_RB_REPEAT.
+
+A guardian disagreement in cycle D is seen by fault collection in D+2, the same cycle as
+the CAN slice flag of that disagreement, so its ``err_o`` edge is in D+3. In fail-silent
+mode the two come together and the cause is CAUSE_CAN_FAILSILENT.
 
 Error pin
 ~~~~~~~~~
@@ -1268,9 +1340,10 @@ collection sees the fault (S = D+2 for a mismatch). The sequence is:
    * - S
      - The rollback starts. A checkpoint in progress is abandoned. The tap and the commit
        buffer accept nothing from the halves. Writes of uncommitted intervals are dropped.
-       No new response goes to either half.
+       No response goes to either half, and a B or R already presented to the main is
+       withdrawn.
    * - S+1
-     - ``err_o`` inverts (D+3). ``main_irq_o`` goes to 0 if a read record is pending.
+     - ``err_o`` inverts (D+3). ``main_irq_o`` goes to 0 if a read record lives.
    * - S+8
      - ``main_rst_no`` and ``chk_rst_no`` are asserted together, ``halt`` = 1 to both.
    * - after S+8
@@ -1311,19 +1384,29 @@ The budget is measured from ``err_o``'s first edge (D+3) to the cycle in which t
 Slot choice
 ~~~~~~~~~~~
 
-The *candidate* is the newer of the slots whose two sequence copies agree. The replay runs
-down to the candidate's mark. If the candidate is valid it is restored. If it is not, the
-other slot is used only if it is valid and its mark lies within the live log (from base to
-next). The replay then continues down to that mark. That is possible only when the
-candidate was never committed, because every commit moves base past the older slot's
-mark, and that interval's writes have already left and must not leave twice. A committed
-slot with an uncorrectable word therefore cannot be restored, and with no usable slot the
-rollback is fatal (CAUSE_NO_SLOT). A single upset in a committed slot is corrected, so
-that case needs two upsets in one word. Without upsets the candidate of a rollback is
-always the last committed checkpoint, because header word 1 is the commit and the slot in
-progress keeps its older header until then. A torn write is therefore survived by never
-choosing the slot in progress, and a rollback whose candidate is invalid ends in
-CAUSE_NO_SLOT in practice, because the other slot's mark lies below base.
+The *candidate* is the newer of the slots whose two sequence copies agree. A header word
+with an uncorrectable error counts as not agreeing. The replay runs down to the candidate's
+mark while both slots are checked. If the candidate is valid it is restored.
+
+If the candidate is not valid, the block falls back to the other slot only when the
+candidate is not the committed checkpoint (the newest slot that was valid before the
+rollback) and the other slot's sequence copies agree. The other slot is then checked and
+streamed, and the replay continues down to its mark. A committed candidate never falls
+back, because its commit moved base past the older slot's mark and released that
+interval's writes, which must not leave twice. With no usable slot the rollback is fatal
+(CAUSE_NO_SLOT). A single upset in a committed slot is corrected, so that case needs two
+upsets in one word.
+
+Without upsets the candidate of a rollback is always the last committed checkpoint, because
+header word 1 is the commit and the slot in progress keeps its older header until then. A
+torn write is therefore survived by never choosing the slot in progress. The fallback
+serves a candidate that was never committed but whose header agrees, such as stale
+content from before power-up.
+
+The restore stream runs while the slot is checked, but its last word is presented only
+once the check has ended. On a fallback the failed slot's stream is completed and then
+replaced by the other slot's full stream. The halves are released only after the stream
+of a good slot, and with no usable slot the last word is never presented.
 
 Second fault and repeats
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1400,14 +1483,14 @@ handled in the old mode. The other changes switch later, as the table gives.
    * - Split to lockstep
      - Main-only mode-change checkpoint, halves halted. After the commit the block waits
        until every CAN channel is idle (11 recessive bits), for at most ENTRY_TIMEOUT
-       cycles. Then it asserts both half resets, pulses ``restart`` on every channel of both
+       cycles. Then it asserts both half resets, pulses ``reset`` on every channel of both
        CAN copies (the checker STAGGER cycles later), clears the comparator pipeline and
        the guardians' compare and flag state, sets base and next of the log to the
        checkpoint's mark, restores both halves from the committed slot, and releases them.
        The effective mode changes when the half resets are asserted.
 
 On ENTRY_TIMEOUT expiry lockstep is entered anyway, and every channel that is not idle
-enters Held (recessive until bus idle, then restart and re-arm). While the block waits,
+enters Held (recessive until bus idle, then Armed without a restart). While the block waits,
 the guardians stay in Split, so a frame on the bus finishes undisturbed.
 
 A mode change in fatal state never happens. A mismatch while the halves are halted for a
@@ -1422,14 +1505,37 @@ copy's TX by STAGGER flops and compares it with the checker copy's TX every cloc
 Bit timing
 ~~~~~~~~~~
 
-Each channel has its own bit timing from CAN_BTc, on ``can_rxd_i`` after the two-flop
-synchronizer. A time quantum is BRP+1 clocks, and a bit is 1 + (PROP+1) + (PHASE1+1) +
-(PHASE2+1) quanta with the sample point at the end of phase segment 1. Hard
-synchronization, resynchronization by at most SJW+1 quanta, and the use of
-recessive-to-dominant edges follow ISO 11898-1 for classical CAN. The channel's *bit
-boundary* is the first clock of a synchronization segment in this timing. The bus is idle
-after 11 consecutive recessive bits. The bit timing and the idle tracking run from reset
-and through every mode change.
+Each channel has its own bit timing from CAN_BTc. A time quantum is BRP+1 clocks, and a
+bit is 1 + (PROP+1) + (PHASE1+1) + (PHASE2+1) quanta with the sample point at the end of
+phase segment 1. The timing follows the controller copies as they transmit, as seen at
+``can_txd_o``. It receives ``can_rxd_i`` after the two-flop synchronizer and STAGGER more
+cycles, which is the RX that the checker copy sees. The channel's *bit boundary* is the
+first clock of a synchronization segment in this timing.
+
+Synchronization follows ISO 11898-1 for classical CAN, with these rules:
+
+- While the bus is idle, the delayed main TX turning dominant in Split or Armed
+  hard-synchronizes the timing, so the first dominant clock on ``can_txd_o`` is the first
+  clock of a bit.
+- While the bus is idle, a recessive-to-dominant edge on the delayed RX that comes first
+  hard-synchronizes the timing, and the bit starts in the next clock.
+- Resynchronization moves the timing by at most SJW+1 quanta. A late edge (positive phase
+  error) is ignored while ``can_txd_o`` was dominant in the previous clock, and from the
+  copies' own start of frame until 7 consecutive recessive bits have been sampled, which
+  is the end of the ACK delimiter.
+
+These exceptions keep the bit boundaries on those of the transmitting copies. Without
+them the channel would resynchronize on its own edges, which come back late by the loop
+delay, and on the ACK of other nodes, and a flag could start inside the bit that disagreed.
+
+The bus is idle after 11 consecutive recessive bits sampled in this timing. Because the RX
+is delayed, idle is seen STAGGER cycles later than a count on the synchronized
+``can_rxd_i`` would give. The bit timing and the idle tracking run from reset and through
+every mode change.
+
+The loop delay from ``can_txd_o`` to ``can_rxd_i``, plus 2 cycles of synchronizer, plus
+STAGGER, must be shorter than the synchronization and propagation segments together. The
+testbench has 12 clocks in total against 40 at 1 Mbit/s.
 
 .. list-table:: Bit-rate settings used by the tests (PROP 6, PHASE1 3, PHASE2 3, 16 quanta)
    :header-rows: 1
@@ -1475,7 +1581,8 @@ States
      - eight bit times, to Held
    * - Held
      - recessive
-     - bus idle, then both copies restarted and Armed (never in fail-silent or fatal)
+     - bus idle, to Armed. After a disagreement both copies are restarted first (never in
+       fail-silent or fatal).
 
 Only an Armed channel detects disagreements. In Armed, ``can_txd_o`` in cycle t is
 ``main_can_tx_i`` of cycle t-2 OR ``chk_can_tx_i`` of cycle t. A disagreement is a cycle in
@@ -1485,8 +1592,17 @@ exactly 2 clocks of delay from the main copy's TX.
 
 After a disagreement in cycle D the channel is Blocked from D+1. The flag starts at the
 first bit boundary B with B > D: ``can_txd_o`` is dominant from cycle B for six bit times,
-then recessive. This holds at 125 kbit/s, 500 kbit/s and 1 Mbit/s. A disagreement on the
-last bit of an end of frame flags from the first bit of the intermission.
+then recessive. This holds at 125 kbit/s, 500 kbit/s and 1 Mbit/s.
+
+While the copies transmit, a bit boundary is the cycle in which a bit start of
+``main_can_tx_i`` reaches ``can_txd_o``, STAGGER cycles after it. A copy sends a wrong bit
+from its bit start, so D is itself a bit boundary and the flag starts exactly one bit time
+after D. A disagreement on the last bit of an end of frame flags from the first bit of the
+intermission. If only the checker copy starts a frame, the timing is not synchronized to it,
+and the flag starts within one bit time of D.
+
+After ``rst_ni`` every channel is Held and is Armed at the first bus idle, without a
+restart.
 
 Recovery
 ~~~~~~~~
@@ -1494,9 +1610,10 @@ Recovery
 In rollback mode a disagreement is the CAN slice mismatch of that cycle and starts a
 rollback (see `Fault classes`_). The channel is masked out of the comparator from D+1. In
 Held, at bus idle, the guardian pulses ``main_can_ctl_o.restart`` for that channel (the
-checker copy gets it STAGGER cycles later), re-arms in the next cycle and removes the mask.
-The controller configuration is kept, and the next frame goes out clean. A second
-disagreement on the same channel within FTTI cycles of the first is fatal.
+checker copy gets it STAGGER cycles later). The channel is Armed, and the mask removed,
+STAGGER+2 cycles after that pulse, once both copies have restarted. The controller
+configuration is kept, and the next frame goes out clean. A second disagreement on the same
+channel within FTTI cycles of the first is fatal.
 
 A rollback caused elsewhere does not disturb frames on which both copies agree. The copies
 are not rolled back.
@@ -1508,7 +1625,9 @@ restarted.
 
 On a lockstep entry the compare and flag state of every channel is cleared and the channel
 is Armed from the release, because the bit timing has kept running and the entry waited for
-bus idle. A flipped main TX bit in the first bit after the entry is gated and flagged.
+bus idle. A flipped main TX bit in the first bit after the entry is gated and flagged. A
+channel that was put in Held by the entry (bus busy or stuck at ENTRY_TIMEOUT) is Armed at
+bus idle without a restart pulse, because both copies were reset at the entry.
 
 Self-test
 ---------
@@ -1522,22 +1641,25 @@ response is checked at its latency: the slice flag two cycles after the injectio
 the pin path quiet, and the guardian detector on its clock. The injection never reaches
 the halves, ``can_txd_o``, a guardian flag, ``err_o`` or a counter.
 
-A real divergence in the same cycle as an injection still reaches ``err_o`` at D+3,
-because fault collection uses per-group flags with the injected bit masked out, and a
-missing expected flag is a miss. For a CAN channel that is masked or not Armed the
-detector is observed before the mask and state gating, and the expected value is the
-inverse of the uninjected comparison of that bit, so a recovering channel never causes a
-miss. A miss is fatal (CAUSE_SELFTEST) and the checkpoint does not commit.
+A real divergence in the same cycle as an injection still reaches ``err_o`` at D+3, because
+fault collection uses per-group flags with the injected bit masked out, and a missing
+expected flag is a miss. An injection into a masked CAN channel does not reach the CAN slice
+flags. For a CAN channel that is masked or not Armed the detector is observed before the
+mask and state gating, and the expected value is the inverse of the uninjected comparison of
+that bit, so a recovering channel never causes a miss. A miss is fatal (CAUSE_SELFTEST) and
+the checkpoint does not commit.
 
 Registers
 ---------
 
-The registers are on APB4 with zero wait states. Every access completes in its first
-access cycle. ``pstrb`` selects the bytes written, and a KEY or MODE write is decoded from
-the data after masking with ``pstrb``. ``pprot`` is ignored.
-``pslverr`` is 1, and a write has no effect, for an unmapped offset, for a write to a
-read-only register, for a configuration write while configuration is closed or locked,
-and for a MODE write of the value 3. Unmapped offsets and reserved bits read 0.
+The registers are on APB4 with zero wait states. Every access completes in its first access
+cycle. ``prdata`` and ``pslverr`` are combinational in the access phase and 0 outside it.
+While the block is in reset ``pready``, ``prdata`` and ``pslverr`` are 0. ``pstrb`` selects
+the bytes written, and a KEY or MODE write is decoded from the data after masking with
+``pstrb``. ``pprot`` is ignored. ``pslverr`` is 1, and a write has no effect, for an
+unmapped offset, for a write to a read-only register, for a configuration write while
+configuration is closed or locked, and for a MODE write of the value 3. Unmapped offsets and
+reserved bits read 0.
 
 Writing KEY_OPEN (0xA5C35A3C) to KEY opens configuration writes. Writing KEY_LOCK
 (0x4C4F434B) closes and locks them until reset. Any other value written to KEY closes them.
@@ -1572,7 +1694,7 @@ IRQ_LOCKED_WR.
      - CKPT_TIMER
      - config
      - 0
-     - Cycles between checkpoints, 0 is off.
+     - Cycles between checkpoints, 0 is off (see `Triggers`_).
    * - 0x010
      - CKPT_REQ
      - W
@@ -1680,8 +1802,8 @@ Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. Any write clears a cou
 hardware increment in the same cycle as the write is applied after the clear, so the
 counter then reads 1. An IRQ_STATUS bit whose event comes in the cycle of a W1C write that
 clears it stays set. STATUS, SLOTn_SEQ and the slot valid bits change at the slot check
-after reset, at every ``snap_ack`` (the target's valid bit clears), at every commit and
-at every slot check of a rollback. The FAULT_CAUSE codes are:
+after reset, one cycle after every ``snap_ack`` (the target's valid bit clears), at every
+commit and at every slot check of a rollback. The FAULT_CAUSE codes are:
 
 .. list-table:: Fatal causes
    :header-rows: 1
@@ -1754,13 +1876,19 @@ order is stated to be free.
      - It belongs to the closing interval, and its beats were all accepted by then.
    * - AW waiting unaccepted at ``snap_ack`` (full buffer)
      - It belongs to the next interval and is accepted once the commit frees room.
+   * - Ordinary read waiting at the boundary, accepted in the ``snap_ack`` cycle
+     - Allowed. After a rollback to that checkpoint the read is executed again.
    * - Commit and mismatch detected in one cycle
      - The commit stands. A rollback restores the new checkpoint.
    * - Mismatch detected before the commit cycle
      - The checkpoint is abandoned and its slot left torn. The rollback restores the
        previous committed checkpoint.
-   * - Trigger during a checkpoint
+   * - Timer or software trigger during a checkpoint, before its ``snap_ack``
+     - Served by that checkpoint.
+   * - Trigger during a checkpoint, after its ``snap_ack``
      - Merged into the next checkpoint, which starts after this one commits.
+   * - Software request whose checkpoint is abandoned by a rollback
+     - The request is not repeated.
    * - Trigger during a rollback
      - Served by a checkpoint after the release.
    * - Two triggers in one cycle
@@ -1782,6 +1910,10 @@ order is stated to be free.
        discarded.
    * - Bus response and rollback start in one cycle
      - The response is discarded (or fills the record).
+   * - B or R presented to the main at the rollback start
+     - Withdrawn in cycle S, before the main accepts it.
+   * - Side-effecting read to another address while a record is pending
+     - The record is dropped, and the read is handled as a new side-effecting read.
    * - Two writes to one address in one interval
      - Both are released, in acceptance order.
    * - Write and CAN window write
@@ -1796,7 +1928,8 @@ order is stated to be free.
      - Pending, served by a checkpoint after the release.
    * - Lockstep entry and a frame on the bus
      - The entry waits for bus idle on every channel, at most ENTRY_TIMEOUT cycles. The
-       frame finishes undisturbed. On expiry the busy channels enter Held.
+       frame finishes undisturbed. On expiry the busy channels enter Held and are Armed
+       at bus idle without a restart.
    * - Mismatch during a self-test injection
      - Reaches ``err_o`` at D+3. The injection is not reported.
    * - Second mismatch before the re-arm
@@ -1804,7 +1937,12 @@ order is stated to be free.
    * - Second mismatch after the re-arm
      - Fatal, ``err_o`` edge at its D+3.
    * - Guardian disagreement and CAN slice mismatch of one cycle
-     - One event.
+     - One event, seen by fault collection in D+2. In fail-silent mode the cause is
+       CAUSE_CAN_FAILSILENT.
+   * - Several fatal causes in one cycle
+     - FAULT_CAUSE takes the first in the order given under `Fault classes`_.
+   * - Self-test injection into a masked CAN channel
+     - Observed before the mask. It does not reach the CAN slice flags.
    * - Reset during a checkpoint
      - The slot in progress is torn. The slot check after reset counts it and uses the other
        slot.
@@ -1819,8 +1957,8 @@ Protocol models
 
 Two Rumur models check the ordering rules of this document at small sizes. They are
 ``dv/model/interval.m`` and ``dv/model/tap.m``, and ``make model`` runs both. Their sizes
-and what they leave out are listed in the verification notes. Every counterexample they
-produced is a directed test.
+and what they leave out are listed in the verification notes, together with the test
+that covers each counterexample they produced.
 
 The interval model runs the rollback mode as messages between the main half, the tap and
 log, the commit buffer, the bus and device, the checkpoint controller and the rollback

@@ -46,8 +46,9 @@ The models leave out the following, which the tests cover instead:
 Directed tests from the models
 ------------------------------
 
-Each counterexample that a model produced, on the design or on a weakened copy of it, is a
-directed test.
+Each counterexample that a model produced, on the design or on a weakened copy of it, is
+listed below with the test that covers it. Where only random traffic reaches the case, the
+table says so, and "none yet" marks a case that no test covers.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -59,33 +60,36 @@ directed test.
    * - Full buffer whose writes are all committed and draining against a slow bus. No
        further checkpoint may start until an uncommitted write waits.
      - interval
-     - ``dv/top`` checkpoint count with a full, draining buffer
+     - ``dv/unit/commit_buf`` (full buffer of committed writes requests no checkpoint)
    * - Side-effecting read accepted while a checkpoint snapped before it is in progress.
        That checkpoint commits after the answer, then a mismatch. The device sees one read.
      - interval
-     - ``dv/top`` read record across a commit
+     - ``dv/unit/commit_buf`` (record outlives a commit whose snapshot came before the
+       answer)
    * - Side-effecting read after two held writes. The device sees the read after both
        writes have completed.
      - interval
-     - ``dv/top`` side-effecting read ordering
+     - none yet
    * - Rollback while a record waits for its re-executed read, with an interrupt raised.
        The halves see no interrupt until the read is answered.
      - interval
-     - ``dv/top`` interrupt mask after rollback
+     - ``dv/unit/commit_buf`` (interrupt mask from the cycle after the rollback start),
+       ``top/irq_rollback``
    * - Rollback with uncommitted writes held. None of them reaches the bus.
      - interval
-     - ``dv/top`` rollback drops held writes
+     - ``dv/unit/commit_buf`` (commit and rollback at every offset, rollback at every
+       cycle around a commit)
    * - Snapshot acknowledged one cycle after a store whose log append is still in flight,
        then a rollback to it.
      - interval, tap
-     - ``dv/unit/tcm_log`` mark with stores in flight
+     - ``dv/unit/tcm_log`` (snapshot offsets), ``top/high_water``
    * - Log at 1,023 live entries with stores in flight.
      - tap
-     - ``dv/unit/tcm_log`` full log in flight
+     - ``dv/unit/tcm_log`` (full log)
    * - Two partial stores to one doubleword in back-to-back cycles, then a load.
      - tap
-     - ``dv/unit/tcm_log`` forwarded merge
+     - ``dv/unit/tcm_log`` random traffic on a few hot doublewords with partial strobes
    * - Rollback one cycle after a store was accepted, so its append is still in the tap
        when the rollback starts.
      - tap
-     - ``dv/unit/tcm_log`` rollback with the append stage busy
+     - ``dv/unit/tcm_log`` random rollbacks under traffic
