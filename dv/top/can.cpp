@@ -53,6 +53,7 @@ void CanCopy::clock(uint64_t cycle, int rx, bool restart) {
     sending_ = false;
     tx_ = 1;
     idle_clocks_ = 0;
+    frame_length = 0;
     return;
   }
   if (!sending_) {
@@ -65,6 +66,8 @@ void CanCopy::clock(uint64_t cycle, int rx, bool restart) {
       phase_ = 0;
       flipped_bit_ = false;
       tx_ = bits_[0];
+      frame_start = cycle + 1;
+      frame_length = bits_.size();
     }
     return;
   }

@@ -30,6 +30,10 @@ class CanCopy {
   std::vector<CanFrame> sent, failed;
   int bit_errors = 0;
   void flip_next_bit() { flip_ = true; }
+  // first cycle of the current frame's SOF on this copy's TX, and its length in bits
+  // (0 once a restart has ended the frame)
+  uint64_t frame_start = 0;
+  size_t frame_length = 0;
 
  private:
   struct Job {

@@ -56,7 +56,6 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   }
   for (int i = 0; i < STAGGER; i++) main_tx_hist_.push_back({1, 1, 1, 1});
   bus_.fill(1);
-  last_rxd_.fill(1);
   if (!options.vcd.empty()) vcd_.open(options.vcd, CAN_CHANNELS);
   if (const char* trace = std::getenv("TOP_TRACE")) trace_until_ = std::strtoull(trace, nullptr, 0);
 
@@ -519,32 +518,40 @@ void Harness::watch_can() {
   vcd_.sample(cycle_, txd.data(), rxd.data());
 
   // GUARDIAN
-  // Bit boundaries are taken from the synchronized RXD that the block hands to the copies.
+  // While the copies transmit, the guardian's bit boundary is the main copy's bit
+  // start delayed by STAGGER, so the expected flag start is exact. Otherwise it is
+  // only known to fall within one bit time of the disagreement.
   const auto& main_dly = main_tx_hist_.front();
   for (int c = 0; c < CAN_CHANNELS; c++) {
-    int sync_rx = (out_.main_can_rx >> c) & 1;
-    if (sync_rx == 0 && last_rxd_[c] == 1) last_rxd_fall_[c] = cycle_;
-    last_rxd_[c] = sync_rx;
-    if (!rst_n_) guard_[c] = GuardState{};
-    if (!rst_n_ || !main_rst_n_) continue;
-    uint64_t bit = options_.can_bit_clocks;
-    int gated = main_dly[c] | chk_tx[c];
-    if (mode == MODE_SPLIT) {
-      if (txd[c] != main_dly[c] && ++txd_violations < 5)
-        fail("channel " + std::to_string(c) + ": split-mode TXD is not the main TX delayed by 2");
+    if (!rst_n_) {
+      guard_[c] = GuardState{};
       continue;
     }
+    std::string channel = "channel " + std::to_string(c);
+    uint64_t bit = options_.can_bit_clocks;
+    int gated = main_dly[c] | chk_tx[c];
+    bool main_restart = (main_ctl.restart >> c) & 1;
+    bool chk_restart = (chk_ctl.restart >> c) & 1;
     GuardState& g = guard_[c];
+    if (g.chk_restart_due == cycle_ && !chk_restart)
+      fail(channel + ": chk_can_ctl_o.restart missing STAGGER cycles after the main copy's");
+    if (mode == MODE_SPLIT) {
+      if (txd[c] != main_dly[c] && ++txd_violations < 5)
+        fail(channel + ": split-mode TXD is not the main TX delayed by 2");
+      continue;
+    }
     if (g.state == GuardState::ARMED && main_dly[c] != chk_tx[c]) {
       g.state = GuardState::BLOCKED;
       disagree_cycles[c].push_back(cycle_);
-      uint64_t since = cycle_ - last_rxd_fall_[c];
-      flag_boundaries[c].push_back(last_rxd_fall_[c] + (since / bit + 1) * bit);
+      const CanCopy& copy = main_can[c];
+      uint64_t first = copy.frame_start + STAGGER;
+      bool framed = copy.frame_length && cycle_ >= first && cycle_ < first + copy.frame_length * bit;
+      flag_boundaries[c].push_back(framed ? first + ((cycle_ - first) / bit + 1) * bit : 0);
     }
     switch (g.state) {
       case GuardState::ARMED:
         if (txd[c] != gated && ++txd_violations < 5)
-          fail("channel " + std::to_string(c) + ": armed TXD is not main TX delayed by 2 OR checker TX");
+          fail(channel + ": armed TXD is not main TX delayed by 2 OR checker TX");
         break;
       case GuardState::BLOCKED:
         if (txd[c] == 0) {
@@ -554,12 +561,23 @@ void Harness::watch_can() {
         }
         break;
       case GuardState::FLAG:
-        if (cycle_ >= g.until) g.state = GuardState::AFTER;
+        if (cycle_ >= g.until) {
+          g.state = GuardState::AFTER;
+        } else if (txd[c] != 0) {
+          fail(channel + ": error flag recessive " + std::to_string(cycle_ - (g.until - 6 * bit)) +
+               " cycles after its start, before six bit times");
+          g.state = GuardState::AFTER;
+        }
         break;
       case GuardState::AFTER:
         if (txd[c] == 0 && ++txd_violations < 5)
-          fail("channel " + std::to_string(c) + ": TXD dominant after the error flag, before re-arm");
-        if ((out_.main_can_ctl.restart >> c) & 1) g.state = GuardState::REARM;
+          fail(channel + ": TXD dominant after the error flag, before re-arm");
+        if (main_restart) {
+          if (mode == MODE_FAIL_SILENT) fail(channel + ": copies restarted in fail-silent mode");
+          if (cycle_ < g.until + 8 * bit) fail(channel + ": copies restarted inside the error delimiter");
+          g.chk_restart_due = cycle_ + STAGGER;
+          g.state = GuardState::REARM;
+        }
         break;
       case GuardState::REARM: g.state = GuardState::ARMED; break;
     }

@@ -115,6 +115,7 @@ class Harness {
   bool fault_window = false;
   uint64_t main_retired = 0, main_tcm_stores = 0, main_tcm_stalls = 0;
   size_t main_max_index = 0;
+  // flag_boundaries: expected first flag clock, 0 when the main copy was not transmitting
   std::array<std::vector<uint64_t>, CAN_CHANNELS> disagree_cycles, flag_starts, flag_boundaries;
   int txd_violations = 0;
 
@@ -211,11 +212,10 @@ class Harness {
   // CAN pins
   std::deque<std::array<int, CAN_CHANNELS>> txd_line_, rxd_line_, main_tx_hist_;
   std::array<int, CAN_CHANNELS> bus_{};
-  std::array<uint64_t, CAN_CHANNELS> last_rxd_fall_{};
-  std::array<int, CAN_CHANNELS> last_rxd_{};
   struct GuardState {
     enum { ARMED, BLOCKED, FLAG, AFTER, REARM } state = ARMED;
     uint64_t until = 0;
+    uint64_t chk_restart_due = 0;
   };
   std::array<GuardState, CAN_CHANNELS> guard_{};
   PinVcd vcd_;

@@ -592,27 +592,30 @@ static SigrokResult sigrok_pieces(const std::string& vcd, int channel, int bit_c
                         " -A can=fields:warnings 2>/dev/null";
       FILE* pipe = popen(cmd.c_str(), "r");
       int frames = 0, clean = 0;
-      bool ok = false, acked = false;
+      bool ok = false, acked = false, eof = false;
+      // A warning about an EOF comes on the line after it, so the verdict on a frame
+      // waits for that line, which may also be the next frame's start.
       while (pipe && std::fgets(line, sizeof line, pipe)) {
         std::string text(line);
+        bool warning = text.find("must") != std::string::npos;
+        if (eof) {
+          if (ok && acked && !warning) clean++;
+          eof = false;
+          ok = false;
+        }
         if (text.find("Start of frame") != std::string::npos) {
           frames++;
           ok = true;
           acked = false;
-        } else if (text.find("must") != std::string::npos) {
+        } else if (warning) {
           ok = false;
         } else if (text.find("ACK slot: ACK") != std::string::npos) {
           acked = true;
         } else if (text == "can-1: End of frame\n") {
-          // a warning about this EOF comes on the next line
-          int next = std::fgetc(pipe);
-          if (next != EOF) std::ungetc(next, pipe);
-          char peek[256] = "";
-          if (next != EOF && std::fgets(peek, sizeof peek, pipe) && std::strstr(peek, "must")) ok = false;
-          if (ok && acked) clean++;
-          ok = false;
+          eof = true;
         }
       }
+      if (eof && ok && acked) clean++;
       if (!pipe || pclose(pipe) != 0) result.ran = false;
       result.pieces++;
       result.clean += clean;
@@ -659,9 +662,15 @@ static Result test_can_flag(Mode mode, int bit_clocks, bool last_eof_bit, const 
   r.expect(!h.disagree_cycles[0].empty(), "disagreement seen at the guardian inputs");
   r.expect(!h.flag_starts[0].empty(), "guardian error flag on TXD");
   if (!h.flag_starts[0].empty() && !h.flag_boundaries[0].empty()) {
-    int64_t offset = int64_t(h.flag_starts[0][0]) - int64_t(h.flag_boundaries[0][0]);
-    std::printf("  flag start %" PRId64 " cycles after the first bit boundary seen on RXD\n", offset);
-    r.expect(offset >= 0 && offset <= 4, "flag start offset " + std::to_string(offset));
+    uint64_t boundary = h.flag_boundaries[0][0];
+    r.expect(boundary != 0, "the main copy was transmitting at the disagreement");
+    int64_t offset = int64_t(h.flag_starts[0][0]) - int64_t(boundary);
+    int64_t after = int64_t(h.flag_starts[0][0]) - int64_t(h.disagree_cycles[0][0]);
+    std::printf("guardian flag at %d clocks per bit: %" PRId64 " cycles after the disagreement, offset %" PRId64
+                " from the main copy's next bit start plus 2\n",
+                bit_clocks, after, offset);
+    r.expect(boundary && offset == 0, "flag start offset " + std::to_string(offset) + " (expected 0)");
+    r.detail = "flag offset " + std::to_string(offset);
   }
   r.expect(h.txd_violations == 0, "no disagreeing bit on TXD outside the flag");
   if (mode == MODE_ROLLBACK) {
@@ -676,6 +685,45 @@ static Result test_can_flag(Mode mode, int bit_clocks, bool last_eof_bit, const 
   r.expect(decoded.clean == int(h.can_node[0].received.size()),
            "sigrok read " + std::to_string(decoded.clean) + " clean frames, the bus carried " +
                std::to_string(h.can_node[0].received.size()));
+  r.expect(decoded.flagged >= int(h.flag_starts[0].size()),
+           "sigrok flagged " + std::to_string(decoded.flagged) + " pieces for " +
+               std::to_string(h.flag_starts[0].size()) + " guardian flags");
+  r.detail += ", sigrok " + std::to_string(decoded.clean) + " clean and " + std::to_string(decoded.flagged) +
+              " flagged";
+  take_errors(r, h);
+  return r;
+}
+
+// Only the checker copy starts a frame on an idle bus, so the guardian has no
+// frame of the main copy to time the flag by.
+static Result test_can_checker_only() {
+  Result r;
+  Harness h(options_for("basic", "can_chk_only.vcd"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  const int bit = 80;
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  h.chk_can[0].queue(CanFrame{0x0f0, {0x5a}}, h.cycle() + 20 * bit);
+  h.fault_window = true;
+  h.run(200 * bit);
+  h.close_vcd();
+  r.expect(!h.disagree_cycles[0].empty(), "disagreement seen at the guardian inputs");
+  r.expect(!h.flag_starts[0].empty(), "guardian error flag on TXD");
+  if (!h.flag_starts[0].empty() && !h.disagree_cycles[0].empty()) {
+    int64_t after = int64_t(h.flag_starts[0][0]) - int64_t(h.disagree_cycles[0][0]);
+    std::printf("guardian flag with the checker copy alone: %" PRId64 " cycles after the disagreement\n", after);
+    r.expect(after > 0 && after <= bit, "flag " + std::to_string(after) + " cycles after the disagreement");
+    r.detail = "flag after " + std::to_string(after) + " cycles";
+  }
+  r.expect(h.txd_violations == 0, "no disagreeing bit on TXD outside the flag");
+  r.expect(!h.rst_req(), "no escalation");
+  r.expect(((h.read_reg(reg::STATUS) >> 12) & 1) == 1, "channel 0 Armed again");
+  SigrokResult decoded = sigrok_pieces(args.out + "/can_chk_only.vcd", 0, bit);
+  r.expect(decoded.ran, "sigrok-cli ran");
   r.expect(decoded.flagged >= int(h.flag_starts[0].size()),
            "sigrok flagged " + std::to_string(decoded.flagged) + " pieces for " +
                std::to_string(h.flag_starts[0].size()) + " guardian flags");
@@ -1163,7 +1211,15 @@ static Result test_entry_timeout() {
   h.run_until(5000, [&] { return h.commits.size() > commits; });
   r.expect(h.commits.size() > commits, "main-only mode checkpoint committed");
   uint64_t commit = h.commits.empty() ? 0 : h.commits.back().cycle;
-  h.run_until(timeout + 2000, [&] { return h.main_in_reset(); });
+  uint32_t main_ctl_seen = 0, chk_ctl_seen = 0;
+  auto watch_ctl = [&] {
+    main_ctl_seen |= h.pins().main_can_ctl.restart | h.pins().main_can_ctl.reset;
+    chk_ctl_seen |= h.pins().chk_can_ctl.restart | h.pins().chk_can_ctl.reset;
+  };
+  h.run_until(timeout + 2000, [&] {
+    watch_ctl();
+    return h.main_in_reset();
+  });
   uint64_t entry = h.cycle();
   r.expect(h.main_in_reset(), "half resets asserted for the entry");
   int64_t wait = int64_t(entry - commit);
@@ -1172,32 +1228,38 @@ static Result test_entry_timeout() {
   r.expect(wait >= int64_t(timeout) - 2 && wait <= int64_t(timeout) + 64,
            "entry " + std::to_string(wait) + " cycles after the commit (ENTRY_TIMEOUT " + std::to_string(timeout) + ")");
   h.mode = MODE_ROLLBACK;
-  h.run_until(3000, [&] { return !h.main_in_reset() && !h.pins().main_ctrl.halt; });
+  h.run_until(3000, [&] {
+    watch_ctl();
+    return !h.main_in_reset() && !h.pins().main_ctrl.halt;
+  });
+  r.expect(main_ctl_seen == 0xf && chk_ctl_seen == 0xf,
+           "both copies of every channel restarted at the entry (main " + std::to_string(main_ctl_seen) +
+               ", checker " + std::to_string(chk_ctl_seen) + ")");
   h.run(20);
   r.expect((h.read_reg(reg::MODE) & 0x13) == MODE_ROLLBACK, "lockstep with rollback in effect");
   uint32_t status = h.read_reg(reg::STATUS);
   uint32_t armed = (status >> 12) & 0xf;
   r.expect(armed == (0xfu & ~(1u << stuck)), "Armed channels " + std::to_string(armed) + ", expected all but channel 1");
   r.expect((h.read_reg(reg::IRQ_STATUS) >> 8) & 1, "IRQ_MODE_DONE raised");
-  bool recessive = true, restart = false, chk_restart = false;
-  uint64_t restart_cycle = 0, free_cycle = 0;
+  bool recessive = true;
   h.run_until(2000, [&] {
     recessive &= ((h.pins().can_txd >> stuck) & 1) == 1;
     return false;
   });
   r.expect(recessive, "the Held channel keeps TXD recessive");
-  // the bus comes free, and the channel restarts and re-arms after 11 recessive bits
+  // The bus comes free and the channel re-arms after 11 recessive bits. Its copies
+  // were restarted at the entry, so no restart pulse comes now.
   h.bus_stuck[stuck] = false;
-  free_cycle = h.cycle();
+  uint64_t free_cycle = h.cycle();
+  uint32_t main_late = 0, chk_late = 0;
   h.run_until(11 * 80 + 400, [&] {
-    if (!restart && ((h.pins().main_can_ctl.restart >> stuck) & 1)) restart_cycle = h.cycle();
-    restart |= (h.pins().main_can_ctl.restart >> stuck) & 1;
-    chk_restart |= (h.pins().chk_can_ctl.restart >> stuck) & 1;
+    main_late |= h.pins().main_can_ctl.restart | h.pins().main_can_ctl.reset;
+    chk_late |= h.pins().chk_can_ctl.restart | h.pins().chk_can_ctl.reset;
     return false;
   });
-  std::printf("  bus free at %" PRIu64 ", restart at %" PRIu64 "\n", free_cycle, restart_cycle);
-  r.expect(restart && chk_restart, "the Held channel's copies restarted at bus idle (main " +
-                                       std::to_string(restart) + ", checker " + std::to_string(chk_restart) + ")");
+  std::printf("  bus free at %" PRIu64 "\n", free_cycle);
+  r.expect(main_late == 0 && chk_late == 0, "no copy restarted at bus idle (main " + std::to_string(main_late) +
+                                                ", checker " + std::to_string(chk_late) + ")");
   armed = (h.read_reg(reg::STATUS) >> 12) & 0xf;
   r.expect(armed == 0xf, "every channel Armed after bus idle, read " + std::to_string(armed));
   r.expect(h.err_edges.empty(), "no error from the entry");
@@ -1454,6 +1516,7 @@ int main(int argc, char** argv) {
       {"can_125k", [] { return test_can_flag(MODE_ROLLBACK, 640, false, "can_125k.vcd"); }},
       {"can_eof_last_bit", [] { return test_can_flag(MODE_ROLLBACK, 80, true, "can_eof.vcd"); }},
       {"can_failsilent", [] { return test_can_flag(MODE_FAIL_SILENT, 80, false, "can_fs.vcd"); }},
+      {"can_checker_only", test_can_checker_only},
       {"split_to_lockstep", test_split_to_lockstep_frame},
       {"reset_traffic", test_reset_traffic},
       {"selftest", test_selftest},

@@ -6,7 +6,7 @@ TOP_INSNS ?= 100000
 TOP_SLOT0 ?= u_slots.gen_slot[0].u_ram.mem
 TOP_SLOT1 ?= u_slots.gen_slot[1].u_ram.mem
 TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent rollback_full stall \
-  reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent \
+  reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent can_checker_only \
   split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \
   slot_upset_double reset_traffic irq_rollback can_window ar_held_rollback rb_repeat entry_timeout \
   log_ue reset_each
@@ -60,7 +60,7 @@ top-test: top-build
 	for t in $(TOP_TESTS); do \
 	  ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$(TOP_SEED) \
 	    $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") > $(TOP_BUILD)/$$t.txt 2>&1; \
-	  grep -E '^(mismatch-to-pin|rollback with|undo-logging)' $(TOP_BUILD)/$$t.txt; \
+	  grep -E '^(mismatch-to-pin|rollback with|undo-logging|guardian flag)' $(TOP_BUILD)/$$t.txt; \
 	  line=$$(grep "^top/$$t:" $(TOP_BUILD)/$$t.txt | tail -1); \
 	  if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
 	  echo "$$line"; \
