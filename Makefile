@@ -22,6 +22,8 @@ TEST_DIR := $(BUILD)/test
 
 .PHONY: all lint lint-verilator lint-slang elab test unit-tests top-tests model synth mutants \
   mutants-draw clean
+.PHONY: formal
+.PHONY: coverage
 
 all: lint test elab
 
@@ -98,6 +100,23 @@ synth:
 	  exit 1; \
 	fi; \
 	echo "synth: setup WNS $$setup ns at slow corner, hold WNS $$hold ns at fast corner"
+
+# FORMAL
+# Every proof prints one result line. An undecided proof fails like a refuted one.
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_PROOFS) \
+	  | VERILATOR=$(VERILATOR) xargs -P 2 -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal \
+	  | tee $(BUILD)/formal/results.txt; true
+	@test "$$(grep -c ': PASS' $(BUILD)/formal/results.txt)" -eq $(words $(FORMAL_PROOFS))
+
+# COVERAGE
+# The comparator testbench builds for over ten minutes, so it joins only with COVERAGE_ALL=1.
+coverage:
+	TOP_TESTS="$(TOP_TESTS)" TOP_SEED=$(TOP_SEED) TOP_SLOT0='$(TOP_SLOT0)' TOP_SLOT1='$(TOP_SLOT1)' \
+	  SEED=$(SEED) COVERAGE_BUILD=$(BUILD)/coverage scripts/coverage.sh
 
 # MUTANTS
 mutants:
