@@ -110,7 +110,9 @@ module flm_fault
   // would close a combinational loop through the checkpoint controller.
   logic fatal_other;
 
-  assign fatal_other = fatal_any && !(cause_d == CAUSE_SELFTEST);
+  assign fatal_other = (mode_i == MODE_FAIL_SILENT && (gd_event || cmp_event)) ||
+                       (rb_phase_q == RB_ARMED && cmp_event) || log_ue_i || rb_no_slot_i ||
+                       ftti_expired || gd_repeat_i || rb_repeat_i;
 
   assign mismatch_o  = cmp_event;
   assign rb_start_o  = recov_event && !fatal_other;
@@ -223,10 +225,11 @@ module flm_fault
       if (rb_done_i) recovered_q <= 1'b1;
       if (toggle) pin_q <= !pin_q;
 
-      // Stop only where the next pin level is low, so the last level seen is always a full
-      // half period.
-      if (pattern_q == PAT_RECOV && recovered_q && aged && (pin_q == toggle)) begin
+      // Stop at once on a low pin, or with the inversion that takes it low, so the last level
+      // seen is always a full half period.
+      if (pattern_q == PAT_RECOV && recovered_q && aged && (!pin_q || toggle)) begin
         pattern_q <= PAT_IDLE;
+        pin_q <= 1'b0;
       end
     end
   end

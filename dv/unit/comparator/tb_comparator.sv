@@ -68,8 +68,15 @@ module tb_comparator;
 
   function automatic slice_vec_t random_slice(input int unsigned slice);
     slice_vec_t v;
+    v = '0;
     for (int i = 0; i < PadW / 32 + 1; i++) v = {v[PadW-33:0], 32'($urandom)};
     return v & width_mask(slice);
+  endfunction
+
+  // A half in reset drives zeros, except the CAN TX of its controller copies, which stays
+  // recessive because the copies are not reset with the half.
+  function automatic slice_vec_t idle_slice(input int unsigned slice);
+    return slice == int'(SLICE_CAN) ? width_mask(slice) : '0;
   endfunction
 
   // DUT SIGNALS
@@ -350,6 +357,7 @@ module tb_comparator;
   bit rb_begin;
   bit start_before;
   bit mode_done_before;
+  bit gd_seen;  // guardian report as fault collection sees it
 
   // ENVIRONMENT MODELS
   int rb_done_delay;  // 0 leaves the rollback unfinished
@@ -395,29 +403,53 @@ module tb_comparator;
   // just driven. Returns the expected rb_start of this cycle.
   function automatic bit model_cycle(input bit cand_cmp, input bit cand_gd, input bit st_miss_exp);
     flm_cause_e c;
+    bit other;
     bit start;
     bit ftti_exp;
     bit recov;
     bit toggle;
-    c = CAUSE_NONE;
+    bit [15:0] causes;
+    flm_cause_e priority_order[9] = '{
+        CAUSE_CAN_FAILSILENT,
+        CAUSE_MISMATCH,
+        CAUSE_RB_MISMATCH,
+        CAUSE_LOG_UE,
+        CAUSE_NO_SLOT,
+        CAUSE_FTTI,
+        CAUSE_SELFTEST,
+        CAUSE_CAN_REPEAT,
+        CAUSE_RB_REPEAT
+    };
+
+    // Several fatal causes in one cycle report the first of the specification's priority list.
     ftti_exp = m_ftti_run && !rb_done && m_ftti_left == 0;
-    if (m_mode == MODE_FAIL_SILENT && cand_cmp) c = CAUSE_MISMATCH;
-    else if (m_phase == M_ARMED && cand_cmp) c = CAUSE_RB_MISMATCH;
-    else if (log_ue) c = CAUSE_LOG_UE;
-    else if (rb_no_slot) c = CAUSE_NO_SLOT;
-    else if (ftti_exp) c = CAUSE_FTTI;
-    else if (st_miss_exp) c = CAUSE_SELFTEST;
-    else if (gd_repeat) c = CAUSE_CAN_REPEAT;
-    else if (rb_repeat) c = CAUSE_RB_REPEAT;
-    else if (m_mode == MODE_FAIL_SILENT && cand_gd) c = CAUSE_CAN_FAILSILENT;
+    causes = '0;
+    causes[CAUSE_MISMATCH] = m_mode == MODE_FAIL_SILENT && cand_cmp;
+    causes[CAUSE_RB_MISMATCH] = m_phase == M_ARMED && cand_cmp;
+    causes[CAUSE_LOG_UE] = log_ue;
+    causes[CAUSE_NO_SLOT] = rb_no_slot;
+    causes[CAUSE_FTTI] = ftti_exp;
+    causes[CAUSE_SELFTEST] = st_miss_exp;
+    causes[CAUSE_CAN_REPEAT] = gd_repeat;
+    causes[CAUSE_RB_REPEAT] = rb_repeat;
+    causes[CAUSE_CAN_FAILSILENT] = m_mode == MODE_FAIL_SILENT && cand_gd;
+    c = CAUSE_NONE;
+    foreach (priority_order[k]) begin
+      if (c == CAUSE_NONE && causes[priority_order[k]]) c = priority_order[k];
+    end
+
+    // A self-test miss does not hold back a rollback start in the same cycle.
+    other = |(causes & ~(16'(1) << CAUSE_SELFTEST));
     recov = !m_fatal && m_mode == MODE_ROLLBACK && m_phase == M_IDLE && (cand_cmp || cand_gd);
-    start = recov && c == CAUSE_NONE;
+    start = recov && !other;
 
     // phase
     case (m_phase)
       M_IDLE:  if (start) m_phase = M_OPEN;
-      M_OPEN:  if (rb_done) m_phase = M_IDLE;
- else if (cmp_rearm) m_phase = M_ARMED;
+      M_OPEN: begin
+        if (rb_done) m_phase = M_IDLE;
+        else if (cmp_rearm) m_phase = M_ARMED;
+      end
       default: if (rb_done) m_phase = M_IDLE;
     endcase
 
@@ -446,26 +478,56 @@ module tb_comparator;
       m_tick = 0;
       m_age = 0;
       m_recovered = 1'b0;
+    end else if (m_pattern == P_RECOV && m_recovered && m_age >= 16 && (!m_pin || toggle)) begin
+      // The pattern ends at once on a low pin, or with the inversion that takes it low.
+      m_pattern = P_IDLE;
+      m_pin = 1'b0;
     end else begin
-      bit was_low;
-      was_low = !m_pin;
-      m_tick  = (m_tick + 1) % 8;
+      m_tick = (m_tick + 1) % 8;
       if (toggle) m_pin = !m_pin;
-      if (m_pattern == P_RECOV && m_recovered && m_age >= 16 && (was_low || toggle)) begin
-        m_pattern = P_IDLE;
-      end
       if (rb_done) m_recovered = 1'b1;
       if (m_age < 16) m_age++;
     end
     return start;
   endfunction
 
+  function automatic void history_reset();
+    for (int i = 0; i < Hist; i++) begin
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        main_true[i][sl]  = idle_slice(sl);
+        main_drive[i][sl] = idle_slice(sl);
+        chk_drive[i][sl]  = idle_slice(sl);
+      end
+      div_hist[i]   = 1'b0;
+      clear_hist[i] = 1'b1;
+    end
+  endfunction
+
   // CYCLE STEP
+  // Tasks are inlined at every call site, so step() only hands the cycle to one process and
+  // the large cycle body is compiled once.
+  bit   step_go = 1'b0;
+  event step_done;
+
+  task automatic step();
+    step_go = 1'b1;
+    @(step_done);
+  endtask
+
+  initial begin
+    forever begin
+      wait (step_go);
+      step_go = 1'b0;
+      cycle_step();
+      ->step_done;
+    end
+  end
+
   // A step first closes the current cycle, whose inputs are final by then: the combinational
   // outputs are checked, the model advances and the history is recorded. It then moves to the
   // falling edge of the next cycle, checks the registered outputs and drives the new inputs.
   // A test changes inputs between steps, so they apply to the cycle that the step closes.
-  task automatic step();
+  task automatic cycle_step();
     bundle_t mv;
     bundle_t tv;
     bundle_t cv;
@@ -512,7 +574,7 @@ module tb_comparator;
     if (rst_n) begin
       cand_cmp = div_hist[slot(cycle-2)] && !clear_hist[slot(cycle-2)] &&
           !clear_hist[slot(cycle-1)] && m_mode != MODE_SPLIT;
-      cand_gd = |gd_disagree && m_mode != MODE_SPLIT;
+      cand_gd = gd_seen && m_mode != MODE_SPLIT;
       if (mismatch !== cand_cmp) fail($sformatf("mismatch %0b, model %0b", mismatch, cand_cmp));
       if (st_miss !== exp_st_miss_next) fail($sformatf("st_miss %0b", st_miss));
       exp_start = model_cycle(cand_cmp, cand_gd, exp_st_miss_next);
@@ -532,14 +594,10 @@ module tb_comparator;
       model_reset();
       since_reset  = 0;
       start_before = 1'b0;
-      for (int i = 0; i < Hist; i++) begin
-        main_true[i]  = '0;
-        main_drive[i] = '0;
-        chk_drive[i]  = '0;
-        div_hist[i]   = 1'b0;
-        clear_hist[i] = 1'b1;
-      end
+      history_reset();
     end
+    // Fault collection takes the guardian's report one cycle after the guardian raises it.
+    gd_seen = rst_n && |gd_disagree;
     for (int ch = 0; ch < CAN_CH; ch++) begin
       gd_differ[ch] = main_drive[slot(cycle-Stagger)][SLICE_CAN][ch] ^ chk_drive[s][SLICE_CAN][ch];
     end
@@ -585,11 +643,11 @@ module tb_comparator;
       gd_st_detect[ch] = gd_differ[ch] ^ gd_inject_prev[ch];
     end
 
-    // compared outputs of both halves, a half in reset drives zeros
+    // compared outputs of both halves
     for (int sl = 0; sl < NUM_SLICES; sl++) begin
-      tv[sl] = main_rst_n ? random_slice(sl) : '0;
-      mv[sl] = main_rst_n ? tv[sl] ^ main_flip[sl] : '0;
-      if (!chk_rst_n) cv[sl] = '0;
+      tv[sl] = main_rst_n ? random_slice(sl) : idle_slice(sl);
+      mv[sl] = main_rst_n ? tv[sl] ^ main_flip[sl] : idle_slice(sl);
+      if (!chk_rst_n) cv[sl] = idle_slice(sl);
       else if (split_random) cv[sl] = random_slice(sl);
       else cv[sl] = main_true[slot(cycle-Stagger)][sl] ^ chk_flip[sl];
     end
@@ -675,10 +733,12 @@ module tb_comparator;
   endtask
 
   task automatic end_case();
-    if (errors == 0) passed++;
-    else begin
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", case_name);
+    end else begin
       failed++;
-      $display("case %s: %0d errors", case_name, errors);
+      $display("FAIL %s: %0d errors", case_name, errors);
     end
   endtask
 
@@ -746,6 +806,19 @@ module tb_comparator;
   task automatic upset(input int unsigned slice, input int unsigned bitpos, input bit main_side);
     if (main_side) main_flip[slice][bitpos] = 1'b1;
     else chk_flip[slice][bitpos] = 1'b1;
+  endtask
+
+  // The checker's TX of one channel differs in cycle d, the guardian reports it in d+1 and
+  // masks the channel from d+1, as the real guardian does.
+  task automatic can_disagree(input int unsigned ch, output int unsigned d);
+    chk_flip[SLICE_CAN][ch] = 1'b1;
+    d = cycle + 1;
+    step();
+    step();
+    gd_disagree[ch] = 1'b1;
+    gd_mask[ch] = 1'b1;
+    step();
+    gd_disagree[ch] = 1'b0;
   endtask
 
   // Watch for the forced pin edge at exactly D+3 of a divergence compared in cycle d.
@@ -921,6 +994,21 @@ module tb_comparator;
     if (err !== 1'b0 || rb_starts != 0) fail("masked channel reached the pin");
     end_case();
 
+    begin_case("self-test with every CAN channel masked");
+    enter(MODE_ROLLBACK);
+    gd_mask = '1;
+    step();
+    for (int i = 0; i < 120; i++) begin
+      chk_flip[SLICE_CAN] = width_mask(int'(SLICE_CAN));
+      if (i % 30 == 5) st_start = 1'b1;
+      step();
+      st_start = 1'b0;
+      if (flag_raw[SLICE_CAN] || flag_masked[SLICE_CAN]) fail("masked CAN injection flagged");
+      if (st_done && !st_pass) fail("masked CAN channels failed the self-test");
+    end
+    if (err !== 1'b0 || rb_starts != 0) fail("masked channels reached the pin");
+    end_case();
+
     begin_case("CAN mask from the cycle after the disagreement");
     enter(MODE_ROLLBACK);
     rb_starts = 0;
@@ -962,6 +1050,24 @@ module tb_comparator;
     if (err !== 1'b0) fail("pin did not return to 0");
     end_case();
 
+    // The release is seen in a cycle where the pin is low and an inversion is due, so the
+    // pattern must end there and the pin stay low.
+    begin_case("recoverable pattern ends on a low pin");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 31;
+    upset(int'(SLICE_TCM), 2, 1'b0);
+    run(70);
+    if (err !== 1'b0) fail("pin high after the pattern ended");
+    end_case();
+
+    begin_case("recoverable pattern ends with the inversion to low");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 23;
+    upset(int'(SLICE_TCM), 2, 1'b0);
+    run(70);
+    if (err !== 1'b0) fail("pin high after the pattern ended");
+    end_case();
+
     begin_case("differences before the re-arm belong to the event");
     enter(MODE_ROLLBACK);
     rb_starts = 0;
@@ -977,6 +1083,7 @@ module tb_comparator;
   endtask
 
   task automatic test_fatal_sources();
+    int unsigned d;
     begin_case("FTTI expiry");
     enter(MODE_ROLLBACK);
     cfg.ftti = 32'd40;
@@ -998,9 +1105,9 @@ module tb_comparator;
 
     begin_case("guardian disagreement, fail-silent");
     enter(MODE_FAIL_SILENT);
-    gd_disagree[0] = 1'b1;
-    step();
-    gd_disagree[0] = 1'b0;
+    run(3);
+    can_disagree(0, d);
+    expect_edge(d);
     run(20);
     if (cause != CAUSE_CAN_FAILSILENT) fail("CAN fail-silent cause");
     end_case();
@@ -1008,11 +1115,23 @@ module tb_comparator;
     begin_case("guardian disagreement, rollback");
     enter(MODE_ROLLBACK);
     rb_starts = 0;
-    gd_disagree[3] = 1'b1;
-    step();
-    gd_disagree[3] = 1'b0;
+    run(3);
+    can_disagree(3, d);
+    expect_edge(d);
     run(100);
     if (rb_starts != 1 || fatal) fail("CAN disagreement not recoverable");
+    end_case();
+
+    begin_case("guardian report alone, rollback");
+    enter(MODE_ROLLBACK);
+    rb_starts = 0;
+    gd_disagree[2] = 1'b1;
+    d = cycle;
+    step();
+    gd_disagree[2] = 1'b0;
+    expect_edge(d - 1);
+    run(100);
+    if (rb_starts != 1 || fatal) fail("guardian report not recoverable");
     end_case();
 
     begin_case("log, slot and guardian repeat faults");
@@ -1191,13 +1310,8 @@ module tb_comparator;
     main_flip = '0;
     chk_flip = '0;
     gd_inject_prev = '0;
-    for (int i = 0; i < Hist; i++) begin
-      main_true[i]  = '0;
-      main_drive[i] = '0;
-      chk_drive[i]  = '0;
-      div_hist[i]   = 1'b0;
-      clear_hist[i] = 1'b1;
-    end
+    gd_seen = 1'b0;
+    history_reset();
     rb_starts = 0;
     fatal_events = 0;
 
