@@ -8,6 +8,7 @@ module flm_can_bittiming
   input  logic        rx_i,              // RXD as the checker copy sees it
   input  logic        tx_dominant_i,     // own TXD dominant in the previous clock
   input  logic        tx_sof_i,          // own TXD turns dominant in the next clock
+  input  logic        tx_flag_i,         // own error flag starts in the next clock
   output logic        bit_start_o,       // first clock of a bit
   output logic        bit_start_next_o,  // the next clock is the first of a bit
   output logic        sample_o,          // last clock of phase segment 1
@@ -54,6 +55,7 @@ module flm_can_bittiming
   logic quantum_end;
   logic falling_edge;
   logic hard_sync;
+  logic flag_sync;
   logic resync_edge;
   logic early;
   logic [QuantumW-1:0] phase_error;
@@ -69,6 +71,7 @@ module flm_can_bittiming
   assign quantum_end = presc_q >= timing_i.brp;
   assign falling_edge = rx_q & ~rx_i;
   assign hard_sync = (falling_edge | tx_sof_i) & bus_idle_q;
+  assign flag_sync = tx_flag_i & bus_idle_q;
   assign resync_edge = falling_edge & ~bus_idle_q & ~synced_q & sampled_q;
   assign early = quantum_q <= sample_at_q;
   assign phase_error = early ? quantum_q : last_q - quantum_q + QuantumW'(1);
@@ -114,6 +117,9 @@ module flm_can_bittiming
   end
 
   // SYNCHRONIZATION AND IDLE
+  // An error flag that starts on an idle bus is its own hard synchronization. It already
+  // starts on a bit start, so only the idle and synchronization state is updated here, which
+  // keeps the echo of the flag from restarting its first bit.
   always_comb begin
     synced_d = synced_q;
     sampled_d = sampled_q;
@@ -127,10 +133,10 @@ module flm_can_bittiming
         idle_count_d = idle_count_q + IdleW'(1);
       end
     end
-    if (hard_sync || resync_edge) begin
+    if (hard_sync || flag_sync || resync_edge) begin
       synced_d = 1'b1;
     end
-    if (falling_edge || hard_sync) begin
+    if (falling_edge || hard_sync || flag_sync) begin
       idle_count_d = '0;
     end
   end
@@ -195,6 +201,12 @@ module flm_can_bittiming
 
   a_own_start_of_frame :
   assert property (tx_sof_i && bus_idle_q |=> bit_start_o && !bus_idle_o);
+
+  a_own_flag :
+  assert property (tx_flag_i |-> bit_start_next_o);
+
+  a_own_flag_not_idle :
+  assert property (tx_flag_i |=> !bus_idle_o);
 `endif
 
 endmodule

@@ -85,15 +85,17 @@ module flm_can_guardian
 
   // BIT TIMING
   // The bit timing is that of the transmitting copies as seen at TXD. It receives RXD late by
-  // STAGGER, as the checker copy does, and hard-synchronizes on its own start of frame one
-  // clock ahead, so that a bit boundary is the first clock of a bit on TXD.
+  // STAGGER, as the checker copy does, and hard-synchronizes on its own start of frame or
+  // error flag one clock ahead, so that a bit boundary is the first clock of a bit on TXD.
   logic bit_start;
   logic bit_start_next;
   logic sample;
   logic bus_idle;
   logic tx_sof;
+  logic flag_start;
 
   assign tx_sof = pass_q & main_dly & ~main_dly_next;
+  assign flag_start = (state_d == ST_FLAG) & (state_q != ST_FLAG);
 
   flm_can_bittiming u_bittiming (
     .clk_i           (clk_i),
@@ -102,6 +104,7 @@ module flm_can_guardian
     .rx_i            (rx_dly_q[Stagger-1]),
     .tx_dominant_i   (~txd_q),
     .tx_sof_i        (tx_sof),
+    .tx_flag_i       (flag_start),
     .bit_start_o     (bit_start),
     .bit_start_next_o(bit_start_next),
     .sample_o        (sample),

@@ -89,6 +89,7 @@ module tb_can_guardian;
   logic [NumCh-1:0] stuck_dominant;
   logic [NumCh-1:0] glitch_on;
   logic [NumCh-1:0] noise_on;
+  logic [NumCh-1:0] chk_dominant;  // checker copy's TX forced dominant
   logic [NumCh-1:0] copy_rst_n;
   logic random_inject;
 
@@ -108,6 +109,8 @@ module tb_can_guardian;
   int flags_measured[NumCh];
   int flags_tx_timed[NumCh];  // flags checked against the transmitting copy's own bit starts
   int flag_bad[NumCh];
+  int flag_length_bad[NumCh];  // flags not exactly six bit times long
+  longint flag_delay[NumCh];  // last flag, clocks from the disagreement to its start
   longint fatal_cycle;
   longint silent_boundary[NumCh] = '{default: -1};
   longint last_dominant[NumCh] = '{default: -1};
@@ -246,7 +249,7 @@ module tb_can_guardian;
     );
 
     // split mode lets the checker copy run its own program
-    assign chk_tx[c] = chk_node_tx ^ (noise_on[c] & noise);
+    assign chk_tx[c] = (chk_node_tx ^ (noise_on[c] & noise)) & ~chk_dominant[c];
 
     tb_can_node u_other (
       .clk_i      (clk),
@@ -443,6 +446,8 @@ module tb_can_guardian;
           if (boundaries == 15 && (ref_state[c] == 7 || ref_state[c] == 0)) begin
             active = 0;
             flags_measured[c]++;
+            flag_delay[c] = first_dominant - disagree_at;
+            if (dominant_clocks != 6 * (Brp[c] + 1) * 16) flag_length_bad[c]++;
             if (!(shape_ok && first_dominant == first_boundary)) flag_bad[c]++;
             if (tx_timed) begin
               flags_tx_timed[c]++;
@@ -455,6 +460,8 @@ module tb_can_guardian;
           end else if (armed[c] && !armed_prev && boundaries >= 15) begin
             active = 0;
             flags_measured[c]++;
+            flag_delay[c] = first_dominant - disagree_at;
+            if (dominant_clocks != 6 * (Brp[c] + 1) * 16) flag_length_bad[c]++;
             // bus idle comes at the eleventh recessive sample point, 75 % into that bit
             held_bits = real'(restart_at - last_bus_dominant) / real'((Brp[c] + 1) * 16);
             if (!(shape_ok && first_dominant == first_boundary && restart_at > delimiter_end &&
@@ -641,6 +648,7 @@ module tb_can_guardian;
   initial begin
     int seed;
     int received_before;
+    int flags_before_silent;
     logic [NumCh-1:0] all;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -663,6 +671,7 @@ module tb_can_guardian;
     stuck_dominant = '0;
     glitch_on = '0;
     noise_on = '0;
+    chk_dominant = '0;
     copy_rst_n = '1;
     random_inject = 1'b1;
     tick(5);
@@ -710,6 +719,47 @@ module tb_can_guardian;
     wait_recovered(4'b0001, "re-armed after a disagreement past the window");
     check(repeats_seen == 1, "disagreement after the FTTI window is not a repeat");
     clean_traffic(all, "traffic after the repeat test");
+
+    // CHECKER COPY ALONE DOMINANT ON AN IDLE BUS
+    // One clock on channels 0 and 2 and one bit time, as a start of frame, on channels 1 and 3.
+    // Nothing synchronizes the timing to the checker copy, so the flag starts within one bit.
+    tick(7000);
+    begin
+      longint start;
+      int flags_before[NumCh];
+      int restarts_before[NumCh];
+      int disagreements_before[NumCh];
+      flags_before = flags_measured;
+      restarts_before = restarts;
+      start = cycle;
+      while ((bus_idle != all || armed != all) && cycle - start < 20_000) @(posedge clk);
+      check(bus_idle == all && armed == all, "bus idle and armed before the checker-only bits");
+      disagreements_before = disagreements;
+      @(posedge clk);
+      chk_dominant <= all;
+      @(posedge clk);
+      chk_dominant <= 4'b1010;
+      wait_bits(3, 1);
+      @(posedge clk);
+      chk_dominant[3] <= 1'b0;
+      wait_bits(3, 1);
+      @(posedge clk);
+      chk_dominant[1] <= 1'b0;
+      wait_armed(all, "re-armed after the checker copy alone was dominant");
+      for (int c = 0; c < NumCh; c++) begin
+        check(disagreements[c] == disagreements_before[c] + 1, $sformatf(
+              "one disagreement for the checker-only bits on ch%0d", c));
+        check(flags_measured[c] == flags_before[c] + 1 && restarts[c] == restarts_before[c] + 1,
+              $sformatf("one flag and one restart after the checker-only bits on ch%0d", c));
+        check(flag_delay[c] > 0 && flag_delay[c] <= longint'(Brp[c] + 1) * 16, $sformatf(
+              "checker-only flag on ch%0d within one bit of the disagreement (%0d clocks)",
+              c,
+              flag_delay[c]
+              ));
+      end
+      check(flag_length_bad.sum() == 0, "checker-only flags last exactly six bit times");
+    end
+    clean_traffic(all, "traffic after the checker-only flags");
 
     // BIT TIMING UNDER BUS DISTURBANCES
     @(posedge clk);
@@ -766,6 +816,7 @@ module tb_can_guardian;
     // FAIL-SILENT
     @(posedge clk);
     mode <= MODE_FAIL_SILENT;
+    flags_before_silent = flags_measured[1];
     send(1, 11'h1AA, -2, 25);
     send(0, 11'h0F0, -2, -2);
     send(2, 11'h0F1, -2, -2);
@@ -773,7 +824,8 @@ module tb_can_guardian;
     received_before = received_other[0];
     wait_bits(2, 60);
     check(fatal, "disagreement in fail-silent mode raised the fatal stand-in");
-    check(flags_measured[1] == 2, "fail-silent channel finished its flag and delimiter");
+    check(flags_measured[1] == flags_before_silent + 1,
+          "fail-silent channel finished its flag and delimiter");
     for (int c = 0; c < NumCh; c++) send(c, 11'h055, -2, -2);
     send_from_other(0);
     wait_bits(2, 200);
@@ -814,6 +866,7 @@ module tb_can_guardian;
             injections_hidden[c]
             ));
       check(flag_bad[c] == 0, $sformatf("flag timing and shape on ch%0d", c));
+      check(flag_length_bad[c] == 0, $sformatf("every flag six bit times long on ch%0d", c));
     end
     begin
       int restarts_total;

@@ -231,6 +231,11 @@ module tb_can_guardian_ref
         recovering = 0;
         window = 0;
       end
+      // an error flag that starts on an idle bus takes the place of its start of frame
+      if (next_state == Flag && state != Flag && idle) begin
+        synced = 1;
+        recessive_bits = 0;
+      end
       restart_o <= state == Held && next_state == Restart;
       state = next_state;
 
