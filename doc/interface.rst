@@ -1514,9 +1514,11 @@ first clock of a synchronization segment in this timing.
 
 Synchronization follows ISO 11898-1 for classical CAN, with these rules:
 
-- While the bus is idle, the delayed main TX turning dominant in Split or Armed
-  hard-synchronizes the timing, so the first dominant clock on ``can_txd_o`` is the first
-  clock of a bit.
+- While the bus is idle, the delayed main TX turning dominant in Split or Armed, or the
+  start of the channel's own error flag, hard-synchronizes the timing, so the first dominant
+  clock on ``can_txd_o`` is the first clock of a bit. An error flag already starts on a bit
+  boundary, so for a flag this only ends bus idle. The echo of the channel's own dominant
+  ``can_txd_o`` on the delayed RX therefore never hard-synchronizes the timing.
 - While the bus is idle, a recessive-to-dominant edge on the delayed RX that comes first
   hard-synchronizes the timing, and the bit starts in the next clock.
 - Resynchronization moves the timing by at most SJW+1 quanta. A late edge (positive phase
@@ -1599,7 +1601,7 @@ While the copies transmit, a bit boundary is the cycle in which a bit start of
 from its bit start, so D is itself a bit boundary and the flag starts exactly one bit time
 after D. A disagreement on the last bit of an end of frame flags from the first bit of the
 intermission. If only the checker copy starts a frame, the timing is not synchronized to it,
-and the flag starts within one bit time of D.
+and the flag starts within one bit time of D and is dominant for exactly six bit times.
 
 After ``rst_ni`` every channel is Held and is Armed at the first bus idle, without a
 restart.
