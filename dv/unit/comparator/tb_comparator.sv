@@ -1203,6 +1203,21 @@ module tb_comparator;
       if (chk_rst_n !== (cycle >= r + 1 + Stagger)) fail("checker release");
     end
     end_case();
+
+    // A request of a single cycle must still hold the checker until Stagger cycles after the
+    // main's release.
+    begin_case("one-cycle half reset");
+    enter(MODE_SPLIT);
+    half_rst_req = 1'b1;
+    step();
+    half_rst_req = 1'b0;
+    r = cycle;
+    while (cycle < r + Stagger + 1) begin
+      step();
+      if (main_rst_n !== (cycle >= r + 1)) fail("main release after a one-cycle request");
+      if (chk_rst_n !== (cycle >= r + 1 + Stagger)) fail("checker release after a one-cycle request");
+    end
+    end_case();
   endtask
 
   task automatic test_irq_mask();
@@ -1218,6 +1233,7 @@ module tb_comparator;
 
   task automatic test_entry_timeout();
     int unsigned t0;
+    bit restore_seen;
     begin_case("lockstep entry bounded by the timeout");
     enter(MODE_SPLIT);
     gd_bus_idle = '0;
@@ -1257,7 +1273,12 @@ module tb_comparator;
     t0 = cycle;
     while (!restore_req && cycle < t0 + 10) step();
     if (cycle - t0 > 3) fail("entry late after bus idle");
-    while (!mode_done) step();
+    restore_seen = 1'b0;
+    while (!mode_done && cycle < t0 + 100) begin
+      if (restore_done) restore_seen = 1'b1;
+      step();
+    end
+    if (!restore_seen) fail("lockstep entry released before the restore was done");
     m_mode = mode;
     run(5);
     end_case();
