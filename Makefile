@@ -113,7 +113,6 @@ formal:
 	@test "$$(grep -c ': PASS' $(BUILD)/formal/results.txt)" -eq $(words $(FORMAL_PROOFS))
 
 # COVERAGE
-# The comparator testbench builds for over ten minutes, so it joins only with COVERAGE_ALL=1.
 coverage:
 	TOP_TESTS="$(TOP_TESTS)" TOP_SEED=$(TOP_SEED) TOP_SLOT0='$(TOP_SLOT0)' TOP_SLOT1='$(TOP_SLOT1)' \
 	  SEED=$(SEED) COVERAGE_BUILD=$(BUILD)/coverage scripts/coverage.sh
