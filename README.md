@@ -89,6 +89,21 @@ logs drive the two core-half models of the top-level harness.
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.275 ns (ports) | `make synth` |
 | Hold, fast corner, before layout | no negative slack | -0.351 ns at SRAM macro and TCM port inputs | `make synth` |
 
+## Verification gates
+
+| Gate | Result | Make target |
+|---|---|---|
+| Unit and top-level tests | 36 passed, 0 failed (6 unit testbenches, 30 top-level tests, seed 1) | `make test` |
+| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log and commit buffer write side bounded at depth 14 | `make formal` |
+| Mutants | 30 rows, 29 killed, 1 survived and waived with its reason | `make mutants` |
+| Coverage with exclusions | line 97.7 %, branch 97.1 % (target 90 %), one RTL cover point missed | `make coverage` |
+| Lint and elaboration | clean, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
+
+The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
+and leave out continuous assignments. `dv/coverage_exclusions.txt` lists each exclusion with
+its reason. The one missed cover point is a read and write of the same address in the
+one-read-one-write RAM, which the design never issues.
+
 ## Known issues
 
 - Hold fails before layout by up to 0.351 ns at the SRAM macro inputs and the TCM request
@@ -106,8 +121,13 @@ logs drive the two core-half models of the top-level harness.
   counter once.
 - The formal proofs of the undo log and the commit buffer write side are bounded at depth 14.
   Their concurrent SVA copies are compiled by Verilator but not run.
-- Design review finding 6 (a checker-only read that never gets a response) is covered without
-  slow peripheral reads, and the side-effecting read ordering counterexample of the interval
-  model has no directed test yet.
+- The top-level harness replays one program in both halves, so design review finding 5 is
+  tested with a frame on the bus but not with different programs in the halves. Finding 6 (a
+  checker-only read that never gets a response) is tested without slow peripheral reads, and
+  the interval model's counterexample of a side-effecting read after two held writes has no
+  directed test yet.
+- The Rumur models were written alongside the RTL of the memory path, not ahead of it.
+- Mutant M031 (the reset value of the self-test's fail flag) survives and is waived as
+  equivalent by inspection, without an eqy proof.
 - The RTL holds about 7,400 lines, against the 15,000 to 20,000 lines the requirements give
   as a guide.
