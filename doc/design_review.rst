@@ -1,13 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked
-concrete cases through it and reported only faults they could show. A second review of the
-revised plan added six cases. Every row below was fixed in the plan before the RTL was
-written, and the specification states the resulting rule. The last column names the test
-or run that covers the case. A unit testbench is named by its folder, with the case in
-parentheses, a top-level test by its result name, and a protocol model by its file, which
-``make model`` runs.
+The architecture was reviewed before design work by reviewers who had no part in it. They
+worked concrete cases through it and reported only faults they could show, and each of those
+was fixed in the architecture before the RTL was written. A second review of the revised
+architecture added six cases, which were worked into the design and the specification while
+the RTL was being written. The specification states the resulting rule of every row. The last
+column names the test or run that covers the case. A unit testbench is named by its folder,
+with the case in parentheses, a top-level test by its result name, and a protocol model by its
+file, which ``make model`` runs.
 
 .. list-table:: Findings
    :header-rows: 1

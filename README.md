@@ -102,7 +102,7 @@ logs drive the two core-half models of the top-level harness.
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
 and leave out continuous assignments. `dv/coverage_exclusions.txt` lists each exclusion with
 its reason. The one missed cover point is a read and write of the same address in the
-one-read-one-write RAM, which the design never issues.
+one-read-one-write RAM, which no test produced.
 
 ## Known issues
 
