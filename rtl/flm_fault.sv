@@ -245,6 +245,13 @@ module flm_fault
   logic cnt_corrected_q;
   logic cnt_commit_q;
 
+  // A log and a slot correction can arrive in one cycle, while the counter takes one increment
+  // per cycle, so the second one is held back a cycle.
+  logic [1:0] corrected_pending_q;
+  logic [2:0] corrected_total;
+
+  assign corrected_total = 3'(corrected_pending_q) + 3'(log_ce_i) + 3'(slot_ce_i);
+
   always_comb begin
     irq_d = '0;
     irq_d[IRQ_RECOVERABLE] = rb_start_o;
@@ -266,6 +273,7 @@ module flm_fault
       cnt_rollback_q <= 1'b0;
       cnt_torn_q <= 1'b0;
       cnt_corrected_q <= 1'b0;
+      corrected_pending_q <= '0;
       cnt_commit_q <= 1'b0;
     end else begin
       irq_q <= irq_d;
@@ -275,7 +283,9 @@ module flm_fault
                                          cause_d == CAUSE_CAN_FAILSILENT));
       cnt_rollback_q <= rb_start_o;
       cnt_torn_q <= slot_torn_i;
-      cnt_corrected_q <= log_ce_i || slot_ce_i;
+      cnt_corrected_q <= corrected_total != '0;
+      corrected_pending_q <= (corrected_total == '0) ? 2'd0 :
+                             (corrected_total > 3'd4) ? 2'd3 : 2'(corrected_total - 3'd1);
       cnt_commit_q <= ckpt_commit_i;
     end
   end

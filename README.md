@@ -117,8 +117,6 @@ one-read-one-write RAM, which no test produced.
 - A real divergence on exactly the bit that the self-test injects in that cycle is reported
   as a self-test miss and is fatal, also in rollback mode, because it cannot be told from a
   stuck compare gate.
-- A corrected log entry and a corrected slot word in the same cycle raise the corrected-error
-  counter once.
 - The formal proofs of the undo log and the commit buffer write side are bounded at depth 14.
   Their concurrent SVA copies are compiled by Verilator but not run.
 - The top-level harness replays one program in both halves, so design review finding 5 is
