@@ -96,7 +96,7 @@ logs drive the two core-half models of the top-level harness.
 | Unit and top-level tests | 36 passed, 0 failed (6 unit testbenches, 30 top-level tests, seed 1) | `make test` |
 | Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log and commit buffer write side bounded at depth 14 | `make formal` |
 | Mutants | 30 rows, 29 killed, 1 survived and waived with its reason | `make mutants` |
-| Coverage with exclusions | line 97.7 %, branch 97.1 % (target 90 %), one RTL cover point missed | `make coverage` |
+| Coverage with exclusions | line 97.7 %, branch 97.0 % (target 90 %), one RTL cover point missed | `make coverage` |
 | Lint and elaboration | clean, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
