@@ -73,7 +73,7 @@ module flm_fault
   rb_phase_e rb_phase_q;
   logic fatal_q;
 
-  assign lockstep = mode_i != MODE_SPLIT;
+  assign lockstep  = mode_i != MODE_SPLIT;
   assign cmp_event = lockstep && |(cmp_flag_masked_i | (cmp_flag_raw_i ^ cmp_expect_i));
   // The guardian reports a disagreement of cycle D in D+1. It is delayed by one more cycle so
   // that its pin edge falls in D+3, together with the comparator's CAN slice.
@@ -89,11 +89,19 @@ module flm_fault
   assign recov_event = !fatal_q && mode_i == MODE_ROLLBACK && rb_phase_q == RB_IDLE &&
                        (cmp_event || gd_event);
 
+  logic can_failsilent;
+  logic failsilent_mismatch;
+  logic armed_mismatch;
+
+  assign can_failsilent = mode_i == MODE_FAIL_SILENT && gd_event;
+  assign failsilent_mismatch = mode_i == MODE_FAIL_SILENT && cmp_event;
+  assign armed_mismatch = rb_phase_q == RB_ARMED && cmp_event;
+
   always_comb begin
     cause_d = CAUSE_NONE;
-    if (mode_i == MODE_FAIL_SILENT && gd_event) cause_d = CAUSE_CAN_FAILSILENT;
-    else if (mode_i == MODE_FAIL_SILENT && cmp_event) cause_d = CAUSE_MISMATCH;
-    else if (rb_phase_q == RB_ARMED && cmp_event) cause_d = CAUSE_RB_MISMATCH;
+    if (can_failsilent) cause_d = CAUSE_CAN_FAILSILENT;
+    else if (failsilent_mismatch) cause_d = CAUSE_MISMATCH;
+    else if (armed_mismatch) cause_d = CAUSE_RB_MISMATCH;
     else if (log_ue_i) cause_d = CAUSE_LOG_UE;
     else if (rb_no_slot_i) cause_d = CAUSE_NO_SLOT;
     else if (ftti_expired) cause_d = CAUSE_FTTI;
@@ -110,12 +118,11 @@ module flm_fault
   // would close a combinational loop through the checkpoint controller.
   logic fatal_other;
 
-  assign fatal_other = (mode_i == MODE_FAIL_SILENT && (gd_event || cmp_event)) ||
-                       (rb_phase_q == RB_ARMED && cmp_event) || log_ue_i || rb_no_slot_i ||
-                       ftti_expired || gd_repeat_i || rb_repeat_i;
+  assign fatal_other = can_failsilent || failsilent_mismatch || armed_mismatch || log_ue_i ||
+                       rb_no_slot_i || ftti_expired || gd_repeat_i || rb_repeat_i;
 
-  assign mismatch_o  = cmp_event;
-  assign rb_start_o  = recov_event && !fatal_other;
+  assign mismatch_o = cmp_event;
+  assign rb_start_o = recov_event && !fatal_other;
 
   // ROLLBACK PHASE
   always_ff @(posedge clk_i or negedge rst_ni) begin
