@@ -95,7 +95,8 @@ package flm_pkg;
     CAUSE_SELFTEST       = 4'd6,  // latent fault found by the self-test
     CAUSE_CAN_REPEAT     = 4'd7,  // second CAN disagreement within the FTTI
     CAUSE_RB_REPEAT      = 4'd8,  // rollback limit to one checkpoint reached
-    CAUSE_CAN_FAILSILENT = 4'd9   // CAN disagreement in fail-silent mode
+    CAUSE_CAN_FAILSILENT = 4'd9,  // CAN disagreement in fail-silent mode
+    CAUSE_CB_UE          = 4'd10  // uncorrectable held write beat
   } flm_cause_e;
 
   // INTERRUPT STATUS BITS
