@@ -611,7 +611,9 @@ the cycle after that edge R0, the first cycle out of reset. Then:
 - The slot check starts in R0 and ends within 128 cycles (see `Slot check`_).
 
 RAM contents (TCM macros, undo log, slots, commit buffer beats) are not changed by
-``rst_ni``. The testbench must not assume that any RAM is cleared.
+``rst_ni``. The testbench must not assume that any RAM is cleared. The commit buffer reads
+only beats written after the block left reset, so beat content from before a reset is
+never checked.
 
 Half resets
 ~~~~~~~~~~~
@@ -955,6 +957,59 @@ is 1. Only address bits 11:0 reach the copies, so the window repeats every 4 KiB
 - Window accesses from the checker half in split mode are not decoded and go to
   ``chk_axi_req_o``.
 
+Held beat check
+~~~~~~~~~~~~~~~
+
+Held W beats wait in the commit buffer's beat RAM after the comparator has cleared them,
+for up to a whole interval, and no later compare would see an upset there. Every stored
+beat therefore carries SECDED over its 64 data bits and 8 strobes (see `SECDED`_). This
+holds in every mode and for writes to the CAN register window, since every write with
+beats passes through the beat RAM. Error bursts store no beats and are not checked.
+
+The beats are checked as they are read for release, in release order and at most one per
+cycle. Reading starts in the cycle R in which the write may leave:
+
+- in rollback mode, the cycle after the commit of its interval,
+- in fail-silent mode, cycle t+5, with t as defined in `Fail-silent mode`_,
+- in split mode, the cycle after its last W beat is accepted.
+
+The AW of a write is presented on ``axi_req_o`` only after every beat of the write has
+been checked, so a write with an uncorrectable beat never starts. At most 20 checked beats
+wait to be taken by the bus or the CAN copies. When no older write is waiting to leave,
+beat i of a write (i from 0 to AWLEN) is read in cycle R+i, fault collection sees its
+result in E = R+i+3, and the AW is presented in cycle R+AWLEN+4. While the bus is ready,
+the beats of consecutive bus writes still leave at one per cycle.
+
+A beat with one flipped bit, check bits included, leaves corrected in its own place in the
+burst, with the data and strobes that the main wrote, and takes no longer than a clean
+beat. The correction is an informational event in its E and counts once in CNT_CORRECTED.
+
+A beat with two flipped bits is uncorrectable. It is a fatal fault with cause
+CAUSE_CB_UE, seen by fault collection in its E, so ``err_o`` starts the fatal pattern
+in E+1 and ``rst_req_o`` and IRQ_FATAL follow from E+1. In addition:
+
+- neither this beat, nor any other beat or the AW of its write, nor any later write in
+  release order is ever presented on ``axi_req_o`` or ``main_can_reg_o``,
+- every write before it in release order leaves in full,
+- no later beat is checked or counted, and the write and every later one stay held until
+  ``rst_ni``.
+
+A presented AW therefore never has an uncorrectable beat, and the rule that a presented
+write completes all its beats (see `The system master at a rollback or fatal fault`_) is
+never in conflict with the check. If another fatal fault came first, the writes that still
+leave are checked in the same way. A corrected beat is then still counted, and an
+uncorrectable one stops the release there without a new fault event.
+
+A beat is read only once its write may leave. A write that a rollback or a fatal fault
+drops is never read, so an upset in its beats is neither counted nor reported. Once
+checked, a beat waits in registers until the bus or the CAN copies take it, and the check
+does not cover that wait.
+
+The beat RAM has 128 words of 80 bits, {check[7:0], strb[7:0], data[63:0]}. An accepted
+write of up to 16 beats takes AWLEN+1 consecutive words, modulo 128, in acceptance order
+from word 0 after reset. When a rollback or a fatal fault drops writes, the next accepted
+write starts at the first word of the first dropped one.
+
 Undo log
 --------
 
@@ -1040,7 +1095,8 @@ has. In the commit cycle:
 - the target slot becomes the newest, with STATUS and SLOTn_SEQ updated,
 - CNT_COMMIT increments, IRQ_COMMIT is raised, and the rollback repeat count clears.
 
-A mismatch with D up to L+5 is detected before the commit and abandons the checkpoint.
+A mismatch with D up to L+5 is detected before the commit and abandons the checkpoint. A
+self-test miss always comes before the commit, because the commit waits for every check.
 A mismatch with D at L+6 or later is detected in or after the commit cycle, and the commit
 stands, because every compared cycle of the closed interval has already been cleared. A
 rollback before the commit abandons the checkpoint. Every word accepted from the stream has
@@ -1100,9 +1156,10 @@ when (A - B) mod 2^32 lies in 1 to 2^31-1.
 SECDED
 ~~~~~~
 
-Log entries and slot words carry 8 check bits of a Hsiao code: (103,95) for a log entry
-{seq, addr, old data} and (72,64) for a slot word. The check-bit equations are the
-design's constant table. Verification needs only their effect:
+Log entries, slot words and held write beats carry 8 check bits of a Hsiao code: (103,95)
+for a log entry {seq, addr, old data}, (72,64) for a slot word and (80,72) for a beat
+{strb, data}. The check-bit equations are the design's constant table. Verification needs
+only their effect:
 
 - any single flipped bit of a stored word, check bits included, is corrected and counted,
 - any two flipped bits are detected as uncorrectable,
@@ -1211,7 +1268,12 @@ Fault classes
    * - Rollback not released within FTTI cycles of its start
      - fatal
      - CAUSE_FTTI.
-   * - Self-test miss
+   * - Self-test miss in rollback mode, first of its slice or channel
+     - recoverable
+     - Rollback, FTTI timer started, recoverable pattern on ``err_o``, CNT_ROLLBACK,
+       IRQ_RECOVERABLE. The next self-test repeats the bit (see `Misses`_).
+   * - Self-test miss in fail-silent mode, or second miss in a row of one bit in
+       rollback mode
      - fatal
      - CAUSE_SELFTEST, the checkpoint does not commit.
    * - Second disagreement on one CAN channel within FTTI cycles of the first
@@ -1220,8 +1282,11 @@ Fault classes
    * - Rollback count to one checkpoint reaches RB_LIMIT
      - fatal
      - CAUSE_RB_REPEAT.
-   * - Corrected log entry or slot, torn slot, error B on a released write, refused
-       register write
+   * - Uncorrectable held write beat
+     - fatal
+     - CAUSE_CB_UE. The write and every later one never leave (see `Held beat check`_).
+   * - Corrected log entry, slot or held write beat, torn slot, error B on a released
+       write, refused register write
      - informational
      - Counter and interrupt only.
 
@@ -1246,7 +1311,8 @@ arise in the same cycle, FAULT_CAUSE holds the first of this list that applies:
 6. CAUSE_FTTI,
 7. CAUSE_SELFTEST,
 8. CAUSE_CAN_REPEAT,
-9. CAUSE_RB_REPEAT.
+9. CAUSE_RB_REPEAT,
+10. CAUSE_CB_UE.
 
 A guardian disagreement in cycle D is seen by fault collection in D+2, the same cycle as
 the CAN slice flag of that disagreement, so its ``err_o`` edge is in D+3. In fail-silent
@@ -1296,7 +1362,7 @@ when the bit is enabled. A W1C write or an IRQ_ENABLE write in cycle C takes eff
      - a rollback release, or the release of a lockstep entry
    * - 3
      - IRQ_CORRECTED
-     - every CNT_CORRECTED increment
+     - every corrected log entry, slot check with a corrected word, or corrected held beat
    * - 4
      - IRQ_TORN
      - every CNT_TORN increment
@@ -1329,7 +1395,8 @@ Rollback
 --------
 
 Rollback mode turns a recoverable fault into a rollback. Let S be the cycle in which fault
-collection sees the fault (S = D+2 for a mismatch). The sequence is:
+collection sees the fault (S = D+2 for a mismatch, and T+2 for a self-test miss of an
+injection in cycle T). The sequence is:
 
 .. list-table:: Rollback sequence
    :header-rows: 1
@@ -1473,8 +1540,9 @@ handled in the old mode. The other changes switch later, as the table gives.
      - Sequence
    * - Fail-silent to rollback, rollback to fail-silent
      - Mode-change checkpoint with compare and self-test, halves halted. Effective mode
-       changes after the commit, then ``halt`` falls. A mismatch before the commit is
-       handled in the old mode (fatal, or a rollback with the change still pending).
+       changes after the commit, then ``halt`` falls. A mismatch or self-test miss before
+       the commit is handled in the old mode (fatal, or a rollback with the change still
+       pending).
    * - Lockstep to split
      - Mode-change checkpoint with compare and self-test, halves halted. After the commit
        the held writes of the closed interval drain, the mode becomes split, the checker's
@@ -1634,22 +1702,110 @@ bus idle without a restart pulse, because both copies were reset at the entry.
 Self-test
 ---------
 
-During every checkpoint in a lockstep mode that is not main-only, between ``snap_ack`` and
-the commit, the block injects once into each of the eight comparator slices and the four
-guardian compare inputs, one injection per cycle. An injection inverts one bit on the
-checker side of the compare for one cycle. The bit position in a slice is the checkpoint
-sequence number modulo the slice width, so every XOR gate is exercised over time. Each
-response is checked at its latency: the slice flag two cycles after the injection, with
-the pin path quiet, and the guardian detector on its clock. The injection never reaches
-the halves, ``can_txd_o``, a guardian flag, ``err_o`` or a counter.
+During every checkpoint in a lockstep mode that is not main-only, the block injects once
+into each of the eight comparator slices and the four guardian channels, one injection per
+cycle. Let A be the cycle of the main's ``snap_ack``. Injection k is in cycle T = A+3+k,
+into AW, AR, W, READY, TCM, RETIRE, CAN and CKPT for k = 0 to 7 and into guardian channels
+0 to 3 for k = 8 to 11. An injection inverts one bit on the checker side of a compare in
+cycle T only. It never reaches the halves, ``can_txd_o``, a guardian's state or flag,
+``err_o``, a counter or an interrupt.
 
-A real divergence in the same cycle as an injection still reaches ``err_o`` at D+3, because
-fault collection uses per-group flags with the injected bit masked out, and a missing
-expected flag is a miss. An injection into a masked CAN channel does not reach the CAN slice
-flags. For a CAN channel that is masked or not Armed the detector is observed before the
-mask and state gating, and the expected value is the inverse of the uninjected comparison of
-that bit, so a recovering channel never causes a miss. A miss is fatal (CAUSE_SELFTEST) and
-the checkpoint does not commit.
+Bit rotation
+~~~~~~~~~~~~
+
+The bits of a slice are numbered as in its packed value. The valid is bit 0 of AW, AR and
+W, with the struct above it, READY is {``b_ready``, ``r_ready``}, and bit c of the CAN slice
+is channel c. The injected bit is P modulo the slice width, where P is the number of
+self-tested checkpoints that have committed since the block left reset, so every XOR gate is
+exercised over time. A guardian channel has a single bit. P changes only at a commit, so
+after an abandoned checkpoint the next self-test, whatever triggers it, injects the same
+bit of every slice again.
+
+Checks
+~~~~~~
+
+Every check compares a register on the path that reports faults with a value that does not
+come from that path: a constant, or the other unit's compare of the same CAN channel. A
+stuck compare gate, net or register therefore shows as a *miss*.
+
+.. list-table:: Self-test checks, injection in cycle T
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Target
+     - Observed
+     - Expected
+   * - Slice (CAN channel not masked)
+     - stage-2 slice flag in T+2
+     - 1
+   * - CAN slice, channel masked
+     - the channel's compare ahead of the mask, through both stages, in T+2
+     - inverse of the guardian's compare of the channel in T, ahead of the state gating
+   * - Guardian channel Armed in T
+     - the channel's disagreement register in T+1
+     - inverse of the comparator's compare of the channel in T, ahead of the mask and
+       the injection
+   * - Guardian channel not Armed in T
+     - the register of the channel's compare ahead of the state gating, in T+1
+     - as for an Armed channel
+
+Fault collection sees the outcome of every check in T+2, which is where it would see a
+mismatch of cycle T, so a miss inverts ``err_o`` in T+3. The twelve checks of a self-test
+fall in twelve different cycles.
+
+For the slices, fault collection takes the per-group flags with the injected bit masked
+out, so a divergence on any other bit in T still reaches ``err_o`` at D+3 as a mismatch. A
+divergence on the injected bit itself cancels the injection and the slice flag is missing.
+This is a miss, and it is not counted as a mismatch.
+
+A guardian channel has one compare of the delayed main TX with the checker TX, and the
+injection inverts the checker TX at the input of that compare. The compare is registered in
+the channel's disagreement register, which reports the channel's disagreements to fault
+collection while it is Armed. The state machine, the FTTI repeat check and that report take
+the compare with the injection removed again, so in a working channel they follow the
+copies' own disagreement in every cycle, T included. A disagreement of the copies in T is
+handled as in any other cycle (Blocked from T+1, flag, IRQ_CAN and the CAN slice mismatch),
+and its check passes because the expected value follows the copies. ``can_txd_o`` is formed
+from the copies' TX, and the CAN slice compares the copies' TX, so neither sees the
+injection.
+
+A channel that is masked or not Armed is observed ahead of the mask and the state gating.
+Its expected value follows the copies, so a recovering channel whose copies differ never
+causes a miss.
+
+Misses
+~~~~~~
+
+In fail-silent mode a miss is fatal (CAUSE_SELFTEST) and the checkpoint does not commit.
+
+In rollback mode the first miss of a slice or guardian channel is a recoverable fault with
+S = T+2, handled as a mismatch would be (see `Rollback`_):
+
+- ``err_o`` inverts in T+3 and runs the recoverable pattern, the FTTI timer starts,
+  CNT_ROLLBACK counts and IRQ_RECOVERABLE is raised. CNT_MISMATCH and IRQ_CAN count only a
+  mismatch or guardian disagreement seen in the same cycle.
+- The checkpoint is abandoned as by any rollback before its commit. The rollback restores
+  the last committed checkpoint, which is the one before the checkpoint whose self-test
+  missed.
+- The rollback counts towards RB_LIMIT. A miss that comes when the count has reached
+  RB_LIMIT escalates in S+1 (CAUSE_RB_REPEAT), as a mismatch does.
+
+The block keeps a repeat flag for each slice and each guardian channel. A recoverable miss
+sets the flag of its slice or channel, a passing check of that slice or channel clears it,
+and ``rst_ni`` clears every flag. A miss while the flag is set is the second miss of the
+same bit in a row, because P has not moved. It is fatal (CAUSE_SELFTEST), and no rollback
+starts. A check that is never made, because its checkpoint was abandoned first, leaves the
+flag as it is. A commit needs every check to pass, so all flags are clear after a commit
+that ran the self-test.
+
+A miss during a mode-change checkpoint is handled in the effective mode, like a mismatch. In
+rollback mode the change stays pending and is served by a later checkpoint, whose self-test
+repeats the missed bit.
+
+A rollback start or a fatal fault in cycle S ends the self-test. No check is made from S+1,
+and an injection in S+1 has no effect outside the self-test. A self-test therefore has at
+most one miss. No checkpoint runs during a rollback, so a miss never meets a rollback that
+is under way.
 
 Registers
 ---------
@@ -1793,7 +1949,8 @@ IRQ_LOCKED_WR.
      - CNT_CORRECTED
      - counter
      - 0
-     - Corrected log entries replayed, plus slot checks that corrected a word.
+     - Corrected log entries replayed, slot checks that corrected a word, and corrected
+       held write beats.
    * - 0x090
      - CNT_COMMIT
      - counter
@@ -1802,10 +1959,13 @@ IRQ_LOCKED_WR.
 
 Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. Any write clears a counter. A
 hardware increment in the same cycle as the write is applied after the clear, so the
-counter then reads 1. An IRQ_STATUS bit whose event comes in the cycle of a W1C write that
-clears it stays set. STATUS, SLOTn_SEQ and the slot valid bits change at the slot check
-after reset, one cycle after every ``snap_ack`` (the target's valid bit clears), at every
-commit and at every slot check of a rollback. The FAULT_CAUSE codes are:
+counter then reads 1. CNT_CORRECTED counts every correction once, but it rises by at most
+one per cycle. Corrections that come in the same cycle (a log entry, a slot check and a
+held beat) are added in consecutive cycles, and none is lost. An IRQ_STATUS bit whose event
+comes in the cycle of a W1C write that clears it stays set. STATUS, SLOTn_SEQ and the slot
+valid bits change at the slot check after reset, one cycle after every ``snap_ack`` (the
+target's valid bit clears), at every commit and at every slot check of a rollback. The
+FAULT_CAUSE codes are:
 
 .. list-table:: Fatal causes
    :header-rows: 1
@@ -1844,6 +2004,9 @@ commit and at every slot check of a rollback. The FAULT_CAUSE codes are:
    * - 9
      - CAUSE_CAN_FAILSILENT
      - CAN disagreement in fail-silent mode
+   * - 10
+     - CAUSE_CB_UE
+     - uncorrectable held write beat
 
 Requests that meet
 ------------------
@@ -1920,6 +2083,25 @@ order is stated to be free.
      - Both are released, in acceptance order.
    * - Write and CAN window write
      - Released in acceptance order. Completion order between bus and CAN copies is free.
+   * - Uncorrectable held beat while older writes wait for the bus
+     - The older writes leave in full. The AW of the write with the bad beat is never
+       presented, and neither is any later write.
+   * - Uncorrectable held beat in a CAN window write
+     - No access of that write or of a later one reaches ``main_can_reg_o`` or
+       ``chk_can_reg_o``.
+   * - Upset in a held beat of a write that a rollback drops
+     - The beat is never read. Nothing is counted or reported.
+   * - Uncorrectable held beat during a rollback
+     - Fatal (CAUSE_CB_UE). The writes before it leave in full, and the halves are not
+       released.
+   * - Uncorrectable held beat and a recoverable mismatch seen in one cycle
+     - One fatal event with CAUSE_CB_UE. No rollback starts, and neither CNT_MISMATCH nor
+       CNT_ROLLBACK counts.
+   * - Uncorrectable held beat after an earlier fatal fault
+     - The release stops at that beat. There is no new event, and FAULT_CAUSE keeps the
+       first cause.
+   * - Corrected held beat and a corrected log entry or slot check in one cycle
+     - Each counts once in CNT_CORRECTED, in consecutive cycles.
    * - APB write to a counter and its hardware increment in one cycle
      - The counter reads 1.
    * - W1C write to IRQ_STATUS and the event of that bit in one cycle
@@ -1932,8 +2114,10 @@ order is stated to be free.
      - The entry waits for bus idle on every channel, at most ENTRY_TIMEOUT cycles. The
        frame finishes undisturbed. On expiry the busy channels enter Held and are Armed
        at bus idle without a restart.
-   * - Mismatch during a self-test injection
+   * - Mismatch during a self-test injection, on another bit
      - Reaches ``err_o`` at D+3. The injection is not reported.
+   * - Divergence on the injected bit of a slice in the injection cycle T
+     - A miss, seen in T+2, with the ``err_o`` edge in T+3. Not counted in CNT_MISMATCH.
    * - Second mismatch before the re-arm
      - Part of the first event, no new edge.
    * - Second mismatch after the re-arm
@@ -1945,6 +2129,27 @@ order is stated to be free.
      - FAULT_CAUSE takes the first in the order given under `Fault classes`_.
    * - Self-test injection into a masked CAN channel
      - Observed before the mask. It does not reach the CAN slice flags.
+   * - Disagreement of the CAN copies in a guardian channel's injection cycle
+     - Handled as a disagreement in any other cycle. The check passes, and there is no
+       miss.
+   * - First self-test miss and a mismatch or guardian disagreement seen in one cycle,
+       rollback mode
+     - One recoverable event and one rollback. CNT_MISMATCH and CNT_ROLLBACK count once
+       each, and the repeat flag of the missed slice or channel is set.
+   * - Second miss in a row of one bit and a recoverable mismatch seen in one cycle
+     - One fatal event with CAUSE_SELFTEST. No rollback starts, and neither CNT_MISMATCH
+       nor CNT_ROLLBACK counts.
+   * - Self-test miss and another fatal cause seen in one cycle
+     - One fatal event. FAULT_CAUSE follows the order under `Fault classes`_, and no
+       rollback starts.
+   * - First self-test miss when the rollback count has reached RB_LIMIT
+     - The rollback starts in T+2 and escalates in T+3 (CAUSE_RB_REPEAT). ``err_o`` shows
+       the recoverable edge in T+3 and the fatal edge in T+4.
+   * - Self-test miss during a mode-change checkpoint
+     - Handled in the effective mode. In rollback mode the change stays pending, and the
+       checkpoint that serves it repeats the missed bit.
+   * - Rollback from a mismatch before the repeated bit is checked
+     - The repeat flag stays set, and the next self-test repeats the bit.
    * - Reset during a checkpoint
      - The slot in progress is torn. The slot check after reset counts it and uses the other
        slot.
