@@ -5,10 +5,13 @@ The architecture was reviewed before design work by reviewers who had no part in
 worked concrete cases through it and reported only faults they could show, and each of those
 was fixed in the architecture before the RTL was written. A second review of the revised
 architecture added six cases, which were worked into the design and the specification while
-the RTL was being written. The specification states the resulting rule of every row. The last
-column names the test or run that covers the case. A unit testbench is named by its folder,
-with the case in parentheses, a top-level test by its result name, and a protocol model by its
-file, which ``make model`` runs.
+the RTL was being written. A later review took three faults found by reading the RTL, with
+the specification changes that fix them, and worked cases through the changed rules. It
+added the last eight rows, one for each of those faults and one for each case it found. The
+specification states the resulting rule of every row. The last column names the test or run
+that covers the case. A unit testbench is named by its folder, with the case in parentheses,
+a top-level test by its result name, and a protocol model by its file, which ``make model``
+runs.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -142,3 +145,72 @@ file, which ``make model`` runs.
        channel that is not idle Held.
      - ``dv/unit/comparator`` (lockstep entry bounded by the timeout),
        ``dv/unit/can_guardian`` (stuck bus at entry), ``top/entry_timeout``
+   * - The guardian self-test formed its own detect and raw flops from the compare net, and
+       neither was the flop that reports a disagreement to fault collection. A stuck compare
+       net, a stuck disagreement flop or a broken arm gate all passed the self-test.
+     - serious
+     - The injection inverts the checker TX at the input of the one compare, and the check
+       reads the disagreement register in T+1 against the comparator's compare of the
+       channel. The state machine, the repeat check and the report take the compare with
+       the injection removed. A masked or not Armed channel is still observed ahead of the
+       gating.
+     - ``dv/unit/can_guardian`` (self-test through the disagreement register), directed
+       stuck-net runs listed in the verification notes, ``top/selftest_checkpoints``
+   * - In rollback mode a real divergence on the injected bit in the injection cycle
+       cancels the injection and shows as a miss. The miss was fatal, so one transient
+       upset reset the zone.
+     - serious
+     - In rollback mode a first miss is recoverable and rolls back to the last committed
+       checkpoint. The bit moves only at a commit, so the next self-test repeats it, and a
+       second miss of that bit in a row is fatal (CAUSE_SELFTEST). In fail-silent mode a
+       miss stays fatal.
+     - ``top/selftest_miss_rollback``, ``top/selftest_stuck_bit``
+   * - Held W beats wait in the beat RAM for up to a whole interval after the compare has
+       cleared them. An upset there left the chip in a committed write.
+     - serious
+     - SECDED over the data and strobes of every beat, checked as the beat is read for
+       release. A single error is corrected and counted in CNT_CORRECTED. A write with an
+       uncorrectable beat never starts, the fault is fatal (CAUSE_CB_UE), and that write
+       and every later one stay held.
+     - ``dv/unit/commit_buf`` (beat SECDED), ``top/held_beat_upset``
+   * - In fail-silent mode the checker drove the last W beat of a write with the injected
+       bit of the W slice flipped, in that slice's injection cycle. The divergence showed
+       as a miss, not a mismatch, and the release rule waited only for a mismatch, so the
+       write left in t+5 although fault collection had seen a fatal fault in t+4.
+     - serious
+     - A fail-silent write is released in t+5 only if fault collection has seen no
+       mismatch, self-test miss or other fatal fault up to and including t+4.
+     - ``dv/unit/commit_buf`` (fail-silent release held back by a fatal fault in t+4),
+       ``top/selftest_failsilent_write``
+   * - Split mode has no burst limit, but every write had to pass the held beat check, so a
+       32-beat write waited for all its beats to be checked while at most 20 checked beats
+       can wait. Its AW never left and the main waited for its B forever. A burst longer
+       than 128 beats could not even be accepted.
+     - serious
+     - The held beat check applies in the two lockstep modes. In split mode writes pass
+       through without waiting in the beat RAM and are not checked.
+     - ``dv/unit/commit_buf`` (split mode bursts of 17, 32 and 256 beats to the bus and
+       to the CAN window), ``top/split_long_burst``
+   * - A rollback whose replay runs while committed writes drain can correct a log entry
+       and a held beat in many cycles in a row, so increments wait to be added to
+       CNT_CORRECTED. A write that cleared the counter meanwhile had no stated outcome.
+     - lesser
+     - Increments that still wait when a write clears CNT_CORRECTED are added after the
+       clear.
+     - ``dv/unit/regs`` (clear of CNT_CORRECTED while increments wait)
+   * - A rollback dropped an error burst and then a write with beats. The next write was
+       to start at the first word of the first dropped write, which had none, so a test
+       could not tell which beat word to upset.
+     - lesser
+     - The next write starts at the first word of the oldest dropped write that took
+       words, and allocation is unchanged when none did.
+     - ``dv/unit/commit_buf`` (beat words after a rollback that drops an error burst
+       first)
+   * - A CAN slice injection in the last cycle before its channel was re-armed. The channel
+       was masked in T, so the slice flag could not show the injection, but the check was
+       not tied to the mask of T, and one taken on the later, unmasked state missed on a
+       healthy channel and rolled back.
+     - lesser
+     - The CAN slice check is chosen by the channel's mask in the injection cycle.
+     - ``dv/unit/comparator`` (CAN slice injection in the cycle the mask is set and in the
+       last masked cycle)

@@ -924,8 +924,9 @@ Fail-silent mode
 Writes are accepted and answered as in rollback mode, with the same buffer limits, but a
 write is released once the comparator has cleared it. If the last handshake of a write
 (AW or its last W beat, whichever is later) is in cycle t, the write is released in cycle
-t+5 or later, and only if no mismatch has been detected up to and including t+4. A
-mismatch is fatal and drops every write not yet released. Reads obey the page rule. There
+t+5 or later, and only if fault collection has seen no mismatch, self-test miss or other
+fatal fault up to and including t+4. Each of these is fatal in fail-silent mode and drops
+every write not yet released. Reads obey the page rule. There
 are no side-effecting windows.
 
 Split mode
@@ -933,8 +934,9 @@ Split mode
 
 The buffer is a pass-through in both directions, with latency of its choice and AXI4 order
 kept. Bus B responses, including errors, reach the main one cycle after the bus B. There is
-no write hold, no burst limit and no page rule. The CAN window stays decoded on the main's
-path.
+no write hold, no burst limit and no page rule. Writes do not wait in the beat RAM, and the
+held beat check does not apply (see `Held beat check`_). The CAN window stays decoded on the
+main's path.
 
 CAN register window
 ~~~~~~~~~~~~~~~~~~~
@@ -963,15 +965,15 @@ Held beat check
 Held W beats wait in the commit buffer's beat RAM after the comparator has cleared them,
 for up to a whole interval, and no later compare would see an upset there. Every stored
 beat therefore carries SECDED over its 64 data bits and 8 strobes (see `SECDED`_). This
-holds in every mode and for writes to the CAN register window, since every write with
-beats passes through the beat RAM. Error bursts store no beats and are not checked.
+holds in both lockstep modes and for writes to the CAN register window. In split mode
+writes pass through without waiting in the beat RAM, because split mode has no burst limit,
+and their beats are not checked. Error bursts store no beats and are not checked.
 
 The beats are checked as they are read for release, in release order and at most one per
 cycle. Reading starts in the cycle R in which the write may leave:
 
 - in rollback mode, the cycle after the commit of its interval,
-- in fail-silent mode, cycle t+5, with t as defined in `Fail-silent mode`_,
-- in split mode, the cycle after its last W beat is accepted.
+- in fail-silent mode, cycle t+5, with t as defined in `Fail-silent mode`_.
 
 The AW of a write is presented on ``axi_req_o`` only after every beat of the write has
 been checked, so a write with an uncorrectable beat never starts. At most 20 checked beats
@@ -1008,7 +1010,8 @@ does not cover that wait.
 The beat RAM has 128 words of 80 bits, {check[7:0], strb[7:0], data[63:0]}. An accepted
 write of up to 16 beats takes AWLEN+1 consecutive words, modulo 128, in acceptance order
 from word 0 after reset. When a rollback or a fatal fault drops writes, the next accepted
-write starts at the first word of the first dropped one.
+write starts at the first word of the oldest dropped write that took words. If none of
+them took words, the next write starts where it would have without the drop.
 
 Undo log
 --------
@@ -1735,10 +1738,10 @@ stuck compare gate, net or register therefore shows as a *miss*.
    * - Target
      - Observed
      - Expected
-   * - Slice (CAN channel not masked)
+   * - Slice (CAN channel not masked in T)
      - stage-2 slice flag in T+2
      - 1
-   * - CAN slice, channel masked
+   * - CAN slice, channel masked in T
      - the channel's compare ahead of the mask, through both stages, in T+2
      - inverse of the guardian's compare of the channel in T, ahead of the state gating
    * - Guardian channel Armed in T
@@ -1961,7 +1964,8 @@ Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. Any write clears a cou
 hardware increment in the same cycle as the write is applied after the clear, so the
 counter then reads 1. CNT_CORRECTED counts every correction once, but it rises by at most
 one per cycle. Corrections that come in the same cycle (a log entry, a slot check and a
-held beat) are added in consecutive cycles, and none is lost. An IRQ_STATUS bit whose event
+held beat) are added in consecutive cycles, and none is lost. Increments that still wait
+when a write clears CNT_CORRECTED are added after the clear. An IRQ_STATUS bit whose event
 comes in the cycle of a W1C write that clears it stays set. STATUS, SLOTn_SEQ and the slot
 valid bits change at the slot check after reset, one cycle after every ``snap_ack`` (the
 target's valid bit clears), at every commit and at every slot check of a rollback. The
@@ -2150,6 +2154,12 @@ order is stated to be free.
        checkpoint that serves it repeats the missed bit.
    * - Rollback from a mismatch before the repeated bit is checked
      - The repeat flag stays set, and the next self-test repeats the bit.
+   * - Divergence on the injected bit of the AW or W slice in the compare of a write's last
+       handshake, fail-silent mode
+     - A miss, fatal (CAUSE_SELFTEST). The write never reaches ``axi_req_o`` or the CAN
+       copies.
+   * - Write to CNT_CORRECTED while corrections wait to be added
+     - The waiting corrections are added after the clear.
    * - Reset during a checkpoint
      - The slot in progress is torn. The slot check after reset counts it and uses the other
        slot.
