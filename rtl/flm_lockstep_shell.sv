@@ -227,44 +227,46 @@ module flm_lockstep_shell
 
   initial assert (Stagger >= 1);
 
+  // Port groups of each half
+  typedef struct packed {
+    core_ctrl_t               ctrl;
+    logic [Cfg.irq_width-1:0] irq;
+    logic [CAN_CH-1:0]        can_rx;
+    can_ctl_t                 can_ctl;
+    can_reg_req_t             can_reg;
+  } sideband_t;
+
+  typedef struct packed {
+    axi_rsp_t axi;
+    tcm_rsp_t tcm;
+  } response_t;
+
+  sideband_t  main_sideband;
+  sideband_t  chk_sideband;
+  response_t  main_rsp;
+  response_t  chk_rsp;
+  from_main_t main_outputs;
+  from_main_t main_dly_outputs;
+
+  assign main_sideband = {
+    main_ctrl_i, main_irq_o, main_can_rx_i, main_can_ctl_o, main_can_reg_req_i
+  };
+  assign chk_sideband = {chk_ctrl_o, chk_irq_o, chk_can_rx_o, chk_can_ctl_o, chk_can_reg_o};
+  assign main_rsp = {main_axi_rsp_i, main_tcm_rsp_i};
+  assign chk_rsp = {chk_axi_rsp_o, chk_tcm_rsp_o};
+  assign main_outputs = {main_axi_req_i, main_tcm_req_i, main_retire_i, main_stat_i, main_can_tx_i};
+  assign main_dly_outputs = {
+    main_dly_axi_req_o, main_dly_tcm_req_o, main_dly_retire_o, main_dly_stat_o, main_dly_can_tx_o
+  };
+
   a_ctrl_aligned :
-  assert property ($past(
-      rst_ni, Stagger
-  ) |-> chk_ctrl_o == $past(
-      main_ctrl_i, Stagger
-  ) && chk_irq_o == $past(
-      main_irq_o, Stagger
-  ) && chk_can_rx_o == $past(
-      main_can_rx_i, Stagger
-  ) && chk_can_ctl_o == $past(
-      main_can_ctl_o, Stagger
-  ) && chk_can_reg_o == $past(
-      main_can_reg_req_i, Stagger
-  ));
+  assert property ($past(rst_ni, Stagger) |-> chk_sideband == $past(main_sideband, Stagger));
 
   a_lockstep_rsp_aligned :
-  assert property ($past(
-      rst_ni, Stagger
-  ) && lockstep |-> chk_axi_rsp_o == $past(
-      main_axi_rsp_i, Stagger
-  ) && chk_tcm_rsp_o == $past(
-      main_tcm_rsp_i, Stagger
-  ));
+  assert property ($past(rst_ni, Stagger) && lockstep |-> chk_rsp == $past(main_rsp, Stagger));
 
   a_output_aligned :
-  assert property ($past(
-      rst_ni, Stagger
-  ) |-> main_dly_axi_req_o == $past(
-      main_axi_req_i, Stagger
-  ) && main_dly_tcm_req_o == $past(
-      main_tcm_req_i, Stagger
-  ) && main_dly_retire_o == $past(
-      main_retire_i, Stagger
-  ) && main_dly_stat_o == $past(
-      main_stat_i, Stagger
-  ) && main_dly_can_tx_o == $past(
-      main_can_tx_i, Stagger
-  ));
+  assert property ($past(rst_ni, Stagger) |-> main_dly_outputs == $past(main_outputs, Stagger));
 
   a_checker_port_idle_in_lockstep :
   assert property (lockstep |-> chk_axi_req_o == '0 && chk_tcm_mem_req_o == '0);

@@ -26,12 +26,13 @@ module flm_sync #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Two-cycle latency
   a_two_stage :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni, 2
-  ) |-> q_o == $past(
-      d_i, 2
-  ));
+  assert property ($past(rst_ni, 2) |-> q_o == $past(d_i, 2));
 `endif
 
 endmodule

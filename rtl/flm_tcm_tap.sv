@@ -146,22 +146,33 @@ module flm_tcm_tap
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_ready_known :
+  default disable iff (!rst_ni);
+
+  logic [TCM_AW-1:0] req_addr;
+
+  assign req_addr = main_tcm_req_i.addr;
+
+  a_ready_known :
   assert property (!$isunknown(ready));
+
   a_no_accept_while_held :
   assert property (accept |-> !tap_hold_i && !replay_busy_i);
+
   a_no_store_while_full :
   assert property (seq_take_o |-> !log_full_i);
+
   a_load_answered :
   assert property (accept && !main_tcm_req_i.write |=> main_tcm_rsp_o.rvalid);
+
   a_store_written :
-  assert property (store_accept |=> tcm_mem_req_o.we && tcm_mem_req_o.waddr == $past(
-      main_tcm_req_i.addr
-  ));
+  assert property (store_accept |=> tcm_mem_req_o.we && tcm_mem_req_o.waddr == $past(req_addr));
+
   a_store_appended :
   assert property (seq_take_o |=> ##1 append_valid_o && append_entry_o.seq == $past(log_seq_i, 2));
+
   a_write_port_free :
   assert property (replay_wr_valid_i |-> !s1_store);
+
   a_forward_from_store :
   assert property (s1_forward_q |-> $past(s1_store));
 `endif

@@ -270,28 +270,41 @@ module flm_undo_log
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_live_bounded :
+  default disable iff (!rst_ni);
+
+  logic [SEQ_W-1:0] append_age;  // entries between the oldest live one and the append
+  logic             replay_stepping;
+
+  assign append_age = append_entry_i.seq - base_q;
+  assign replay_stepping = busy_q && top_q != target_q && !r3_bad && !update;
+
+  a_live_bounded :
   assert property (live <= DepthCount);
+
   a_no_take_when_full :
   assert property (seq_take_i |-> !log_full_o);
+
   a_no_take_in_replay :
   assert property (seq_take_i |-> !busy_q && !r3_valid_q);
+
   a_append_is_live :
-  assert property (append_valid_i && log_enable_i && $past(
-      log_enable_i
-  ) |-> (append_entry_i.seq - base_q) < live);
+  assert property (append_valid_i && log_enable_i && $past(log_enable_i) |-> append_age < live);
+
   a_ram_one_user :
   assert property (!(append_valid_i && issue));
+
   a_replay_after_drain :
   assert property (busy_q |-> tap_idle_i && !append_valid_i);
+
   a_one_entry_per_cycle :
-  assert property (busy_q && top_q != target_q && !r3_bad && !update |=> $past(
-      top_q
-  ) - top_q == SEQ_W'(1) || !busy_q);
+  assert property (replay_stepping |=> $past(top_q) - top_q == SEQ_W'(1) || !busy_q);
+
   a_replay_descends :
   assert property (r3_valid_q && $past(r3_valid_q) |-> r3_seq_q == $past(r3_seq_q) - 1'b1);
+
   a_done_at_mark :
   assert property (done |-> next_seq_q == target_q);
+
   a_events_exclusive :
   assert property (!(log_ce_o && log_ue_o));
 `endif
