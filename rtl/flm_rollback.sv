@@ -236,7 +236,7 @@ module flm_rollback
       end else if (phase_q inside {RbHeader, RbRun}) begin
         unique case (reset_q)
           ResetWait: begin
-            if (count_q >= CountW'(Cfg.rb_quiesce - 2)) begin
+            if (count_q >= CountW'(Cfg.rb_quiesce - 3)) begin
               reset_q <= ResetOn;
               count_q <= '0;
             end else begin
@@ -390,8 +390,8 @@ module flm_rollback
   endclocking
   default disable iff (!rst_ni);
 
-  if (Cfg.rb_quiesce < 2) begin : gen_bad_quiesce
-    $error("flm_rollback: rb_quiesce %0d is below 2", Cfg.rb_quiesce);
+  if (Cfg.rb_quiesce < 3) begin : gen_bad_quiesce
+    $error("flm_rollback: rb_quiesce %0d is below 3", Cfg.rb_quiesce);
   end
 
   a_no_start_while_active :
