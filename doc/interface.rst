@@ -943,7 +943,10 @@ CAN register window
 
 The registers of the CAN controller copies are reached through a 64 KiB window on the
 main's AXI4 path, behind the commit buffer, at CAN_WIN base (bits 31:16) when CAN_WIN bit 0
-is 1. Only address bits 11:0 reach the copies, so the window repeats every 4 KiB.
+is 1. Only address bits 11:0 reach the copies, so the window repeats every 4 KiB. A write
+goes to the CAN copies when its AWADDR lies in the window in its AW acceptance cycle, and a
+later change of CAN_WIN does not change the target of a held write. An AR presented on
+``axi_req_o`` keeps its target until it is accepted.
 
 - A write to the window is held, accepted and answered like any other write. When it is
   released, it does not go to ``axi_req_o``. Instead ``main_can_reg_o`` carries one access
