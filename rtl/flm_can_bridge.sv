@@ -16,6 +16,7 @@ module flm_can_bridge
   input  flm_regcfg_t  cfg_i,
   // verilator lint_on UNUSEDSIGNAL
   input  axi_req_t     slv_req_i,
+  input  logic         aw_can_i,   // presented AW was accepted into the CAN window
   output axi_rsp_t     slv_rsp_o,
   output axi_req_t     axi_req_o,
   input  axi_rsp_t     axi_rsp_i,
@@ -39,7 +40,6 @@ module flm_can_bridge
   // CAN and bus writes are serialized. A CAN AW waits until every bus write has its
   // response, and a bus AW waits until the CAN write has been answered, so per-ID order
   // holds without tracking IDs.
-  logic aw_can;
   logic can_wr_active_q;
   logic [AXI_ID_W-1:0] can_wr_id_q;
   logic [AXI_ADDR_W-1:0] can_wr_addr_q;
@@ -60,12 +60,10 @@ module flm_can_bridge
   logic can_w_accept;
   logic bus_b_accept;
 
-  assign aw_can = cfg_i.can_win_en
-      && slv_req_i.aw.addr[AXI_ADDR_W-1:WindowLsb] == cfg_i.can_win_base[AXI_ADDR_W-1:WindowLsb];
   assign can_wr_busy = can_wr_active_q || local_b_valid_q;
-  assign bus_aw_valid = slv_req_i.aw_valid && !aw_can && !can_wr_busy;
+  assign bus_aw_valid = slv_req_i.aw_valid && !aw_can_i && !can_wr_busy;
   assign bus_aw_accept = bus_aw_valid && axi_rsp_i.aw_ready;
-  assign can_aw_accept = slv_req_i.aw_valid && aw_can && !can_wr_busy && bus_wr_count_q == '0
+  assign can_aw_accept = slv_req_i.aw_valid && aw_can_i && !can_wr_busy && bus_wr_count_q == '0
       && w_queue_q == '0 && !w_ahead_q;
 
   assign w_to_bus = w_queue_q != '0 || (bus_aw_valid && !w_ahead_q);
@@ -125,8 +123,12 @@ module flm_can_bridge
   end
 
   // READ ROUTING
-  // A CAN read is one register access per beat, with its data one cycle later.
+  // A CAN read is one register access per beat, with its data one cycle later. The target
+  // of a waiting AR is kept, so a CAN_WIN write cannot withdraw an AR from the bus.
   logic ar_can;
+  logic ar_can_now;
+  logic ar_wait_q;
+  logic ar_can_q;
   rd_state_e rd_state_q;
   logic [AXI_ID_W-1:0] can_rd_id_q;
   logic [AXI_ADDR_W-1:0] can_rd_addr_q;
@@ -140,14 +142,25 @@ module flm_can_bridge
   logic bus_r_accept;
   logic can_rd_issue;
 
-  assign ar_can = cfg_i.can_win_en
+  assign ar_can_now = cfg_i.can_win_en
       && slv_req_i.ar.addr[AXI_ADDR_W-1:WindowLsb] == cfg_i.can_win_base[AXI_ADDR_W-1:WindowLsb];
+  assign ar_can = ar_wait_q ? ar_can_q : ar_can_now;
   assign bus_ar_valid = slv_req_i.ar_valid && !ar_can && rd_state_q == RD_IDLE;
   assign bus_ar_accept = bus_ar_valid && axi_rsp_i.ar_ready;
   assign can_ar_accept = slv_req_i.ar_valid && ar_can && rd_state_q == RD_IDLE
       && bus_rd_count_q == '0;
   assign bus_r_accept = axi_rsp_i.r_valid && rd_state_q != RD_RESP && slv_req_i.r_ready;
   assign can_rd_issue = rd_state_q == RD_ISSUE && !can_w_accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_wait_q <= 1'b0;
+      ar_can_q  <= 1'b0;
+    end else begin
+      ar_wait_q <= slv_req_i.ar_valid && !bus_ar_accept && !can_ar_accept;
+      ar_can_q  <= ar_can;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,6 +300,8 @@ module flm_can_bridge
   assert property (bus_aw_accept |-> bus_wr_count_q != '1);
   a_w_ahead_single :
   assert property (w_ahead_q |-> w_queue_q == '0);
+  a_ar_target_kept :
+  assert property (slv_req_i.ar_valid && !slv_rsp_o.ar_ready |=> ar_can == $past(ar_can));
 `endif
 
 endmodule

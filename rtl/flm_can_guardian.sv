@@ -7,23 +7,23 @@ module flm_can_guardian
   input  logic               clk_i,
   input  logic               rst_ni,
   input  flm_mode_e          mode_i,
-  input  logic               clear_i,      // lockstep entry
+  input  logic               clear_i,        // lockstep entry
   input  logic               fatal_i,
   input  can_timing_t        timing_i,
   input  logic        [31:0] ftti_i,
-  input  logic               inject_i,     // self-test, detector only
+  input  logic               inject_i,       // self-test, inverts the checker TX at the compare
   input  logic               main_tx_i,
   input  logic               chk_tx_i,
-  input  logic               rxd_i,        // synchronized RXD
+  input  logic               rxd_i,          // synchronized RXD
   output logic               txd_o,
   output logic               disagree_o,
   output logic               repeat_o,
   output logic               mask_o,
   output logic               bus_idle_o,
   output logic               armed_o,
-  output logic               st_detect_o,
-  output logic               st_raw_o,
-  output logic               restart_o     // protocol restart of the main copy
+  output logic               st_disagree_o,
+  output logic               st_compare_o,
+  output logic               restart_o       // protocol restart of the main copy
 );
 
   localparam int unsigned Stagger = Cfg.stagger;
@@ -60,11 +60,11 @@ module flm_can_guardian
   logic gate_q;  // TXD also needs the checker copy
   logic flag_q;  // TXD dominant
   logic txd_q;
-  logic disagree_q;
+  logic disagree_q;  // compare while Armed, self-test injection included
+  logic inject_armed_q;  // injection into an Armed compare
+  logic compare_q;  // compare ahead of the state gating
   logic repeat_q;
   logic restart_q;
-  logic st_detect_q;
-  logic st_raw_q;
 
   // MAIN COPY DELAY
   logic main_dly;
@@ -112,13 +112,22 @@ module flm_can_guardian
   );
 
   // COMPARE
+  // The self-test injection goes through the one compare and the disagreement register. The
+  // state machine, the repeat check and the report take it out again with a known value, so
+  // they follow the copies alone.
   logic differ;
-  logic disagree;
   logic lockstep;
+  logic armed;
+  logic detect;
+  logic inject_armed;
+  logic disagree;  // copies disagree while Armed
 
-  assign differ   = main_dly ^ chk_tx_i;
+  assign differ = main_dly ^ (chk_tx_i ^ inject_i);
   assign lockstep = mode_i != MODE_SPLIT;
-  assign disagree = (state_q == ST_ARMED) & lockstep & differ;
+  assign armed = (state_q == ST_ARMED) & lockstep;
+  assign detect = armed & differ;
+  assign inject_armed = armed & inject_i;
+  assign disagree = detect ^ inject_armed;
 
   // STATE
   always_comb begin
@@ -240,10 +249,10 @@ module flm_can_guardian
       flag_q <= 1'b0;
       txd_q <= 1'b1;
       disagree_q <= 1'b0;
+      inject_armed_q <= 1'b0;
+      compare_q <= 1'b0;
       repeat_q <= 1'b0;
       restart_q <= 1'b0;
-      st_detect_q <= 1'b0;
-      st_raw_q <= 1'b0;
     end else begin
       state_q <= state_d;
       bits_q <= bits_d;
@@ -254,11 +263,11 @@ module flm_can_guardian
       gate_q <= state_d == ST_ARMED;
       flag_q <= state_d == ST_FLAG;
       txd_q <= txd_o;
-      disagree_q <= disagree;
+      disagree_q <= detect;
+      inject_armed_q <= inject_armed;
+      compare_q <= differ;
       repeat_q <= disagree && window_q != '0;
       restart_q <= state_q == ST_HELD && state_d == ST_RESTART;
-      st_detect_q <= differ ^ inject_i;
-      st_raw_q <= differ;
     end
   end
 
@@ -267,13 +276,13 @@ module flm_can_guardian
   // nothing but this gate in the way.
   assign txd_o = ~flag_q & (~pass_q | main_dly | (gate_q & chk_tx_i));
 
-  assign disagree_o = disagree_q;
+  assign disagree_o = disagree_q ^ inject_armed_q;
   assign repeat_o = repeat_q;
   assign mask_o = recover_q;
   assign bus_idle_o = bus_idle;
   assign armed_o = gate_q;
-  assign st_detect_o = st_detect_q;
-  assign st_raw_o = st_raw_q;
+  assign st_disagree_o = disagree_q;
+  assign st_compare_o = compare_q;
   assign restart_o = restart_q;
 
   // ASSERTIONS
@@ -283,7 +292,7 @@ module flm_can_guardian
   endclocking
 
   a_no_disagreeing_bit :
-  assert property (state_q != ST_SPLIT && state_q != ST_FLAG && differ |-> txd_o);
+  assert property (state_q != ST_SPLIT && state_q != ST_FLAG && (main_dly ^ chk_tx_i) |-> txd_o);
 
   a_dominant_states :
   assert property (!txd_o |-> state_q == ST_SPLIT || state_q == ST_ARMED || state_q == ST_FLAG);
@@ -314,6 +323,18 @@ module flm_can_guardian
 
   a_sample_inside_bit :
   assert property (sample |-> !bit_start);
+
+  a_report_without_injection :
+  assert property ($past(rst_ni) |-> disagree_o == $past(armed & (main_dly ^ chk_tx_i)));
+
+  a_state_without_injection :
+  assert property (disagree == (armed & (main_dly ^ chk_tx_i)));
+
+  a_compare_registered :
+  assert property ($past(rst_ni) |-> compare_q == $past(differ));
+
+  a_disagree_register_armed :
+  assert property (disagree_q |-> $past(armed));
 `endif
 
 endmodule

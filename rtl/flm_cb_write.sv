@@ -14,14 +14,17 @@ module flm_cb_write
   input  logic                       log_snap_i,
   input  logic                       ckpt_commit_i,
   input  logic                       mismatch_i,
+  input  logic                       fatal_seen_i,   // fault collection sees a fatal fault
   input  logic                       fatal_i,
   input  logic                       rb_done_i,
   // The write side sees whole port structs and the read address, and uses the
   // write channels and the page bits only.
   // verilator lint_off UNUSEDSIGNAL
   input  axi_req_t                   slv_req_i,
+  input  logic                       aw_can_i,       // presented AW lies in the CAN window
   output axi_rsp_t                   slv_rsp_o,
   output axi_req_t                   mst_req_o,
+  output logic                       mst_aw_can_o,
   input  axi_rsp_t                   mst_rsp_i,
   input  logic      [AXI_ADDR_W-1:0] page_addr_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -30,7 +33,9 @@ module flm_cb_write
   output logic                       drained_o,
   output logic                       writes_busy_o,  // some write waits for its bus B
   output logic                       ckpt_req_o,
-  output logic                       bus_err_o
+  output logic                       bus_err_o,
+  output logic                       cb_ce_o,
+  output logic                       cb_ue_o
 );
 
   localparam int unsigned Writes = Cfg.cb_writes;
@@ -43,18 +48,10 @@ module flm_cb_write
   localparam int unsigned LenW = 8;
   localparam int unsigned PageLsb = 12;
   localparam int unsigned FsDelay = 3;  // fill to commit stages in fail-silent mode
-  localparam int unsigned WFifoDepth = 3;
-  localparam int unsigned WFifoW = $clog2(WFifoDepth);
 
   typedef logic [EntryPtrW-1:0] entry_ptr_t;
   typedef logic [EntryW-1:0] entry_idx_t;
   typedef logic [BeatPtrW-1:0] beat_ptr_t;
-
-  typedef struct packed {
-    logic [DATA_W-1:0] data;
-    logic [STRB_W-1:0] strb;
-    logic              last;
-  } w_beat_t;
 
   // Entries from one pointer up to, not including, another
   function automatic logic [Writes-1:0] entry_range(entry_ptr_t from, entry_ptr_t to);
@@ -81,14 +78,18 @@ module flm_cb_write
   logic [Writes-1:0][3:0] qos_q;
   logic [Writes-1:0] bad_q;  // burst too long, answered SLVERR
   logic [Writes-1:0] fwd_q;  // accepted in split mode, bus B goes to the main
+  logic [Writes-1:0] can_q;  // target is the CAN window
   beat_ptr_t [Writes-1:0] base_q;
   logic [Writes-1:0] bdone_q;
   logic [Writes-1:0] bdone_d;
 
-  // Queue order: head <= w_ptr <= aw_ptr <= commit <= tail, head <= b_ptr <= fill <= tail
+  // Queue order: head <= w_ptr <= aw_ptr <= chk_ptr <= commit <= tail,
+  // w_ptr <= rd_ptr <= commit and fill, head <= b_ptr <= fill <= tail
   entry_ptr_t head_q, head_d;
   entry_ptr_t w_ptr_q, w_ptr_d;
   entry_ptr_t aw_ptr_q, aw_ptr_d;
+  entry_ptr_t chk_ptr_q, chk_ptr_d;
+  entry_ptr_t rd_ptr_q, rd_ptr_d;
   entry_ptr_t commit_q, commit_d;
   entry_ptr_t snap_q, snap_d;
   entry_ptr_t b_ptr_q, b_ptr_d;
@@ -107,6 +108,8 @@ module flm_cb_write
   beat_ptr_t beats_used;
   logic [LenW:0] beats_need;
   logic long_burst;
+  logic split;
+  logic error_burst;
   logic room_entry;
   logic room_beats;
   logic aw_ready;
@@ -118,22 +121,16 @@ module flm_cb_write
   assign beats_used = beat_alloc_q - beat_rd_q;
   assign beats_need = {1'b0, slv_req_i.aw.len} + 1'b1;
   assign long_burst = 32'(slv_req_i.aw.len) >= MaxBurst;
+  assign split = mode_i == MODE_SPLIT;
+  assign error_burst = long_burst && !split;
   assign room_entry = 32'(entries_used) < Writes;
   assign room_beats = 32'(beats_used) + 32'(beats_need) <= Beats;
   assign tail_idx = tail_q[EntryW-1:0];
 
-  // A long burst in split mode waits for an empty queue, so its own SLVERR cannot
-  // overtake a bus response of an older write of the same ID.
-  always_comb begin
-    aw_ready = accept_en_i && room_entry;
-    if (long_burst) begin
-      aw_ready = aw_ready && (mode_i != MODE_SPLIT || tail_q == head_q);
-    end else begin
-      aw_ready = aw_ready && room_beats;
-    end
-  end
+  // Split writes and error bursts take no beat space.
+  assign aw_ready = accept_en_i && room_entry && (split || error_burst || room_beats);
 
-  assign aw_accept  = slv_req_i.aw_valid && aw_ready;
+  assign aw_accept = slv_req_i.aw_valid && aw_ready;
   assign tail_alloc = tail_q + entry_ptr_t'(aw_accept);
 
   always_ff @(posedge clk_i) begin
@@ -147,48 +144,66 @@ module flm_cb_write
       cache_q[tail_idx] <= slv_req_i.aw.cache;
       prot_q[tail_idx] <= slv_req_i.aw.prot;
       qos_q[tail_idx] <= slv_req_i.aw.qos;
-      bad_q[tail_idx] <= long_burst;
-      fwd_q[tail_idx] <= mode_i == MODE_SPLIT;
+      bad_q[tail_idx] <= error_burst;
+      fwd_q[tail_idx] <= split;
+      can_q[tail_idx] <= aw_can_i;
       base_q[tail_idx] <= beat_alloc_q;
     end
   end
 
   // ACCEPT W
-  // A beat that arrives before its AW is taken only together with that AW.
+  // A beat that arrives before its AW is taken only together with that AW. A split write
+  // takes its beats once every older beat has been read, straight into the check pipeline.
   entry_idx_t fill_idx;
   logic fill_open;
   logic [LenW-1:0] target_len;
   logic target_bad;
+  logic target_fwd;
+  logic bypass_ready;
   logic w_ready;
   logic w_accept;
   logic w_store;
+  logic w_bypass;
   logic w_done;
 
   assign fill_idx = fill_q[EntryW-1:0];
   assign fill_open = fill_q != tail_q;
   assign target_len = fill_open ? len_q[fill_idx] : slv_req_i.aw.len;
-  assign target_bad = fill_open ? bad_q[fill_idx] : long_burst;
-  assign w_ready = accept_en_i && (fill_open || aw_accept);
+  assign target_bad = fill_open ? bad_q[fill_idx] : error_burst;
+  assign target_fwd = fill_open ? fwd_q[fill_idx] : split;
+  assign w_ready = accept_en_i && (target_fwd ? bypass_ready : fill_open || aw_accept);
   assign w_accept = slv_req_i.w_valid && w_ready;
-  assign w_store = w_accept && !target_bad;
+  assign w_store = w_accept && !target_bad && !target_fwd;
+  assign w_bypass = w_accept && target_fwd;
   assign w_done = w_accept && fill_count_q == target_len;
 
-  // BEAT RAM
-  logic beat_re;
-  logic [CB_BEAT_W-1:0] beat_rdata;
+  // CHECK READ
+  // Beats of committed, filled writes are read in release order. An error burst sends a
+  // token without a beat, so the check pointer passes every entry in order.
+  entry_idx_t rd_idx;
+  logic ue_stop;  // an uncorrectable beat froze the release
+  logic rd_avail;
+  logic rd_room;
+  logic rd_issue;
+  logic rd_skip;
+  logic rd_last;
+  logic bypass_room;
+  logic check_end;
 
-  flm_ram_1r1w #(
-    .Depth(Beats),
-    .Width(CB_BEAT_W)
-  ) u_beat_ram (
-    .clk_i  (clk_i),
-    .re_i   (beat_re),
-    .raddr_i(beat_rd_q[BeatW-1:0]),
-    .rdata_o(beat_rdata),
-    .we_i   (w_store),
-    .waddr_i(beat_wr_q[BeatW-1:0]),
-    .wdata_i({slv_req_i.w.strb, slv_req_i.w.data})
-  );
+  assign rd_idx = rd_ptr_q[EntryW-1:0];
+  assign rd_avail = rd_ptr_q != commit_q && rd_ptr_q != fill_q && !ue_stop;
+  assign rd_issue = rd_avail && !bad_q[rd_idx] && rd_room;
+  assign rd_skip = rd_avail && bad_q[rd_idx];
+  assign rd_last = read_count_q == len_q[rd_idx];
+  assign bypass_ready = fill_open && rd_ptr_q == fill_q && bypass_room;
+
+  // CHECK POINTER
+  // A split write has no check, so its AW may follow the older ones at once.
+  entry_idx_t chk_idx;
+  logic chk_pass;
+
+  assign chk_idx  = chk_ptr_q[EntryW-1:0];
+  assign chk_pass = chk_ptr_q != commit_q && fwd_q[chk_idx];
 
   // RELEASE AW
   entry_idx_t aw_idx;
@@ -196,18 +211,21 @@ module flm_cb_write
   logic aw_load;
   logic aw_skip;
   logic aw_out_valid_q;
+  logic aw_out_can_q;
   axi_ax_t aw_out_q;
 
   assign aw_idx   = aw_ptr_q[EntryW-1:0];
-  assign aw_avail = aw_ptr_q != commit_q && aw_ptr_q != fill_q;
+  assign aw_avail = aw_ptr_q != chk_ptr_q;
   assign aw_load  = aw_avail && !bad_q[aw_idx] && (!aw_out_valid_q || mst_rsp_i.aw_ready);
   assign aw_skip  = aw_avail && bad_q[aw_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_out_valid_q <= 1'b0;
+      aw_out_can_q   <= 1'b0;
     end else if (aw_load) begin
       aw_out_valid_q <= 1'b1;
+      aw_out_can_q   <= can_q[aw_idx];
     end else if (mst_rsp_i.aw_ready) begin
       aw_out_valid_q <= 1'b0;
     end
@@ -228,61 +246,52 @@ module flm_cb_write
   end
 
   // RELEASE W
-  // Beats are read only for an entry whose AW is already presented, so the bridge
-  // can always route them.
+  // W beats leave only for an entry whose AW is already presented, so the bridge can
+  // always route them.
   entry_idx_t w_idx;
   logic w_avail;
   logic w_skip;
-  logic w_read;
-  logic w_read_last;
-  logic read_pend_q;
-  logic read_last_q;
-  // Storage is rounded up to a power of two so that the read mux has no undefined input.
-  w_beat_t [(1 << WFifoW)-1:0] w_fifo_q;
-  logic [WFifoW-1:0] w_fifo_rd_q;
-  logic [WFifoW-1:0] w_fifo_wr_q;
-  logic [WFifoW:0] w_fifo_count_q;
+  logic stage_valid;
+  logic [DATA_W-1:0] stage_data;
+  logic [STRB_W-1:0] stage_strb;
+  logic stage_last;
   logic w_out_valid;
   logic w_out_accept;
 
   assign w_idx = w_ptr_q[EntryW-1:0];
   assign w_avail = w_ptr_q != aw_ptr_q;
   assign w_skip = w_avail && bad_q[w_idx];
-  assign w_read = w_avail && !bad_q[w_idx] && 32'(w_fifo_count_q) + 32'(read_pend_q) < WFifoDepth;
-  assign w_read_last = read_count_q == len_q[w_idx];
-  assign beat_re = w_read;
-  assign w_out_valid = w_fifo_count_q != '0;
+  assign w_out_valid = w_avail && !bad_q[w_idx] && stage_valid;
   assign w_out_accept = w_out_valid && mst_rsp_i.w_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_pend_q <= 1'b0;
-      read_last_q <= 1'b0;
-      w_fifo_rd_q <= '0;
-      w_fifo_wr_q <= '0;
-      w_fifo_count_q <= '0;
-    end else begin
-      read_pend_q <= w_read;
-      read_last_q <= w_read && w_read_last;
-      if (read_pend_q) begin
-        w_fifo_wr_q <= 32'(w_fifo_wr_q) == WFifoDepth - 1 ? '0 : w_fifo_wr_q + 1'b1;
-      end
-      if (w_out_accept) begin
-        w_fifo_rd_q <= 32'(w_fifo_rd_q) == WFifoDepth - 1 ? '0 : w_fifo_rd_q + 1'b1;
-      end
-      w_fifo_count_q <= w_fifo_count_q + (WFifoW + 1)'(read_pend_q) - (WFifoW + 1)'(w_out_accept);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_pend_q) begin
-      w_fifo_q[w_fifo_wr_q] <= '{
-          data: beat_rdata[DATA_W-1:0],
-          strb: beat_rdata[CB_BEAT_W-1:DATA_W],
-          last: read_last_q
-      };
-    end
-  end
+  // BEAT STORE
+  flm_cb_beats #(
+    .Cfg(Cfg)
+  ) u_beats (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .w_data_i      (slv_req_i.w.data),
+    .w_strb_i      (slv_req_i.w.strb),
+    .store_i       (w_store),
+    .store_addr_i  (beat_wr_q[BeatW-1:0]),
+    .bypass_i      (w_bypass),
+    .bypass_last_i (w_done),
+    .read_i        (rd_issue),
+    .read_addr_i   (beat_rd_q[BeatW-1:0]),
+    .read_last_i   (rd_last),
+    .skip_i        (rd_skip),
+    .read_room_o   (rd_room),
+    .bypass_ready_o(bypass_room),
+    .stop_o        (ue_stop),
+    .check_end_o   (check_end),
+    .ce_o          (cb_ce_o),
+    .ue_o          (cb_ue_o),
+    .stage_valid_o (stage_valid),
+    .stage_data_o  (stage_data),
+    .stage_strb_o  (stage_strb),
+    .stage_last_o  (stage_last),
+    .stage_pop_i   (w_out_accept)
+  );
 
   // BUS B
   // Bus responses are registered before the ID lookup, so b_ready never waits on the
@@ -370,18 +379,21 @@ module flm_cb_write
   assign bq_pop = bq_valid && (!b_fwd || (!early_valid && slv_req_i.b_ready));
 
   // COMMIT
-  // A mismatch in fail-silent mode stops every later commit. The writes left over
-  // are dropped by the fatal hold that follows, when the main is already in reset, so
-  // no B response shown to a running main is ever withdrawn.
+  // A mismatch or any other fatal fault in fail-silent mode stops every later commit. The
+  // writes left over are dropped by the fatal hold that follows, when the main is already
+  // in reset, so no B response shown to a running main is ever withdrawn.
   logic fs_stop_q;
+  logic fs_halt;
   logic drop;
   logic fs_ok;
   logic snap_ok;
 
+  assign fs_halt = mismatch_i || fatal_seen_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fs_stop_q <= 1'b0;
-    end else if (mismatch_i && mode_i == MODE_FAIL_SILENT) begin
+    end else if (fs_halt && mode_i == MODE_FAIL_SILENT) begin
       fs_stop_q <= 1'b1;
     end
   end
@@ -397,7 +409,7 @@ module flm_cb_write
     unique case (mode_i)
       MODE_SPLIT: commit_d = tail_alloc;
       MODE_FAIL_SILENT: begin
-        if (!mismatch_i && !fs_stop_q && fs_ok) begin
+        if (!fs_halt && !fs_stop_q && !fatal_i && fs_ok) begin
           commit_d = fs_pipe_q[FsDelay-1];
         end
       end
@@ -419,15 +431,17 @@ module flm_cb_write
   always_comb begin
     head_d = head_q + entry_ptr_t'(pop);
     aw_ptr_d = aw_ptr_q + entry_ptr_t'(aw_load || aw_skip);
-    w_ptr_d = w_ptr_q;
+    chk_ptr_d = chk_ptr_q + entry_ptr_t'(check_end || chk_pass);
+    w_ptr_d = w_ptr_q + entry_ptr_t'(w_skip || (w_out_accept && stage_last));
+    rd_ptr_d = rd_ptr_q;
     read_count_d = read_count_q;
     beat_rd_d = beat_rd_q;
-    if (w_skip) begin
-      w_ptr_d = w_ptr_q + 1'b1;
-    end else if (w_read) begin
+    if (rd_skip || (w_bypass && w_done)) begin
+      rd_ptr_d = rd_ptr_q + 1'b1;
+    end else if (rd_issue) begin
       beat_rd_d = beat_rd_q + 1'b1;
-      if (w_read_last) begin
-        w_ptr_d = w_ptr_q + 1'b1;
+      if (rd_last) begin
+        rd_ptr_d = rd_ptr_q + 1'b1;
         read_count_d = '0;
       end else begin
         read_count_d = read_count_q + 1'b1;
@@ -436,7 +450,7 @@ module flm_cb_write
 
     tail_d = tail_alloc;
     beat_alloc_d = beat_alloc_q;
-    if (aw_accept && !long_burst) begin
+    if (aw_accept && !error_burst && !split) begin
       beat_alloc_d = beat_alloc_q + beat_ptr_t'(beats_need);
     end
     fill_d = fill_q;
@@ -490,14 +504,16 @@ module flm_cb_write
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q   <= '0;
-      w_ptr_q  <= '0;
+      head_q <= '0;
+      w_ptr_q <= '0;
       aw_ptr_q <= '0;
+      chk_ptr_q <= '0;
+      rd_ptr_q <= '0;
       commit_q <= '0;
-      snap_q   <= '0;
-      b_ptr_q  <= '0;
-      fill_q   <= '0;
-      tail_q   <= '0;
+      snap_q <= '0;
+      b_ptr_q <= '0;
+      fill_q <= '0;
+      tail_q <= '0;
       for (int unsigned s = 0; s < FsDelay; s++) begin
         fs_pipe_q[s] <= '0;
       end
@@ -511,6 +527,8 @@ module flm_cb_write
       head_q <= head_d;
       w_ptr_q <= w_ptr_d;
       aw_ptr_q <= aw_ptr_d;
+      chk_ptr_q <= chk_ptr_d;
+      rd_ptr_q <= rd_ptr_d;
       commit_q <= commit_d;
       snap_q <= snap_d;
       b_ptr_q <= b_ptr_d;
@@ -584,11 +602,13 @@ module flm_cb_write
     mst_req_o.aw_valid = aw_out_valid_q;
     mst_req_o.aw = aw_out_q;
     mst_req_o.w_valid = w_out_valid;
-    mst_req_o.w.data = w_fifo_q[w_fifo_rd_q].data;
-    mst_req_o.w.strb = w_fifo_q[w_fifo_rd_q].strb;
-    mst_req_o.w.last = w_fifo_q[w_fifo_rd_q].last;
+    mst_req_o.w.data = stage_data;
+    mst_req_o.w.strb = stage_strb;
+    mst_req_o.w.last = stage_last;
     mst_req_o.b_ready = mst_b_ready;
   end
+
+  assign mst_aw_can_o = aw_out_can_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -614,8 +634,11 @@ module flm_cb_write
   a_beat_wr_order :
   assert property (beat_wr_q - beat_rd_q <= beat_alloc_q - beat_rd_q);
   a_release_order :
-  assert property (w_ptr_q - head_q <= aw_ptr_q - head_q
-      && aw_ptr_q - head_q <= commit_q - head_q && commit_q - head_q <= tail_q - head_q);
+  assert property (w_ptr_q - head_q <= aw_ptr_q - head_q && aw_ptr_q - head_q <= chk_ptr_q - head_q
+      && chk_ptr_q - head_q <= commit_q - head_q && commit_q - head_q <= tail_q - head_q);
+  a_read_order :
+  assert property (w_ptr_q - head_q <= rd_ptr_q - head_q && rd_ptr_q - head_q <= commit_q - head_q
+      && rd_ptr_q - head_q <= fill_q - head_q);
   a_b_ptr_order :
   assert property (b_ptr_q - head_q <= fill_q - head_q && fill_q - head_q <= tail_q - head_q);
   a_release_committed :
@@ -628,10 +651,25 @@ module flm_cb_write
   assert property (32'(bq_count_q) <= BStage);
   a_b_ready_lockstep :
   assert property (mode_i != MODE_SPLIT && $past(mode_i != MODE_SPLIT) |-> mst_b_ready);
-  a_w_fifo_bound :
-  assert property (32'(w_fifo_count_q) <= WFifoDepth);
   a_pop_released :
   assert property (pop |-> bad_q[head_idx] || head_q != aw_ptr_q);
+
+  // Held beat check
+  a_check_committed :
+  assert property (rd_issue |-> !fwd_q[rd_idx] && rd_ptr_q - head_q < commit_q - head_q
+      && rd_ptr_q - head_q < fill_q - head_q);
+  a_check_in_order :
+  assert property (check_end |-> !fwd_q[chk_idx] && chk_ptr_q - head_q < rd_ptr_q - head_q);
+  a_aw_after_check :
+  assert property (aw_load && !fwd_q[aw_idx] |-> aw_ptr_q - head_q < rd_ptr_q - head_q);
+  a_staged_before_w :
+  assert property (w_avail && !bad_q[w_idx] && !fwd_q[w_idx] |-> stage_valid);
+  a_w_after_aw :
+  assert property (mst_req_o.w_valid |-> w_ptr_q != aw_ptr_q);
+  a_bypass_split :
+  assert property (w_bypass |-> fwd_q[fill_idx] && rd_ptr_q == fill_q);
+  a_ue_holds_check :
+  assert property (ue_stop |=> chk_ptr_q == $past(chk_ptr_q));
 `endif
 
 endmodule

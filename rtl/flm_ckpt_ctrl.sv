@@ -34,6 +34,7 @@ module flm_ckpt_ctrl
   output logic             st_start_o,
   input  logic             st_done_i,
   input  logic             st_pass_i,
+  output logic             st_commit_o,
   input  logic             rb_start_i,
   input  logic             rb_active_i,
   input  logic             fatal_i,
@@ -375,6 +376,7 @@ module flm_ckpt_ctrl
   assign ckpt_ready_o = state_q == CkptStream;
   assign ckpt_hold_o = hold_q;
   assign st_start_o = st_start_q;
+  assign st_commit_o = state_q == CkptCommit && selftest_q;
   assign ckpt_busy_o = state_q != CkptIdle;
   assign ckpt_commit_o = state_q == CkptCommit;
   assign ckpt_commit_seq_o = seq_q;
@@ -405,6 +407,8 @@ module flm_ckpt_ctrl
   assert property (snap_req_o && !main_stat_i.snap_ack && !abort |=> snap_req_o);
   a_no_commit_without_selftest :
   assert property (ckpt_commit_o && selftest_q |-> st_passed_q);
+  a_selftested_commit :
+  assert property (st_commit_o |-> ckpt_commit_o);
   a_no_start_after_start :
   assert property (started_q |-> !start);
   a_no_checkpoint_in_split :

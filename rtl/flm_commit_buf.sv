@@ -17,6 +17,7 @@ module flm_commit_buf
   input  logic                          rb_done_i,
   input  logic         [CKPT_SEQ_W-1:0] rb_restored_seq_i,
   input  logic                          fatal_i,
+  input  logic                          fatal_seen_i,       // fault collection sees a fatal fault
   input  logic                          mismatch_i,
   input  axi_req_t                      main_axi_req_i,
   output axi_rsp_t                      main_axi_rsp_o,
@@ -26,8 +27,12 @@ module flm_commit_buf
   input  can_reg_rsp_t                  main_can_reg_i,
   output logic                          cb_ckpt_req_o,
   output logic                          cb_bus_err_o,
+  output logic                          cb_ce_o,
+  output logic                          cb_ue_o,
   output logic                          irq_mask_o
 );
+
+  localparam int unsigned WindowLsb = 16;  // 64 KiB CAN register window
 
   // REQUEST GATING
   // Nothing is taken in the first cycle after reset, during a rollback, under a fatal hold
@@ -72,6 +77,12 @@ module flm_commit_buf
   logic writes_busy;
   logic wr_ckpt_req;
   logic rd_ckpt_req;
+  logic aw_can;
+  logic mst_aw_can;
+
+  // A write keeps the target that the window had when its AW was accepted.
+  assign aw_can = cfg_i.can_win_en && main_axi_req_i.aw.addr[AXI_ADDR_W-1:WindowLsb]
+      == cfg_i.can_win_base[AXI_ADDR_W-1:WindowLsb];
 
   flm_cb_write #(
     .Cfg      (Cfg),
@@ -86,11 +97,14 @@ module flm_commit_buf
     .log_snap_i   (log_snap_i),
     .ckpt_commit_i(ckpt_commit_i),
     .mismatch_i   (mismatch_i),
+    .fatal_seen_i (fatal_seen_i),
     .fatal_i      (fatal_i),
     .rb_done_i    (rb_done_i),
     .slv_req_i    (main_axi_req_i),
+    .aw_can_i     (aw_can),
     .slv_rsp_o    (wr_slv_rsp),
     .mst_req_o    (wr_mst_req),
+    .mst_aw_can_o (mst_aw_can),
     .mst_rsp_i    (mst_rsp),
     .page_addr_i  (page_addr),
     .page_hit_o   (page_hit),
@@ -98,7 +112,9 @@ module flm_commit_buf
     .drained_o    (drained),
     .writes_busy_o(writes_busy),
     .ckpt_req_o   (wr_ckpt_req),
-    .bus_err_o    (cb_bus_err_o)
+    .bus_err_o    (cb_bus_err_o),
+    .cb_ce_o      (cb_ce_o),
+    .cb_ue_o      (cb_ue_o)
   );
 
   flm_cb_read #(
@@ -167,6 +183,7 @@ module flm_commit_buf
     .rst_ni   (rst_ni),
     .cfg_i    (cfg_i),
     .slv_req_i(mst_req),
+    .aw_can_i (mst_aw_can),
     .slv_rsp_o(mst_rsp),
     .axi_req_o(axi_req_o),
     .axi_rsp_i(axi_rsp_i),

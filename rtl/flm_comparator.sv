@@ -26,8 +26,8 @@ module flm_comparator
   input  logic       [NUM_SLICES-1:0][InjectBitW-1:0] cmp_inject_bit_i,
   output logic       [NUM_SLICES-1:0]                 cmp_flag_raw_o,
   output logic       [NUM_SLICES-1:0]                 cmp_flag_masked_o,
-  output logic       [NUM_SLICES-1:0]                 cmp_expect_o,
-  output logic                                        cmp_st_can_o
+  output logic                                        cmp_st_can_o,
+  output logic       [    CAN_CH-1:0]                 cmp_can_diff_o
 );
 
   // SLICE GEOMETRY
@@ -62,7 +62,7 @@ module flm_comparator
   logic [NUM_SLICES-1:0][PadW-1:0] chk_vec;
   logic [NUM_SLICES-1:0][PadW-1:0] diff;
   logic [NUM_SLICES-1:0][PadW-1:0] flip;
-  logic [CAN_CH-1:0] can_diff;
+  logic [CAN_CH-1:0] can_compare;  // CAN compare with the injection, ahead of the mask
 
   always_comb begin
     main_vec = '0;
@@ -86,27 +86,22 @@ module flm_comparator
     chk_vec[SLICE_CKPT][CkptW-1:0] = chk_stat_i;
   end
 
-  // A masked CAN channel is dropped from both flags from the cycle its mask is asserted. The
-  // guardian raises the mask one cycle after the disagreement, so its first cycle is flagged.
-  assign can_diff = main_dly_can_tx_i ^ chk_can_tx_i;
-
-  always_comb begin
-    diff = main_vec ^ chk_vec;
-    diff[SLICE_CAN][CanW-1:0] = can_diff & ~gd_mask_i;
-  end
-
   // INJECTION DECODE
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_flip
     assign flip[s] = cmp_inject_valid_i[s] ? (PadW'(1) << cmp_inject_bit_i[s]) : '0;
   end
 
-  // An injection into a masked CAN channel is kept out of both flags, as its difference is. The
-  // self-test observes that channel through the probe below instead.
-  logic [NUM_SLICES-1:0][PadW-1:0] flip_cmp;
+  // COMPARE
+  // The injection inverts the checker's bit ahead of the XOR, so the self-test exercises the
+  // gate itself. A masked CAN channel is dropped from both flags from the cycle its mask is
+  // asserted, injection included. The guardian raises the mask one cycle after the
+  // disagreement, so its first cycle is flagged.
+  assign can_compare = main_vec[SLICE_CAN][CanW-1:0] ^ chk_vec[SLICE_CAN][CanW-1:0] ^
+      flip[SLICE_CAN][CanW-1:0];
 
   always_comb begin
-    flip_cmp = flip;
-    flip_cmp[SLICE_CAN][CanW-1:0] = flip[SLICE_CAN][CanW-1:0] & ~gd_mask_i;
+    diff = main_vec ^ (chk_vec ^ flip);
+    diff[SLICE_CAN][CanW-1:0] = can_compare & ~gd_mask_i;
   end
 
   // STAGE 1
@@ -115,22 +110,16 @@ module flm_comparator
   logic [NUM_SLICES-1:0][Groups-1:0] raw_group_q;
   logic [NUM_SLICES-1:0][Groups-1:0] masked_group_d;
   logic [NUM_SLICES-1:0][Groups-1:0] masked_group_q;
-  logic [NUM_SLICES-1:0] expect_d;
-  logic [NUM_SLICES-1:0] expect1_q;
-  logic can_probe_d;  // injected CAN bit after the XOR, ahead of the mask
+  logic can_probe_d;  // injected CAN channel after the XOR, ahead of the mask
   logic can_probe_q;
-  logic can_ref_d;  // the same bit without injection
-  logic can_ref_q;
 
   assign clear = cmp_rearm_i | mode_cmp_clear_i | !cmp_enable_i;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_stage1
     for (genvar g = 0; g < Groups; g++) begin : g_group
       if (g * GROUP_W < slice_width(s)) begin : g_used
-        assign raw_group_d[s][g] =
-            |(diff[s][g*GROUP_W+:GROUP_W] ^ flip_cmp[s][g*GROUP_W+:GROUP_W]);
-        assign masked_group_d[s][g] =
-            |(diff[s][g*GROUP_W+:GROUP_W] & ~flip_cmp[s][g*GROUP_W+:GROUP_W]);
+        assign raw_group_d[s][g] = |diff[s][g*GROUP_W+:GROUP_W];
+        assign masked_group_d[s][g] = |(diff[s][g*GROUP_W+:GROUP_W] & ~flip[s][g*GROUP_W+:GROUP_W]);
       end else begin : g_unused
         assign raw_group_d[s][g] = 1'b0;
         assign masked_group_d[s][g] = 1'b0;
@@ -138,34 +127,32 @@ module flm_comparator
     end
   end
 
-  always_comb begin
-    expect_d = cmp_inject_valid_i;
-    expect_d[SLICE_CAN] = |(flip[SLICE_CAN][CanW-1:0] & ~gd_mask_i);
-  end
-
-  assign can_probe_d = |((can_diff ^ flip[SLICE_CAN][CanW-1:0]) & flip[SLICE_CAN][CanW-1:0]);
-  assign can_ref_d   = |(can_diff & flip[SLICE_CAN][CanW-1:0]);
+  assign can_probe_d = |(can_compare & flip[SLICE_CAN][CanW-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_group_q <= '0;
       masked_group_q <= '0;
-      expect1_q <= '0;
       can_probe_q <= 1'b0;
-      can_ref_q <= 1'b0;
     end else if (clear) begin
       raw_group_q <= '0;
       masked_group_q <= '0;
-      expect1_q <= '0;
       can_probe_q <= 1'b0;
-      can_ref_q <= 1'b0;
     end else begin
       raw_group_q <= raw_group_d;
       masked_group_q <= masked_group_d;
-      expect1_q <= expect_d;
       can_probe_q <= can_probe_d;
-      can_ref_q <= can_ref_d;
     end
+  end
+
+  // CAN REFERENCE
+  // The copies' own CAN difference, without mask or injection, is the expected value of the
+  // guardian self-test checks.
+  logic [CAN_CH-1:0] can_diff_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) can_diff_q <= '0;
+    else can_diff_q <= main_dly_can_tx_i ^ chk_can_tx_i;
   end
 
   // STAGE 2
@@ -173,7 +160,6 @@ module flm_comparator
   logic [NUM_SLICES-1:0] masked_d;
   logic [NUM_SLICES-1:0] raw_q;
   logic [NUM_SLICES-1:0] masked_q;
-  logic [NUM_SLICES-1:0] expect2_q;
   logic st_can_q;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_stage2
@@ -185,25 +171,22 @@ module flm_comparator
     if (!rst_ni) begin
       raw_q <= '0;
       masked_q <= '0;
-      expect2_q <= '0;
       st_can_q <= 1'b0;
     end else if (clear) begin
       raw_q <= '0;
       masked_q <= '0;
-      expect2_q <= '0;
       st_can_q <= 1'b0;
     end else begin
       raw_q <= raw_d;
       masked_q <= masked_d;
-      expect2_q <= expect1_q;
-      st_can_q <= can_probe_q ^ can_ref_q;
+      st_can_q <= can_probe_q;
     end
   end
 
   assign cmp_flag_raw_o = raw_q;
   assign cmp_flag_masked_o = masked_q;
-  assign cmp_expect_o = expect2_q;
   assign cmp_st_can_o = st_can_q;
+  assign cmp_can_diff_o = can_diff_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -211,12 +194,34 @@ module flm_comparator
   endclocking
   default disable iff (!rst_ni);
 
+  // Flags of the cycle from the uninjected difference, the masked one without the injected bit
+  logic [NUM_SLICES-1:0][PadW-1:0] plain_diff;
+  logic [NUM_SLICES-1:0][PadW-1:0] flip_open;  // injection outside the masked CAN channels
   logic [NUM_SLICES-1:0] raw_now;
   logic [NUM_SLICES-1:0] masked_now;
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_model
-    assign raw_now[s] = |(diff[s] ^ flip_cmp[s]);
-    assign masked_now[s] = |(diff[s] & ~flip_cmp[s]);
+  logic [1:0][NUM_SLICES-1:0] flags;
+  logic [1:0][NUM_SLICES-1:0] flags_now;
+  logic can_probe_now;
+  logic advance;  // stage registers load their inputs
+
+  always_comb begin
+    plain_diff = main_vec ^ chk_vec;
+    plain_diff[SLICE_CAN][CanW-1:0] = plain_diff[SLICE_CAN][CanW-1:0] & ~gd_mask_i;
+    flip_open = flip;
+    flip_open[SLICE_CAN][CanW-1:0] = flip[SLICE_CAN][CanW-1:0] & ~gd_mask_i;
   end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_model
+    assign raw_now[s] = |(plain_diff[s] ^ flip_open[s]);
+    assign masked_now[s] = |(plain_diff[s] & ~flip[s]);
+  end
+
+  assign can_probe_now = |((main_dly_can_tx_i ^ chk_can_tx_i) & flip[SLICE_CAN][CanW-1:0]) ^
+      |flip[SLICE_CAN][CanW-1:0];
+
+  assign flags = {cmp_flag_raw_o, cmp_flag_masked_o};
+  assign flags_now = {raw_now, masked_now};
+  assign advance = rst_ni && !clear;
 
   initial begin
     assert (MaxW >= AwW && MaxW >= ArW && MaxW >= WW && MaxW >= TcmW && MaxW >= CkptW);
@@ -225,19 +230,13 @@ module flm_comparator
   end
 
   a_flag_two_cycles :
-  assert property ($past(
-      rst_ni, 2
-  ) && !$past(
-      clear, 1
-  ) && !$past(
-      clear, 2
-  ) |-> cmp_flag_raw_o == $past(
-      raw_now, 2
-  ) && cmp_flag_masked_o == $past(
-      masked_now, 2
-  ) && cmp_expect_o == $past(
-      expect_d, 2
-  ));
+  assert property ($past(advance, 2) && !$past(clear) |-> flags == $past(flags_now, 2));
+
+  a_can_reference :
+  assert property ($past(rst_ni) |-> cmp_can_diff_o == $past(main_dly_can_tx_i ^ chk_can_tx_i));
+
+  a_masked_channel_probe :
+  assert property ($past(advance, 2) && !$past(clear) |-> cmp_st_can_o == $past(can_probe_now, 2));
 
   a_clear_empties :
   assert property (clear |=> cmp_flag_raw_o == '0 && cmp_flag_masked_o == '0);

@@ -11,9 +11,7 @@ module flm_fault
   /* verilator lint_off UNUSEDSIGNAL */
   input  flm_regcfg_t                        cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic        [      NUM_SLICES-1:0] cmp_flag_raw_i,
   input  logic        [      NUM_SLICES-1:0] cmp_flag_masked_i,
-  input  logic        [      NUM_SLICES-1:0] cmp_expect_i,
   input  logic        [Cfg.can_channels-1:0] gd_disagree_i,
   input  logic                               gd_repeat_i,
   input  logic                               log_ue_i,
@@ -23,13 +21,18 @@ module flm_fault
   input  logic                               slot_ce_i,
   input  logic                               slot_torn_i,
   input  logic                               st_miss_i,
+  input  logic                               st_miss_repeat_i,
+  input  logic                               cb_ce_i,
+  input  logic                               cb_ue_i,
   input  logic                               cb_bus_err_i,
   input  logic                               reg_locked_wr_i,
   input  logic                               cmp_rearm_i,
   input  logic                               rb_done_i,
+  input  logic                               entry_done_i,
   input  logic                               ckpt_commit_i,
   input  logic                               mode_done_i,
   output logic                               mismatch_o,
+  output logic                               fatal_seen_o,       // fatal fault seen this cycle
   output logic                               rb_start_o,
   output logic                               fatal_o,
   output flm_cause_e                         cause_o,
@@ -65,6 +68,8 @@ module flm_fault
   logic lockstep;
   logic cmp_event;
   logic gd_event;
+  logic st_recov;
+  logic st_fatal;
   logic recov_event;
   logic fatal_any;
   logic fatal_event;
@@ -74,7 +79,7 @@ module flm_fault
   logic fatal_q;
 
   assign lockstep  = mode_i != MODE_SPLIT;
-  assign cmp_event = lockstep && |(cmp_flag_masked_i | (cmp_flag_raw_i ^ cmp_expect_i));
+  assign cmp_event = lockstep && |cmp_flag_masked_i;
   // The guardian reports a disagreement of cycle D in D+1. It is delayed by one more cycle so
   // that its pin edge falls in D+3, together with the comparator's CAN slice.
   logic gd_disagree_q;
@@ -86,8 +91,13 @@ module flm_fault
 
   assign gd_event = lockstep && gd_disagree_q;
 
+  // The first self-test miss of a slice or channel is recovered in rollback mode. A second
+  // miss of the same bit in a row, or any miss in fail-silent mode, is fatal.
+  assign st_fatal = st_miss_i && (mode_i == MODE_FAIL_SILENT || st_miss_repeat_i);
+  assign st_recov = st_miss_i && mode_i == MODE_ROLLBACK && !st_miss_repeat_i;
+
   assign recov_event = !fatal_q && mode_i == MODE_ROLLBACK && rb_phase_q == RB_IDLE &&
-                       (cmp_event || gd_event);
+                       (cmp_event || gd_event || st_recov);
 
   logic can_failsilent;
   logic failsilent_mismatch;
@@ -105,24 +115,18 @@ module flm_fault
     else if (log_ue_i) cause_d = CAUSE_LOG_UE;
     else if (rb_no_slot_i) cause_d = CAUSE_NO_SLOT;
     else if (ftti_expired) cause_d = CAUSE_FTTI;
-    else if (st_miss_i) cause_d = CAUSE_SELFTEST;
+    else if (st_fatal) cause_d = CAUSE_SELFTEST;
     else if (gd_repeat_i) cause_d = CAUSE_CAN_REPEAT;
     else if (rb_repeat_i) cause_d = CAUSE_RB_REPEAT;
+    else if (cb_ue_i) cause_d = CAUSE_CB_UE;
   end
 
-  assign fatal_any   = cause_d != CAUSE_NONE;
+  assign fatal_any = cause_d != CAUSE_NONE;
   assign fatal_event = fatal_any && !fatal_q;
 
-  // A self-test miss is left out of the rollback gate. The rollback start aborts the
-  // checkpoint, which cancels the self-test check in the same cycle, and gating on the miss
-  // would close a combinational loop through the checkpoint controller.
-  logic fatal_other;
-
-  assign fatal_other = can_failsilent || failsilent_mismatch || armed_mismatch || log_ue_i ||
-                       rb_no_slot_i || ftti_expired || gd_repeat_i || rb_repeat_i;
-
   assign mismatch_o = cmp_event;
-  assign rb_start_o = recov_event && !fatal_other;
+  assign fatal_seen_o = fatal_any;
+  assign rb_start_o = recov_event && !fatal_any;
 
   // ROLLBACK PHASE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,26 +249,31 @@ module flm_fault
 
   // EVENTS AND COUNTERS
   logic [NUM_IRQ-1:0] irq_d;
-  logic [NUM_IRQ-1:0] irq_q;
   logic cnt_mismatch_q;
   logic cnt_rollback_q;
   logic cnt_torn_q;
   logic cnt_corrected_q;
   logic cnt_commit_q;
 
-  // A log and a slot correction can arrive in one cycle, while the counter takes one increment
-  // per cycle, so the second one is held back a cycle.
-  logic [1:0] corrected_pending_q;
-  logic [2:0] corrected_total;
+  // Log, slot and beat corrections can arrive in one cycle, while the counter takes one
+  // increment per cycle, so the others wait in a backlog. Only the replay and the beat release
+  // correct more than once in a row, so the backlog grows by at most the 128 beats of the beat
+  // RAM.
+  localparam int unsigned BacklogW = 8;
+  localparam int unsigned TotalW = BacklogW + 1;
 
-  assign corrected_total = 3'(corrected_pending_q) + 3'(log_ce_i) + 3'(slot_ce_i);
+  logic [BacklogW-1:0] corrected_pending_q;
+  logic [  TotalW-1:0] corrected_total;
+
+  assign corrected_total = TotalW'(corrected_pending_q) + TotalW'(log_ce_i) + TotalW'(slot_ce_i) +
+      TotalW'(cb_ce_i);
 
   always_comb begin
     irq_d = '0;
     irq_d[IRQ_RECOVERABLE] = rb_start_o;
     irq_d[IRQ_FATAL] = fatal_event;
-    irq_d[IRQ_RB_DONE] = rb_done_i;
-    irq_d[IRQ_CORRECTED] = log_ce_i || slot_ce_i;
+    irq_d[IRQ_RB_DONE] = rb_done_i || entry_done_i;
+    irq_d[IRQ_CORRECTED] = log_ce_i || slot_ce_i || cb_ce_i;
     irq_d[IRQ_TORN] = slot_torn_i;
     irq_d[IRQ_BUS_ERR] = cb_bus_err_i;
     irq_d[IRQ_LOCKED_WR] = reg_locked_wr_i;
@@ -275,7 +284,6 @@ module flm_fault
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_q <= '0;
       cnt_mismatch_q <= 1'b0;
       cnt_rollback_q <= 1'b0;
       cnt_torn_q <= 1'b0;
@@ -283,21 +291,21 @@ module flm_fault
       corrected_pending_q <= '0;
       cnt_commit_q <= 1'b0;
     end else begin
-      irq_q <= irq_d;
-      cnt_mismatch_q <= rb_start_o ||
+      // A rollback started by a self-test miss alone is not a mismatch.
+      cnt_mismatch_q <= (rb_start_o && (cmp_event || gd_event)) ||
                         (fatal_event && (cause_d == CAUSE_MISMATCH ||
                                          cause_d == CAUSE_RB_MISMATCH ||
                                          cause_d == CAUSE_CAN_FAILSILENT));
       cnt_rollback_q <= rb_start_o;
       cnt_torn_q <= slot_torn_i;
       cnt_corrected_q <= corrected_total != '0;
-      corrected_pending_q <= (corrected_total == '0) ? 2'd0 :
-                             (corrected_total > 3'd4) ? 2'd3 : 2'(corrected_total - 3'd1);
+      corrected_pending_q <= (corrected_total == '0) ? '0 : BacklogW'(corrected_total - 1'b1);
       cnt_commit_q <= ckpt_commit_i;
     end
   end
 
-  assign irq_event_o = irq_q;
+  // Events go to the register file unregistered, so IRQ_STATUS and irq_o are set from E+1.
+  assign irq_event_o = irq_d;
   assign cnt_mismatch_o = cnt_mismatch_q;
   assign cnt_rollback_o = cnt_rollback_q;
   assign cnt_torn_o = cnt_torn_q;
@@ -308,22 +316,22 @@ module flm_fault
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_event_edge :
+  default disable iff (!rst_ni);
+
+  logic fatal;  // fatal pattern on the pin
+  logic steady;  // fatal pattern not restarted by a new fatal event
+
+  assign fatal  = pattern_q == PAT_FATAL;
+  assign steady = fatal && !fatal_event;
+
+  a_event_edge :
   assert property (fatal_event || rb_start_o |=> err_o != $past(err_o));
 
   a_quiet_without_fault :
   assert property (pattern_q == PAT_IDLE |-> !err_o);
 
   a_fatal_pattern :
-  assert property (pattern_q == PAT_FATAL && $past(
-      pattern_q
-  ) == PAT_FATAL && $past(
-      pattern_q, 2
-  ) == PAT_FATAL && !$past(
-      fatal_event
-  ) |-> err_o != $past(
-      err_o, FatalHalf
-  ));
+  assert property (fatal && $past(steady) && $past(fatal, 2) |-> err_o != $past(err_o, FatalHalf));
 
   a_pin_changes_on_schedule :
   assert property ($changed(err_o) |-> $past(toggle || rb_start_o || fatal_event));
@@ -345,6 +353,18 @@ module flm_fault
 
   a_pattern_legal :
   assert property (pattern_q inside {PAT_IDLE, PAT_RECOV, PAT_FATAL});
+
+  a_one_reaction :
+  assert property (!(rb_start_o && fatal_event));
+
+  a_recoverable_miss_starts_rollback :
+  assert property (st_recov && !fatal_q && rb_phase_q == RB_IDLE && !fatal_any |-> rb_start_o);
+
+  a_fatal_miss_is_fatal :
+  assert property (st_fatal && !fatal_q |-> fatal_event);
+
+  a_backlog_kept :
+  assert property (corrected_total <= TotalW'(1 << BacklogW));
 `endif
 
 endmodule

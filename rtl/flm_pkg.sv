@@ -58,8 +58,10 @@ package flm_pkg;
   localparam int unsigned SLOT_HDR0_ADDR = 96;
   localparam int unsigned SLOT_HDR1_ADDR = 97;
 
-  // Commit buffer beat storage
+  // Commit buffer beat storage, {strb, data} with SECDED check bits
   localparam int unsigned CB_BEAT_W = DATA_W + STRB_W;  // 72
+  localparam int unsigned CB_CHECK_W = 8;
+  localparam int unsigned CB_WORD_W = CB_BEAT_W + CB_CHECK_W;  // 80
 
   // MODES
   typedef enum logic [1:0] {

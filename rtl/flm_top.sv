@@ -120,8 +120,8 @@ module flm_top
 
   logic [NUM_SLICES-1:0] cmp_flag_raw;
   logic [NUM_SLICES-1:0] cmp_flag_masked;
-  logic [NUM_SLICES-1:0] cmp_expect;
   logic cmp_st_can;
+  logic [CAN_CH-1:0] cmp_can_diff;
   logic [NUM_SLICES-1:0] cmp_inject_valid;
   logic [NUM_SLICES-1:0][7:0] cmp_inject_bit;
   logic cmp_enable;
@@ -129,6 +129,7 @@ module flm_top
   logic cmp_rearm;
 
   logic mismatch;
+  logic fatal_seen;
   logic rb_start;
   logic fatal;
   flm_cause_e cause;
@@ -147,6 +148,8 @@ module flm_top
   logic st_done;
   logic st_pass;
   logic st_miss;
+  logic st_miss_repeat;
+  logic st_commit;
 
   logic tap_hold;
   logic tap_idle;
@@ -217,6 +220,8 @@ module flm_top
   axi_rsp_t main_axi_rsp;
   logic cb_ckpt_req;
   logic cb_bus_err;
+  logic cb_ce;
+  logic cb_ue;
   logic irq_mask;
 
   logic [CAN_CH-1:0] gd_disagree;
@@ -224,8 +229,8 @@ module flm_top
   logic [CAN_CH-1:0] gd_mask;
   logic [CAN_CH-1:0] gd_bus_idle;
   logic [CAN_CH-1:0] gd_armed;
-  logic [CAN_CH-1:0] gd_st_detect;
-  logic [CAN_CH-1:0] gd_st_raw;
+  logic [CAN_CH-1:0] gd_st_disagree;
+  logic [CAN_CH-1:0] gd_st_compare;
   logic [CAN_CH-1:0] gd_restart;
 
   logic [NUM_IRQ-1:0] irq_event;
@@ -360,8 +365,8 @@ module flm_top
     .cmp_inject_bit_i  (cmp_inject_bit),
     .cmp_flag_raw_o    (cmp_flag_raw),
     .cmp_flag_masked_o (cmp_flag_masked),
-    .cmp_expect_o      (cmp_expect),
-    .cmp_st_can_o      (cmp_st_can)
+    .cmp_st_can_o      (cmp_st_can),
+    .cmp_can_diff_o    (cmp_can_diff)
   );
 
   // SELF-TEST
@@ -373,19 +378,24 @@ module flm_top
     .rst_ni            (rst_n),
     .mode_i            (mode),
     .st_start_i        (st_start),
+    .st_commit_i       (st_commit),
     .ckpt_abort_i      (ckpt_abort),
     .cmp_rearm_i       (cmp_rearm),
     .mode_cmp_clear_i  (mode_cmp_clear),
     .cmp_flag_raw_i    (cmp_flag_raw),
     .cmp_st_can_i      (cmp_st_can),
-    .gd_st_detect_i    (gd_st_detect),
-    .gd_st_raw_i       (gd_st_raw),
+    .cmp_can_diff_i    (cmp_can_diff),
+    .gd_st_disagree_i  (gd_st_disagree),
+    .gd_st_compare_i   (gd_st_compare),
+    .gd_armed_i        (gd_armed),
+    .gd_mask_i         (gd_mask),
     .cmp_inject_valid_o(cmp_inject_valid),
     .cmp_inject_bit_o  (cmp_inject_bit),
     .gd_inject_o       (gd_inject),
     .st_done_o         (st_done),
     .st_pass_o         (st_pass),
-    .st_miss_o         (st_miss)
+    .st_miss_o         (st_miss),
+    .st_miss_repeat_o  (st_miss_repeat)
   );
 
   // FAULT COLLECTION
@@ -396,9 +406,7 @@ module flm_top
     .rst_ni           (rst_n),
     .mode_i           (mode),
     .cfg_i            (cfg),
-    .cmp_flag_raw_i   (cmp_flag_raw),
     .cmp_flag_masked_i(cmp_flag_masked),
-    .cmp_expect_i     (cmp_expect),
     .gd_disagree_i    (gd_disagree),
     .gd_repeat_i      (gd_repeat),
     .log_ue_i         (log_ue),
@@ -408,13 +416,18 @@ module flm_top
     .slot_ce_i        (slot_ce),
     .slot_torn_i      (ckpt_slot_torn | rb_slot_torn),
     .st_miss_i        (st_miss),
+    .st_miss_repeat_i (st_miss_repeat),
+    .cb_ce_i          (cb_ce),
+    .cb_ue_i          (cb_ue),
     .cb_bus_err_i     (cb_bus_err),
     .reg_locked_wr_i  (reg_locked_wr),
     .cmp_rearm_i      (cmp_rearm),
     .rb_done_i        (rb_done),
+    .entry_done_i     (restore_done),
     .ckpt_commit_i    (ckpt_commit),
     .mode_done_i      (mode_done),
     .mismatch_o       (mismatch),
+    .fatal_seen_o     (fatal_seen),
     .rb_start_o       (rb_start),
     .fatal_o          (fatal),
     .cause_o          (cause),
@@ -528,6 +541,7 @@ module flm_top
     .st_start_o           (st_start),
     .st_done_i            (st_done),
     .st_pass_i            (st_pass),
+    .st_commit_o          (st_commit),
     .rb_start_i           (rb_start),
     .rb_active_i          (rb_active),
     .fatal_i              (fatal),
@@ -643,6 +657,7 @@ module flm_top
     .rb_done_i        (rb_done),
     .rb_restored_seq_i(rb_restored_seq),
     .fatal_i          (fatal),
+    .fatal_seen_i     (fatal_seen),
     .mismatch_i       (mismatch),
     .main_axi_req_i   (main_axi_req_i),
     .main_axi_rsp_o   (main_axi_rsp),
@@ -652,6 +667,8 @@ module flm_top
     .main_can_reg_i   (main_can_reg_i),
     .cb_ckpt_req_o    (cb_ckpt_req),
     .cb_bus_err_o     (cb_bus_err),
+    .cb_ce_o          (cb_ce),
+    .cb_ue_o          (cb_ue),
     .irq_mask_o       (irq_mask)
   );
 
@@ -659,26 +676,26 @@ module flm_top
   flm_can_guardians #(
     .Cfg(Cfg)
   ) u_guardians (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .mode_i        (mode),
-    .fatal_i       (fatal),
-    .gd_clear_i    (gd_clear),
-    .can_timing_i  (cfg.can_timing),
-    .ftti_i        (cfg.ftti),
-    .gd_inject_i   (gd_inject),
-    .main_can_tx_i (main_can_tx_i),
-    .chk_can_tx_i  (chk_can_tx_i),
-    .can_rxd_i     (rxd_sync),
-    .can_txd_o     (can_txd_o),
-    .gd_disagree_o (gd_disagree),
-    .gd_repeat_o   (gd_repeat),
-    .gd_mask_o     (gd_mask),
-    .gd_bus_idle_o (gd_bus_idle),
-    .gd_armed_o    (gd_armed),
-    .gd_st_detect_o(gd_st_detect),
-    .gd_st_raw_o   (gd_st_raw),
-    .gd_restart_o  (gd_restart)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .mode_i          (mode),
+    .fatal_i         (fatal),
+    .gd_clear_i      (gd_clear),
+    .can_timing_i    (cfg.can_timing),
+    .ftti_i          (cfg.ftti),
+    .gd_inject_i     (gd_inject),
+    .main_can_tx_i   (main_can_tx_i),
+    .chk_can_tx_i    (chk_can_tx_i),
+    .can_rxd_i       (rxd_sync),
+    .can_txd_o       (can_txd_o),
+    .gd_disagree_o   (gd_disagree),
+    .gd_repeat_o     (gd_repeat),
+    .gd_mask_o       (gd_mask),
+    .gd_bus_idle_o   (gd_bus_idle),
+    .gd_armed_o      (gd_armed),
+    .gd_st_disagree_o(gd_st_disagree),
+    .gd_st_compare_o (gd_st_compare),
+    .gd_restart_o    (gd_restart)
   );
 
 endmodule

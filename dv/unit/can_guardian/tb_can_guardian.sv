@@ -48,33 +48,33 @@ module tb_can_guardian;
   logic [NumCh-1:0] mask;
   logic [NumCh-1:0] bus_idle;
   logic [NumCh-1:0] armed;
-  logic [NumCh-1:0] st_detect;
-  logic [NumCh-1:0] st_raw;
+  logic [NumCh-1:0] st_disagree;
+  logic [NumCh-1:0] st_compare;
   logic [NumCh-1:0] restart;
 
   flm_can_guardians #(
     .Cfg(Cfg)
   ) u_dut (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .mode_i        (mode),
-    .fatal_i       (fatal),
-    .gd_clear_i    (gd_clear),
-    .can_timing_i  (timing),
-    .ftti_i        (ftti),
-    .gd_inject_i   (inject),
-    .main_can_tx_i (main_tx),
-    .chk_can_tx_i  (chk_tx),
-    .can_rxd_i     (rxd_sync),
-    .can_txd_o     (txd),
-    .gd_disagree_o (disagree),
-    .gd_repeat_o   (repeat_any),
-    .gd_mask_o     (mask),
-    .gd_bus_idle_o (bus_idle),
-    .gd_armed_o    (armed),
-    .gd_st_detect_o(st_detect),
-    .gd_st_raw_o   (st_raw),
-    .gd_restart_o  (restart)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .mode_i          (mode),
+    .fatal_i         (fatal),
+    .gd_clear_i      (gd_clear),
+    .can_timing_i    (timing),
+    .ftti_i          (ftti),
+    .gd_inject_i     (inject),
+    .main_can_tx_i   (main_tx),
+    .chk_can_tx_i    (chk_tx),
+    .can_rxd_i       (rxd_sync),
+    .can_txd_o       (txd),
+    .gd_disagree_o   (disagree),
+    .gd_repeat_o     (repeat_any),
+    .gd_mask_o       (mask),
+    .gd_bus_idle_o   (bus_idle),
+    .gd_armed_o      (armed),
+    .gd_st_disagree_o(st_disagree),
+    .gd_st_compare_o (st_compare),
+    .gd_restart_o    (restart)
   );
 
   // TEST CONTROLS
@@ -92,6 +92,7 @@ module tb_can_guardian;
   logic [NumCh-1:0] chk_dominant;  // checker copy's TX forced dominant
   logic [NumCh-1:0] copy_rst_n;
   logic random_inject;
+  logic [NumCh-1:0] inject_force;  // injection in the next cycle
 
   // RESULTS
   int passed = 0;
@@ -104,6 +105,8 @@ module tb_can_guardian;
   int injections[NumCh];
   int inject_bad[NumCh];
   int injections_hidden[NumCh];  // copies differ and the channel is not armed
+  int injections_on_disagreement[NumCh];  // copies differ and the channel is armed
+  int injections_in_state[8];  // every channel, by reference state
   int restarts[NumCh];
   int repeats_seen;
   int flags_measured[NumCh];
@@ -278,35 +281,35 @@ module tb_can_guardian;
     logic ref_mask;
     logic ref_bus_idle;
     logic ref_armed;
-    logic ref_st_detect;
-    logic ref_st_raw;
+    logic ref_st_disagree;
+    logic ref_st_compare;
     logic ref_restart;
 
     tb_can_guardian_ref #(
       .Stagger(Stagger)
     ) u_ref (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .mode_i     (mode),
-      .clear_i    (gd_clear),
-      .fatal_i    (fatal),
-      .timing_i   (timing[c]),
-      .ftti_i     (ftti),
-      .inject_i   (inject[c]),
-      .main_tx_i  (main_tx[c]),
-      .chk_tx_i   (chk_tx[c]),
-      .rxd_i      (rxd_sync[c]),
-      .txd_o      (ref_txd),
-      .disagree_o (ref_disagree),
-      .repeat_o   (ref_repeat[c]),
-      .mask_o     (ref_mask),
-      .bus_idle_o (ref_bus_idle),
-      .armed_o    (ref_armed),
-      .st_detect_o(ref_st_detect),
-      .st_raw_o   (ref_st_raw),
-      .restart_o  (ref_restart),
-      .bit_start_o(ref_bit_start[c]),
-      .state_o    (ref_state[c])
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .mode_i       (mode),
+      .clear_i      (gd_clear),
+      .fatal_i      (fatal),
+      .timing_i     (timing[c]),
+      .ftti_i       (ftti),
+      .inject_i     (inject[c]),
+      .main_tx_i    (main_tx[c]),
+      .chk_tx_i     (chk_tx[c]),
+      .rxd_i        (rxd_sync[c]),
+      .txd_o        (ref_txd),
+      .disagree_o   (ref_disagree),
+      .repeat_o     (ref_repeat[c]),
+      .mask_o       (ref_mask),
+      .bus_idle_o   (ref_bus_idle),
+      .armed_o      (ref_armed),
+      .st_disagree_o(ref_st_disagree),
+      .st_compare_o (ref_st_compare),
+      .restart_o    (ref_restart),
+      .bit_start_o  (ref_bit_start[c]),
+      .state_o      (ref_state[c])
     );
 
     // SYNCHRONIZATION EVENTS
@@ -329,6 +332,9 @@ module tb_can_guardian;
     logic inject_prev = 1'b0;
     logic main_delayed;
     logic armed_prev = 1'b0;
+    logic lockstep_armed_prev = 1'b0;
+    logic copies_differ_prev = 1'b0;
+    int state_prev = 0;
 
     assign main_delayed = main_history[1];
 
@@ -336,7 +342,7 @@ module tb_can_guardian;
       if (rst_n) begin
         if (txd[c] !== ref_txd || disagree[c] !== ref_disagree || mask[c] !== ref_mask ||
             bus_idle[c] !== ref_bus_idle || armed[c] !== ref_armed ||
-            st_detect[c] !== ref_st_detect || st_raw[c] !== ref_st_raw ||
+            st_disagree[c] !== ref_st_disagree || st_compare[c] !== ref_st_compare ||
             restart[c] !== ref_restart) begin
           mismatches[c]++;
           if (reports < MaxReports) begin
@@ -345,8 +351,9 @@ module tb_can_guardian;
                 "MISMATCH ch%0d cycle %0d state %0d: txd %b/%b dis %b/%b mask %b/%b idle %b/%b", c,
                 cycle, ref_state[c], txd[c], ref_txd, disagree[c], ref_disagree, mask[c], ref_mask,
                 bus_idle[c], ref_bus_idle);
-            $display("  armed %b/%b st %b/%b raw %b/%b restart %b/%b", armed[c], ref_armed,
-                     st_detect[c], ref_st_detect, st_raw[c], ref_st_raw, restart[c], ref_restart);
+            $display("  armed %b/%b st disagree %b/%b compare %b/%b restart %b/%b", armed[c],
+                     ref_armed, st_disagree[c], ref_st_disagree, st_compare[c], ref_st_compare,
+                     restart[c], ref_restart);
           end
         end
 
@@ -361,17 +368,26 @@ module tb_can_guardian;
           invariant_bad[c]++;
         end
 
-        // self-test observation one cycle after the injection
+        // Self-test check one cycle after the injection. An Armed channel shows it in the
+        // disagreement register, any other in the compare register, and either holds the
+        // inverse of the copies' own compare of the injection cycle.
         if (inject_prev) begin
           injections[c]++;
-          if (st_detect[c] !== ~st_raw[c]) inject_bad[c]++;
-          if (st_raw[c] && !armed_prev) injections_hidden[c]++;
+          injections_in_state[state_prev]++;
+          if ((lockstep_armed_prev ? st_disagree[c] : st_compare[c]) !== !copies_differ_prev) begin
+            inject_bad[c]++;
+          end
+          if (copies_differ_prev && !lockstep_armed_prev) injections_hidden[c]++;
+          if (copies_differ_prev && lockstep_armed_prev) injections_on_disagreement[c]++;
         end
 
         if (restart[c]) restarts[c]++;
       end
       main_history <= {main_history[1:0], main_tx[c]};
-      inject_prev  <= inject[c] & rst_n;
+      inject_prev <= inject[c] & rst_n;
+      lockstep_armed_prev <= armed[c] && mode != MODE_SPLIT;
+      copies_differ_prev <= main_delayed ^ chk_tx[c];
+      state_prev <= ref_state[c];
     end
 
     // FAIL-SILENT MEASUREMENT
@@ -498,9 +514,12 @@ module tb_can_guardian;
   end
 
   // SELF-TEST INJECTION
+  // Short states get injections more often, so that every state sees some.
   always @(posedge clk) begin
     for (int c = 0; c < NumCh; c++) begin
-      inject[c] <= random_inject && ($urandom_range(299) == 0);
+      int odds;
+      odds = (ref_state[c] == 2 || ref_state[c] == 6) ? 1 : 299;
+      inject[c] <= inject_force[c] || (random_inject && ($urandom_range(odds) == 0));
     end
   end
 
@@ -674,6 +693,7 @@ module tb_can_guardian;
     chk_dominant = '0;
     copy_rst_n = '1;
     random_inject = 1'b1;
+    inject_force = '0;
     tick(5);
     rst_n <= 1'b1;
 
@@ -735,8 +755,13 @@ module tb_can_guardian;
       while ((bus_idle != all || armed != all) && cycle - start < 20_000) @(posedge clk);
       check(bus_idle == all && armed == all, "bus idle and armed before the checker-only bits");
       disagreements_before = disagreements;
+      // every channel is injected in the cycle of its disagreement
+      @(negedge clk);
+      inject_force = all;
       @(posedge clk);
       chk_dominant <= all;
+      @(negedge clk);
+      inject_force = '0;
       @(posedge clk);
       chk_dominant <= 4'b1010;
       wait_bits(3, 1);
@@ -859,14 +884,24 @@ module tb_can_guardian;
       check(delay_bad[c] == 0 && delay_edges[c] > 50, $sformatf("transmit delay on ch%0d", c));
       check(mismatches[c] == 0, $sformatf("cycle-exact match with the reference on ch%0d", c));
       check(invariant_bad[c] == 0, $sformatf("no disagreeing dominant bit on ch%0d", c));
-      check(injections[c] > 10 && inject_bad[c] == 0 && injections_hidden[c] > 0, $sformatf(
-            "self-test detection on ch%0d (%0d injections, %0d with differing copies not armed)",
+      check(injections[c] > 10 && inject_bad[c] == 0 && injections_hidden[c] > 0 &&
+                injections_on_disagreement[c] > 0, $sformatf(
+            "self-test check on ch%0d (%0d injections, %0d unarmed and differing, %0d on a disagreement)",
             c,
             injections[c],
-            injections_hidden[c]
+            injections_hidden[c],
+            injections_on_disagreement[c]
             ));
       check(flag_bad[c] == 0, $sformatf("flag timing and shape on ch%0d", c));
       check(flag_length_bad[c] == 0, $sformatf("every flag six bit times long on ch%0d", c));
+    end
+    $display("self-test injections by state: split %0d, armed %0d, blocked %0d, flag %0d,",
+             injections_in_state[0], injections_in_state[1], injections_in_state[2],
+             injections_in_state[3]);
+    $display("  delimiter %0d, held %0d, restart %0d, silent %0d", injections_in_state[4],
+             injections_in_state[5], injections_in_state[6], injections_in_state[7]);
+    for (int st = 0; st < 8; st++) begin
+      check(injections_in_state[st] > 0, $sformatf("self-test injections in state %0d", st));
     end
     begin
       int restarts_total;

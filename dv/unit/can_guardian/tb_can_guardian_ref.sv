@@ -23,8 +23,8 @@ module tb_can_guardian_ref
   output logic               mask_o,
   output logic               bus_idle_o,
   output logic               armed_o,
-  output logic               st_detect_o,
-  output logic               st_raw_o,
+  output logic               st_disagree_o,
+  output logic               st_compare_o,
   output logic               restart_o,
   output logic               bit_start_o,  // this cycle is the first clock of a bit
   output int                 state_o
@@ -118,8 +118,8 @@ module tb_can_guardian_ref
       disagree_o <= 0;
       repeat_o <= 0;
       restart_o <= 0;
-      st_detect_o <= 0;
-      st_raw_o <= 0;
+      st_disagree_o <= 0;
+      st_compare_o <= 0;
     end else begin
       main_delayed = main_line[Stagger-1];
       txd_now = predicted_txd(state, main_delayed, chk_tx_i);
@@ -168,8 +168,9 @@ module tb_can_guardian_ref
       disagree_now = state == Armed && lockstep && (main_delayed != chk_tx_i);
       disagree_o <= disagree_now;
       repeat_o <= disagree_now && window > 0;
-      st_raw_o <= main_delayed ^ chk_tx_i;
-      st_detect_o <= main_delayed ^ chk_tx_i ^ inject_i;
+      // the self-test injection reaches only the compare registers
+      st_compare_o <= main_delayed ^ chk_tx_i ^ inject_i;
+      st_disagree_o <= state == Armed && lockstep && (main_delayed ^ chk_tx_i ^ inject_i);
       if (window > 0) window--;
       next_state = state;
       case (state)

@@ -1,5 +1,8 @@
 rtl/flm_pkg.sv
 rtl/flm_ram_1r1w.sv
+rtl/flm_secded_enc.sv
+rtl/flm_secded_dec.sv
+rtl/flm_cb_beats.sv
 rtl/flm_cb_write.sv
 rtl/flm_cb_read.sv
 rtl/flm_can_bridge.sv

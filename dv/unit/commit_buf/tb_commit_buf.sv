@@ -16,6 +16,8 @@ module tb_commit_buf;
   localparam logic [31:0] CanBase = 32'h4001_0000;
   localparam int unsigned Writes = FLM_CFG_DEFAULT.cb_writes;
   localparam int unsigned MaxBurst = FLM_CFG_DEFAULT.cb_max_burst;
+  localparam int unsigned BeatWords = FLM_CFG_DEFAULT.cb_beats;
+  localparam int unsigned BeatWordW = 80;  // {check, strb, data}
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -31,6 +33,7 @@ module tb_commit_buf;
   logic rb_done;
   logic [31:0] rb_restored_seq;
   logic fatal;
+  logic fatal_seen;
   logic mismatch;
   axi_req_t main_req;
   axi_rsp_t main_rsp;
@@ -41,6 +44,8 @@ module tb_commit_buf;
   logic cb_ckpt_req;
   logic cb_bus_err;
   logic irq_mask;
+  logic cb_ce;
+  logic cb_ue;
 
   flm_commit_buf u_dut (
     .clk_i            (clk),
@@ -54,6 +59,7 @@ module tb_commit_buf;
     .rb_done_i        (rb_done),
     .rb_restored_seq_i(rb_restored_seq),
     .fatal_i          (fatal),
+    .fatal_seen_i     (fatal_seen),
     .mismatch_i       (mismatch),
     .main_axi_req_i   (main_req),
     .main_axi_rsp_o   (main_rsp),
@@ -63,6 +69,8 @@ module tb_commit_buf;
     .main_can_reg_i   (can_rsp),
     .cb_ckpt_req_o    (cb_ckpt_req),
     .cb_bus_err_o     (cb_bus_err),
+    .cb_ce_o          (cb_ce),
+    .cb_ue_o          (cb_ue),
     .irq_mask_o       (irq_mask)
   );
 
@@ -85,7 +93,12 @@ module tb_commit_buf;
     int aw_delay;
     bit bus_b;
     bit [1:0] bus_resp;
+    bit can_done;  // every CAN register access made
     longint rel_cycle;
+    int base_word;  // first beat RAM word
+    int flips[];  // bits flipped in each stored beat
+    bit [BeatWordW-1:0] flip_mask[];
+    int ue_beat;  // first beat with two flips, -1 if none
   endclass
 
   class Rd;
@@ -143,6 +156,15 @@ module tb_commit_buf;
   int stat_bus_err = 0;
   longint unsigned bus_err_owed[$];
 
+  // Held beat check: corrections and uncorrectable beats seen and owed
+  int ce_seen = 0;
+  int ce_expected = 0;
+  int ue_seen = 0;
+  int ue_expected = 0;
+  bit ue_since_reset = 1'b0;
+  longint ce_cycles[$];
+  longint ue_cycles[$];
+
   function automatic bit [63:0] mem_read(ref bit [63:0] mem[bit [31:0]], input bit [31:0] addr);
     bit [31:0] key = {addr[31:3], 3'b0};
     return mem.exists(key) ? mem[key] : init_word(key);
@@ -196,6 +218,8 @@ module tb_commit_buf;
   bit hold_ar_ready = 1'b0;
   bit hold_aw_ready = 1'b0;
   bit hold_r = 1'b0;
+  int p_flip = 0;  // share of beats stored with one flipped bit
+  bit w_ready_free = 1'b0;  // bus W ready in every cycle
 
   // MAIN MASTER
   Wr aw_todo[$];
@@ -205,17 +229,25 @@ module tb_commit_buf;
 
   function automatic Wr new_write(bit [31:0] addr, int len, bit [3:0] id);
     Wr w = new();
-    w.uid  = uid_next++;
-    w.id   = id;
+    w.uid = uid_next++;
+    w.id = id;
     w.addr = addr;
-    w.len  = len;
+    w.len = len;
     w.data = new[len + 1];
     w.strb = new[len + 1];
+    w.flips = new[len + 1];
+    w.flip_mask = new[len + 1];
+    w.ue_beat = -1;
     foreach (w.data[i]) begin
       w.data[i] = {$urandom(), $urandom()};
       w.strb[i] = ($urandom_range(0, 3) == 0) ? 8'($urandom()) : 8'hFF;
+      w.flips[i] = 0;
+      w.flip_mask[i] = '0;
     end
     w.long_burst = len >= MaxBurst;
+    if (p_flip != 0 && !w.long_burst) begin
+      foreach (w.data[i]) if (chance(p_flip)) set_flip(w, i, 1);
+    end
     w.can = in_can(addr);
     w.aw_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
     return w;
@@ -235,6 +267,22 @@ module tb_commit_buf;
 
   function automatic bit chance(int percent);
     return $urandom_range(0, 99) < percent;
+  endfunction
+
+  // Marks a beat to be stored with nbits distinct flipped bits, check bits included.
+  function automatic void set_flip(Wr w, int beat, int nbits);
+    bit [BeatWordW-1:0] mask = '0;
+    while ($countones(mask) < nbits) mask[$urandom_range(0, BeatWordW-1)] = 1'b1;
+    w.flips[beat] = nbits;
+    w.flip_mask[beat] = mask;
+    if (nbits == 2 && (w.ue_beat < 0 || beat < w.ue_beat)) w.ue_beat = beat;
+  endfunction
+
+  // Beats with one flipped bit below beat upto
+  function automatic int singles(Wr w, int upto);
+    int n = 0;
+    for (int b = 0; b < upto && b <= w.len; b++) if (w.flips[b] == 1) n++;
+    return n;
   endfunction
 
   function automatic int pick(int low, int high);
@@ -368,6 +416,12 @@ module tb_commit_buf;
   // MAIN SIDE MONITOR
   Wr w_active[$];  // accepted AWs whose beats are still owed
 
+  // Beat RAM words in the order the specification gives, and the upsets that are
+  // applied to them once written
+  int word_alloc = 0;
+  int flip_word_q[$];
+  bit [BeatWordW-1:0] flip_mask_q[$];
+
   function automatic void main_monitor();
     bit aw_hs = main_req.aw_valid && main_rsp.aw_ready;
     bit w_hs = main_req.w_valid && main_rsp.w_ready;
@@ -377,11 +431,21 @@ module tb_commit_buf;
       fail($sformatf("read of %h accepted while a write holds its page", main_req.ar.addr));
     if (aw_hs) begin
       Wr w = aw_todo.pop_front();
+      // Split mode has no burst limit, and its beats pass by the beat RAM unchecked.
+      w.long_burst = w.len >= MaxBurst && mode != MODE_SPLIT;
+      if (mode == MODE_SPLIT) begin
+        foreach (w.flips[i]) w.flips[i] = 0;
+        w.ue_beat = -1;
+      end
       w.interval = cur_interval;
       if (log_snap) stat_snap_accept++;
       w.committed  = mode == MODE_SPLIT;
       w.done_cycle = -1;
       if (!w.long_burst) exp_release.push_back(w);
+      if (!w.long_burst && mode != MODE_SPLIT) begin
+        w.base_word = word_alloc;
+        word_alloc  = (word_alloc + w.len + 1) % BeatWords;
+      end
       exp_b.push_back(w);
       w_active.push_back(w);
       beats_owed += w.len + 1;
@@ -394,6 +458,10 @@ module tb_commit_buf;
       end else begin
         Wr w = w_active[0];
         beats_owed--;
+        if (w.flips[w.w_sent] != 0) begin
+          flip_word_q.push_back((w.base_word + w.w_sent) % BeatWords);
+          flip_mask_q.push_back(w.flip_mask[w.w_sent]);
+        end
         if (w.w_sent == w.len) begin
           void'(w_active.pop_front());
           void'(w_todo.pop_front());
@@ -429,7 +497,9 @@ module tb_commit_buf;
     if (!exp_b[idx].long_burst && mode != MODE_SPLIT && main_rsp.b.resp != AXI_RESP_OKAY)
       fail("held write not answered OKAY");
     if (exp_b[idx].done_cycle < 0) fail("B before the last W beat");
-    if (mode == MODE_SPLIT && !exp_b[idx].long_burst) begin
+    if (mode == MODE_SPLIT && exp_b[idx].can) begin
+      if (!exp_b[idx].can_done) fail("split mode B before the last CAN register access");
+    end else if (mode == MODE_SPLIT && !exp_b[idx].long_burst) begin
       if (!exp_b[idx].bus_b) fail("split mode B before the bus response");
       else if (exp_b[idx].bus_resp != main_rsp.b.resp) fail("split mode B response differs");
     end
@@ -576,7 +646,7 @@ module tb_commit_buf;
   function automatic void drive_bus();
     bit picked = 1'b0;
     bus_rsp.aw_ready <= !hold_aw_ready && chance(p_awready);
-    bus_rsp.w_ready  <= bus_aw_q.size() != 0 && chance(p_wready);
+    bus_rsp.w_ready  <= w_ready_free || (bus_aw_q.size() != 0 && chance(p_wready));
     bus_rsp.ar_ready <= !hold_ar_ready && chance(p_arready);
     if (!bus_rsp.b_valid || bus_req.b_ready) begin
       bus_rsp.b_valid <= 1'b0;
@@ -623,8 +693,9 @@ module tb_commit_buf;
   endfunction
 
   // BUS AND CAN MONITOR
-  Wr  can_cur;
+  Wr can_cur;
   int can_beat = 0;
+  longint bus_w_cycles[$];
 
   function automatic void bus_monitor();
     if (can_req.valid && !can_req.write) can_rsp.rdata <= can_word(can_req.addr);
@@ -673,6 +744,8 @@ module tb_commit_buf;
     end
     w = exp_release.pop_front();
     if (!w.committed) fail($sformatf("uncommitted write %0d released", w.uid));
+    if (w.ue_beat >= 0) fail($sformatf("write %0d with an uncorrectable beat released", w.uid));
+    ce_expected += singles(w, w.len + 1);
     if (w.can) fail("expected a CAN window write next");
     if (w.addr != bus_req.aw.addr || w.id != bus_req.aw.id || w.len != int'(bus_req.aw.len))
       fail($sformatf(
@@ -712,6 +785,7 @@ module tb_commit_buf;
       if (bus_req.w.last != (w.w_seen == w.len)) fail("W last misplaced");
     end
     mem_write(bus_mem, w.addr + 32'(w.w_seen * 8), bus_req.w.data, bus_req.w.strb);
+    bus_w_cycles.push_back(longint'(cycle));
     w.w_seen++;
     if (bus_req.w.last) begin
       if (bus_w_list.size() != 0 && bus_w_list[0] == w) void'(bus_w_list.pop_front());
@@ -753,6 +827,8 @@ module tb_commit_buf;
       can_cur  = exp_release.pop_front();
       can_beat = 0;
       if (!can_cur.committed) fail("uncommitted CAN window write");
+      if (can_cur.ue_beat >= 0) fail("CAN window write with an uncorrectable beat released");
+      ce_expected += singles(can_cur, can_cur.len + 1);
       if (bus_w_list.size() != 0) fail("CAN write overtook a bus write");
     end
     if (can_req.addr != 12'(can_cur.addr + 32'(can_beat * 8)) || can_req.wdata != can_cur.data[can_beat]
@@ -760,8 +836,50 @@ module tb_commit_buf;
       fail("CAN register write differs");
     can_writes++;
     can_beat++;
-    if (can_beat > can_cur.len) can_cur = null;
+    if (can_beat > can_cur.len) begin
+      can_cur.can_done = 1'b1;
+      can_cur = null;
+    end
   endfunction
+
+  // HELD BEAT CHECK MONITOR
+  // Writes that stay held behind an uncorrectable beat, oldest first
+  Wr ue_held[$];
+
+  function automatic void secded_monitor();
+    int idx = -1;
+    if (cb_ce && cb_ue) fail("corrected and uncorrectable beat reported in one cycle");
+    if (cb_ce) begin
+      ce_seen++;
+      ce_cycles.push_back(longint'(cycle));
+      if (ue_since_reset) fail("beat checked after an uncorrectable beat");
+    end
+    if (!cb_ue) return;
+    ue_seen++;
+    ue_cycles.push_back(longint'(cycle));
+    if (ue_since_reset) fail("second uncorrectable beat reported");
+    ue_since_reset = 1'b1;
+    // The release stops at the oldest write with two flips in one beat.
+    foreach (exp_release[i]) if (idx < 0 && exp_release[i].ue_beat >= 0) idx = i;
+    if (idx < 0) begin
+      fail("uncorrectable beat reported with none stored");
+      return;
+    end
+    if (!exp_release[idx].committed) fail("uncorrectable beat of a write that may not leave");
+    ue_expected++;
+    ce_expected += singles(exp_release[idx], exp_release[idx].ue_beat);
+    while (exp_release.size() > idx) ue_held.push_front(exp_release.pop_back());
+  endfunction
+
+  // Upsets are applied between clock edges, after the beat has been written.
+  int flip_word;
+
+  always @(negedge clk) begin
+    while (flip_word_q.size() != 0) begin
+      flip_word = flip_word_q.pop_front();
+      u_dut.u_write.u_beats.u_beat_ram.mem[flip_word] ^= flip_mask_q.pop_front();
+    end
+  end
 
   // CHECKPOINT AND COMMIT MODEL
   typedef enum int {
@@ -786,7 +904,10 @@ module tb_commit_buf;
     log_snap = rst_n && ck_state == CK_SNAP && boundary && !master_reset;
   end
 
+  longint commit_cycle = -1;
+
   function automatic void checkpoint_model();
+    if (ckpt_commit) commit_cycle = longint'(cycle);
     if (log_snap) begin
       snapped_interval = cur_interval;
       cur_interval++;
@@ -832,15 +953,20 @@ module tb_commit_buf;
   endfunction
 
   // A write completed in cycle t is cleared by the comparator from t + 5, and a
-  // mismatch in fail-silent mode drops every write not yet cleared.
+  // mismatch or any other fatal fault that fault collection sees in fail-silent mode drops
+  // every write not yet cleared.
+  bit fs_halted = 1'b0;
+
   function automatic void fail_silent_model();
     Wr keep[$];
     if (mode != MODE_FAIL_SILENT) return;
     foreach (exp_release[i]) begin
-      if (exp_release[i].done_cycle >= 0 && longint'(cycle) >= exp_release[i].done_cycle + 5)
+      if (!fs_halted && exp_release[i].done_cycle >= 0
+          && longint'(cycle) >= exp_release[i].done_cycle + 5)
         exp_release[i].committed = 1'b1;
     end
-    if (!mismatch) return;
+    if (!mismatch && !fatal_seen) return;
+    fs_halted = 1'b1;
     foreach (exp_release[i]) if (exp_release[i].committed) keep.push_back(exp_release[i]);
     exp_release = keep;
   endfunction
@@ -860,6 +986,7 @@ module tb_commit_buf;
       main_req.r_ready <= 1'b0;
     end else begin
       cycle_checks();
+      secded_monitor();
       open_model();
       fail_silent_model();
       bus_b_monitor();
@@ -916,7 +1043,16 @@ module tb_commit_buf;
     rb_done = 1'b0;
     begin
       Wr keep[$];
-      foreach (exp_release[i]) if (exp_release[i].committed) keep.push_back(exp_release[i]);
+      bit dropped = 1'b0;
+      foreach (exp_release[i]) begin
+        if (exp_release[i].committed) begin
+          keep.push_back(exp_release[i]);
+        end else if (!dropped) begin
+          // the next write takes the words of the oldest dropped write with beats
+          dropped = 1'b1;
+          word_alloc = exp_release[i].base_word;
+        end
+      end
       exp_release = keep;
     end
     rebuild_arch();
@@ -991,6 +1127,8 @@ module tb_commit_buf;
     for (int id = 0; id < 16; id++) rd_out[id].delete();
     beats_owed = 0;
     fatal = 1'b0;
+    fatal_seen = 1'b0;
+    fs_halted = 1'b0;
     mismatch = 1'b0;
     cur_interval = 0;
     snapped_interval = -1;
@@ -1006,6 +1144,14 @@ module tb_commit_buf;
     open_writes.delete();
     bus_err_owed.delete();
     ckpt_req_bad = 0;
+    word_alloc   = 0;
+    flip_word_q.delete();
+    flip_mask_q.delete();
+    ue_since_reset = 1'b0;
+    ue_held.delete();
+    ce_cycles.delete();
+    ue_cycles.delete();
+    w_ready_free = 1'b0;
     rst_n = 1'b1;
     master_reset = 1'b0;
   endtask
@@ -1029,11 +1175,28 @@ module tb_commit_buf;
     ckpt_timer = 60;
     stream_min = 4;
     stream_max = 30;
+    p_flip = 0;
   endtask
 
   task automatic finish_test(string name);
     $display("  %0d writes released, %0d main B, %0d of %0d read beats checked, %0d bus errors",
              stat_released, stat_main_b, stat_read_beats, stat_read_all, stat_bus_err);
+    if (ce_expected != 0 || ue_expected != 0 || ce_seen != 0 || ue_seen != 0)
+      $display(
+          "  held beats: %0d corrected (%0d expected), %0d uncorrectable (%0d expected)",
+          ce_seen,
+          ce_expected,
+          ue_seen,
+          ue_expected
+      );
+    if (ce_seen != ce_expected)
+      fail($sformatf("%0d corrected beats reported, %0d expected", ce_seen, ce_expected));
+    if (ue_seen != ue_expected)
+      fail($sformatf("%0d uncorrectable beats reported, %0d expected", ue_seen, ue_expected));
+    ce_seen = 0;
+    ce_expected = 0;
+    ue_seen = 0;
+    ue_expected = 0;
     stat_read_all = 0;
     stat_released = 0;
     stat_main_b = 0;
@@ -1065,12 +1228,14 @@ module tb_commit_buf;
     finish_test("access in the first cycle after reset");
   endtask
 
-  task automatic t_random(flm_mode_e m, int cycles, int errs, int rollbacks, string name);
+  task automatic t_random(flm_mode_e m, int cycles, int errs, int rollbacks, string name,
+                          int flip = 0);
     do_reset();
     mode = m;
     set_defaults();
     p_bresp_err = errs;
-    gen_enable  = 1;
+    p_flip = flip;
+    gen_enable = 1;
     for (int i = 0; i < cycles / 100; i++) begin
       p_awready  = $urandom_range(20, 100);
       p_wready   = $urandom_range(20, 100);
@@ -1229,7 +1394,9 @@ module tb_commit_buf;
       while (w.rel_cycle == 0) tick();
       $display("  fail-silent release: AW on the bus %0d cycles after the last W beat",
                w.rel_cycle - w.done_cycle);
-      if (w.rel_cycle - w.done_cycle != 6) fail("fail-silent release latency is not 6 cycles");
+      // Reading starts in R = t+5 and the AW follows in R+AWLEN+4.
+      if (w.rel_cycle < w.done_cycle + 5) fail("fail-silent write released before t+5");
+      if (w.rel_cycle != w.done_cycle + 9) fail("fail-silent AW not presented in t+9");
     end
     set_defaults();
     gen_enable = 1;
@@ -1505,6 +1672,515 @@ module tb_commit_buf;
     cfg.can_win_en = 1'b0;
   endtask
 
+  // HELD BEAT CHECK SCENARIOS
+  // Fault collection sees an uncorrectable beat in E and reacts from E+1.
+  task automatic take_fatal();
+    fatal = 1'b1;
+    clear_main();
+  endtask
+
+  // The main half is held in reset and its outstanding requests are forgotten.
+  task automatic clear_main();
+    master_reset = 1'b1;
+    aw_todo.delete();
+    w_todo.delete();
+    ar_todo.delete();
+    w_active.delete();
+    exp_b.delete();
+    for (int id = 0; id < 16; id++) rd_out[id].delete();
+    beats_owed = 0;
+  endtask
+
+  task automatic wait_ue(int limit, bit react = 1'b1);
+    int n = 0;
+    while (!ue_since_reset && n < limit) begin
+      tick();
+      n++;
+    end
+    if (!ue_since_reset) fail("uncorrectable beat never reported");
+    else if (react) take_fatal();
+  endtask
+
+  task automatic wait_accepted(int limit = 2000);
+    for (int n = 0; n < limit && (aw_todo.size() != 0 || w_todo.size() != 0); n++) tick();
+    if (aw_todo.size() != 0 || w_todo.size() != 0) fail("writes not accepted");
+  endtask
+
+  task automatic commit_now();
+    longint start = longint'(cycle);
+    ck_force = 1'b1;
+    for (int n = 0; n < 2000 && commit_cycle < start; n++) tick();
+    if (commit_cycle < start) fail("checkpoint never committed");
+  endtask
+
+  // Every write older than the uncorrectable one leaves in full.
+  task automatic wait_older_left(int limit = 5000);
+    int n = 0;
+    while (n < limit && (exp_release.size() != 0 || bus_w_list.size() != 0 || can_cur != null)) begin
+      tick();
+      n++;
+    end
+    if (n >= limit) fail($sformatf("older writes did not leave: %0d waiting", exp_release.size()));
+  endtask
+
+  // One write on an idle buffer. Beat i is read in R+i, its result is reported in R+i+3
+  // and the AW is presented in R+AWLEN+4.
+  task automatic t_held_timing(flm_mode_e m, string name);
+    int lens[2] = '{0, MaxBurst - 1};
+    for (int l = 0; l < 2; l++) begin
+      for (int c = 0; c < 5; c++) begin
+        Wr w;
+        int len = lens[l];
+        longint start;
+        longint r;
+        longint exp_ce[$];
+        do_reset();
+        mode = m;
+        set_defaults();
+        ckpt_auto = 1'b0;
+        stream_min = 2;
+        stream_max = 2;
+        p_awready = 100;
+        w_ready_free = 1'b1;
+        w = new_write(MemBase + 32'h200, len, 4'd1);
+        w.aw_delay = 0;
+        case (c)
+          1: set_flip(w, 0, 1);
+          2: set_flip(w, len, 1);
+          3: begin
+            // later beats of the write are neither checked nor counted
+            set_flip(w, 0, 2);
+            if (len > 0) begin
+              set_flip(w, 1, 1);
+              set_flip(w, len, 1);
+            end
+          end
+          4: begin
+            if (len > 0) set_flip(w, 0, 1);
+            set_flip(w, len, 2);
+          end
+          default: ;
+        endcase
+        start = longint'(cycle);
+        push_write(w);
+        wait_accepted();
+        if (m == MODE_ROLLBACK) begin
+          commit_now();
+          r = commit_cycle + 1;
+        end else begin
+          r = w.done_cycle + (m == MODE_SPLIT ? 1 : 5);
+        end
+        for (int b = 0; b <= len && (w.ue_beat < 0 || b < w.ue_beat); b++) begin
+          if (w.flips[b] == 1) exp_ce.push_back(r + longint'(b) + 3);
+        end
+        if (w.ue_beat >= 0) begin
+          wait_ue(200);
+          tick(60);
+          if (ue_cycles.size() != 1 || ue_cycles[0] != r + longint'(w.ue_beat) + 3)
+            fail(
+                $sformatf(
+                "uncorrectable beat %0d of %0d not reported in R+%0d", w.ue_beat, len, w.ue_beat + 3
+                ));
+          if (w.rel_cycle != 0) fail("write with an uncorrectable beat presented");
+        end else begin
+          drain();
+          if (w.rel_cycle != r + longint'(len) + 4)
+            fail($sformatf(
+                 "AW of a %0d-beat write presented in R+%0d, expected R+%0d",
+                 len + 1,
+                 w.rel_cycle - r,
+                 len + 4
+                 ));
+        end
+        if (ce_cycles.size() != exp_ce.size()) begin
+          fail($sformatf(
+               "%0d corrected beats reported, %0d expected (case %0d, %0d beats)",
+               ce_cycles.size(),
+               exp_ce.size(),
+               c,
+               len + 1
+               ));
+        end else begin
+          foreach (exp_ce[i])
+          if (ce_cycles[i] != exp_ce[i])
+            fail($sformatf(
+                 "correction reported in R+%0d, expected R+%0d", ce_cycles[i] - r, exp_ce[i] - r));
+        end
+      end
+    end
+    finish_test(name);
+  endtask
+
+  // Older writes hold more than 20 beats and wait for the bus, so the uncorrectable beat is
+  // found only once they start to leave.
+  task automatic t_ue_order(flm_mode_e m, bit ue_last, bit ue_can, string name);
+    Wr  ws  [6];
+    int lens[6] = '{MaxBurst - 1, 0, 3, MaxBurst - 1, 0, MaxBurst - 1};
+    do_reset();
+    mode = m;
+    set_defaults();
+    cfg.can_win_en = 1'b1;
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    p_awready = 50;
+    p_wready = 50;
+    hold_aw_ready = 1'b1;
+    foreach (ws[i]) begin
+      bit can = i == 1 || i == 5 || (i == 3 && ue_can);
+      ws[i] =
+          new_write(can ? CanBase + 32'(i * 'h100) : MemBase + 32'(i * 'h400), lens[i], 4'(i % 3));
+      ws[i].aw_delay = 0;
+    end
+    set_flip(ws[0], 0, 1);
+    set_flip(ws[0], lens[0], 1);
+    set_flip(ws[1], 0, 1);
+    set_flip(ws[2], 2, 1);
+    if (ue_last) begin
+      set_flip(ws[3], 0, 1);
+      set_flip(ws[3], lens[3], 2);
+    end else begin
+      set_flip(ws[3], 0, 2);
+      set_flip(ws[3], 1, 1);
+      set_flip(ws[3], lens[3], 1);
+    end
+    set_flip(ws[4], 0, 1);
+    set_flip(ws[5], 3, 1);
+    foreach (ws[i]) push_write(ws[i]);
+    wait_accepted();
+    if (m == MODE_ROLLBACK) commit_now();
+    tick(10);
+    if (ue_since_reset) fail("uncorrectable beat checked while 21 older beats wait");
+    hold_aw_ready = 1'b0;
+    wait_ue(3000);
+    wait_older_left();
+    if (ue_held.size() != 3 || ue_held[0] != ws[3])
+      fail("release did not stop at the write with the uncorrectable beat");
+    tick(300);
+    cfg.can_win_en = 1'b0;
+    finish_test(name);
+  endtask
+
+  // Committed writes drain during a rollback, and the uncorrectable beat comes then.
+  task automatic t_ue_in_rollback();
+    Wr ws[4];
+    longint rb_cycle;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    p_awready = 60;
+    p_wready = 60;
+    hold_aw_ready = 1'b1;
+    ws[0] = new_write(MemBase + 32'h000, MaxBurst - 1, 4'd0);
+    ws[1] = new_write(MemBase + 32'h400, MaxBurst - 1, 4'd1);
+    ws[2] = new_write(MemBase + 32'h800, 0, 4'd2);
+    ws[3] = new_write(MemBase + 32'hC00, 1, 4'd0);
+    set_flip(ws[0], 5, 1);
+    set_flip(ws[1], MaxBurst - 1, 1);
+    set_flip(ws[2], 0, 2);
+    set_flip(ws[3], 0, 1);
+    foreach (ws[i]) begin
+      ws[i].aw_delay = 0;
+      push_write(ws[i]);
+    end
+    wait_accepted();
+    commit_now();
+    tick(10);
+    @(posedge clk);
+    #2;
+    rb_start = 1'b1;
+    clear_main();
+    rb_cycle = longint'(cycle);
+    tick();
+    rb_start = 1'b0;
+    hold_aw_ready = 1'b0;
+    wait_ue(3000);
+    if (ue_cycles.size() != 0 && ue_cycles[0] <= rb_cycle)
+      fail("uncorrectable beat reported before the rollback started");
+    wait_older_left();
+    if (ue_held.size() != 2 || ue_held[0] != ws[2])
+      fail("release did not stop at the write with the uncorrectable beat");
+    tick(300);
+    finish_test("uncorrectable held beat during a rollback");
+  endtask
+
+  // Writes still leave under an earlier fatal fault, are checked and counted, and an
+  // uncorrectable beat stops them.
+  task automatic t_ue_after_fatal();
+    Wr ws[5];
+    longint fatal_cycle;
+    do_reset();
+    mode = MODE_FAIL_SILENT;
+    set_defaults();
+    cfg.can_win_en = 1'b1;
+    p_awready = 60;
+    p_wready = 60;
+    hold_aw_ready = 1'b1;
+    ws[0] = new_write(MemBase + 32'h000, MaxBurst - 1, 4'd0);
+    ws[1] = new_write(MemBase + 32'h400, MaxBurst - 1, 4'd1);
+    ws[2] = new_write(CanBase + 32'h040, 0, 4'd2);
+    ws[3] = new_write(MemBase + 32'h800, 1, 4'd0);
+    ws[4] = new_write(MemBase + 32'hC00, 0, 4'd1);
+    set_flip(ws[0], 0, 1);
+    set_flip(ws[1], MaxBurst - 1, 1);
+    set_flip(ws[2], 0, 1);
+    set_flip(ws[3], 0, 1);
+    set_flip(ws[3], 1, 2);
+    set_flip(ws[4], 0, 1);
+    foreach (ws[i]) begin
+      ws[i].aw_delay = 0;
+      push_write(ws[i]);
+    end
+    wait_accepted();
+    tick(10);
+    take_fatal();
+    fatal_cycle = longint'(cycle);
+    tick(5);
+    hold_aw_ready = 1'b0;
+    wait_ue(3000, 1'b0);
+    if (ue_cycles.size() != 0 && ue_cycles[0] <= fatal_cycle)
+      fail("uncorrectable beat reported before the fatal fault");
+    wait_older_left();
+    if (ue_held.size() != 2 || ue_held[0] != ws[3])
+      fail("release did not stop at the write with the uncorrectable beat");
+    tick(300);
+    cfg.can_win_en = 1'b0;
+    finish_test("uncorrectable held beat after an earlier fatal fault");
+  endtask
+
+  // A write that a rollback drops is never read. The next write takes the words of the
+  // oldest dropped write that took words, here behind an error burst, and a drop of an
+  // error burst alone moves nothing. A flip in each later write shows where it went.
+  task automatic t_dropped_upset();
+    Wr ws[6];
+    Wr long1;
+    Wr long2;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    ws[0] = new_write(MemBase + 32'h000, 1, 4'd0);
+    long1 = new_write(MemBase + 32'h100, MaxBurst + 1, 4'd1);
+    ws[1] = new_write(MemBase + 32'h400, 3, 4'd1);
+    ws[2] = new_write(MemBase + 32'h800, 0, 4'd2);
+    ws[3] = new_write(MemBase + 32'hC00, 3, 4'd3);
+    long2 = new_write(MemBase + 32'h200, MaxBurst, 4'd0);
+    ws[4] = new_write(MemBase + 32'h600, 2, 4'd2);
+    set_flip(ws[0], 1, 1);
+    set_flip(ws[1], 0, 2);
+    set_flip(ws[1], 2, 1);
+    set_flip(ws[2], 0, 1);
+    set_flip(ws[4], 2, 1);
+    long1.aw_delay = 0;
+    long2.aw_delay = 0;
+    for (int i = 0; i < 5; i++) ws[i].aw_delay = 0;
+    push_write(ws[0]);
+    wait_accepted();
+    commit_now();
+    push_write(long1);
+    push_write(ws[1]);
+    wait_accepted();
+    tick(3);
+    rollback(5);
+    push_write(ws[2]);
+    push_write(ws[3]);
+    wait_accepted();
+    if (ws[2].base_word != ws[1].base_word) fail("model did not reuse the dropped words");
+    commit_now();
+    drain();
+    push_write(long2);
+    wait_accepted();
+    tick(3);
+    rollback(5);
+    push_write(ws[4]);
+    wait_accepted();
+    if (ws[4].base_word != (ws[3].base_word + ws[3].len + 1) % BeatWords)
+      fail("model moved the words after dropping an error burst alone");
+    commit_now();
+    drain();
+    finish_test("upsets in writes that a rollback drops, and the words after the drop");
+  endtask
+
+  task automatic wait_cycle(longint target);
+    while (longint'(cycle) < target) tick();
+  endtask
+
+  // Fault collection sees a fatal fault in t+offset of a write completed in t. The write
+  // leaves only when the fault comes after t+4.
+  task automatic t_fs_fault_gate(int offset);
+    Wr older;
+    Wr w;
+    do_reset();
+    mode = MODE_FAIL_SILENT;
+    set_defaults();
+    older = new_write(MemBase + 32'h000, 1, 4'd0);
+    w = new_write(MemBase + 32'h400, 2, 4'd1);
+    set_flip(older, 1, 1);
+    set_flip(w, 0, 1);
+    older.aw_delay = 0;
+    push_write(older);
+    wait_accepted();
+    tick(3);
+    w.aw_delay = 0;
+    push_write(w);
+    wait_accepted();
+    wait_cycle(w.done_cycle + longint'(offset));
+    fatal_seen = 1'b1;
+    tick();
+    fatal_seen = 1'b0;
+    take_fatal();
+    for (int n = 0; n < 300 && (exp_release.size() != 0 || bus_w_list.size() != 0); n++) tick();
+    if (exp_release.size() != 0 || bus_w_list.size() != 0) fail("cleared writes did not leave");
+    if (offset <= 4 && w.rel_cycle != 0) fail("write released after a fatal fault in t+4");
+    if (offset > 4 && w.w_seen != w.len + 1) fail("write cleared before the fault did not leave");
+    tick(100);
+    finish_test($sformatf("fail-silent release with a fatal fault seen in t+%0d", offset));
+  endtask
+
+  // Split writes take no beat space and have no burst limit, to the bus and to the CAN
+  // window.
+  task automatic t_split_long();
+    int lens[4] = '{MaxBurst, 2 * MaxBurst - 1, 255, 0};
+    do_reset();
+    mode = MODE_SPLIT;
+    set_defaults();
+    cfg.can_win_en = 1'b1;
+    can_writes = 0;
+    for (int rep = 0; rep < 2; rep++) begin
+      p_awready = rep == 0 ? 100 : 40;
+      p_wready  = rep == 0 ? 100 : 40;
+      foreach (lens[i]) begin
+        Wr bus = new_write(MemBase + 32'(i * 'h1000), lens[i], 4'(i));
+        Wr can = new_write(CanBase + 32'(i * 'h10), lens[i], 4'(i + 4));
+        push_write(bus);
+        push_write(can);
+      end
+      drain();
+    end
+    if (can_writes != 2 * (MaxBurst + 1 + 2 * MaxBurst + 256 + 1))
+      fail($sformatf("%0d CAN register writes", can_writes));
+    cfg.can_win_en = 1'b0;
+    finish_test("split mode bursts of 17, 32 and 256 beats to the bus and the CAN window");
+  endtask
+
+  // Held writes still wait for the bus when the mode becomes split. They are checked and
+  // leave first, and the split writes follow in order.
+  task automatic t_split_after_held();
+    Wr held[3];
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    cfg.can_win_en = 1'b1;
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    hold_aw_ready = 1'b1;
+    held[0] = new_write(MemBase + 32'h000, MaxBurst - 1, 4'd0);
+    held[1] = new_write(CanBase + 32'h080, 1, 4'd1);
+    held[2] = new_write(MemBase + 32'h400, MaxBurst - 1, 4'd2);
+    set_flip(held[0], 3, 1);
+    set_flip(held[1], 1, 1);
+    set_flip(held[2], MaxBurst - 1, 1);
+    foreach (held[i]) begin
+      held[i].aw_delay = 0;
+      push_write(held[i]);
+    end
+    wait_accepted();
+    commit_now();
+    for (int n = 0; n < 200 && exp_b.size() != 0; n++) tick();
+    tick(2);
+    mode = MODE_SPLIT;
+    push_write(new_write(MemBase + 32'h800, 2 * MaxBurst, 4'd0));
+    push_write(new_write(CanBase + 32'h100, 0, 4'd1));
+    push_write(new_write(MemBase + 32'hC00, 1, 4'd2));
+    tick(40);
+    hold_aw_ready = 1'b0;
+    p_awready = 50;
+    p_wready = 50;
+    drain();
+    cfg.can_win_en = 1'b0;
+    finish_test("held writes drain ahead of split writes after a mode change");
+  endtask
+
+  // Consecutive 16-beat writes leave at one beat per cycle, corrections included.
+  task automatic t_release_throughput();
+    int count = 7;
+    int beats = count * MaxBurst;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    p_awready = 100;
+    w_ready_free = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      Wr w = new_write(MemBase + 32'(i * 'h80), MaxBurst - 1, 4'(i % 4));
+      w.aw_delay = 0;
+      if (i % 2 == 1) set_flip(w, (i * 5) % MaxBurst, 1);
+      push_write(w);
+    end
+    wait_accepted();
+    bus_w_cycles.delete();
+    commit_now();
+    drain();
+    for (int n = 0; n < 100 && bus_w_list.size() != 0; n++) tick();
+    if (bus_w_cycles.size() != beats) begin
+      fail($sformatf("%0d W beats on the bus, expected %0d", bus_w_cycles.size(), beats));
+    end else begin
+      $display("  %0d beats left in %0d cycles", beats,
+               bus_w_cycles[beats-1] - bus_w_cycles[0] + 1);
+      if (bus_w_cycles[beats-1] - bus_w_cycles[0] != longint'(beats) - 1)
+        fail("back-to-back 16-beat writes did not leave at one beat per cycle");
+    end
+    finish_test("back-to-back 16-beat writes leave at one beat per cycle");
+  endtask
+
+  // A held write keeps the target of its AW acceptance when CAN_WIN is rewritten, and an
+  // AW or AR already on the bus stays there.
+  task automatic t_can_win_change();
+    Wr can_write;
+    Wr bus_write;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    cfg.can_win_en = 1'b1;
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    can_writes = 0;
+    can_write = new_write(CanBase + 32'h018, 1, 4'd0);
+    bus_write = new_write(MemBase + 32'h3_0000, 2, 4'd1);
+    can_write.aw_delay = 0;
+    bus_write.aw_delay = 0;
+    push_write(can_write);
+    push_write(bus_write);
+    wait_accepted();
+    // the window moves onto the bus write and off the CAN write
+    cfg.can_win_base = MemBase + 32'h3_0000;
+    hold_aw_ready = 1'b1;
+    hold_ar_ready = 1'b1;
+    commit_now();
+    push_read(new_read(MemBase + 32'h5_0000, 0, 4'd2));
+    tick(40);
+    if (!bus_req.aw_valid || !bus_req.ar_valid) fail("AW or AR not presented on the bus");
+    cfg.can_win_base = MemBase + 32'h5_0000;
+    tick(5);
+    cfg.can_win_en = 1'b0;
+    tick(5);
+    hold_aw_ready = 1'b0;
+    hold_ar_ready = 1'b0;
+    drain();
+    if (can_writes != 2) fail($sformatf("%0d CAN register writes, expected 2", can_writes));
+    cfg.can_win_base = CanBase;
+    finish_test("held writes keep their target when CAN_WIN changes");
+  endtask
+
   task automatic t_reset_under_traffic();
     do_reset();
     mode = MODE_FAIL_SILENT;
@@ -1534,6 +2210,7 @@ module tb_commit_buf;
     rb_done = 1'b0;
     rb_restored_seq = '0;
     fatal = 1'b0;
+    fatal_seen = 1'b0;
     mismatch = 1'b0;
     mode = MODE_FAIL_SILENT;
 
@@ -1558,6 +2235,27 @@ module tb_commit_buf;
     t_ar_held();
     t_can_window();
     t_reset_under_traffic();
+    t_held_timing(MODE_ROLLBACK, "held beat check timing, rollback mode");
+    t_held_timing(MODE_FAIL_SILENT, "held beat check timing, fail-silent mode");
+    t_ue_order(MODE_ROLLBACK, 1'b0, 1'b0,
+               "uncorrectable first beat behind waiting writes, rollback");
+    t_ue_order(MODE_ROLLBACK, 1'b1, 1'b1, "uncorrectable last beat of a CAN write, rollback");
+    t_ue_order(MODE_FAIL_SILENT, 1'b1, 1'b0,
+               "uncorrectable last beat behind waiting writes, fail-silent");
+    t_ue_order(MODE_FAIL_SILENT, 1'b0, 1'b1,
+               "uncorrectable first beat of a CAN write, fail-silent");
+    t_ue_in_rollback();
+    t_ue_after_fatal();
+    t_dropped_upset();
+    t_release_throughput();
+    t_fs_fault_gate(4);
+    t_fs_fault_gate(5);
+    t_split_long();
+    t_split_after_held();
+    t_can_win_change();
+    t_random(MODE_FAIL_SILENT, 2000, 0, 0, "random fail-silent traffic with corrected beats", 10);
+    t_random(MODE_ROLLBACK, 3000, 5, 20, "random rollback traffic with corrected beats", 10);
+    t_random(MODE_SPLIT, 2000, 10, 0, "random split traffic with corrected beats", 10);
 
     $display("commit_buf: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "commit_buf unit test failed");

@@ -1,4 +1,4 @@
-// Unit testbench of the lockstep shell, comparator, fault collection, mode control and self-test.
+// Unit testbench of the detection path from the lockstep shell and guardians to fault collection.
 module tb_comparator;
   import flm_pkg::*;
 
@@ -13,6 +13,10 @@ module tb_comparator;
   localparam int unsigned Hist = 8;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned RearmDelay = 10;
+  localparam int unsigned Units = NUM_SLICES + CAN_CH;  // self-test units, slices first
+  localparam int unsigned InjectDelay = 2;  // st_start to the first injection
+  localparam int unsigned CheckDelay = 2;  // injection to the check seen by fault collection
+  localparam int unsigned DoneBound = 4;  // last check to st_done
 
   typedef logic [PadW-1:0] slice_vec_t;
   typedef slice_vec_t [NUM_SLICES-1:0] bundle_t;
@@ -38,6 +42,7 @@ module tb_comparator;
   int unsigned errors = 0;
   int unsigned seed = 1;
   string case_name = "";
+  string only = "";
 
   initial begin
     clk = 1'b0;
@@ -104,13 +109,33 @@ module tb_comparator;
   logic half_rst_req;
   logic irq_mask;
 
+  // Guardian outputs toward the detection path. Tests of fault collection alone drive them
+  // from the testbench, and the self-test cases take them from the guardians.
+  bit gd_live;
+  logic [CAN_CH-1:0] tb_gd_mask;
+  logic [CAN_CH-1:0] tb_gd_disagree;
+  logic tb_gd_repeat;
   logic [CAN_CH-1:0] gd_mask;
   logic [CAN_CH-1:0] gd_disagree;
-  logic [CAN_CH-1:0] gd_bus_idle;
-  logic [CAN_CH-1:0] gd_st_detect;
-  logic [CAN_CH-1:0] gd_st_raw;
   logic gd_repeat;
+  logic [CAN_CH-1:0] gd_bus_idle;
+  logic [CAN_CH-1:0] gd_armed;
+  logic [CAN_CH-1:0] gd_st_disagree;
+  logic [CAN_CH-1:0] gd_st_compare;
+  logic [CAN_CH-1:0] gd_chk_flip;  // upset of the checker TX at the guardian input only
+  logic [CAN_CH-1:0] guard_txd;
+  logic [CAN_CH-1:0] guard_rxd;
+  logic [CAN_CH-1:0] guard_disagree;
+  logic guard_repeat;
+  logic [CAN_CH-1:0] guard_mask;
+  logic [CAN_CH-1:0] guard_bus_idle;
+  logic [CAN_CH-1:0] guard_restart;
+
   logic log_ue;
+  logic log_ce;
+  logic slot_ce;
+  logic cb_ce;
+  logic cb_ue;
   logic rb_no_slot;
   logic rb_repeat;
   logic cmp_rearm;
@@ -119,6 +144,7 @@ module tb_comparator;
   logic ckpt_commit;
   logic restore_done;
   logic st_start;
+  logic st_commit;
 
   flm_mode_e mode;
   logic main_rst_n;
@@ -145,15 +171,19 @@ module tb_comparator;
   logic [NUM_SLICES-1:0][InjectBitW-1:0] inject_bit;
   logic [NUM_SLICES-1:0] flag_raw;
   logic [NUM_SLICES-1:0] flag_masked;
-  logic [NUM_SLICES-1:0] flag_expect;
   logic st_can;
+  logic [CAN_CH-1:0] can_diff_ref;
   logic mismatch;
+  logic fatal_seen;
   logic rb_start;
   logic fatal;
   flm_cause_e cause;
   logic rst_req;
   logic err;
   logic [NUM_IRQ-1:0] irq_event;
+  logic [NUM_IRQ-1:0] irq_status_set;  // as the register file takes the events
+
+  always @(posedge clk) irq_status_set <= irq_event;
   logic cnt_mismatch;
   logic cnt_rollback;
   logic cnt_torn;
@@ -171,6 +201,15 @@ module tb_comparator;
   logic st_done;
   logic st_pass;
   logic st_miss;
+  logic st_miss_repeat;
+
+  assign gd_mask = gd_live ? guard_mask : tb_gd_mask;
+  assign gd_disagree = gd_live ? guard_disagree : tb_gd_disagree;
+  assign gd_repeat = gd_live ? guard_repeat : tb_gd_repeat;
+
+  // The guardians hear their own TXD while they drive the bus. Otherwise the bus is held
+  // dominant, so they stay Held and never report.
+  assign guard_rxd = gd_live ? guard_txd : '0;
 
   // DESIGN UNDER TEST
   flm_lockstep_shell #(
@@ -243,8 +282,8 @@ module tb_comparator;
     .cmp_inject_bit_i  (inject_bit),
     .cmp_flag_raw_o    (flag_raw),
     .cmp_flag_masked_o (flag_masked),
-    .cmp_expect_o      (flag_expect),
-    .cmp_st_can_o      (st_can)
+    .cmp_st_can_o      (st_can),
+    .cmp_can_diff_o    (can_diff_ref)
   );
 
   flm_fault #(
@@ -254,18 +293,19 @@ module tb_comparator;
     .rst_ni           (rst_n),
     .mode_i           (mode),
     .cfg_i            (cfg),
-    .cmp_flag_raw_i   (flag_raw),
     .cmp_flag_masked_i(flag_masked),
-    .cmp_expect_i     (flag_expect),
     .gd_disagree_i    (gd_disagree),
     .gd_repeat_i      (gd_repeat),
     .log_ue_i         (log_ue),
-    .log_ce_i         (1'b0),
+    .log_ce_i         (log_ce),
     .rb_no_slot_i     (rb_no_slot),
     .rb_repeat_i      (rb_repeat),
-    .slot_ce_i        (1'b0),
+    .slot_ce_i        (slot_ce),
     .slot_torn_i      (1'b0),
     .st_miss_i        (st_miss),
+    .st_miss_repeat_i (st_miss_repeat),
+    .cb_ce_i          (cb_ce),
+    .cb_ue_i          (cb_ue),
     .cb_bus_err_i     (1'b0),
     .reg_locked_wr_i  (1'b0),
     .cmp_rearm_i      (cmp_rearm),
@@ -273,6 +313,7 @@ module tb_comparator;
     .ckpt_commit_i    (ckpt_commit),
     .mode_done_i      (mode_done),
     .mismatch_o       (mismatch),
+    .fatal_seen_o     (fatal_seen),
     .rb_start_o       (rb_start),
     .fatal_o          (fatal),
     .cause_o          (cause),
@@ -318,27 +359,59 @@ module tb_comparator;
     .rst_ni            (rst_n),
     .mode_i            (mode),
     .st_start_i        (st_start),
+    .st_commit_i       (st_commit),
     .ckpt_abort_i      (rb_start || fatal),
     .cmp_rearm_i       (cmp_rearm),
     .mode_cmp_clear_i  (mode_cmp_clear),
     .cmp_flag_raw_i    (flag_raw),
     .cmp_st_can_i      (st_can),
-    .gd_st_detect_i    (gd_st_detect),
-    .gd_st_raw_i       (gd_st_raw),
+    .cmp_can_diff_i    (can_diff_ref),
+    .gd_st_disagree_i  (gd_st_disagree),
+    .gd_st_compare_i   (gd_st_compare),
+    .gd_armed_i        (gd_armed),
+    .gd_mask_i         (gd_mask),
     .cmp_inject_valid_o(inject_valid),
     .cmp_inject_bit_o  (inject_bit),
     .gd_inject_o       (gd_inject),
     .st_done_o         (st_done),
     .st_pass_o         (st_pass),
-    .st_miss_o         (st_miss)
+    .st_miss_o         (st_miss),
+    .st_miss_repeat_o  (st_miss_repeat)
+  );
+
+  flm_can_guardians #(
+    .Cfg(Cfg)
+  ) u_guardians (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .mode_i          (mode),
+    .fatal_i         (fatal),
+    .gd_clear_i      (gd_clear),
+    .can_timing_i    (cfg.can_timing),
+    .ftti_i          (cfg.ftti),
+    .gd_inject_i     (gd_inject),
+    .main_can_tx_i   (main_can_tx),
+    .chk_can_tx_i    (chk_can_tx ^ gd_chk_flip),
+    .can_rxd_i       (guard_rxd),
+    .can_txd_o       (guard_txd),
+    .gd_disagree_o   (guard_disagree),
+    .gd_repeat_o     (guard_repeat),
+    .gd_mask_o       (guard_mask),
+    .gd_bus_idle_o   (guard_bus_idle),
+    .gd_armed_o      (gd_armed),
+    .gd_st_disagree_o(gd_st_disagree),
+    .gd_st_compare_o (gd_st_compare),
+    .gd_restart_o    (guard_restart)
   );
 
   // STIMULUS STATE
   bundle_t main_true[Hist];  // main outputs before any upset
   bundle_t main_drive[Hist];  // main outputs as driven
   bundle_t chk_drive[Hist];
-  bit div_hist[Hist];  // real divergence compared in that cycle
+  bit div_hist[Hist];  // divergence compared in that cycle, injected bit left out
   bit clear_hist[Hist];
+  logic [CAN_CH-1:0] mask_hist[Hist];
+  logic [CAN_CH-1:0] gd_flip_hist[Hist];
   axi_rsp_t axi_rsp_hist[Hist];
   tcm_rsp_t tcm_rsp_hist[Hist];
   core_ctrl_t ctrl_hist[Hist];
@@ -349,13 +422,15 @@ module tb_comparator;
   bundle_t main_flip;  // upsets applied in the next cycle only
   bundle_t chk_flip;
   bit split_random;  // checker runs its own program
-  bit exp_st_miss_next;
+  bit can_quiet;  // CAN copies stay recessive apart from upsets
   int unsigned since_reset;
-  logic [CAN_CH-1:0] gd_inject_prev;
-  logic [CAN_CH-1:0] gd_differ;
   bit fatal_before;
   bit rb_begin;
   bit start_before;
+  bit mismatch_count_before;
+  bit can_event_before;
+  bit corrected_before;
+  bit corrected_count_before;
   bit mode_done_before;
   bit gd_seen;  // guardian report as fault collection sees it
 
@@ -364,10 +439,18 @@ module tb_comparator;
   int rb_rearm_at;
   int rb_done_at;
   int commit_at;
+  int commit_delay;  // mode checkpoint request to its commit
   bit commit_armed;
+  bit commit_selftested;  // the mode checkpoint ran the self-test
   int restore_at;
   int unsigned rb_starts;
   int unsigned fatal_events;
+  int unsigned mismatch_counts;
+  int unsigned rollback_counts;
+  int unsigned corrected_counts;
+  int unsigned st_misses;
+  int unsigned st_passes;
+  int unsigned can_events;
 
   // REFERENCE MODEL
   flm_mode_e m_mode;
@@ -381,9 +464,23 @@ module tb_comparator;
   bit m_recovered;
   bit m_ftti_run;
   int m_ftti_left;
+  int unsigned m_backlog;
 
-  function automatic int slot(input int unsigned c);
-    return int'(c % Hist);
+  // SELF-TEST MODEL
+  // A run started in cycle X injects unit k in X+2+k and is checked in X+4+k. A rollback start
+  // or fatal fault in cycle S ends it, and no check is made from S+1.
+  bit st_on;
+  int st_x;
+  int st_quiet_from;  // injections of an ended run may show until this cycle
+  int st_idle_from;  // first cycle in which a new start is taken
+  bit st_wait_done;
+  int st_done_by;
+  int unsigned m_p;  // self-tested commits since reset
+  bit [Units-1:0] m_repeat;
+  bit st_cancel_next;  // a start in the next cycle is not taken
+
+  function automatic int slot(input int c);
+    return int'(unsigned'(c) % Hist);
   endfunction
 
   function automatic void model_reset();
@@ -397,19 +494,45 @@ module tb_comparator;
     m_recovered = 1'b0;
     m_ftti_run = 1'b0;
     m_ftti_left = 0;
+    m_backlog = 0;
+    st_on = 1'b0;
+    st_quiet_from = 0;
+    st_idle_from = 0;
+    st_wait_done = 1'b0;
+    st_cancel_next = 1'b0;
+    m_p = 0;
+    m_repeat = '0;
   endfunction
 
-  // Pin pattern, phases and FTTI as the specification states them, evaluated for the cycle
-  // just driven. Returns the expected rb_start of this cycle.
-  function automatic bit model_cycle(input bit cand_cmp, input bit cand_gd, input bit st_miss_exp);
+  // Whether the check of unit u, injected in cycle t, misses. A slice misses when the
+  // divergence of its own bits cancels the injection. A masked CAN channel and every guardian
+  // channel are compared by the two units, which differ only by an upset at a guardian input.
+  function automatic bit unit_misses(input int unsigned u, input int t);
+    slice_vec_t x;
+    int unsigned b;
+    if (u >= NUM_SLICES) return gd_flip_hist[slot(t)][u-NUM_SLICES];
+    b = m_p % width_of(u);
+    x = main_drive[slot(t - Stagger)][u] ^ chk_drive[slot(t)][u];
+    if (u == int'(SLICE_CAN)) begin
+      if (mask_hist[slot(t)][b]) return gd_flip_hist[slot(t)][b];
+      x[CAN_CH-1:0] &= ~mask_hist[slot(t)];
+    end
+    x[b] = ~x[b];
+    return x == '0;
+  endfunction
+
+  // Pin pattern, phases, FTTI and counters as the specification states them, evaluated for the
+  // cycle just driven. Returns the expected rb_start of this cycle.
+  function automatic bit model_cycle(input bit cand_cmp, input bit cand_gd, input bit miss,
+                                     input bit miss_repeat, output bit any_fatal,
+                                     output bit new_fatal);
     flm_cause_e c;
-    bit other;
     bit start;
     bit ftti_exp;
     bit recov;
     bit toggle;
     bit [15:0] causes;
-    flm_cause_e priority_order[9] = '{
+    flm_cause_e priority_order[10] = '{
         CAUSE_CAN_FAILSILENT,
         CAUSE_MISMATCH,
         CAUSE_RB_MISMATCH,
@@ -418,7 +541,8 @@ module tb_comparator;
         CAUSE_FTTI,
         CAUSE_SELFTEST,
         CAUSE_CAN_REPEAT,
-        CAUSE_RB_REPEAT
+        CAUSE_RB_REPEAT,
+        CAUSE_CB_UE
     };
 
     // Several fatal causes in one cycle report the first of the specification's priority list.
@@ -429,19 +553,34 @@ module tb_comparator;
     causes[CAUSE_LOG_UE] = log_ue;
     causes[CAUSE_NO_SLOT] = rb_no_slot;
     causes[CAUSE_FTTI] = ftti_exp;
-    causes[CAUSE_SELFTEST] = st_miss_exp;
+    causes[CAUSE_SELFTEST] = miss && (m_mode == MODE_FAIL_SILENT || miss_repeat);
     causes[CAUSE_CAN_REPEAT] = gd_repeat;
     causes[CAUSE_RB_REPEAT] = rb_repeat;
     causes[CAUSE_CAN_FAILSILENT] = m_mode == MODE_FAIL_SILENT && cand_gd;
+    causes[CAUSE_CB_UE] = cb_ue;
     c = CAUSE_NONE;
     foreach (priority_order[k]) begin
       if (c == CAUSE_NONE && causes[priority_order[k]]) c = priority_order[k];
     end
 
-    // A self-test miss does not hold back a rollback start in the same cycle.
-    other = |(causes & ~(16'(1) << CAUSE_SELFTEST));
-    recov = !m_fatal && m_mode == MODE_ROLLBACK && m_phase == M_IDLE && (cand_cmp || cand_gd);
-    start = recov && !other;
+    // The first miss of a unit is recoverable in rollback mode, like a mismatch.
+    recov = !m_fatal && m_mode == MODE_ROLLBACK && m_phase == M_IDLE &&
+        (cand_cmp || cand_gd || (miss && !miss_repeat));
+    start = recov && c == CAUSE_NONE;
+    any_fatal = c != CAUSE_NONE;
+    new_fatal = any_fatal && !m_fatal;
+
+    // counters of the next cycle
+    mismatch_count_before = (start && (cand_cmp || cand_gd)) ||
+        (new_fatal && c inside {CAUSE_MISMATCH, CAUSE_RB_MISMATCH, CAUSE_CAN_FAILSILENT});
+    can_event_before = cand_gd;
+    begin
+      int unsigned total;
+      total = m_backlog + 32'(log_ce) + 32'(slot_ce) + 32'(cb_ce);
+      corrected_before = log_ce || slot_ce || cb_ce;
+      corrected_count_before = total != 0;
+      m_backlog = total != 0 ? total - 1 : 0;
+    end
 
     // phase
     case (m_phase)
@@ -465,7 +604,7 @@ module tb_comparator;
 
     // pin
     toggle = (m_pattern == P_RECOV && m_tick == 7) || (m_pattern == P_FATAL && m_tick % 2 == 1);
-    if (c != CAUSE_NONE && !m_fatal) begin
+    if (new_fatal) begin
       m_fatal = 1'b1;
       m_cause = c;
       m_pattern = P_FATAL;
@@ -498,8 +637,10 @@ module tb_comparator;
         main_drive[i][sl] = idle_slice(sl);
         chk_drive[i][sl]  = idle_slice(sl);
       end
-      div_hist[i]   = 1'b0;
+      div_hist[i] = 1'b0;
       clear_hist[i] = 1'b1;
+      mask_hist[i] = '0;
+      gd_flip_hist[i] = '0;
     end
   endfunction
 
@@ -523,6 +664,63 @@ module tb_comparator;
     end
   end
 
+  // The self-test model for the cycle just driven: the injections it must show, the check that
+  // fault collection sees and the run's end. Returns the expected miss and repeat miss.
+  task automatic selftest_model(output bit miss, output bit miss_repeat, output int unit);
+    int c;
+    int k;
+    logic [NUM_SLICES-1:0] exp_valid;
+    logic [CAN_CH-1:0] exp_gd;
+    c = int'(cycle);
+    miss = 1'b0;
+    miss_repeat = 1'b0;
+    unit = -1;
+
+    // A compare clear cancels the run before any check of this cycle.
+    if (st_on && (cmp_rearm || mode_cmp_clear)) begin
+      st_on = 1'b0;
+      st_quiet_from = c + 1;
+      st_idle_from = c + 1;
+    end
+
+    // injections
+    exp_valid = '0;
+    exp_gd = '0;
+    if (st_on || c < st_quiet_from) begin
+      k = c - st_x - int'(InjectDelay);
+      if (k >= 0 && k < NUM_SLICES) exp_valid[k] = 1'b1;
+      else if (k >= NUM_SLICES && k < Units) exp_gd[k-NUM_SLICES] = 1'b1;
+    end
+    if (inject_valid !== exp_valid || gd_inject !== exp_gd) begin
+      fail($sformatf("injection %b/%b, expected %b/%b", inject_valid, gd_inject, exp_valid,
+                     exp_gd));
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (int'(inject_bit[s]) != int'(m_p % width_of(s))) begin
+        fail($sformatf("slice %0d injects bit %0d, expected %0d", s, inject_bit[s],
+                       m_p % width_of(s)));
+      end
+    end
+
+    // check seen by fault collection
+    if (st_on) begin
+      k = c - st_x - int'(InjectDelay + CheckDelay);
+      if (k >= 0 && k < Units) begin
+        unit = k;
+        miss = unit_misses(k, c - int'(CheckDelay));
+        miss_repeat = miss && m_repeat[k];
+        m_repeat[k] = miss;
+        if (k == Units - 1) begin
+          st_on = 1'b0;
+          st_wait_done = 1'b1;
+          st_done_by = c + int'(DoneBound);
+          st_quiet_from = c;
+          st_idle_from = st_done_by + 1;
+        end
+      end
+    end
+  endtask
+
   // A step first closes the current cycle, whose inputs are final by then: the combinational
   // outputs are checked, the model advances and the history is recorded. It then moves to the
   // falling edge of the next cycle, checks the registered outputs and drives the new inputs.
@@ -534,11 +732,16 @@ module tb_comparator;
     bit cand_cmp;
     bit cand_gd;
     bit exp_start;
+    bit exp_miss;
+    bit exp_repeat;
+    bit any_fatal;
+    bit new_fatal;
+    int unit;
     int s;
     #1;
     s = slot(cycle);
 
-    // divergence compared in this cycle
+    // divergence compared in this cycle, without the injected bit
     begin
       bit d;
       d = 1'b0;
@@ -546,11 +749,14 @@ module tb_comparator;
         slice_vec_t x;
         x = main_drive[slot(cycle-Stagger)][sl] ^ chk_drive[s][sl];
         if (sl == int'(SLICE_CAN)) x[CAN_CH-1:0] &= ~gd_mask;
+        if (inject_valid[sl]) x[inject_bit[sl]] = 1'b0;
         if (x != '0) d = 1'b1;
       end
       div_hist[s] = d && rst_n;
     end
     clear_hist[s] = cmp_rearm || mode_cmp_clear || !cmp_enable;
+    mask_hist[s] = gd_mask;
+    gd_flip_hist[s] = gd_chk_flip;
     axi_rsp_hist[s] = main_axi_rsp;
     tcm_rsp_hist[s] = main_tcm_rsp;
     ctrl_hist[s] = main_ctrl;
@@ -559,13 +765,21 @@ module tb_comparator;
     can_ctl_hist[s] = main_can_ctl;
     can_reg_hist[s] = main_can_reg;
 
-    // events and counters follow the fault by one cycle
+    // status bits and counters follow the fault by one cycle
     if (rst_n && since_reset > 1) begin
-      if (irq_event[IRQ_RECOVERABLE] !== start_before || cnt_rollback !== start_before) begin
+      if (irq_status_set[IRQ_RECOVERABLE] !== start_before || cnt_rollback !== start_before) begin
         fail("rollback event or count");
       end
-      if (irq_event[IRQ_FATAL] !== (m_fatal && !fatal_before)) fail("fatal event");
-      if (irq_event[IRQ_MODE_DONE] !== mode_done_before) fail("mode change event");
+      if (irq_status_set[IRQ_FATAL] !== (m_fatal && !fatal_before)) fail("fatal event");
+      if (irq_status_set[IRQ_MODE_DONE] !== mode_done_before) fail("mode change event");
+      if (cnt_mismatch !== mismatch_count_before) fail("mismatch count");
+      if (irq_status_set[IRQ_CAN] !== can_event_before) fail("CAN event");
+      if (irq_status_set[IRQ_CORRECTED] !== corrected_before) fail("correction event");
+      if (cnt_corrected !== corrected_count_before) fail("correction count");
+      if (cnt_mismatch) mismatch_counts++;
+      if (cnt_rollback) rollback_counts++;
+      if (cnt_corrected) corrected_counts++;
+      if (irq_status_set[IRQ_CAN]) can_events++;
     end
     mode_done_before = mode_done;
 
@@ -576,11 +790,49 @@ module tb_comparator;
           !clear_hist[slot(cycle-1)] && m_mode != MODE_SPLIT;
       cand_gd = gd_seen && m_mode != MODE_SPLIT;
       if (mismatch !== cand_cmp) fail($sformatf("mismatch %0b, model %0b", mismatch, cand_cmp));
-      if (st_miss !== exp_st_miss_next) fail($sformatf("st_miss %0b", st_miss));
-      exp_start = model_cycle(cand_cmp, cand_gd, exp_st_miss_next);
+      selftest_model(exp_miss, exp_repeat, unit);
+      // After a fatal fault a check has no effect at the ports, so it is not compared.
+      if (!m_fatal && (st_miss !== exp_miss || st_miss_repeat !== exp_repeat)) begin
+        fail($sformatf("st_miss %0b repeat %0b, model %0b %0b (unit %0d)", st_miss,
+                       st_miss_repeat, exp_miss, exp_repeat, unit));
+      end
+      if (st_miss) st_misses++;
+      exp_start = model_cycle(cand_cmp, cand_gd, exp_miss, exp_repeat, any_fatal, new_fatal);
       start_before = exp_start;
       if (rb_start !== exp_start) fail($sformatf("rb_start %0b, model %0b", rb_start, exp_start));
-      exp_st_miss_next = 1'b0;
+      if (!fatal_before && fatal_seen !== any_fatal) fail("fatal fault seen");
+      if (st_on && (exp_start || new_fatal)) begin
+        // The run ends here. Injections already under way may show for a cycle or two.
+        st_on = 1'b0;
+        st_quiet_from = cycle + ((exp_start || exp_miss) ? 2 : 3);
+        st_idle_from = st_quiet_from;
+      end
+
+      // run completion and a new start
+      if (st_done) begin
+        if (!st_wait_done) fail("self-test done without a run");
+        else if (!st_pass) fail("self-test done without pass");
+        else st_passes++;
+        st_wait_done = 1'b0;
+        st_idle_from = int'(cycle);
+      end else if (st_wait_done && int'(cycle) >= st_done_by) begin
+        fail("self-test not done after its last check");
+        st_wait_done = 1'b0;
+      end
+      // A start is not taken while an abort, a miss or a compare clear cancels the self-test.
+      if (st_start && !st_on && !st_wait_done && int'(cycle) >= st_idle_from && !st_cancel_next &&
+          !cmp_rearm && !mode_cmp_clear && !m_fatal) begin
+        if (m_mode == MODE_SPLIT) begin
+          st_wait_done = 1'b1;
+          st_done_by = int'(cycle) + 1;
+        end else begin
+          st_on = 1'b1;
+          st_x  = int'(cycle);
+        end
+      end
+      if (st_commit) m_p++;
+      st_cancel_next = exp_start || m_fatal || exp_miss;
+
       if (rb_start) begin
         rb_starts++;
         rb_begin = 1'b1;
@@ -598,10 +850,6 @@ module tb_comparator;
     end
     // Fault collection takes the guardian's report one cycle after the guardian raises it.
     gd_seen = rst_n && |gd_disagree;
-    for (int ch = 0; ch < CAN_CH; ch++) begin
-      gd_differ[ch] = main_drive[slot(cycle-Stagger)][SLICE_CAN][ch] ^ chk_drive[s][SLICE_CAN][ch];
-    end
-    gd_inject_prev = gd_inject;
 
     // next cycle
     @(negedge clk);
@@ -622,7 +870,9 @@ module tb_comparator;
     rb_done = 1'b0;
     cmp_rearm = 1'b0;
     ckpt_commit = 1'b0;
+    st_commit = 1'b0;
     restore_done = 1'b0;
+    gd_chk_flip = '0;
     if (rb_begin) rb_active = 1'b1;
     rb_begin = 1'b0;
     if (int'(cycle) == rb_rearm_at) cmp_rearm = 1'b1;
@@ -632,20 +882,21 @@ module tb_comparator;
     end
     if (mode_ckpt_req && !commit_armed) begin
       commit_armed = 1'b1;
-      commit_at = int'(cycle) + 3;
+      commit_at = int'(cycle) + commit_delay;
     end
-    if (commit_armed && int'(cycle) == commit_at) ckpt_commit = 1'b1;
+    if (commit_armed && int'(cycle) == commit_at) begin
+      ckpt_commit = 1'b1;
+      st_commit = commit_selftested;
+    end
     if (!mode_ckpt_req) commit_armed = 1'b0;
     if (restore_req) restore_at = int'(cycle) + 6;
     if (int'(cycle) == restore_at) restore_done = 1'b1;
-    for (int ch = 0; ch < CAN_CH; ch++) begin
-      gd_st_raw[ch] = gd_differ[ch];
-      gd_st_detect[ch] = gd_differ[ch] ^ gd_inject_prev[ch];
-    end
 
     // compared outputs of both halves
     for (int sl = 0; sl < NUM_SLICES; sl++) begin
-      tv[sl] = main_rst_n ? random_slice(sl) : idle_slice(sl);
+      if (!main_rst_n) tv[sl] = idle_slice(sl);
+      else if (can_quiet && sl == int'(SLICE_CAN)) tv[sl] = width_mask(sl);
+      else tv[sl] = random_slice(sl);
       mv[sl] = main_rst_n ? tv[sl] ^ main_flip[sl] : idle_slice(sl);
       if (!chk_rst_n) cv[sl] = idle_slice(sl);
       else if (split_random) cv[sl] = random_slice(sl);
@@ -746,17 +997,29 @@ module tb_comparator;
     repeat (n) step();
   endtask
 
+  // Step until the next step closes cycle c.
+  task automatic run_until(input int c);
+    while (int'(cycle) < c) step();
+  endtask
+
   task automatic do_reset();
     rst_n = 1'b0;
     cfg = '0;
     cfg.ftti = FTTI_RESET;
     cfg.entry_timeout = 32'd200;
     cfg.mode_req = MODE_FAIL_SILENT;
-    gd_mask = '0;
-    gd_disagree = '0;
+    gd_live = 1'b0;
+    can_quiet = 1'b0;
+    tb_gd_mask = '0;
+    tb_gd_disagree = '0;
+    tb_gd_repeat = 1'b0;
+    gd_chk_flip = '0;
     gd_bus_idle = '1;
-    gd_repeat = 1'b0;
     log_ue = 1'b0;
+    log_ce = 1'b0;
+    slot_ce = 1'b0;
+    cb_ce = 1'b0;
+    cb_ue = 1'b0;
     rb_no_slot = 1'b0;
     rb_repeat = 1'b0;
     rb_active = 1'b0;
@@ -766,14 +1029,23 @@ module tb_comparator;
     rb_done_delay = 60;
     commit_armed = 1'b0;
     commit_at = -1;
+    commit_delay = 3;
+    commit_selftested = 1'b0;
     restore_at = -1;
     st_start = 1'b0;
+    st_commit = 1'b0;
     half_rst_req = 1'b0;
     irq_mask = 1'b0;
     split_random = 1'b0;
-    exp_st_miss_next = 1'b0;
     m_mode = MODE_FAIL_SILENT;
     rb_starts = 0;
+    mismatch_counts = 0;
+    rollback_counts = 0;
+    fatal_events = 0;
+    corrected_counts = 0;
+    st_misses = 0;
+    st_passes = 0;
+    can_events = 0;
     run(2);
     rst_n = 1'b1;
     run(4);
@@ -808,6 +1080,12 @@ module tb_comparator;
     else chk_flip[slice][bitpos] = 1'b1;
   endtask
 
+  // Checker-side upset of one bit in cycle t.
+  task automatic diverge_at(input int t, input int unsigned slice, input int unsigned bitpos);
+    run_until(t - 1);
+    upset(slice, bitpos, 1'b0);
+  endtask
+
   // The checker's TX of one channel differs in cycle d, the guardian reports it in d+1 and
   // masks the channel from d+1, as the real guardian does.
   task automatic can_disagree(input int unsigned ch, output int unsigned d);
@@ -815,10 +1093,10 @@ module tb_comparator;
     d = cycle + 1;
     step();
     step();
-    gd_disagree[ch] = 1'b1;
-    gd_mask[ch] = 1'b1;
+    tb_gd_disagree[ch] = 1'b1;
+    tb_gd_mask[ch] = 1'b1;
     step();
-    gd_disagree[ch] = 1'b0;
+    tb_gd_disagree[ch] = 1'b0;
   endtask
 
   // Watch for the forced pin edge at exactly D+3 of a divergence compared in cycle d.
@@ -828,6 +1106,60 @@ module tb_comparator;
     pin_before = err;
     step();  // cycle d + 3
     if (err === pin_before) fail($sformatf("no pin edge at D+3 (D=%0d)", d));
+  endtask
+
+  // SELF-TEST HELPERS
+  // Start a self-test in the cycle that the next step closes, and return that cycle.
+  task automatic start_selftest(output int x);
+    st_start = 1'b1;
+    x = int'(cycle);
+    step();
+    st_start = 1'b0;
+  endtask
+
+  function automatic int inject_cycle(input int x, input int unsigned unit);
+    return x + int'(InjectDelay) + int'(unit);
+  endfunction
+
+  // A whole self-test, and the commit of its checkpoint if asked for and the self-test passed.
+  task automatic selftest_run(input bit commit);
+    int x;
+    int n;
+    bit pass;
+    start_selftest(x);
+    n = 0;
+    while (!st_done && n < 40) begin
+      step();
+      n++;
+    end
+    pass = st_done && st_pass;
+    if (!pass) fail("self-test did not pass");
+    step();
+    if (commit && pass) begin
+      st_commit = 1'b1;
+      step();
+    end
+  endtask
+
+  // A self-test whose check of one slice misses, because the checker diverges on the injected
+  // bit in the injection cycle. Returns the injection cycle.
+  task automatic selftest_miss(input int unsigned slice, output int t);
+    int x;
+    start_selftest(x);
+    t = inject_cycle(x, slice);
+    diverge_at(t, slice, m_p % width_of(slice));
+    step();
+  endtask
+
+  task automatic wait_release();
+    int n;
+    run(5);
+    n = 0;
+    while ((rb_active || rb_begin) && n < 2000) begin
+      step();
+      n++;
+    end
+    run(30);
   endtask
 
   // TESTS
@@ -884,8 +1216,10 @@ module tb_comparator;
     enter(MODE_SPLIT);
     for (int i = 0; i < 300; i++) begin
       upset($urandom_range(0, NUM_SLICES - 1), 0, 1'b0);
+      if (i % 40 == 3) st_start = 1'b1;
       step();
-      if (err !== 1'b0 || rb_start || mismatch) fail("fault in split mode");
+      st_start = 1'b0;
+      if (err !== 1'b0 || rb_start || mismatch || st_miss) fail("fault in split mode");
     end
     end_case();
 
@@ -900,7 +1234,8 @@ module tb_comparator;
     end_case();
   endtask
 
-  // Injection in the cycle of a real divergence, in the injected group and in another group.
+  // Divergence in an injection cycle: on another bit of the injected group, in another group,
+  // and on the injected bit itself, which cancels the injection and is a miss.
   task automatic test_inject_collision();
     for (int md = 0; md < 2; md++) begin
       flm_mode_e target;
@@ -910,71 +1245,89 @@ module tb_comparator;
           int unsigned b;
           int unsigned w;
           int unsigned victim;
-          int unsigned d;
+          int x;
+          int t;
           w = width_of(sl);
           if (where == 1 && w <= 16) continue;
           begin_case($sformatf("inject collision %s where%0d slice%0d", target.name(), where, sl));
           enter(target);
-          st_start = 1'b1;
-          step();
-          st_start = 1'b0;
-          // slice sl is injected in the cycle start + 2 + sl
-          repeat (sl) step();
-          b = int'(inject_bit[sl]);
+          start_selftest(x);
+          t = inject_cycle(x, sl);
+          b = m_p % w;
           if (where == 0) victim = (b % 16 == 15 || b == w - 1) ? b - 1 : b + 1;
           else if (where == 1) victim = (b + 16) % w;
           else victim = b;
-          upset(sl, victim, 1'b0);
-          d = cycle + 1;
+          diverge_at(t, sl, victim);
           step();
-          if (!inject_valid[sl]) fail("injection not in the expected cycle");
+          if (!inject_valid[sl] || inject_bit[sl] != InjectBitW'(b)) begin
+            fail("injection not in the expected cycle");
+          end
+          expect_edge(t);
+          run(80);
           if (where == 2) begin
-            // The divergence cancels the injected bit, so the slice self-test misses as well.
-            step();
-            step();
-            exp_st_miss_next = sl != int'(SLICE_CAN);
-            step();
+            if (st_misses != 1) fail($sformatf("%0d misses", st_misses));
+            if (mismatch_counts != 0) fail("miss counted as a mismatch");
+            if (target == MODE_ROLLBACK && (rb_starts != 1 || fatal)) begin
+              fail("first miss in rollback mode not recoverable");
+            end
+            if (target == MODE_FAIL_SILENT && cause != CAUSE_SELFTEST) begin
+              fail("miss in fail-silent mode not fatal");
+            end
           end else begin
-            expect_edge(d);
+            if (st_misses != 0) fail("miss on a mismatch of another bit");
+            if (mismatch_counts != 1) fail("mismatch not counted once");
+            if (target == MODE_ROLLBACK && rb_starts != 1) fail("no rollback");
+            if (target == MODE_FAIL_SILENT && cause != CAUSE_MISMATCH) fail("no fatal mismatch");
           end
-          if (where == 2 && sl != int'(SLICE_CAN) && target == MODE_ROLLBACK &&
-              cause != CAUSE_SELFTEST) begin
-            fail("collision on the injected bit not fatal");
-          end
-          run(60);
           end_case();
         end
       end
     end
   endtask
 
+  // The injected bit is the number of self-tested commits modulo the slice width. An abandoned
+  // checkpoint repeats its bits.
   task automatic test_selftest_rotation();
+    bit [PadW-1:0] seen[NUM_SLICES];
     int unsigned runs;
-    int unsigned seen [NUM_SLICES];
-    begin_case("self-test every bit");
+    int unsigned commits;
+    begin_case("self-test bit rotation");
     enter(MODE_ROLLBACK);
+    for (int sl = 0; sl < NUM_SLICES; sl++) seen[sl] = '0;
     runs = 0;
-    for (int r = 0; r < 140; r++) begin
+    commits = 0;
+    while (commits < $bits(retire_t) + 3 && runs < 400) begin
+      int x;
       int n;
-      st_start = 1'b1;
-      step();
-      st_start = 1'b0;
+      bit commit;
+      commit = runs % 5 != 3;
+      start_selftest(x);
       n = 0;
       while (!st_done && n < 40) begin
         for (int sl = 0; sl < NUM_SLICES; sl++) begin
           if (inject_valid[sl]) begin
-            if (int'(inject_bit[sl]) != r % int'(width_of(sl))) fail("rotation skipped a bit");
-            seen[sl]++;
+            if (int'(inject_bit[sl]) != int'(commits % width_of(sl))) begin
+              fail("rotation skipped a bit");
+            end
+            seen[sl][inject_bit[sl]] = 1'b1;
           end
         end
         step();
         n++;
       end
       if (!st_done || !st_pass) fail("self-test failed without a fault");
+      step();
+      if (commit) begin
+        st_commit = 1'b1;
+        step();
+        commits++;
+      end
       runs++;
       run(2);
     end
-    for (int sl = 0; sl < NUM_SLICES; sl++) if (seen[sl] != runs) fail("slice not injected");
+    for (int sl = 0; sl < NUM_SLICES; sl++) begin
+      if (seen[sl] != width_mask(sl)) fail($sformatf("slice %0d: not every bit injected", sl));
+    end
     if (err !== 1'b0 || rb_starts != 0) fail("self-test disturbed the pin");
     end_case();
   endtask
@@ -982,7 +1335,7 @@ module tb_comparator;
   task automatic test_masked_can_selftest();
     begin_case("self-test with a masked CAN channel");
     enter(MODE_ROLLBACK);
-    gd_mask[1] = 1'b1;
+    tb_gd_mask[1] = 1'b1;
     step();
     for (int i = 0; i < 40; i++) begin
       chk_flip[SLICE_CAN][1] = 1'b1;
@@ -996,7 +1349,7 @@ module tb_comparator;
 
     begin_case("self-test with every CAN channel masked");
     enter(MODE_ROLLBACK);
-    gd_mask = '1;
+    tb_gd_mask = '1;
     step();
     for (int i = 0; i < 120; i++) begin
       chk_flip[SLICE_CAN] = width_mask(int'(SLICE_CAN));
@@ -1006,7 +1359,7 @@ module tb_comparator;
       if (flag_raw[SLICE_CAN] || flag_masked[SLICE_CAN]) fail("masked CAN injection flagged");
       if (st_done && !st_pass) fail("masked CAN channels failed the self-test");
     end
-    if (err !== 1'b0 || rb_starts != 0) fail("masked channels reached the pin");
+    if (err !== 1'b0 || rb_starts != 0 || st_passes != 4) fail("masked channels reached the pin");
     end_case();
 
     begin_case("CAN mask from the cycle after the disagreement");
@@ -1015,12 +1368,54 @@ module tb_comparator;
     for (int i = 0; i < 30; i++) begin
       chk_flip[SLICE_CAN][2] = 1'b1;
       step();
-      if (i == 1) gd_mask[2] = 1'b1;
+      if (i == 1) tb_gd_mask[2] = 1'b1;
       if (i == 2 && !flag_raw[SLICE_CAN]) fail("first disagreeing cycle not flagged");
       if (i > 2 && flag_raw[SLICE_CAN]) fail("masked CAN bit flagged");
     end
     if (rb_starts != 1) fail("CAN disagreement did not start one rollback");
     end_case();
+
+    // The CAN slice check follows the mask of the injection cycle T: a mask raised in T, and
+    // a mask whose last cycle is T, with the copies agreeing or differing while masked.
+    for (int kind = 0; kind < 4; kind++) begin
+      int x;
+      int t;
+      int unsigned ch;
+      bit rises;
+      bit differ;
+      rises  = kind < 2;
+      differ = kind % 2 == 1;
+      begin_case($sformatf("CAN slice check with the mask %s in T, copies %s", rises ? "raised" :
+                           "last", differ ? "differing" : "agreeing"));
+      enter(MODE_ROLLBACK);
+      ch = m_p % CAN_CH;
+      start_selftest(x);
+      t = inject_cycle(x, int'(SLICE_CAN));
+      if (rises) begin
+        run_until(t - 1);
+        if (differ) chk_flip[SLICE_CAN][ch] = 1'b1;
+        step();
+        tb_gd_mask[ch] = 1'b1;
+        if (differ) chk_flip[SLICE_CAN][ch] = 1'b1;
+        step();
+        if (differ) chk_flip[SLICE_CAN][ch] = 1'b1;
+        step();
+      end else begin
+        run_until(t - 4);
+        tb_gd_mask[ch] = 1'b1;
+        while (int'(cycle) < t) begin
+          if (differ) chk_flip[SLICE_CAN][ch] = 1'b1;
+          step();
+        end
+        step();
+        tb_gd_mask[ch] = 1'b0;
+      end
+      run(40);
+      if (st_misses != 0 || st_passes != 1 || rb_starts != 0 || err !== 1'b0) begin
+        fail("CAN slice check taken with the wrong mask");
+      end
+      end_case();
+    end
   endtask
 
   task automatic test_second_event();
@@ -1125,10 +1520,10 @@ module tb_comparator;
     begin_case("guardian report alone, rollback");
     enter(MODE_ROLLBACK);
     rb_starts = 0;
-    gd_disagree[2] = 1'b1;
+    tb_gd_disagree[2] = 1'b1;
     d = cycle;
     step();
-    gd_disagree[2] = 1'b0;
+    tb_gd_disagree[2] = 1'b0;
     expect_edge(d - 1);
     run(100);
     if (rb_starts != 1 || fatal) fail("guardian report not recoverable");
@@ -1148,11 +1543,421 @@ module tb_comparator;
 
     begin_case("guardian repeat");
     enter(MODE_ROLLBACK);
-    gd_repeat = 1'b1;
+    tb_gd_repeat = 1'b1;
     step();
-    gd_repeat = 1'b0;
+    tb_gd_repeat = 1'b0;
     run(10);
     if (cause != CAUSE_CAN_REPEAT) fail("gd_repeat cause");
+    end_case();
+
+    begin_case("uncorrectable held beat");
+    enter(MODE_ROLLBACK);
+    run(3);
+    cb_ue = 1'b1;
+    step();
+    cb_ue = 1'b0;
+    run(10);
+    if (cause != CAUSE_CB_UE || rb_starts != 0) fail("uncorrectable beat not fatal");
+    end_case();
+
+    begin_case("uncorrectable held beat and a recoverable mismatch in one cycle");
+    enter(MODE_ROLLBACK);
+    upset(int'(SLICE_TCM), 4, 1'b0);
+    d = cycle + 1;
+    run_until(d + 2);
+    cb_ue = 1'b1;
+    step();
+    cb_ue = 1'b0;
+    run(20);
+    if (cause != CAUSE_CB_UE || rb_starts != 0 || mismatch_counts != 0 ||
+        rollback_counts != 0) begin
+      fail("uncorrectable beat and mismatch not one fatal event");
+    end
+    end_case();
+
+    begin_case("uncorrectable held beat after a fatal fault");
+    enter(MODE_FAIL_SILENT);
+    log_ue = 1'b1;
+    step();
+    log_ue = 1'b0;
+    run(5);
+    cb_ue = 1'b1;
+    step();
+    cb_ue = 1'b0;
+    run(10);
+    if (cause != CAUSE_LOG_UE || fatal_events != 1) fail("new event after the fatal fault");
+    end_case();
+
+    begin_case("uncorrectable held beat and the other causes in one cycle");
+    enter(MODE_ROLLBACK);
+    cb_ue = 1'b1;
+    rb_repeat = 1'b1;
+    step();
+    cb_ue = 1'b0;
+    rb_repeat = 1'b0;
+    run(10);
+    if (cause != CAUSE_RB_REPEAT) fail("CAUSE_CB_UE not last in the order");
+    end_case();
+  endtask
+
+  // Corrections that arrive together are counted in consecutive cycles, and none is lost.
+  task automatic test_corrections();
+    begin_case("log, slot and beat corrections in one cycle");
+    enter(MODE_ROLLBACK);
+    log_ce = 1'b1;
+    slot_ce = 1'b1;
+    cb_ce = 1'b1;
+    step();
+    log_ce = 1'b0;
+    slot_ce = 1'b0;
+    cb_ce = 1'b0;
+    run(8);
+    if (corrected_counts != 3) fail($sformatf("%0d corrections counted", corrected_counts));
+    end_case();
+
+    begin_case("replay and beat release correcting together");
+    enter(MODE_ROLLBACK);
+    for (int i = 0; i < 200; i++) begin
+      log_ce  = i < 130;
+      cb_ce   = i >= 40;
+      slot_ce = i % 60 == 7;
+      step();
+    end
+    log_ce  = 1'b0;
+    cb_ce   = 1'b0;
+    slot_ce = 1'b0;
+    run(300);
+    if (corrected_counts != 130 + 160 + 4) begin
+      fail($sformatf("%0d corrections counted", corrected_counts));
+    end
+    end_case();
+  endtask
+
+  // Self-test misses in rollback mode: the first miss of a unit is recoverable, a second miss
+  // of the same bit in a row is fatal, and a passing check of the unit clears its flag.
+  task automatic test_selftest_misses();
+    int t;
+    int x;
+    begin_case("second miss of one bit in a row is fatal");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    selftest_miss(int'(SLICE_RETIRE), t);
+    expect_edge(t);
+    if (rb_starts != 1 || fatal) fail("first miss not recoverable");
+    wait_release();
+    selftest_miss(int'(SLICE_RETIRE), t);
+    expect_edge(t);
+    run(10);
+    if (rb_starts != 1 || cause != CAUSE_SELFTEST || rollback_counts != 1) begin
+      fail("second miss not fatal");
+    end
+    end_case();
+
+    begin_case("a passing check clears the repeat flag");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    selftest_miss(int'(SLICE_TCM), t);
+    wait_release();
+    selftest_run(1'b0);
+    selftest_miss(int'(SLICE_TCM), t);
+    expect_edge(t);
+    wait_release();
+    if (rb_starts != 2 || fatal) fail("miss after a pass not recoverable");
+    end_case();
+
+    begin_case("rotation holds across an abandoned checkpoint and steps at a commit");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    selftest_run(1'b1);
+    selftest_miss(int'(SLICE_W), t);
+    wait_release();
+    if (m_p != 1) fail("commit count");
+    selftest_run(1'b1);
+    selftest_miss(int'(SLICE_W), t);
+    wait_release();
+    if (rb_starts != 2 || fatal || m_p != 2) fail("flag not cleared by the committed self-test");
+    end_case();
+
+    begin_case("rollback before the repeated bit is checked keeps the flag");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    selftest_miss(int'(SLICE_RETIRE), t);
+    wait_release();
+    start_selftest(x);
+    diverge_at(inject_cycle(x, int'(SLICE_AW)), int'(SLICE_CKPT), 3);
+    run(20);
+    if (rb_starts != 2 || fatal) fail("mismatch did not roll back");
+    wait_release();
+    selftest_miss(int'(SLICE_RETIRE), t);
+    run(10);
+    if (rb_starts != 2 || cause != CAUSE_SELFTEST) fail("repeated bit not fatal");
+    end_case();
+
+    begin_case("guardian channel miss and its repeat");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    start_selftest(x);
+    t = inject_cycle(x, NUM_SLICES + 2);
+    run_until(t);
+    gd_chk_flip[2] = 1'b1;
+    step();
+    expect_edge(t);
+    if (rb_starts != 1 || fatal || mismatch_counts != 0) fail("first channel miss");
+    wait_release();
+    start_selftest(x);
+    t = inject_cycle(x, NUM_SLICES + 2);
+    run_until(t);
+    gd_chk_flip[2] = 1'b1;
+    step();
+    expect_edge(t);
+    run(5);
+    if (rb_starts != 1 || cause != CAUSE_SELFTEST) fail("second channel miss not fatal");
+    end_case();
+
+    begin_case("first miss and a mismatch in one cycle, then the second miss with one");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    start_selftest(x);
+    t = inject_cycle(x, int'(SLICE_RETIRE));
+    diverge_at(t, int'(SLICE_RETIRE), m_p % width_of(int'(SLICE_RETIRE)));
+    upset(int'(SLICE_AW), 5, 1'b0);
+    step();
+    expect_edge(t);
+    run(3);
+    if (rb_starts != 1 || mismatch_counts != 1 || rollback_counts != 1 || st_misses != 1) begin
+      fail("one event expected");
+    end
+    wait_release();
+    start_selftest(x);
+    t = inject_cycle(x, int'(SLICE_RETIRE));
+    diverge_at(t, int'(SLICE_RETIRE), m_p % width_of(int'(SLICE_RETIRE)));
+    upset(int'(SLICE_TCM), 9, 1'b0);
+    step();
+    expect_edge(t);
+    run(5);
+    if (cause != CAUSE_SELFTEST || rb_starts != 1 || mismatch_counts != 1 ||
+        rollback_counts != 1) begin
+      fail("second miss with a mismatch not one fatal event");
+    end
+    end_case();
+
+    begin_case("first miss and an uncorrectable log entry in one cycle");
+    enter(MODE_ROLLBACK);
+    selftest_miss(int'(SLICE_READY), t);
+    run_until(t + int'(CheckDelay));
+    log_ue = 1'b1;
+    step();
+    log_ue = 1'b0;
+    run(5);
+    if (cause != CAUSE_LOG_UE || rb_starts != 0) fail("miss and log error not one fatal event");
+    end_case();
+
+    begin_case("miss in fail-silent mode and a rollback repeat in one cycle");
+    enter(MODE_FAIL_SILENT);
+    selftest_miss(int'(SLICE_CKPT), t);
+    run_until(t + int'(CheckDelay));
+    rb_repeat = 1'b1;
+    step();
+    rb_repeat = 1'b0;
+    run(5);
+    if (cause != CAUSE_SELFTEST) fail("cause order");
+    end_case();
+
+    begin_case("first miss and an uncorrectable held beat in one cycle");
+    enter(MODE_ROLLBACK);
+    selftest_miss(int'(SLICE_AR), t);
+    run_until(t + int'(CheckDelay));
+    cb_ue = 1'b1;
+    step();
+    cb_ue = 1'b0;
+    run(5);
+    if (cause != CAUSE_CB_UE || rb_starts != 0) fail("miss and beat error not one fatal event");
+    end_case();
+
+    begin_case("first miss at the rollback limit");
+    enter(MODE_ROLLBACK);
+    selftest_miss(int'(SLICE_TCM), t);
+    expect_edge(t);
+    rb_repeat = 1'b1;
+    begin
+      logic pin_before;
+      pin_before = err;
+      step();
+      rb_repeat = 1'b0;
+      if (err === pin_before) fail("no fatal edge in T+4");
+    end
+    run(5);
+    if (cause != CAUSE_RB_REPEAT || rb_starts != 1) fail("escalation at the limit");
+    end_case();
+
+    begin_case("miss during a mode-change checkpoint");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    commit_delay = 60;
+    commit_selftested = 1'b1;
+    cfg.mode_req = MODE_FAIL_SILENT;
+    cfg.mode_req_pulse = 1'b1;
+    step();
+    cfg.mode_req_pulse = 1'b0;
+    run_until(int'(cycle) + 5);
+    if (!mode_ckpt_req) fail("no mode-change checkpoint");
+    selftest_miss(int'(SLICE_W), t);
+    expect_edge(t);
+    if (rb_starts != 1 || fatal || mode != MODE_ROLLBACK) fail("miss not handled in rollback mode");
+    wait_release();
+    if (!mode_ckpt_req) fail("mode-change checkpoint not requested again");
+    selftest_run(1'b0);
+    while (!mode_done && int'(cycle) < t + 400) step();
+    m_mode = mode;
+    if (mode != MODE_FAIL_SILENT || m_p != 1 || fatal) fail("mode change not served afterwards");
+    run(5);
+    end_case();
+  endtask
+
+  // Self-test through the guardians' own registers, with the CAN copies quiet and the guardians
+  // on the bus. One case puts a real disagreement in a channel's injection cycle, the other
+  // runs self-tests while every channel goes through its recovery.
+  function automatic int guardian_state(input int unsigned ch);
+    case (ch)
+      0:       return int'(u_guardians.g_channel[0].u_guardian.state_q);
+      1:       return int'(u_guardians.g_channel[1].u_guardian.state_q);
+      2:       return int'(u_guardians.g_channel[2].u_guardian.state_q);
+      default: return int'(u_guardians.g_channel[3].u_guardian.state_q);
+    endcase
+  endfunction
+
+  task automatic guardians_live();
+    int n;
+    enter(MODE_ROLLBACK);
+    gd_live = 1'b1;
+    can_quiet = 1'b1;
+    rb_done_delay = 12;
+    cfg.ftti = 32'd300;
+    for (int ch = 0; ch < CAN_CH; ch++) begin
+      cfg.can_timing[ch] = '{brp: 8'd3, prop: 4'd6, phase1: 4'd3, phase2: 4'd3, sjw: 2'd0};
+    end
+    n = 0;
+    while (gd_armed != '1 && n < 4000) begin
+      step();
+      n++;
+    end
+    if (gd_armed != '1) fail("guardians not armed on a quiet bus");
+  endtask
+
+  // Self-tests alone, with every guardian armed on a quiet bus
+  task automatic test_guardian_armed();
+    begin_case("guardian self-test, every channel armed");
+    guardians_live();
+    for (int r = 0; r < 6; r++) selftest_run(r % 2 == 0);
+    $display("self-tests with armed guardians: %0d passed, %0d misses", st_passes, st_misses);
+    if (st_passes != 6 || st_misses != 0 || err !== 1'b0 || rb_starts != 0 || can_events != 0) begin
+      fail("self-test disturbed an armed guardian");
+    end
+    end_case();
+  endtask
+
+  task automatic test_guardian_selftest();
+    int x;
+    int t;
+    int runs;
+    int seen[8];
+    int episodes;
+    bit covered;
+
+    begin_case("disagreement in a guardian channel's injection cycle");
+    guardians_live();
+    start_selftest(x);
+    t = inject_cycle(x, NUM_SLICES + 1);
+    diverge_at(t, int'(SLICE_CAN), 1);
+    step();
+    if (gd_inject != 4'b0010) fail("channel 1 not injected in the disagreement cycle");
+    expect_edge(t);
+    run(20);
+    if (st_misses != 0 || rb_starts != 1 || mismatch_counts != 1 || can_events != 1 || fatal) begin
+      fail("disagreement in the injection cycle not handled as any other");
+    end
+    end_case();
+
+    // An upset at the guardian's own checker input in its injection cycle is both a guardian
+    // disagreement and a miss. The repeat of that miss, with the channel recovering, is fatal.
+    begin_case("first guardian miss with its disagreement in one cycle, then the repeat");
+    guardians_live();
+    start_selftest(x);
+    t = inject_cycle(x, NUM_SLICES + 2);
+    run_until(t);
+    gd_chk_flip[2] = 1'b1;
+    step();
+    expect_edge(t);
+    run(3);
+    if (st_misses != 1 || rb_starts != 1 || mismatch_counts != 1 || rollback_counts != 1 ||
+        can_events != 1 || fatal) begin
+      fail("miss and guardian disagreement not one recoverable event");
+    end
+    wait_release();
+    if (gd_armed[2]) fail("channel 2 not recovering");
+    start_selftest(x);
+    t = inject_cycle(x, NUM_SLICES + 2);
+    run_until(t);
+    gd_chk_flip[2] = 1'b1;
+    step();
+    expect_edge(t);
+    run(3);
+    if (cause != CAUSE_SELFTEST || rb_starts != 1 || can_events != 1) fail("repeat not fatal");
+    end_case();
+
+    // Every channel disagrees for a few cycles just after a bit boundary, and self-tests run
+    // back to back from the rollback release until the channels are armed again.
+    begin_case("guardian self-test in every channel state");
+    guardians_live();
+    for (int st = 0; st < 8; st++) seen[st] = 0;
+    episodes = 0;
+    runs = 0;
+    covered = 1'b0;
+    while (!covered && episodes < 16) begin
+      int n;
+      int length;
+      n = 0;
+      while (!u_guardians.g_channel[0].u_guardian.bit_start && n < 200) begin
+        step();
+        n++;
+      end
+      length = 1 + $urandom_range(0, 30);
+      for (int i = 0; i < length; i++) begin
+        chk_flip[SLICE_CAN] = width_mask(int'(SLICE_CAN));
+        step();
+      end
+      n = 0;
+      while ((!rb_active || rb_begin) && n < 20) begin
+        step();
+        n++;
+      end
+      while (rb_active && n < 200) begin
+        step();
+        n++;
+      end
+      while (gd_armed != '1 && n < 8000) begin
+        st_start = 1'b1;
+        x = int'(cycle);
+        step();
+        st_start = 1'b0;
+        for (int k = 0; k < 20 && !st_done; k++) begin
+          for (int ch = 0; ch < CAN_CH; ch++) if (gd_inject[ch]) seen[guardian_state(ch)]++;
+          step();
+        end
+        runs++;
+        run($urandom_range(0, 6));
+        n++;
+      end
+      run(int'(cfg.ftti) + 20);
+      episodes++;
+      covered = seen[1] > 0 && seen[2] > 0 && seen[3] > 0 && seen[4] > 0 && seen[5] > 0 &&
+          seen[6] > 0;
+    end
+    $display("guardian injections by state after %0d episodes and %0d self-tests:", episodes, runs);
+    $display("  armed %0d, blocked %0d, flag %0d, delimiter %0d, held %0d, restart %0d", seen[1],
+             seen[2], seen[3], seen[4], seen[5], seen[6]);
+    if (!covered) fail("a guardian state never saw an injection");
+    if (st_misses != 0 || fatal || rb_starts != episodes) fail("self-test disturbed a recovery");
     end_case();
   endtask
 
@@ -1181,6 +1986,30 @@ module tb_comparator;
     if (fatal || err || !main_rst_n || !chk_rst_n) fail("state after reset");
     upset(int'(SLICE_READY), 0, 1'b0);
     expect_edge(cycle + 1);
+    end_case();
+
+    begin_case("reset clears the repeat flags and the rotation");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    selftest_run(1'b1);
+    begin
+      int t;
+      selftest_miss(int'(SLICE_AW), t);
+      run(20);
+      rst_n = 1'b0;
+      rb_active = 1'b0;
+      rb_rearm_at = -1;
+      rb_done_at = -1;
+      m_mode = MODE_FAIL_SILENT;
+      run(2);
+      rst_n = 1'b1;
+      run(4);
+      set_mode(MODE_ROLLBACK);
+      selftest_miss(int'(SLICE_AW), t);
+      expect_edge(t);
+      run(5);
+    end
+    if (fatal || rb_starts != 2) fail("flag or rotation survived the reset");
     end_case();
   endtask
 
@@ -1307,13 +2136,15 @@ module tb_comparator;
     begin_case("random upsets, rollback mode");
     enter(MODE_ROLLBACK);
     rb_done_delay = 40;
-    for (int i = 0; i < 4000; i++) begin
+    for (int i = 0; i < 6000; i++) begin
       if ($urandom_range(0, 99) == 0) begin
         int unsigned sl;
         sl = $urandom_range(0, NUM_SLICES - 1);
         upset(sl, $urandom_range(0, width_of(sl) - 1), $urandom_range(0, 1) == 1);
       end
-      if ($urandom_range(0, 199) == 0 && !rb_active) st_start = 1'b1;
+      if ($urandom_range(0, 499) == 0) gd_chk_flip[$urandom_range(0, CAN_CH - 1)] = 1'b1;
+      if ($urandom_range(0, 99) == 0 && !rb_active) st_start = 1'b1;
+      if (st_done && st_pass && $urandom_range(0, 1) == 1) st_commit = 1'b1;
       step();
       st_start = 1'b0;
       if (fatal) begin
@@ -1325,14 +2156,37 @@ module tb_comparator;
   endtask
 
   // MAIN
+  task automatic run_tests();
+    if (only == "" || only == "every_group") test_every_group();
+    if (only == "" || only == "multi_bit") test_multi_bit();
+    if (only == "" || only == "split_quiet") test_split_quiet();
+    if (only == "" || only == "inject_collision") test_inject_collision();
+    if (only == "" || only == "selftest_rotation") test_selftest_rotation();
+    if (only == "" || only == "masked_can_selftest") test_masked_can_selftest();
+    if (only == "" || only == "second_event") test_second_event();
+    if (only == "" || only == "fatal_sources") test_fatal_sources();
+    if (only == "" || only == "corrections") test_corrections();
+    if (only == "" || only == "selftest_misses") test_selftest_misses();
+    if (only == "" || only == "guardian_armed") test_guardian_armed();
+    if (only == "" || only == "guardian_selftest") test_guardian_selftest();
+    if (only == "" || only == "reset_mid_pattern") test_reset_mid_pattern();
+    if (only == "" || only == "half_reset") test_half_reset();
+    if (only == "" || only == "irq_mask") test_irq_mask();
+    if (only == "" || only == "entry_timeout") test_entry_timeout();
+    if (only == "" || only == "random") test_random();
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    if ($value$plusargs("only=%s", only)) $display("only %s", only);
     void'($urandom(seed));
     main_flip = '0;
     chk_flip = '0;
-    gd_inject_prev = '0;
+    gd_chk_flip = '0;
+    gd_live = 1'b0;
     gd_seen = 1'b0;
     history_reset();
+    model_reset();
     rb_starts = 0;
     fatal_events = 0;
 
@@ -1341,19 +2195,7 @@ module tb_comparator;
     #2;
     do_reset();
 
-    test_every_group();
-    test_multi_bit();
-    test_split_quiet();
-    test_inject_collision();
-    test_selftest_rotation();
-    test_masked_can_selftest();
-    test_second_event();
-    test_fatal_sources();
-    test_reset_mid_pattern();
-    test_half_reset();
-    test_irq_mask();
-    test_entry_timeout();
-    test_random();
+    run_tests();
 
     $display("comparator: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "comparator unit test failed");

@@ -5,3 +5,4 @@ rtl/flm_secded_dec.sv
 rtl/flm_tcm_tap.sv
 rtl/flm_undo_log.sv
 dv/unit/tcm_log/tb_tcm_log.sv
+dv/unit/tcm_log/flm_sva_tcm_log.sv
