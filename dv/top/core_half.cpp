@@ -3,9 +3,24 @@
 #include <cstdio>
 
 CoreHalf::CoreHalf(const char* name, const SpikeLog& log, uint64_t seed)
-    : name_(name), log_(log), seed_(seed) {
+    : name_(name), log_(&log), seed_(seed) {
   reset_state();
   drive();
+}
+
+size_t store_burst(const SpikeLog& log, size_t index, int max_beats) {
+  if (index >= log.insns.size()) return 0;
+  const Insn& first = log.insns[index];
+  if (!first.store || in_tcm(first.addr)) return 0;
+  uint64_t base = first.addr & ~7ull;
+  size_t beats = 1;
+  while (beats < size_t(max_beats) && index + beats < log.insns.size()) {
+    const Insn& next = log.insns[index + beats];
+    if (!next.store || in_tcm(next.addr) || (next.addr & ~7ull) != base + 8 * beats) break;
+    if ((next.addr >> 12) != (first.addr >> 12)) break;
+    beats++;
+  }
+  return beats;
 }
 
 ArchState CoreHalf::initial_state(const SpikeLog& log, uint64_t seed) {
@@ -24,10 +39,16 @@ ArchState CoreHalf::initial_state(const SpikeLog& log, uint64_t seed) {
 }
 
 void CoreHalf::reset_state() {
-  load_state(initial_state(log_, seed_));
+  load_state(initial_state(*log_, seed_));
   op_ = Op::IDLE;
   aw_done_ = w_done_ = false;
-  outstanding_b_ = outstanding_r_ = 0;
+  burst_beats_ = 1;
+  w_beats_ = 0;
+  retire_left_ = 0;
+  outstanding_b_ = 0;
+  reads_.clear();
+  stray_ = Stray::NONE;
+  start_next_ = false;
   snap_ack_ = streaming_ = false;
   stream_pos_ = 0;
   stream_hold_ = 0;
@@ -48,7 +69,7 @@ void CoreHalf::load_state(const ArchState& s) {
 ArchState CoreHalf::state() const {
   ArchState s{};
   for (int i = 0; i < 32; i++) s[i] = x_[i];
-  s[STATE_PC] = index_ < log_.insns.size() ? log_.insns[index_].pc : 0;
+  s[STATE_PC] = index_ < log_->insns.size() ? log_->insns[index_].pc : 0;
   s[STATE_INDEX] = index_;
   for (int i = STATE_INSTRET; i < STATE_WORDS; i++) s[i] = extra_[i - STATE_INSTRET];
   return s;
@@ -62,12 +83,22 @@ void CoreHalf::flip_state_bit(int word, int bit) {
 void CoreHalf::flip_shadow_bit(int word, int bit) { shadow_[word] ^= 1ull << bit; }
 
 bool CoreHalf::waiting_unaccepted() const {
-  if (op_ == Op::AXI_WRITE) return !aw_done_ && !w_done_;
-  return op_ == Op::AXI_READ || op_ == Op::TCM_ISSUE;
+  if (op_ == Op::AXI_WRITE) return !aw_done_ && w_beats_ == 0;
+  if (op_ == Op::AXI_READ) return reads_.empty();
+  return op_ == Op::TCM_ISSUE;
+}
+
+// Another peripheral load may be presented behind the accepted ones
+bool CoreHalf::read_follows(const HalfInputs& in) const {
+  if (reads_.size() >= size_t(read_ahead_) || stray_ != Stray::NONE) return false;
+  if (in.ctrl.snap_req || in.ctrl.halt || snap_ack_) return false;
+  if (read_index() >= log_->insns.size()) return false;
+  const Insn& next = log_->insns[read_index()];
+  return next.load && !in_tcm(next.addr) && !in_fifo(next.addr);
 }
 
 void CoreHalf::complete(uint64_t value, HalfEvents& ev) {
-  const Insn& insn = log_.insns[index_];
+  const Insn& insn = log_->insns[index_];
   Retire r;
   r.valid = true;
   r.pc = insn.pc;
@@ -85,13 +116,15 @@ void CoreHalf::complete(uint64_t value, HalfEvents& ev) {
 }
 
 void CoreHalf::issue(HalfEvents& ev) {
-  if (index_ >= log_.insns.size()) return;
-  const Insn& insn = log_.insns[index_];
+  if (index_ >= log_->insns.size()) return;
+  const Insn& insn = log_->insns[index_];
   if (insn.load || insn.store) {
     if (in_tcm(insn.addr)) op_ = Op::TCM_ISSUE;
     else if (insn.store) op_ = Op::AXI_WRITE;
     else op_ = Op::AXI_READ;
     aw_done_ = w_done_ = false;
+    w_beats_ = 0;
+    burst_beats_ = op_ == Op::AXI_WRITE && burst_max_ > 1 ? int(store_burst(*log_, index_, burst_max_)) : 1;
   } else {
     op_ = Op::EXEC;
   }
@@ -122,7 +155,7 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
     return ev;
   }
 
-  const Insn* insn = index_ < log_.insns.size() ? &log_.insns[index_] : nullptr;
+  const Insn* insn = index_ < log_->insns.size() ? &log_->insns[index_] : nullptr;
   const bool ack_cycle = snap_ack_;
   const Op op_start = op_;
 
@@ -130,8 +163,29 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
   // A store completes with its B response, so that a later read of the same
   // device sees it in every mode.
   if (out_.axi.b_ready && in.axi.b_valid) {
-    if (op_start != Op::AXI_BWAIT) ev.protocol_error = name_ + ": B without a write";
-    else complete(0, ev);
+    if (op_start != Op::AXI_BWAIT) {
+      ev.protocol_error = name_ + ": B without a write";
+    } else {
+      complete(0, ev);
+      retire_left_ = burst_beats_ - 1;
+      if (retire_left_ > 0) op_ = Op::RETIRE;
+    }
+  }
+  // Reads are answered in acceptance order, each with the ID of its AR.
+  if (out_.axi.r_ready && in.axi.r_valid) {
+    if (reads_.empty()) {
+      ev.protocol_error = name_ + ": R without a read";
+    } else if (in.axi.r_id != reads_.front()) {
+      ev.protocol_error = name_ + ": R with ID " + std::to_string(in.axi.r_id) + " for a read with ID " +
+                          std::to_string(reads_.front());
+    } else {
+      reads_.pop_front();
+      ev.read_answer = true;
+      ev.fifo_answer = in_fifo(insn->addr);
+      complete(load_extract(in.axi.r_data, insn->addr, insn->size, insn->sign), ev);
+      if (op_start == Op::AXI_READ) op_ = Op::AXI_READ;
+      else if (!reads_.empty()) op_ = Op::AXI_WAIT;
+    }
   }
   switch (op_) {
     case Op::EXEC: complete(insn->rd_value, ev); break;
@@ -154,7 +208,8 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
       break;
     case Op::AXI_WRITE:
       aw_done_ |= out_.axi.aw_valid && in.axi.aw_ready;
-      w_done_ |= out_.axi.w_valid && in.axi.w_ready;
+      if (out_.axi.w_valid && in.axi.w_ready) w_beats_++;
+      w_done_ = w_beats_ >= burst_beats_;
       if (aw_done_ && w_done_) {
         ev.axi_write = true;
         ev.axi_addr = out_.axi.aw.addr;
@@ -165,27 +220,25 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
       break;
     case Op::AXI_READ:
       if (out_.axi.ar_valid && in.axi.ar_ready) {
-        op_ = Op::AXI_WAIT;
-        outstanding_r_++;
-        ev.fifo_read = in_fifo(insn->addr);
+        const Insn& read = log_->insns[read_index()];
+        reads_.push_back(out_.axi.ar.id);
+        ev.fifo_read = in_fifo(read.addr);
         // An ordinary read that was already waiting may be taken in the snap_ack
         // cycle, because a rollback re-executes it. A side-effecting one may not.
         if (ack_cycle && ev.fifo_read && se_windows_)
           ev.protocol_error = name_ + ": side-effecting read accepted in the snap_ack cycle";
+        op_ = read_follows(in) ? Op::AXI_READ : Op::AXI_WAIT;
       }
       break;
-    case Op::AXI_WAIT:
-      if (in.axi.r_valid) {
-        outstanding_r_--;
-        ev.read_answer = true;
-        ev.fifo_answer = in_fifo(insn->addr);
-        complete(load_extract(in.axi.r_data, insn->addr, insn->size, insn->sign), ev);
+    case Op::RETIRE:
+      if (op_start == Op::RETIRE) {
+        complete(0, ev);
+        if (--retire_left_ > 0) op_ = Op::RETIRE;
       }
       break;
     default: break;
   }
-  if (op_start != Op::AXI_WAIT && in.axi.r_valid && out_.axi.r_ready)
-    ev.protocol_error = name_ + ": R without a read";
+  if (stray_ == Stray::PRESENTED && in.axi.ar_ready) stray_ = Stray::ACCEPTED;
   if (op_start != Op::TCM_WAIT && in.tcm.rvalid)
     ev.protocol_error = name_ + ": rvalid without a load accepted the cycle before";
 
@@ -214,6 +267,10 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
       if (restore_pos_ != STATE_WORDS - 1 || !in.ctrl.restore_last)
         ev.protocol_error = name_ + ": restore stream of the wrong length";
       load_state(restore_buf_);
+      retire_left_ = 0;
+      if (next_log_) log_ = next_log_;
+      next_log_ = nullptr;
+      start_next_ = false;
       op_ = Op::IDLE;
       restore_pos_ = 0;
       ev.restored = true;
@@ -223,7 +280,7 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
   }
 
   // HALT AND SNAPSHOT BOUNDARY
-  const bool boundary = op_ == Op::IDLE || waiting_unaccepted();
+  const bool boundary = stray_ == Stray::NONE && (op_ == Op::IDLE || waiting_unaccepted());
   suppress_issue_ = false;
   if (in.ctrl.snap_req && !ack_cycle && !streaming_ && boundary && run_) {
     snap_ack_ = true;
@@ -236,13 +293,25 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
   } else if (halted_) {
     halted_ = false;
     just_released_ = true;
+    start_next_ = next_log_ != nullptr;
   }
   halt_ack_ = halted_;
+
+  // PROGRAM SWITCH
+  if (start_next_ && op_ == Op::IDLE && !halted_) {
+    log_ = next_log_;
+    next_log_ = nullptr;
+    start_next_ = false;
+    load_state(initial_state(*log_, seed_));
+    ev.switched = true;
+  }
 
   // NEXT INSTRUCTION
   // Nothing new is issued while a snapshot is requested, so that only a request
   // that was already waiting can be presented in the snap_ack cycle.
-  if (op_ == Op::IDLE && run_ && !halted_ && !suppress_issue_ && !in.ctrl.snap_req) issue(ev);
+  if (op_ == Op::IDLE && run_ && !halted_ && !suppress_issue_ && !in.ctrl.snap_req && stray_ == Stray::NONE)
+    issue(ev);
+  if (stray_ == Stray::WAITING && op_ != Op::AXI_READ) stray_ = Stray::PRESENTED;
 
   drive();
   return ev;
@@ -255,7 +324,7 @@ void CoreHalf::drive() {
     out_ = HalfOutputs{};
     return;
   }
-  const Insn* insn = index_ < log_.insns.size() ? &log_.insns[index_] : nullptr;
+  const Insn* insn = index_ < log_->insns.size() ? &log_->insns[index_] : nullptr;
   o.axi.b_ready = true;
   o.axi.r_ready = true;
   if (insn && op_ == Op::TCM_ISSUE) {
@@ -273,19 +342,32 @@ void CoreHalf::drive() {
     aw.size = insn->size == 8 ? 3 : insn->size == 4 ? 2 : insn->size == 2 ? 1 : 0;
     aw.len = 0;
     aw.burst = 1;
+    if (burst_beats_ > 1) {
+      aw.addr = insn->addr & ~7ull;
+      aw.size = 3;
+      aw.len = burst_beats_ - 1;
+    }
     o.axi.aw = aw;
     o.axi.aw_valid = !aw_done_;
-    o.axi.w_data = lane_data(insn->addr, x_[insn->rs2]);
-    o.axi.w_strb = lane_strb(insn->addr, insn->size);
-    o.axi.w_last = true;
+    // after the last beat its fields stay on the channel
+    int beat = w_beats_ < burst_beats_ ? w_beats_ : burst_beats_ - 1;
+    const Insn& store = log_->insns[index_ + beat];
+    o.axi.w_data = lane_data(store.addr, x_[store.rs2]);
+    o.axi.w_strb = lane_strb(store.addr, store.size);
+    o.axi.w_last = beat == burst_beats_ - 1;
     o.axi.w_valid = !w_done_;
   }
-  if (insn && op_ == Op::AXI_READ) {
+  if (op_ == Op::AXI_READ && read_index() < log_->insns.size()) {
+    const Insn& read = log_->insns[read_index()];
     AxiAx ar;
-    ar.addr = insn->addr;
-    ar.size = insn->size == 8 ? 3 : insn->size == 4 ? 2 : insn->size == 2 ? 1 : 0;
+    ar.id = read_ahead_ > 1 ? read_index() & 3 : 0;
+    ar.addr = read.addr;
+    ar.size = read.size == 8 ? 3 : read.size == 4 ? 2 : read.size == 2 ? 1 : 0;
     ar.burst = 1;
     o.axi.ar = ar;
+    o.axi.ar_valid = true;
+  } else if (stray_ == Stray::PRESENTED) {
+    o.axi.ar = stray_ar_;
     o.axi.ar_valid = true;
   }
   o.stat.halt_ack = halt_ack_;

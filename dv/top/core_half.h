@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <string>
 #include <vector>
 
@@ -14,6 +15,11 @@ constexpr int STATE_INDEX = 33;
 constexpr int STATE_INSTRET = 34;
 
 using ArchState = std::array<uint64_t, STATE_WORDS>;
+
+// Beats of the write burst that starts at the store at index: the run of
+// consecutive peripheral stores to consecutive doublewords of one 4 KiB page,
+// at most max_beats long
+size_t store_burst(const SpikeLog& log, size_t index, int max_beats);
 
 // Inputs of a half in one cycle, as driven by the block
 struct HalfInputs {
@@ -46,6 +52,7 @@ struct HalfEvents {
   bool fifo_read = false;
   bool read_answer = false;  // an AXI4 read answered to this half
   bool fifo_answer = false;  // the same, for the side-effecting window
+  bool switched = false;     // started the program given to switch_program
   std::string protocol_error;
 };
 
@@ -76,19 +83,51 @@ class CoreHalf {
   bool halted() const { return halted_; }
   bool running() const { return run_ && !halted_; }
   bool in_reset() const { return in_reset_; }
+  const SpikeLog& log() const { return *log_; }
+
+  // Another program for the half. A restore continues it at the restored index.
+  // Without a restore, the half starts it from its first instruction once it has
+  // been released from a halt and has no request left.
+  void switch_program(const SpikeLog* log) { next_log_ = log; }
+
+  // Loads to the peripheral that follow one another in the program are issued
+  // without waiting for the earlier responses, up to this many at once.
+  void set_read_ahead(int reads) { read_ahead_ = reads < 1 ? 1 : reads; }
+
+  // Peripheral stores that form a run (see store_burst) are issued as one INCR
+  // burst of up to this many beats, answered by one B. Its instructions then
+  // retire one per cycle.
+  void set_burst_writes(int beats) { burst_max_ = beats < 1 ? 1 : beats; }
+  int reads_outstanding() const { return int(reads_.size()); }
+
+  // An AR of no instruction, presented once the AR channel is free. Its
+  // response is waited for before anything else, so the half never again
+  // reaches an instruction boundary.
+  void inject_read(uint64_t addr) {
+    stray_ar_ = AxiAx{};
+    stray_ar_.addr = addr;
+    stray_ar_.size = 3;
+    stray_ar_.burst = 1;
+    stray_ = Stray::WAITING;
+  }
+  bool stray_presented() const { return stray_ == Stray::PRESENTED; }
 
  private:
-  enum class Op { IDLE, EXEC, TCM_ISSUE, TCM_WAIT, AXI_WRITE, AXI_BWAIT, AXI_READ, AXI_WAIT };
+  enum class Op { IDLE, EXEC, TCM_ISSUE, TCM_WAIT, AXI_WRITE, AXI_BWAIT, AXI_READ, AXI_WAIT, RETIRE };
+  enum class Stray { NONE, WAITING, PRESENTED, ACCEPTED };
 
   void reset_state();
   void load_state(const ArchState& s);
   bool waiting_unaccepted() const;
+  size_t read_index() const { return index_ + reads_.size(); }  // instruction of the presented AR
+  bool read_follows(const HalfInputs& in) const;
   void issue(HalfEvents& ev);
   void complete(uint64_t value, HalfEvents& ev);
   void drive();
 
   std::string name_;
-  const SpikeLog& log_;
+  const SpikeLog* log_;
+  const SpikeLog* next_log_ = nullptr;
   uint64_t seed_;
   HalfOutputs out_;
 
@@ -101,9 +140,17 @@ class CoreHalf {
   std::array<uint64_t, STATE_WORDS - STATE_INSTRET> extra_{};
   Op op_ = Op::IDLE;
   bool aw_done_ = false, w_done_ = false;
+  int burst_max_ = 1;
+  int burst_beats_ = 1;  // of the write in progress
+  int w_beats_ = 0;      // W beats accepted
+  int retire_left_ = 0;  // burst instructions still to retire after the B
   bool suppress_issue_ = false;
   int outstanding_b_ = 0;
-  int outstanding_r_ = 0;
+  std::deque<uint64_t> reads_;  // IDs of the accepted reads, oldest first
+  int read_ahead_ = 1;
+  Stray stray_ = Stray::NONE;
+  AxiAx stray_ar_;
+  bool start_next_ = false;  // released with a program switch armed
 
   bool snap_ack_ = false;
   bool streaming_ = false;

@@ -91,7 +91,9 @@ void AxiPeripheral::clock(const AxiReq& req, bool rst_n) {
   if (req.ar_valid && out_.ar_ready) {
     Pending p{req.ar.id, req.ar.addr, req.ar.len, req.ar.size, int(req.ar.len) + 1, 0, 0};
     reads.push_back(req.ar.addr);
-    uint64_t due = cycle_ + delay(rng_);
+    uint64_t due = cycle_;
+    if (read_max_ > 0) due += std::uniform_int_distribution<int>(read_min_, read_max_)(rng_);
+    else due += delay(rng_);
     for (uint64_t beat = 0; beat <= p.len; beat++) {
       AxiRsp r;
       uint64_t addr = (p.addr & ~7ull) + 8 * beat;

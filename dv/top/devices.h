@@ -37,6 +37,11 @@ class AxiPeripheral {
     max_delay_ = max_delay;
     ready_percent_ = ready_percent;
   }
+  // R latency drawn from this range instead of the write latency
+  void set_read_latency(int min_cycles, int max_cycles) {
+    read_min_ = min_cycles;
+    read_max_ = max_cycles;
+  }
   const AxiRsp& outputs() const { return out_; }
   void clock(const AxiReq& req, bool rst_n);
 
@@ -60,6 +65,7 @@ class AxiPeripheral {
   std::string name_;
   std::mt19937_64 rng_;
   int max_delay_ = 8, ready_percent_ = 70;
+  int read_min_ = 0, read_max_ = 0;  // 0: reads use max_delay_
   uint64_t cycle_ = 0;
   std::vector<uint64_t> ram_;
   std::deque<Pending> aw_q_, b_q_, ar_q_;

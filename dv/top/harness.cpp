@@ -13,6 +13,9 @@
 const char* const SLICE_NAMES[NUM_FAULT_SLICES] = {"aw",  "ar",     "w",   "ready", "tcm",
                                                    "retire", "can", "ckpt", "state"};
 
+// clock edges before power-up, past the two-flop reset synchronizer
+static constexpr int POWER_UP_CLOCKS = 4;
+
 static std::vector<uint8_t> read_binary(const std::string& path) {
   std::ifstream in(path, std::ios::binary);
   return std::vector<uint8_t>((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
@@ -25,6 +28,11 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   if (load_error_.empty() && !chk_log.read(chk_path, error)) load_error_ = error;
   image = read_binary(options.image);
   if (load_error_.empty() && image.empty()) load_error_ = "empty TCM image " + options.image;
+  if (!options.chk_image.empty()) {
+    chk_image = read_binary(options.chk_image);
+    if (load_error_.empty() && chk_image.empty()) load_error_ = "empty TCM image " + options.chk_image;
+    if (load_error_.empty() && options.chk_log.empty()) load_error_ = "checker image without a checker log";
+  }
 
   context_ = new VerilatedContext;
   std::string seed_arg = "+verilator+seed+" + std::to_string(options.seed);
@@ -37,9 +45,10 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   dut_ = new Vflm_top(context_, "TOP");
 
   main = std::make_unique<CoreHalf>("main", main_log, 7);
-  chk = std::make_unique<CoreHalf>("checker", chk_log, 7);
+  // The checker starts on the main's program, because the block starts in lockstep.
+  chk = std::make_unique<CoreHalf>("checker", main_log, 7);
   tcm.load_image(image);
-  chk_tcm.load_image(image);
+  chk_tcm.load_image(chk_image.empty() ? image : chk_image);
   device = std::make_unique<AxiPeripheral>("device", options.seed * 3 + 1);
   chk_device = std::make_unique<AxiPeripheral>("checker device", options.seed * 5 + 2);
   device->set_latency(options.axi_max_delay, options.axi_ready_percent);
@@ -50,6 +59,7 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
     can_node.emplace_back(options.can_bit_clocks);
   }
   model = std::make_unique<RefModel>(main_log, image, 7);
+  if (!chk_image.empty()) chk_model = std::make_unique<RefModel>(chk_log, chk_image, 7);
   for (int i = 0; i < 4; i++) {
     txd_line_.push_back({1, 1, 1, 1});
     rxd_line_.push_back({1, 1, 1, 1});
@@ -59,14 +69,30 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   if (!options.vcd.empty()) vcd_.open(options.vcd, CAN_CHANNELS);
   if (const char* trace = std::getenv("TOP_TRACE")) trace_until_ = std::strtoull(trace, nullptr, 0);
 
-  // Power-up: rst_ni falls after time 0, so that every asynchronous reset sees
-  // its edge instead of keeping a random initial value until the first clock.
+  // POWER-UP
+  // A reset net behind the block's synchronizer can start at 0 from the random
+  // initial state, and its flops then see no edge when rst_ni falls. The block is
+  // clocked with rst_ni at 1 until the synchronizer is released, so that rst_ni
+  // falls as a real edge on every reset net. Assertions stay off until then,
+  // because the state before the reset is random.
+  const bool assertions = context_->assertOn();
+  context_->assertOn(false);
   dut_->clk_i = 0;
   dut_->rst_ni = 1;
   dut_->eval();
+  for (int i = 0; i < POWER_UP_CLOCKS; i++) {
+    context_->timeInc(1);
+    dut_->clk_i = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    dut_->clk_i = 0;
+    dut_->eval();
+  }
   context_->timeInc(1);
   dut_->rst_ni = 0;
   dut_->eval();
+  context_->gotError(false);
+  context_->assertOn(assertions);
   // given paths are below flm_top (u_ckpt.u_slot0.mem) or complete VPI names
   for (int s = 0; s < 2; s++)
     if (!options.slot_path[s].empty() && !slot_view_[s].attach(options.slot_path[s]))
@@ -183,6 +209,7 @@ void Harness::drive() {
     BitVec can_bits;
     can_bits.w[0] = can_tx;
     apply_faults(can_bits, is_main, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
+    if (port_hook) port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
 
     if (is_main) {
       in.main_axi = unpack_axi_req(axi);
@@ -351,10 +378,11 @@ void Harness::sample() {
              r.chk_can_ctl.restart == 0,
          "can_ctl");
     bool quiet = off.empty();
-    if (!quiet && check_reset_values && reset_value_errors++ < 3)
+    if (!quiet && (check_reset_values || !left_power_up_) && reset_value_errors++ < 3)
       fail("off the reset value " + std::to_string(cycle_ - rst_low_cycle_) +
            " cycles after the last cycle with rst_ni low: " + off);
   }
+  if (rst_n_ && cycle_ > rst_low_cycle_ + 2) left_power_up_ = true;
 
   // HALVES
   HalfInputs main_in, chk_in;
@@ -381,6 +409,7 @@ void Harness::sample() {
   }
   if (mo.axi.ar_valid && main_in.axi.ar_ready) main_ar_count++;
   if (mo.axi.r_ready && main_in.axi.r_valid) main_r_count++;
+  if (chk->outputs().axi.r_ready && chk_in.axi.r_valid) chk_r_count++;
   main->set_se_windows(mode == MODE_ROLLBACK);
   chk->set_se_windows(mode == MODE_ROLLBACK);
 
@@ -403,6 +432,18 @@ void Harness::sample() {
       if (!e.empty() && !fault_window) fail("main " + e);
     }
   }
+  if (chk_ev.retired && chk_model && &chk->log() == &chk_log && check_retire) {
+    std::string e = chk_model->check_retire(chk_ev.index, chk_ev.value);
+    if (!e.empty() && !fault_window) fail("checker " + e);
+  }
+  if (chk_ev.switched) {
+    chk_switch_cycle = cycle_;
+    chk_writes_at_switch = chk_device->writes.size();
+  }
+  if (chk_ev.restored) {
+    chk_restore_cycles.push_back(cycle_);
+    chk_restored.push_back(chk->state());
+  }
   if (main_ev.snapped) main_snapshots.push_back(main->shadow());
   if (main_ev.fifo_answer) {
     fifo_answer_cycles.push_back(cycle_);
@@ -420,6 +461,7 @@ void Harness::sample() {
   if (main_ev.restored) {
     restore_cycles.push_back(cycle_);
     ArchState restored = main->state();
+    main_restored.push_back(restored);
     if (!commits.empty()) {
       std::string e = model->check_restore(restored, commits.back().index);
       if (!e.empty()) fail("restore: " + e);
@@ -430,6 +472,13 @@ void Harness::sample() {
       fail("restore seen with no committed checkpoint observed");
     }
   }
+
+  // SYSTEM BUS HANDSHAKES
+  const AxiRsp& bus = device->outputs();
+  if (o.axi.ar_valid && !bus_ar_waiting_) bus_reads.push_back({cycle_, o.axi.ar.addr, bus_b_cycles.size()});
+  bus_ar_waiting_ = o.axi.ar_valid && !bus.ar_ready;
+  if (o.axi.b_ready && bus.b_valid) bus_b_cycles.push_back(cycle_);
+  if (o.axi.r_ready && bus.r_valid) bus_r_count++;
 
   // MEMORIES AND PERIPHERALS
   tcm.clock(o.tcm_mem);
@@ -452,6 +501,7 @@ void Harness::sample() {
 
   watch_slots();
   watch_can();
+  if (cycle_hook) cycle_hook(cycle_, in_, out_);
 }
 
 // CHECKPOINT SLOTS

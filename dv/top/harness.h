@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -55,6 +56,7 @@ struct CommitRecord {
 
 struct HarnessOptions {
   std::string main_log, chk_log, image;
+  std::string chk_image;  // with chk_log, the checker's own program for split mode
   uint64_t seed = 1;
   std::string vcd;
   std::string slot_path[2];
@@ -94,6 +96,12 @@ class Harness {
   void plan_fault(const FaultPlan& plan) { plans_.push_back(plan); }
   std::vector<FaultRecord> faults;
   void flip_slot_bit(int slot, int word, int bit);
+  // Chosen flips: called in every cycle for each half with its packed outputs,
+  // after the planned faults and before the block sees them
+  std::function<void(bool main, BitVec& axi, BitVec& tcm, BitVec& retire, BitVec& stat, BitVec& can)>
+      port_hook;
+  // Called at the end of every cycle with the values at the block's ports in it
+  std::function<void(uint64_t cycle, const BlockIn& in, const BlockOut& out)> cycle_hook;
 
   // OBSERVATIONS
   std::vector<uint64_t> err_edges;
@@ -108,7 +116,10 @@ class Harness {
   std::vector<CommitRecord> commits;
   std::vector<ArchState> main_snapshots;
   std::vector<uint64_t> main_restart_cycles;  // first instruction after a release
-  std::vector<uint64_t> restore_cycles;
+  std::vector<uint64_t> restore_cycles, chk_restore_cycles;
+  std::vector<ArchState> main_restored, chk_restored;
+  uint64_t chk_switch_cycle = 0;  // the checker started its own program
+  size_t chk_writes_at_switch = 0;
   std::vector<std::string> errors;  // scoreboard failures
   bool check_retire = true;
   bool check_reset_values = false;  // tests of reset behaviour turn it on
@@ -146,18 +157,29 @@ class Harness {
   std::array<bool, CAN_CHANNELS> bus_stuck{};  // bus held dominant
 
   // main half AXI4 handshakes, for responses after a rollback
-  uint64_t main_ar_count = 0, main_r_count = 0;
+  uint64_t main_ar_count = 0, main_r_count = 0, chk_r_count = 0;
+
+  // SYSTEM BUS
+  struct BusRead {
+    uint64_t cycle;   // first cycle presented on axi_req_o
+    uint64_t addr;
+    size_t b_before;  // B handshakes in earlier cycles
+  };
+  std::vector<BusRead> bus_reads;
+  std::vector<uint64_t> bus_b_cycles;
+  uint64_t bus_r_count = 0;
   bool slots_attached() const { return slot_view_[0].attached() && slot_view_[1].attached(); }
 
   // MODELS
   SpikeLog main_log, chk_log;
-  std::vector<uint8_t> image;
+  std::vector<uint8_t> image, chk_image;
   std::unique_ptr<CoreHalf> main, chk;
   TcmMacro tcm, chk_tcm;
   std::unique_ptr<AxiPeripheral> device, chk_device;
   std::vector<CanCopy> main_can, chk_can;
   std::vector<CanNode> can_node;
   std::unique_ptr<RefModel> model;
+  std::unique_ptr<RefModel> chk_model;  // the checker's own program
   Mode mode = MODE_FAIL_SILENT;
   bool err() const { return err_; }
   bool rst_req() const { return rst_req_; }
@@ -201,6 +223,7 @@ class Harness {
   std::vector<FaultPlan> plans_;
   bool tcm_check_pending_ = false;
   uint64_t rst_low_cycle_ = 0;
+  bool left_power_up_ = false;  // reset values are checked in every test until then
   uint64_t trace_until_ = 0;
   // TOP_TRACE=N prints the pins of the first N cycles
   BlockIn in_;
@@ -225,5 +248,6 @@ class Harness {
   AxiReq last_axi_;
   AxiRsp last_axi_rsp_;
   std::array<bool, 3> first_req_pending_{};
+  bool bus_ar_waiting_ = false;
   void watch_ports();
 };

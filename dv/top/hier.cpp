@@ -67,9 +67,16 @@ static void walk(vpiHandle scope, std::vector<RamInfo>& found, int depth_left) {
   while (vpiHandle module = vpi_scan(modules)) {
     const char* name = vpi_get_str(vpiFullName, module);
     if (name) {
+      // Verilator gives scope names without the TOP prefix that name lookup needs.
       std::string mem_path = std::string(name) + ".mem";
       vpiHandle mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(mem_path.c_str()), nullptr);
-      if (mem) {
+      if (!mem) {
+        mem_path = "TOP." + mem_path;
+        mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(mem_path.c_str()), nullptr);
+      }
+      bool seen = false;
+      for (const RamInfo& ram : found) seen |= ram.path == mem_path;
+      if (mem && !seen) {
         RamInfo info;
         info.path = mem_path;
         info.depth = vpi_get(vpiSize, mem);

@@ -1,5 +1,6 @@
 #include "model.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <zlib.h>
@@ -181,4 +182,132 @@ uint32_t slot_crc(const std::vector<uint64_t>& words, uint64_t header0) {
   for (uint64_t word : words) feed(word);
   feed(header0);
   return uint32_t(crc);
+}
+
+std::vector<uint64_t> PinModel::edges(uint64_t until, uint64_t release, bool settle_edge) const {
+  std::vector<uint64_t> result;
+  for (size_t i = 0; i < events_.size(); i++) {
+    const Event& e = events_[i];
+    // two events in one cycle make one edge, with the pattern of the later and more severe one
+    if (i + 1 < events_.size() && events_[i + 1].start == e.start) continue;
+    uint64_t half = e.kind == Kind::FATAL ? 2 : 8;
+    bool last = i + 1 == events_.size();
+    uint64_t end = last ? until + 1 : events_[i + 1].start;
+    uint64_t freed = e.release ? e.release : last ? release : 0;
+    uint64_t c = e.start;
+    if (e.kind == Kind::RECOVERABLE && freed) {
+      uint64_t settle = std::max(freed, e.start + 16);
+      for (; (settle_edge ? c <= settle : c < settle) && c < end; c += half) result.push_back(c);
+      if (result.size() % 2 == 1 && c < end) result.push_back(c);
+      continue;
+    }
+    for (; c < end; c += half) result.push_back(c);
+  }
+  return result;
+}
+
+const char* const SELFTEST_TARGET_NAMES[ST_TARGETS] = {"AW",     "AR",  "W",    "READY",  "TCM",    "RETIRE",
+                                                       "CAN",    "CKPT", "guardian 0", "guardian 1",
+                                                       "guardian 2", "guardian 3"};
+
+int SelftestModel::width(int target) {
+  // AX struct 61 bits, W struct 73 bits, tcm_req_t 89, retire_t 135, core_stat_t 69
+  static const int widths[ST_TARGETS] = {62, 62, 74, 2, 89, 135, 4, 69, 1, 1, 1, 1};
+  return target >= 0 && target < ST_TARGETS ? widths[target] : 1;
+}
+
+int SelftestModel::port_bit(int target, int bit) {
+  // axi_req_t from the top: aw[199:139], aw_valid 138, w[137:65], w_valid 64,
+  // b_ready 63, ar[62:2], ar_valid 1, r_ready 0
+  switch (target) {
+    case ST_AW: return 138 + bit;
+    case ST_AR: return 1 + bit;
+    case ST_W: return 64 + bit;
+    case ST_READY: return bit == 1 ? 63 : 0;
+    default: return bit;
+  }
+}
+
+MissOutcome SelftestModel::miss(int target, uint64_t inject, bool rollback_mode, unsigned rollbacks,
+                                unsigned rb_limit) {
+  MissOutcome out;
+  out.seen = inject + 2;
+  out.pin = inject + 3;
+  bool repeat = repeat_flag(target);
+  if (!rollback_mode || repeat) {
+    out.fatal = true;
+    out.fatal_pin = out.pin;
+    out.cause = 6;  // CAUSE_SELFTEST
+    out.irq_status = 1u << 1;
+    return out;
+  }
+  flags_ |= 1u << target;
+  out.rollback = true;
+  out.cnt_rollback = 1;
+  out.irq_status = 1u << 0;
+  if (rb_limit && rollbacks >= rb_limit) {
+    out.escalates = true;
+    out.fatal_pin = out.pin + 1;
+    out.cause = 8;  // CAUSE_RB_REPEAT
+    out.irq_status |= 1u << 1;
+  }
+  return out;
+}
+
+std::vector<ProgramWrite> program_writes(const SpikeLog& log, int max_beats) {
+  std::vector<ProgramWrite> writes;
+  size_t i = 0;
+  while (i < log.insns.size()) {
+    const Insn& insn = log.insns[i];
+    if (!insn.store || in_tcm(insn.addr)) {
+      i++;
+      continue;
+    }
+    ProgramWrite w;
+    w.first = i;
+    w.beats = max_beats > 1 ? int(store_burst(log, i, max_beats)) : 1;
+    w.addr = w.beats > 1 ? insn.addr & ~7ull : insn.addr;
+    writes.push_back(w);
+    i += size_t(w.beats);
+  }
+  return writes;
+}
+
+int HeldBeatModel::word(size_t write, int beat) const {
+  if (write >= writes_.size() || writes_[write].beats > MAX_BURST) return -1;
+  uint64_t before = 0;
+  for (size_t k = 0; k < write; k++)
+    if (writes_[k].beats <= MAX_BURST) before += uint64_t(writes_[k].beats);
+  return int((before + uint64_t(beat)) % WORDS);
+}
+
+void HeldBeatModel::flip(size_t write, int beat, int bit) {
+  auto& bits = flips_[{write, beat}];
+  if (bit < 64) bits.first ^= 1ull << bit;
+  else bits.second ^= 1ull << (bit - 64);
+}
+
+HeldBeatModel::Release HeldBeatModel::release(size_t first, size_t last) const {
+  Release out;
+  for (size_t k = first; k < last && k < writes_.size(); k++) {
+    for (int beat = 0; beat < writes_[k].beats; beat++) {
+      auto it = flips_.find({k, beat});
+      if (it == flips_.end()) continue;
+      int flipped = __builtin_popcountll(it->second.first) + __builtin_popcountll(it->second.second);
+      if (flipped == 1) {
+        out.corrected++;
+      } else if (flipped == 2) {
+        out.uncorrectable = true;
+        out.bad_write = k;
+        out.bad_beat = beat;
+        return out;
+      } else if (flipped > 2) {
+        out.unspecified = "more than two flipped bits in write " + std::to_string(k) + " beat " +
+                          std::to_string(beat);
+        return out;
+      }
+    }
+    out.leave++;
+  }
+  return out;
 }

@@ -50,15 +50,142 @@ class PinModel {
   void event(uint64_t pin_cycle, Kind kind) {
     start_ = pin_cycle;
     kind_ = kind;
+    events_.push_back({pin_cycle, kind, 0});
+  }
+  // the rollback of the last event released the main
+  void released(uint64_t cycle) {
+    if (!events_.empty()) events_.back().release = cycle;
   }
   Kind kind() const { return kind_; }
   uint64_t start() const { return start_; }
   // toggle cycles are start + k * half_period
   int half_period() const { return kind_ == Kind::FATAL ? 2 : 8; }
+  // Every edge of the events so far, up to and including cycle until. A
+  // recoverable pattern ends after its release (release stands in for the last
+  // event's when that is not given), and settle_edge says whether an inversion
+  // in the settle cycle itself is made.
+  std::vector<uint64_t> edges(uint64_t until, uint64_t release, bool settle_edge) const;
 
  private:
+  struct Event {
+    uint64_t start;
+    Kind kind;
+    uint64_t release;
+  };
   Kind kind_ = Kind::NONE;
   uint64_t start_ = 0;
+  std::vector<Event> events_;
+};
+
+// SELF-TEST
+// Targets in injection order: the eight comparator slices, then the four
+// guardian channels. Injection k of a self-test is in cycle A+3+k, where A is
+// the main's snap_ack cycle.
+enum SelftestTarget {
+  ST_AW, ST_AR, ST_W, ST_READY, ST_TCM, ST_RETIRE, ST_CAN, ST_CKPT,
+  ST_GUARD0, ST_GUARD1, ST_GUARD2, ST_GUARD3, ST_TARGETS
+};
+extern const char* const SELFTEST_TARGET_NAMES[ST_TARGETS];
+
+// Fault outputs of one self-test miss
+struct MissOutcome {
+  bool fatal = false;       // fatal in S (CAUSE_SELFTEST)
+  bool rollback = false;    // a rollback starts in S
+  bool escalates = false;   // that rollback escalates in S+1 (CAUSE_RB_REPEAT)
+  uint64_t seen = 0;        // S = T+2
+  uint64_t pin = 0;         // first err_o edge, S+1
+  uint64_t fatal_pin = 0;   // err_o edge of the fatal pattern, 0 without one
+  uint32_t cause = 0;       // FAULT_CAUSE afterwards
+  uint32_t irq_status = 0;  // IRQ_STATUS bits the miss sets
+  int cnt_rollback = 0;     // CNT_ROLLBACK increment
+  int cnt_mismatch = 0;     // CNT_MISMATCH increment
+};
+
+// Bit rotation and repeat rule. P counts the self-tested checkpoints that
+// committed since reset, and each slice or channel has a repeat flag.
+class SelftestModel {
+ public:
+  static int width(int target);
+  static uint64_t inject_cycle(uint64_t snap_ack, int target) { return snap_ack + 3 + target; }
+  // bit of the packed port value (axi_req_t, tcm_req_t, retire_t, core_stat_t
+  // or the CAN TX vector) that holds bit b of a slice
+  static int port_bit(int target, int bit);
+
+  void reset() {
+    passed_ = 0;
+    flags_ = 0;
+  }
+  uint64_t passed() const { return passed_; }
+  int bit(int target) const { return int(passed_ % uint64_t(width(target))); }
+  bool repeat_flag(int target) const { return (flags_ >> target) & 1; }
+
+  // a self-tested checkpoint committed, so every check passed
+  void commit() {
+    passed_++;
+    flags_ = 0;
+  }
+  void pass(int target) { flags_ &= ~(1u << target); }
+  // a miss of the injection in cycle inject; rollbacks is the count of released
+  // rollbacks to the last committed checkpoint
+  MissOutcome miss(int target, uint64_t inject, bool rollback_mode, unsigned rollbacks, unsigned rb_limit);
+
+ private:
+  uint64_t passed_ = 0;
+  uint32_t flags_ = 0;
 };
 
 uint32_t slot_crc(const std::vector<uint64_t>& words, uint64_t header0);
+
+// HELD WRITE BEATS
+// A peripheral write as the core halves issue it
+struct ProgramWrite {
+  size_t first = 0;  // log index of its first store
+  int beats = 1;
+  uint64_t addr = 0;  // AWADDR
+};
+// Every peripheral write of the program, in issue order, with stores joined
+// into bursts of up to max_beats (1 for single-beat writes)
+std::vector<ProgramWrite> program_writes(const SpikeLog& log, int max_beats);
+
+// Beat RAM words, upsets and what the release of the held writes shows. Writes
+// are numbered in acceptance order from the first one after reset, with no drop.
+class HeldBeatModel {
+ public:
+  static constexpr int WORDS = 128;
+  static constexpr int MAX_BURST = 16;
+  static constexpr int STRB_BIT = 64;   // {check, strb, data} word layout
+  static constexpr int CHECK_BIT = 72;
+  static constexpr int WORD_BITS = 80;
+
+  explicit HeldBeatModel(const std::vector<ProgramWrite>& writes) : writes_(writes) {}
+  const std::vector<ProgramWrite>& writes() const { return writes_; }
+
+  // beat RAM word of a beat, -1 for a write that stores no beats (error burst)
+  int word(size_t write, int beat) const;
+  void flip(size_t write, int beat, int bit);
+  void clear_flips() { flips_.clear(); }
+
+  // Release of writes first to last - 1, in release order
+  struct Release {
+    size_t leave = 0;        // writes that leave in full, from first
+    int corrected = 0;       // CNT_CORRECTED increments
+    bool uncorrectable = false;
+    size_t bad_write = 0;    // write with the uncorrectable beat
+    int bad_beat = 0;
+    std::string unspecified;  // upsets the specification gives no outcome for
+  };
+  Release release(size_t first, size_t last) const;
+
+  // Timing when the write is the first to leave from cycle r with no older
+  // write waiting: beat i is seen by fault collection in E = r+i+3, and the AW
+  // is presented in r+AWLEN+4
+  static uint64_t seen_cycle(uint64_t r, int beat) { return r + uint64_t(beat) + 3; }
+  static uint64_t aw_cycle(uint64_t r, int beats) { return r + uint64_t(beats) + 3; }
+  // R in rollback mode, from L, the cycle of the main's accepted ckpt_last word:
+  // the commit is in L+8 and R follows it
+  static uint64_t rollback_release(uint64_t last_word) { return last_word + 9; }
+
+ private:
+  std::vector<ProgramWrite> writes_;
+  std::map<std::pair<size_t, int>, std::pair<uint64_t, uint64_t>> flips_;  // low and high bits
+};

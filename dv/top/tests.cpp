@@ -8,6 +8,8 @@
 #include <string>
 
 #include "harness.h"
+#include "tests_beats.h"
+#include "tests_selftest.h"
 
 // COMMAND LINE
 struct Args {
@@ -193,6 +195,8 @@ static Result test_lockstep_clean() {
   r.expect(!h.commits.empty(), "checkpoints committed");
   size_t committed = h.commits.empty() ? 0 : h.commits.back().index;
   size_t expected = h.model->writes_before(committed).size();
+  // The last commit can fall in the final cycles of the run, so its writes are given time to leave.
+  h.run_until(500, [&] { return h.device->writes.size() >= expected; });
   r.expect(h.device->writes.size() >= expected,
            "device saw " + std::to_string(h.device->writes.size()) +
                " writes, committed intervals hold " + std::to_string(expected));
@@ -290,10 +294,10 @@ static Result test_faults(Mode mode) {
       if (latency >= 0) latency_stats.add(latency);
       r.expect(latency == PIN_LATENCY,
                name + ": mismatch-to-pin latency " + std::to_string(latency) + " (expected 3)");
-      // the fault is seen in E = D+2, its IRQ_STATUS bit is set from E+1 and irq_o follows in E+2
+      // the fault is seen in E = D+2, and its IRQ_STATUS bit and irq_o are set from E+1
       bool irq_on_time = false;
-      for (uint64_t rise : h.irq_rises) irq_on_time |= rise == f.diverge_cycle + 4;
-      r.expect(irq_on_time, name + ": irq_o does not rise in D+4");
+      for (uint64_t rise : h.irq_rises) irq_on_time |= rise == f.diverge_cycle + 3;
+      r.expect(irq_on_time, name + ": irq_o does not rise in D+3");
 
       if (mode == MODE_FAIL_SILENT) {
         r.expect(h.rst_req(), name + ": fail-silent raises the reset request");
@@ -1161,7 +1165,11 @@ static Result test_rb_repeat() {
   h.stuck_retire_bit = -1;
   h.run(20);
   r.expect(h.rst_req(), "permanent fault ends in a reset request");
-  r.expect(h.commits.size() == commits, "no commit between the rollbacks (stimulus)");
+  // A checkpoint may still commit after the bit sticks and before its first divergence.
+  uint64_t first_divergence = h.stuck_changes.empty() ? 0 : h.stuck_changes.front();
+  size_t later_commits = 0;
+  for (size_t i = commits; i < h.commits.size(); i++) later_commits += h.commits[i].cycle > first_divergence;
+  r.expect(first_divergence && later_commits == 0, "no commit between the rollbacks (stimulus)");
   size_t done = h.restore_cycles.size() - restores;
   r.expect(done == limit, std::to_string(done) + " rollbacks completed before the escalation, RB_LIMIT is " +
                               std::to_string(limit));
@@ -1392,6 +1400,418 @@ static Result test_reset_each() {
   return r;
 }
 
+// SIDE-EFFECTING READ AFTER HELD WRITES
+// Every side-effecting read presented on axi_req_o must come after the bus B
+// responses of all writes that the program issued before it.
+static void check_se_order(Result& r, Harness& h) {
+  size_t rank = 0;
+  int reported = 0;
+  for (const Harness::BusRead& read : h.bus_reads) {
+    if (!in_fifo(read.addr)) continue;
+    size_t index = h.model->fifo_read_index(rank);
+    size_t due = h.model->writes_before(index).size();
+    if (read.b_before < due && reported++ < 3)
+      r.expect(false, "side-effecting read " + std::to_string(rank) + " presented on axi_req_o in cycle " +
+                          std::to_string(read.cycle) + " after " + std::to_string(read.b_before) +
+                          " B responses, the program issued " + std::to_string(due) + " writes before it");
+    rank++;
+  }
+  size_t pops = h.device->pops.size();
+  r.expect(rank == pops || rank == pops + 1,
+           std::to_string(rank) + " side-effecting reads presented on axi_req_o, the device answered " +
+               std::to_string(pops));
+}
+
+// Runs until the main is not in a side-effecting read, then compares the
+// device's pops with the reads the program has reached.
+static void check_pops(Result& r, Harness& h, const std::string& when) {
+  h.run_until(20000, [&] {
+    const Insn& insn = h.main_log.insns[std::min(h.main->index(), h.main_log.insns.size() - 1)];
+    return !(insn.load && in_fifo(insn.addr));
+  });
+  size_t reached = h.model->fifo_reads_before(h.main_max_index);
+  r.expect(h.device->pops.size() == reached, when + ": the device answered " + std::to_string(h.device->pops.size()) +
+                                                 " side-effecting reads, the program reached " +
+                                                 std::to_string(reached));
+}
+
+static Result test_se_read_after_writes(bool rollback) {
+  Result r;
+  HarnessOptions o = options_for("sewrites");
+  o.axi_max_delay = 60;
+  Harness h(o);
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  if (rollback) h.device->set_read_latency(50, 200);
+  reset_block(h);
+  h.configure_windows();
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  h.run(2000);
+
+  // A mismatch while the read is held before its checkpoint, held after the
+  // commit with the released writes still waiting for B, and outstanding.
+  const char* const round_names[3] = {"held before the commit", "held with released writes in flight",
+                                      "outstanding on the bus"};
+  for (int round = 0; rollback && round < 3; round++) {
+    std::string name = round_names[round];
+    size_t pops = h.device->pops.size();
+    auto presenting = [&] {
+      const AxiReq& m = h.main->outputs().axi;
+      return m.ar_valid && in_fifo(m.ar.addr);
+    };
+    bool reached = false;
+    if (round == 0) {
+      // the first cycle of a new presentation
+      bool before = presenting();
+      reached = h.run_until(40000, [&] {
+        bool now = presenting();
+        bool fresh = now && !before;
+        before = now;
+        return fresh;
+      });
+    } else if (round == 1) {
+      reached = h.run_until(40000, [&] {
+        size_t due = h.model->writes_before(h.main->index()).size();
+        return presenting() && due >= 2 && h.device->writes.size() >= due && h.bus_b_cycles.size() < due;
+      });
+    } else {
+      reached = h.run_until(40000, [&] {
+        const Insn& insn = h.main_log.insns[h.main->index()];
+        return h.device->pops.size() > pops && h.main->reads_outstanding() > 0 && in_fifo(insn.addr);
+      });
+    }
+    r.expect(reached, name + ": stimulus not reached");
+    if (!reached) break;
+    size_t read_index = h.main->index();
+    uint32_t rollbacks = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
+    size_t edges = h.err_edges.size();
+    h.plan_fault({h.cycle(), false, S_RETIRE});
+    size_t restores = h.restore_cycles.size();
+    bool restored = h.run_until(5000, [&] { return h.restore_cycles.size() > restores; });
+    r.expect(restored, name + ": no restore after the mismatch");
+    if (!restored || h.faults.empty()) break;
+    uint64_t d = h.faults.back().diverge_cycle;
+    r.expect(h.err_edges.size() > edges && h.err_edges[edges] == d + PIN_LATENCY,
+             name + ": error pin edge at D+3");
+    r.expect((h.read_reg(reg::CNT_ROLLBACK) & 0xffff) == rollbacks + 1, name + ": CNT_ROLLBACK counts the rollback");
+    // Before its commit the read's checkpoint is abandoned, so the two writes
+    // are dropped. Afterwards that checkpoint, taken just before the read, is
+    // the one restored.
+    size_t restored_index = h.commits.empty() ? 0 : h.commits.back().index;
+    std::printf("  %s: D=%" PRIu64 ", read at index %zu, restored index %zu\n", name.c_str(), d, read_index,
+                restored_index);
+    if (round == 0)
+      r.expect(restored_index + 2 <= read_index, name + ": restored a checkpoint after the two writes");
+    else
+      r.expect(restored_index == read_index, name + ": restored index " + std::to_string(restored_index) +
+                                                 ", expected the read's " + std::to_string(read_index));
+    h.run(3000);
+    check_pops(r, h, name);
+  }
+
+  h.run(rollback ? 3000 : 20000);
+  check_pops(r, h, "end of run");
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run(2000);
+  check_se_order(r, h);
+  r.expect(h.slots_attached() && h.commits.size() >= 10, std::to_string(h.commits.size()) + " commits seen");
+  size_t committed = 0;
+  for (const CommitRecord& c : h.commits)
+    if (c.cycle + 500 <= h.cycle()) committed = c.index;
+  size_t due = h.model->writes_before(committed).size();
+  r.expect(h.device->writes.size() >= due, "device saw " + std::to_string(h.device->writes.size()) +
+                                               " writes, committed intervals hold " + std::to_string(due));
+  std::string order = h.model->check_device_writes(h.device->writes, h.commits.empty() ? 0 : h.commits.back().index,
+                                                   true);
+  r.expect(order.empty(), order);
+  r.expect(!h.rst_req(), "no escalation");
+  r.detail = std::to_string(h.device->pops.size()) + " side-effecting reads, " +
+             std::to_string(h.device->writes.size()) + " writes, " + std::to_string(h.restore_cycles.size()) +
+             " rollbacks";
+  take_errors(r, h);
+  return r;
+}
+
+// SPLIT MODE WITH TWO PROGRAMS, THEN LOCKSTEP ENTRY WITH A FRAME ON THE BUS
+static Result test_split_programs_to_lockstep() {
+  Result r;
+  HarnessOptions o = options_for("basic", "split_programs.vcd");
+  o.chk_log = args.progs + "/splitchk.log";
+  o.chk_image = args.progs + "/splitchk.bin";
+  Harness h(o);
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  int busy_cycles = 0;
+  auto chk_ports_idle = [&] {
+    const BlockOut& p = h.pins();
+    bool busy = p.chk_axi_out.aw_valid || p.chk_axi_out.w_valid || p.chk_axi_out.ar_valid || p.chk_tcm_mem.re ||
+                p.chk_tcm_mem.we;
+    busy_cycles += busy;
+    return false;
+  };
+  reset_block(h);
+  h.configure_windows();
+  r.expect(wait_running(h), "main half runs");
+  h.run_until(3000, chk_ports_idle);
+  r.expect(busy_cycles == 0, "checker AXI4 and TCM ports busy in lockstep before split");
+
+  // split: the checker starts its own program at the release
+  h.chk->switch_program(&h.chk_log);
+  r.expect(h.set_mode(MODE_SPLIT), "split mode entered");
+  r.expect(h.run_until(5000, [&] { return h.chk_switch_cycle != 0; }), "checker started its own program");
+  // the lockstep entry restores the checker from the main's slot
+  h.chk->switch_program(&h.main_log);
+  h.run(12000);
+  r.expect(&h.chk->log() == &h.chk_log && h.chk->index() > 200,
+           "checker runs its own program (index " + std::to_string(h.chk->index()) + ")");
+
+  CanFrame frame{0x2a5, {1, 2, 3, 4, 5, 6, 7, 8}};
+  h.main_can[1].queue(frame, h.cycle() + 100);
+  h.chk_can[1].queue(frame, h.cycle() + 100 + STAGGER);
+  r.expect(h.run_until(5000, [&] { return h.main_can[1].sending(); }), "frame started");
+  h.run(20 * 80);
+  uint64_t last_dominant = 0;
+  uint32_t main_ctl_seen = 0, chk_ctl_seen = 0;
+  auto watch = [&] {
+    if (!((h.pins().can_txd >> 1) & 1) || !h.can_node[1].tx()) last_dominant = h.cycle() - 1;
+    main_ctl_seen |= h.pins().main_can_ctl.reset;
+    chk_ctl_seen |= h.pins().chk_can_ctl.reset;
+  };
+
+  // mode-change checkpoint while the frame is on the bus
+  uint32_t commit_count = h.read_reg(reg::CNT_COMMIT) & 0xffff;
+  size_t commits = h.commits.size();
+  r.expect(h.main_can[1].sending(), "frame still on the bus at the MODE write");
+  h.write_reg(reg::MODE, MODE_ROLLBACK);
+  uint64_t mode_write = h.cycle();
+  // The checker sees snap_req STAGGER cycles late and may be waiting for its
+  // own response then, so it need not stream at all.
+  bool halted = h.run_until(5000, [&] {
+    watch();
+    return h.main->halted() && h.chk->halted();
+  });
+  r.expect(halted, "both halves halted at the mode-change checkpoint");
+  h.run(4);
+
+  // each half's own ports carried its own program up to the boundary
+  size_t main_index = h.main->index(), chk_index = h.chk->index();
+  std::string t = h.model->check_tcm(h.tcm.mem, main_index);
+  r.expect(t.empty(), "main TCM at the boundary: " + t);
+  t = h.chk_model->check_tcm(h.chk_tcm.mem, chk_index);
+  r.expect(t.empty(), "checker TCM at the boundary: " + t);
+  size_t main_due = h.model->writes_before(main_index).size();
+  r.expect(h.device->writes.size() == main_due, "axi_req_o carried " + std::to_string(h.device->writes.size()) +
+                                                    " writes, the main issued " + std::to_string(main_due));
+  t = h.model->check_device_writes(h.device->writes, 0, false);
+  r.expect(t.empty(), "axi_req_o: " + t);
+  std::vector<DeviceWrite> chk_writes(h.chk_device->writes.begin() + h.chk_writes_at_switch, h.chk_device->writes.end());
+  size_t chk_due = h.chk_model->writes_before(chk_index).size();
+  r.expect(chk_writes.size() == chk_due && chk_due > 0, "chk_axi_req_o carried " + std::to_string(chk_writes.size()) +
+                                                            " writes of the checker's program, it issued " +
+                                                            std::to_string(chk_due));
+  t = h.chk_model->check_device_writes(chk_writes, 0, false);
+  r.expect(t.empty(), "chk_axi_req_o: " + t);
+  r.expect(h.chk->state() != h.main->state(), "the checker holds a state of its own at the mode-change checkpoint");
+
+  // entry once the frame has left the bus
+  h.run_until(40000, [&] {
+    watch();
+    return h.main_in_reset();
+  });
+  r.expect(h.main_in_reset(), "half resets asserted for the entry");
+  uint64_t entry = h.cycle() - 1;
+  r.expect(!h.pins().chk_rst_n, "both half resets asserted together");
+  h.mode = MODE_ROLLBACK;
+  uint64_t commit = h.commits.size() > commits ? h.commits[commits].cycle : 0;
+  r.expect(h.commits.size() == commits + 1 && commit > mode_write && commit < entry,
+           "one mode-change checkpoint committed before the entry");
+  int64_t idle = int64_t(entry) - int64_t(last_dominant);
+  std::printf("  MODE write %" PRIu64 ", commit %" PRIu64 ", last dominant bit on the bus %" PRIu64
+              ", half resets %" PRIu64 " (%" PRId64 " cycles after it)\n",
+              mode_write, commit, last_dominant, entry, idle);
+  r.expect(last_dominant > commit, "the frame was still on the bus after the commit (stimulus)");
+  r.expect(idle >= 10 * 80, "entry " + std::to_string(idle) + " cycles after the last dominant bit, before bus idle");
+  uint64_t chk_tcm_accesses = h.chk_tcm.reads + h.chk_tcm.writes;
+  size_t chk_bus = h.chk_device->reads.size() + h.chk_device->writes.size();
+  busy_cycles = 0;
+  h.run_until(3000, [&] {
+    watch();
+    chk_ports_idle();
+    return !h.main_in_reset() && !h.pins().main_ctrl.halt;
+  });
+  r.expect(main_ctl_seen == 0xf && chk_ctl_seen == 0xf, "both copies of every channel reset at the entry (main " +
+                                                            std::to_string(main_ctl_seen) + ", checker " +
+                                                            std::to_string(chk_ctl_seen) + ")");
+
+  // both halves restored from the main's slot
+  size_t restored_index = h.commits.empty() ? 0 : h.commits.back().index;
+  r.expect(!h.main_restored.empty() && !h.chk_restored.empty() && h.main_restored.back() == h.chk_restored.back(),
+           "checker restored with the main's state");
+  r.expect(!h.chk_restored.empty() && h.model->check_restore(h.chk_restored.back(), restored_index).empty(),
+           "checker restore matches the reference model");
+  r.expect(restored_index == main_index, "restored index " + std::to_string(restored_index) +
+                                             ", the main halted at " + std::to_string(main_index));
+  r.expect(&h.chk->log() == &h.main_log, "checker continues the main's program after the restore");
+  h.run(20);
+  r.expect((h.read_reg(reg::MODE) & 0x13) == MODE_ROLLBACK, "lockstep with rollback in effect");
+  uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+  r.expect((irq >> 8) & 1, "IRQ_MODE_DONE raised");
+  r.expect((irq >> 2) & 1, "IRQ_RB_DONE raised by the release of the entry (IRQ_STATUS " + std::to_string(irq) + ")");
+  r.expect((h.read_reg(reg::CNT_COMMIT) & 0xffff) == commit_count + 1, "CNT_COMMIT counts the mode-change checkpoint");
+
+  // lockstep with rollback on the main's program
+  size_t retired = h.main_retired;
+  h.run_until(20000, chk_ports_idle);
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run(2000);
+  h.close_vcd();
+  r.expect(busy_cycles == 0, "checker AXI4 and TCM ports busy after the entry");
+  r.expect(h.chk_tcm.reads + h.chk_tcm.writes == chk_tcm_accesses, "checker TCM macro used after the entry");
+  r.expect(h.chk_device->reads.size() + h.chk_device->writes.size() == chk_bus, "chk_axi_req_o used after the entry");
+  r.expect(h.main_retired > retired + 1000, "main retired " + std::to_string(h.main_retired - retired) +
+                                                " instructions after the entry");
+  r.expect(h.commits.size() > commits + 2, "checkpoints commit in lockstep after the entry");
+  size_t committed = h.commits.empty() ? 0 : h.commits[h.commits.size() - 2].index;
+  r.expect(h.device->writes.size() >= h.model->writes_before(committed).size(), "committed writes released");
+  std::vector<uint64_t> edges;
+  for (uint64_t e : h.err_edges)
+    if (e > h.release_cycle) edges.push_back(e);
+  r.expect(edges.empty(), "error pin edges " + edge_text(edges) + " across the split run and the entry");
+  r.expect(!h.rst_req(), "no reset request");
+  r.expect((h.read_reg(reg::FAULT_CAUSE) & 0xf) == 0, "FAULT_CAUSE stays CAUSE_NONE");
+  r.expect((h.read_reg(reg::CNT_MISMATCH) & 0xffff) == 0, "no mismatch counted");
+  r.expect(h.can_node[1].received.size() == 1 && h.can_node[1].received[0].id == frame.id &&
+               h.can_node[1].received[0].data == frame.data,
+           "the frame on the bus finished undisturbed");
+  r.expect(h.txd_violations == 0, "no disagreeing bit on TXD");
+  SigrokResult decoded = sigrok_pieces(args.out + "/split_programs.vcd", 1, 80);
+  r.expect(decoded.ran && decoded.clean == 1, "sigrok read " + std::to_string(decoded.clean) + " clean frames");
+  r.expect(h.flag_starts[1].empty(), "guardian error flag on channel 1");
+  r.detail = "entry " + std::to_string(idle) + " cycles after the last dominant bit, " +
+             std::to_string(h.main_retired - retired) + " retired in lockstep";
+  take_errors(r, h);
+  return r;
+}
+
+// CHECKER-ONLY READ WITH SLOW READS OUTSTANDING
+// The checker presents a read that the main never issued, so it never gets a
+// response and never acknowledges a halt. The main has several reads on the
+// bus, whose responses come 50 to 200 cycles after acceptance.
+static Result test_quiesce_slow_reads() {
+  Result r;
+  Harness h(options_for("slowreads"));
+  if (!h.ok()) {
+    r.expect(false, h.load_error());
+    return r;
+  }
+  const uint64_t stray_addr = PERIPH_BASE + 0x3ff8;
+  h.device->set_read_latency(50, 200);
+  h.main->set_read_ahead(4);
+  h.chk->set_read_ahead(4);
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 2000);
+  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  r.expect(wait_running(h), "main half runs");
+  h.run(3000);
+
+  // The checker's extra AR is presented where the main's AR channel was idle.
+  bool several = h.run_until(20000, [&] {
+    int reads = h.main->reads_outstanding();
+    return reads >= 3 && !h.main->outputs().axi.ar_valid && h.chk->reads_outstanding() == reads &&
+           !h.chk->outputs().axi.ar_valid;
+  });
+  r.expect(several, "three reads outstanding on the main's side (stimulus)");
+  if (!several) {
+    take_errors(r, h);
+    return r;
+  }
+  h.chk->inject_read(stray_addr);
+  r.expect(h.run_until(50, [&] { return h.chk->stray_presented(); }), "checker-only read presented");
+  uint64_t d = h.cycle();
+  int main_reads = h.main->reads_outstanding();
+  uint64_t on_bus = h.device->reads.size() - h.bus_r_count;
+  std::printf("  checker-only read at D=%" PRIu64 ", %d reads outstanding at the main, %" PRIu64 " on the bus\n", d,
+              main_reads, on_bus);
+
+  // rollback with the quiesce forced
+  uint64_t reset_cycle = 0, halt_fall = 0, bus_r_at_start = 0;
+  bool chk_acked = false;
+  uint64_t main_r = 0, chk_r = 0;
+  bool released = h.run_until(3000, [&] {
+    // Counts from S on. The checker still gets the main's earlier responses
+    // STAGGER cycles late.
+    if (h.cycle() == d + 2) {
+      bus_r_at_start = h.bus_r_count;
+      main_r = h.main_r_count;
+    }
+    if (h.cycle() == d + 2 + STAGGER) chk_r = h.chk_r_count;
+    // pins and resets as sampled in the last cycle
+    if (!reset_cycle && h.main_in_reset()) reset_cycle = h.cycle() - 1;
+    if (!reset_cycle) chk_acked |= h.chk->outputs().stat.halt_ack;
+    if (reset_cycle && !h.main_in_reset() && !h.pins().main_ctrl.halt) halt_fall = h.cycle() - 1;
+    return halt_fall != 0;
+  });
+  r.expect(released, "main released after the rollback");
+  uint64_t edge = 0;
+  for (uint64_t e : h.err_edges)
+    if (e > d && !edge) edge = e;
+  r.expect(edge == d + PIN_LATENCY, "error pin edge at D+" + std::to_string(int64_t(edge - d)) + " (expected D+3)");
+  r.expect(reset_cycle == d + 2 + 8, "half resets at S+" + std::to_string(int64_t(reset_cycle - d - 2)) +
+                                         " (expected S+8)");
+  r.expect(!chk_acked, "the checker acknowledged a halt (stimulus: it waits for its read)");
+  r.expect(h.main_r_count == main_r && h.chk_r_count == chk_r,
+           "responses reached the halves between the rollback start and the release (main " +
+               std::to_string(h.main_r_count - main_r) + ", checker " + std::to_string(h.chk_r_count - chk_r) + ")");
+  if (released && edge) {
+    uint64_t cycles = halt_fall - edge;
+    std::printf("quiesce with slow reads: %" PRIu64 " cycles from the first pin edge to the main's halt fall (limit 1300)\n",
+                cycles);
+    r.expect(cycles <= 1300, "rollback took " + std::to_string(cycles) + " cycles");
+    r.detail = std::to_string(cycles) + " cycles";
+  }
+  size_t restored_index = h.commits.empty() ? 0 : h.commits.back().index;
+  r.expect(!h.main_restored.empty() && h.model->check_restore(h.main_restored.back(), restored_index).empty(),
+           "main restore matches the reference model");
+  r.expect(!h.chk_restored.empty() && h.main_restored.back() == h.chk_restored.back(),
+           "checker restored with the main's state");
+
+  // Late responses of the rolled-back reads. Every read on the bus before the
+  // release was accepted from the main before the rollback start.
+  uint64_t rolled_back = 0;
+  for (const Harness::BusRead& read : h.bus_reads) rolled_back += read.cycle < halt_fall;
+  uint64_t bus_r_at_release = h.bus_r_count;
+  uint64_t ar0 = h.main_ar_count, r0 = h.main_r_count, chk_r0 = h.chk_r_count;
+  bool extra = false;
+  for (int i = 0; i < 5000; i++) {
+    h.step();
+    extra |= h.main_r_count - r0 > h.main_ar_count - ar0;
+    extra |= h.chk_r_count - chk_r0 > h.main_r_count - r0;
+  }
+  uint64_t late_after_start = rolled_back - std::min(rolled_back, bus_r_at_start);
+  uint64_t late_after_release = rolled_back - std::min(rolled_back, bus_r_at_release);
+  std::printf("  %" PRIu64 " responses of rolled-back reads after the rollback start, %" PRIu64
+              " of them after the release\n",
+              late_after_start, late_after_release);
+  r.expect(late_after_start > 0, "no response of a rolled-back read came after the rollback start (stimulus)");
+  r.expect(!extra, "a response of a rolled-back read reached a half");
+  bool stray_on_bus = false;
+  for (uint64_t a : h.device->reads) stray_on_bus |= a == stray_addr;
+  r.expect(!stray_on_bus && h.chk_device->reads.empty(), "the checker-only read reached a bus");
+  r.expect(!h.rst_req(), "no escalation");
+  r.expect((h.read_reg(reg::CNT_ROLLBACK) & 0xffff) == 1, "CNT_ROLLBACK is 1");
+  r.expect(h.main_retired > 100, "main runs after the release");
+  r.detail += ", " + std::to_string(main_reads) + " reads outstanding, " + std::to_string(late_after_release) +
+              " late responses after the release";
+  take_errors(r, h);
+  return r;
+}
+
 // HARNESS SELF-CHECK
 // The wire stand-in runs both halves in split mode, so the core replay, the
 // models, the scoreboards and the sigrok path are checked without the block.
@@ -1534,6 +1954,17 @@ int main(int argc, char** argv) {
       {"entry_timeout", test_entry_timeout},
       {"log_ue", test_log_ue},
       {"reset_each", test_reset_each},
+      {"se_read_after_writes", [] { return test_se_read_after_writes(false); }},
+      {"se_read_after_writes_rollback", [] { return test_se_read_after_writes(true); }},
+      {"split_programs_to_lockstep", test_split_programs_to_lockstep},
+      {"quiesce_slow_reads", test_quiesce_slow_reads},
+      {"selftest_checkpoints", [] { auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"selftest_miss_rollback", [] { auto s = selftest_miss_rollback(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"selftest_stuck_bit", [] { auto s = selftest_stuck_bit(options_for("basic"), args.progs, args.out); return Result{s.failures, s.detail}; }},
+      {"selftest_stuck_copy", [] { auto s = selftest_stuck_copy(options_for("basic"), args.out); return Result{s.failures, s.detail}; }},
+      {"selftest_failsilent_write", [] { auto s = selftest_failsilent_write(options_for("canwin")); return Result{s.failures, s.detail}; }},
+      {"held_beat_upset", [] { auto s = held_beat_upset(options_for("beats")); return Result{s.failures, s.detail}; }},
+      {"split_long_burst", [] { auto s = split_long_burst(options_for("longburst")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

@@ -1,5 +1,8 @@
 TOP_BUILD ?= build/top
 TOP_SEED ?= 1
+# further seeds of a few tests, run by top-seeds outside the test target
+TOP_SEEDS ?= 2 3 4 5
+TOP_SEED_TESTS ?= lockstep faults_rollback rollback_full can_window
 TOP_INSNS ?= 100000
 # Slot RAM arrays for the CRC check, as paths below flm_top. When empty, the two
 # 128 x 72 arrays with "slot" in their path are used.
@@ -9,7 +12,9 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent can_checker_only \
   split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \
   slot_upset_double reset_traffic irq_rollback can_window ar_held_rollback rb_repeat entry_timeout \
-  log_ue reset_each
+  log_ue reset_each se_read_after_writes se_read_after_writes_rollback split_programs_to_lockstep \
+  quiesce_slow_reads selftest_checkpoints selftest_miss_rollback selftest_stuck_bit selftest_failsilent_write \
+  held_beat_upset split_long_burst
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
@@ -25,7 +30,7 @@ TOP_SPIKE ?= spike
 # TCM at 0x8000_0000, peripherals at 0x4000_0000 and the CAN window at 0x5000_0000
 TOP_SPIKE_MEM := -m0x80000000:0x40000,0x40000000:0x10000,0x50000000:0x1000
 
-.PHONY: top-progs top-build top-test top-selftest
+.PHONY: top-progs top-build top-test top-seeds top-selftest
 .SECONDARY: $(foreach p,$(TOP_PROGS),$(TOP_PROG_DIR)/$(p).elf)
 
 $(TOP_PROG_DIR)/%.elf: $(TOP_CASES)/%.S $(TOP_CASES)/link.ld
@@ -55,6 +60,21 @@ $(TOP_BIN): $(TOP_CPP) $(wildcard dv/top/*.h) dv/top/top.vlt $(TOP_BUILD)/pkg_re
 
 top-build: $(TOP_BIN) top-progs
 
+# A copy of the design with one compare bit stuck at 0, for top/selftest_stuck_bit
+TOP_STUCK := $(TOP_BUILD)/stuck
+TOP_STUCK_BIN := $(TOP_STUCK)/obj/tb_top
+
+$(TOP_STUCK_BIN): $(TOP_CPP) $(wildcard dv/top/*.h) dv/top/top.vlt dv/top/stuck_copy.sh \
+  $(TOP_BUILD)/pkg_regs.h $(wildcard rtl/*.sv rtl/*.f)
+	sh dv/top/stuck_copy.sh $(TOP_STUCK)
+	verilator --cc --exe --build --assert --vpi -j 2 -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	  --top-module flm_top --Mdir $(TOP_STUCK)/obj -o tb_top \
+	  -f $(TOP_STUCK)/rtl/flm_top.f dv/top/top.vlt $(TOP_CPP) \
+	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/$(TOP_BUILD) -I$(CURDIR)/include" \
+	  -LDFLAGS "-lz"
+
+top-build: $(TOP_STUCK_BIN)
+
 top-test: top-build
 	@pass=0; fail=0; \
 	for t in $(TOP_TESTS); do \
@@ -67,6 +87,22 @@ top-test: top-build
 	  case "$$line" in *": PASS"*) pass=$$((pass + 1));; *) fail=$$((fail + 1));; esac; \
 	done; \
 	echo "top: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+top-seeds: top-build
+	@fail=0; \
+	for s in $(TOP_SEEDS); do \
+	  for t in $(TOP_SEED_TESTS); do \
+	    log=$(TOP_BUILD)/$$t.seed$$s.txt; \
+	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s \
+	      $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") > $$log 2>&1; \
+	    line=$$(grep "^top/$$t:" $$log | tail -1); \
+	    if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
+	    echo "seed $$s $$line"; \
+	    case "$$line" in *": PASS"*) ;; *) fail=$$((fail + 1));; esac; \
+	  done; \
+	done; \
+	echo "top-seeds: $$fail failed"; \
 	[ $$fail -eq 0 ]
 
 # The harness against a stand-in of wires, without the block

@@ -2,3 +2,6 @@
 // The harness reads and flips RAM words through VPI.
 public_flat_rw -module "flm_ram_1p" -var "mem"
 public_flat_rw -module "flm_ram_1r1w" -var "mem"
+// The self-test tests read the stage-2 slice flags and the guardian disagreement registers.
+public_flat_rd -module "flm_comparator" -var "raw_q"
+public_flat_rd -module "flm_can_guardian" -var "disagree_q"

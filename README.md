@@ -71,6 +71,10 @@ make lint test elab formal mutants coverage
 `make unit-<name>`. Tests listed in `dv/known_failures.txt` still run and are reported as
 `KNOWN-FAIL` without failing the target.
 
+The top-level tests run at seed 1 in CI. The seed also sets the random initial state of the
+design. `make top-seeds` runs a few of them at further seeds outside CI (`TOP_SEEDS`, by
+default 2 to 5, and `TOP_SEED_TESTS`), which takes about 80 s.
+
 Synthesis defines `SYNTHESIS` and `FLM_SRAM_MACROS`, which map the RAM wrappers onto the
 sg13g2_sram macros. Simulation and lint use the behavioral model inside each wrapper. The
 programs in `dv/tests/cases/` are built and run on Spike by the test target, and their commit
@@ -119,11 +123,13 @@ one-read-one-write RAM, which no test produced.
   stuck compare gate.
 - The formal proofs of the undo log and the commit buffer write side are bounded at depth 14.
   Their concurrent SVA copies are compiled by Verilator but not run.
-- The top-level harness replays one program in both halves, so design review finding 5 is
-  tested with a frame on the bus but not with different programs in the halves. Finding 6 (a
-  checker-only read that never gets a response) is tested without slow peripheral reads, and
-  the interval model's counterexample of a side-effecting read after two held writes has no
-  directed test yet.
+- `top/split_programs_to_lockstep` fails. The release of a lockstep entry from split mode does
+  not raise IRQ_RB_DONE, which the interrupt status table of the specification requires. The
+  rest of the entry (main-only checkpoint, wait for bus idle, restore of both halves from the
+  main's slot) behaves as specified.
+- `top/quiesce_slow_reads` fails. The half resets of a rollback are asserted in S+9, one cycle
+  later than the rollback sequence of the specification gives (S+8). The forced quiesce itself,
+  the discard of late read responses and the budget are met.
 - The Rumur models were written alongside the RTL of the memory path, not ahead of it.
 - Mutant M031 (the reset value of the self-test's fail flag) survives and is waived as
   equivalent by inspection, without an eqy proof.
