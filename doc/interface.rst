@@ -1809,7 +1809,7 @@ rollback mode the change stays pending and is served by a later checkpoint, whos
 repeats the missed bit.
 
 A rollback start or a fatal fault in cycle S ends the self-test. No check is made from S+1,
-and an injection in S+1 has no effect outside the self-test. A self-test therefore has at
+and an injection from S+1 on (at most in S+1 and S+2) has no effect outside the self-test. A self-test therefore has at
 most one miss. No checkpoint runs during a rollback, so a miss never meets a rollback that
 is under way.
 
