@@ -65,7 +65,8 @@ runs.
      - A mode-change checkpoint out of split reads the main alone, without compare or
        self-test. The checker is reset and restored from the main's slot.
      - ``dv/unit/rollback`` (mode-change checkpoint out of split),
-       ``top/split_to_lockstep``, ``top/can_after_entry``
+       ``top/split_to_lockstep``, ``top/split_programs_to_lockstep``,
+       ``top/can_after_entry``
    * - An upset made the checker issue a read the main never issued, so no response came
        and the checker never acknowledged a halt. The rollback waited for the FTTI and went
        fatal, and slave latency entered the 1,300-cycle bound.
@@ -73,7 +74,8 @@ runs.
      - The halves are reset 8 cycles after the rollback start. The tap finishes accepted
        stores, the buffer ignores the halves, and late read responses are discarded per ID.
      - ``top/faults_rollback`` (a flip in each slice of either half, the checker's AR
-       included), ``top/ar_held_rollback``, ``top/rollback_full`` (budget)
+       included), ``top/ar_held_rollback``, ``top/quiesce_slow_reads``,
+       ``top/rollback_full`` (budget)
    * - A mismatch during rollback escalated to fatal while the pin already showed a
        pattern, so nothing changed at the second fault's D+3.
      - serious
@@ -197,7 +199,9 @@ runs.
      - lesser
      - Increments that still wait when a write clears CNT_CORRECTED are added after the
        clear.
-     - ``dv/unit/regs`` (clear of CNT_CORRECTED while increments wait)
+     - ``dv/unit/comparator`` (corrections of one cycle counted in consecutive cycles),
+       ``dv/unit/regs`` (clear and increment in one cycle). The clear while increments
+       wait has no direct test.
    * - A rollback dropped an error burst and then a write with beats. The next write was
        to start at the first word of the first dropped write, which had none, so a test
        could not tell which beat word to upset.
