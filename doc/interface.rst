@@ -1842,8 +1842,9 @@ IRQ_LOCKED_WR.
    * - 0x000
      - ID
      - RO
-     - 0x464C4D01
-     - Block identifier.
+     - 0x464C4D10
+     - Block identifier. Bits 31:8 are "FLM" in ASCII, bits 7:4 the major and bits 3:0
+       the minor release number (1.0).
    * - 0x004
      - KEY
      - W, R

@@ -322,7 +322,8 @@ package flm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CORRECTED = 12'h08C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_COMMIT = 12'h090;
 
-  localparam logic [APB_DATA_W-1:0] REG_ID_VALUE = 32'h464C_4D01;
+  // "FLM" and the release, major in bits 7:4 and minor in bits 3:0
+  localparam logic [APB_DATA_W-1:0] REG_ID_VALUE = 32'h464C_4D10;
   localparam logic [APB_DATA_W-1:0] KEY_OPEN = 32'hA5C3_5A3C;
   localparam logic [APB_DATA_W-1:0] KEY_LOCK = 32'h4C4F_434B;
 

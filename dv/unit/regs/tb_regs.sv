@@ -381,6 +381,7 @@ module tb_regs;
     check(hdr("SE_WINDOWS") == SE_WIN && hdr("CAN_CHANNELS") == CAN_CH, "header sizes");
     check(hdr("ID_VALUE") == REG_ID_VALUE && h_key_open == KEY_OPEN && h_key_lock == KEY_LOCK,
           "header key values");
+    check(hdr("ID_MAJOR") == 1 && hdr("ID_MINOR") == 0, "header release 1.0");
     check(hdr("MODE_FAIL_SILENT") == MODE_FAIL_SILENT && hdr("MODE_ROLLBACK"
           ) == MODE_ROLLBACK && hdr("MODE_SPLIT") == MODE_SPLIT, "header mode values");
     check(hdr("IRQ_RECOVERABLE") == 1 << IRQ_RECOVERABLE && hdr("IRQ_FATAL"
@@ -395,6 +396,7 @@ module tb_regs;
           "CAUSE_SELFTEST") == CAUSE_SELFTEST && hdr("CAUSE_CAN_REPEAT") == CAUSE_CAN_REPEAT && hdr(
           "CAUSE_RB_REPEAT") == CAUSE_RB_REPEAT && hdr("CAUSE_CAN_FAILSILENT"
           ) == CAUSE_CAN_FAILSILENT, "header cause values");
+    check(hdr("CAUSE_CB_UE") == CAUSE_CB_UE, "header cause of a held beat");
     check(hdr("FTTI_RESET") == FTTI_RESET && hdr("RB_LIMIT_RESET") == RB_LIMIT_RESET && hdr(
           "ENTRY_TIMEOUT_RESET") == ENTRY_TIMEOUT_RESET && hdr("CAN_BT_RESET") == can_bt_word(
           CAN_TIMING_RESET), "header reset values");
