@@ -47,6 +47,9 @@ elab:
 TOP_BUILD ?= $(BUILD)/top
 -include dv/top/top.mk
 
+# GATE-LEVEL CHECKS (outside CI)
+-include dv/gl/gl.mk
+
 test:
 	@mkdir -p $(TEST_DIR)
 	@: > $(TEST_DIR)/results.txt
