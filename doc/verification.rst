@@ -69,7 +69,8 @@ table says so, and "none yet" marks a case that no test covers.
    * - Side-effecting read after two held writes. The device sees the read after both
        writes have completed.
      - interval
-     - none yet
+     - ``top/se_read_after_writes``, ``top/se_read_after_writes_rollback`` (mismatch while
+       the read is held, held behind released writes, and outstanding)
    * - Rollback while a record waits for its re-executed read, with an interrupt raised.
        The halves see no interrupt until the read is answered.
      - interval
@@ -93,3 +94,175 @@ table says so, and "none yet" marks a case that no test covers.
        when the rollback starts.
      - tap
      - ``dv/unit/tcm_log`` random rollbacks under traffic
+
+Formal proofs
+-------------
+
+``make formal`` runs the four SymbiYosys proofs in ``formal/``, two at a time, with every
+task under a 400 s time-out. A proof passes only if each of its tasks passes. A failed
+induction, an undecided result or a time-out fails it. Each harness states its properties
+twice, as immediate assertions for the solver and as concurrent SVA, which Verilator
+elaborates in the same run. Run times below are from one ``make formal`` on a loaded
+8-core machine, which took 3 min 55 s. The longest task is the write side BMC at 229 s.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 13 32 43 12
+
+   * - Proof
+     - Design and size
+     - Result
+     - Run time
+   * - ``tcm_log``
+     - Write tap and undo log, 2 log entries (high water 1), 4 TCM doublewords with one
+       free bit per byte
+     - Proved by induction of depth 2 (smtbmc with bitwuzla), with the replay decoder cut.
+       The SECDED round trip is proved on its own. A BMC of depth 14 keeps the real
+       decoder in the loop.
+     - 78 s
+   * - ``cb_write``
+     - Commit buffer write side in rollback mode, 2 writes, 4 beats, bursts of up to 2
+       beats
+     - Bounded at depth 18 (abc bmc3), with the beat decoder cut. The SECDED round trip is
+       proved on its own.
+     - 232 s
+   * - ``can_guardian``
+     - One guardian channel in a lockstep mode, time quantum of up to 2 clocks and
+       segments of up to 2 quanta
+     - Proved (abc pdr)
+     - 71 s
+   * - ``detect``
+     - Comparator and fault collection in either lockstep mode, self-test injections in
+       any cycle
+     - Proved (abc pdr)
+     - 9 s
+
+Undo log
+~~~~~~~~
+
+The induction needs the state of the tap and the log tied to the reference. We state that
+as invariants, which are asserted and proved with the properties:
+
+- the sequence, base and mark registers equal the reference,
+- the tap stages hold the accepted request with its old doubleword, and the TCM equals the
+  reference except at the address of a store still in the tap,
+- every live entry that has left the tap is in the log RAM, written by an append since
+  reset,
+- the replay pipeline holds the entries below the next sequence number in order, without
+  holes once it has started, and its remaining cycles fit the replay bound.
+
+The solver cannot carry the SECDED check bits through the RAM within the time-out. The
+``prove`` task therefore cuts the outputs of the replay decoder and assumes that it returns
+the payload of its word without a flag. The ``codec`` task proves that round trip for the
+zero payload and every payload with one bit set. Both the check bits and the syndrome are
+XORs of constant columns, so the syndrome of an encoded word is linear in the payload and
+the round trip holds for every payload. The invariants show that the replay reads only
+words that an append wrote. The ``bmc`` task runs the real decoder to depth 14, which
+reaches a replay of a full log (the cover hits it in step 13).
+
+Commit buffer write side
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+This proof stays bounded. We did not write the invariants for an induction, which would
+have to cover every beat in the check pipeline and the 6-place stage FIFO and the seven
+queue pointers. The depth must cover a full buffer filled and drained. With two writes of
+two beats, both accepted before the first is answered, the cover reaches the second B
+response in step 15. Depth 18 covers that fill and drain with two cycles to spare.
+
+The size was reduced from 4 writes, 8 beats and bursts of 4, where the same fill and drain
+takes 20 cycles. There each BMC frame took about twice as long as the one before, and
+frame 16 did not finish within the time-out. The beat decoder is cut and assumed ideal as
+in the undo log, with the round trip proved for the 72-bit beat. The environment keeps the
+core's W beats behind their AW, bursts within the limit, no write to the CAN window and
+OKAY responses from the bus.
+
+Properties in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every asserted property of a proof, invariants included, also runs as concurrent SVA in
+the unit test of its unit. The property module is bound into the testbench or into the
+RTL module, is listed in the unit's ``files.f`` and runs in ``make test``. It states each
+property on the unit's own signals at the testbench's configuration (1,024 log entries,
+32 writes and 128 beats, the testbench's bit timings), and keeps its own reference. The
+SECDED round trip runs on every word written to the log RAM and the beat RAM.
+
+The bound copy checks only while the testbench stays inside the proof's environment. The
+window opens at reset and closes in the first cycle outside it, for instance at an injected
+RAM upset, a mode change, a lower replay mark during a replay or a W beat ahead of its AW.
+The log and commit buffer copies reopen it at a quiet point (a commit that empties the log,
+or an empty buffer in rollback mode) and restart their reference there. Each copy prints
+how much of the run it checked, and fails the test if its properties were never triggered.
+
+.. list-table:: Bound copies, seed 1
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Unit test
+     - Property module, bound into
+     - Checked
+   * - ``tcm_log``
+     - ``flm_sva_tcm_log``, the testbench
+     - 157,916 of 167,414 cycles, 91,671 stores, 13,178 replay writes, 37 cycles with a
+       full log
+   * - ``comparator``
+     - ``flm_sva_detect``, the testbench
+     - 9,950 of 41,150 cycles, 87 first divergences, in fail-silent mode only
+   * - ``can_guardian``
+     - ``flm_sva_can_guardian``, each ``flm_can_guardian``
+     - 746,528 of 1,180,876 cycles on each channel, 11 error flags
+   * - ``commit_buf``
+     - ``flm_sva_cb_write``, ``flm_cb_write``
+     - 4,159 of 37,640 cycles, 181 released writes, 32 rollbacks
+
+The comparator testbench reaches rollback mode only through a mode change after reset,
+which is outside the proof's environment, so the detection latency in rollback mode is
+proved but not checked by the bound copy. The decoder assumptions and the cover statements
+have no simulation copy.
+
+Each bound copy was shown to fire on a fault applied to a copy of the RTL, with the unit
+test built against that copy (seed 1). The unit tests pass on the real RTL with the copies
+bound in. The ``prove`` task of the undo log also fails on the forwarding, mark and replay
+done faults below.
+
+.. list-table:: Faults that the bound copies catch
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Property
+     - Fault
+     - Result
+   * - ``a_full_flag`` (log)
+     - Full flag set above 1,024 live entries instead of at 1,024
+     - ``a_full_flag`` fails first, then ``a_live_bound``, ``a_no_take_full`` and
+       ``a_inv_entry_stored``
+   * - ``a_append_once``, ``a_load_data``, ``a_tcm_match`` (log)
+     - Tap forwarding of the doubleword written in the previous cycle removed
+     - ``a_inv_tap_old`` fails first, then ``a_append_once``, ``a_load_data``,
+       ``a_tcm_match`` and four more invariants
+   * - ``a_mark`` (log)
+     - Snapshot mark taken from the current sequence instead of the next one
+     - ``a_inv_marks`` fails first, then ``a_mark``
+   * - ``a_replay_stops`` (log)
+     - Replay done raised while the last pipeline stage is still valid
+     - ``a_replay_stops`` fails, after the design's own ``a_done_at_mark``
+   * - ``a_edge_at_latency`` (detect)
+     - Checkpoint slice left out of the mismatch event
+     - ``a_edge_at_latency`` fails
+   * - ``a_quiet_before`` (detect)
+     - Injected bit no longer masked out of the masked flags
+     - ``a_quiet_before`` and ``a_edge_at_latency`` fail, after the design's own
+       ``a_flag_two_cycles``
+   * - ``a_flag_length`` (guardian)
+     - Error flag ends after five bits
+     - ``a_flag_length`` fails on every channel
+   * - ``a_armed_gate``, ``a_no_disagreeing_bit`` (guardian)
+     - TXD gate without the checker TX term
+     - Both fail, together with the design's own ``a_no_disagreeing_bit``
+   * - ``a_aw_committed`` (write side)
+     - Beats of uncommitted writes read for checking
+     - ``a_aw_committed`` and ``a_aw_order`` fail, after the design's own
+       ``a_check_committed``
+   * - ``a_w_order`` (write side)
+     - Stage FIFO read by the write index instead of the read index
+     - ``a_w_order`` and ``a_w_stable`` fail, after the design's own
+       ``a_staged_before_w``

@@ -1,24 +1,37 @@
 [tasks]
 bmc
+codec
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 18
+codec: mode prove
+codec: depth 2
 cover: mode cover
-cover: depth 14
+cover: depth 18
 multiclock off
 
 [engines]
 bmc: abc bmc3
+codec: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top flm_formal_cb_write flm_pkg.sv flm_ram_1r1w.sv flm_cb_write.sv flm_formal_cb_write.sv
-prep -top flm_formal_cb_write
+bmc: read_slang -D FORMAL -D FORMAL_CUT_DECODER -D SYNTHESIS --top flm_formal_cb_write flm_pkg.sv flm_secded_enc.sv flm_secded_dec.sv flm_ram_1r1w.sv flm_cb_beats.sv flm_cb_write.sv flm_formal_cb_write.sv
+bmc: prep -top flm_formal_cb_write
+bmc: cutpoint flm_cb_beats/u_beat_dec
+codec: read_slang -D FORMAL -D SYNTHESIS -G DataW=72 --top flm_formal_secded flm_secded_enc.sv flm_secded_dec.sv flm_formal_secded.sv
+codec: prep -top flm_formal_secded
+cover: read_slang -D FORMAL -D SYNTHESIS --top flm_formal_cb_write flm_pkg.sv flm_secded_enc.sv flm_secded_dec.sv flm_ram_1r1w.sv flm_cb_beats.sv flm_cb_write.sv flm_formal_cb_write.sv
+cover: prep -top flm_formal_cb_write
 
 [files]
 ../rtl/flm_pkg.sv
+../rtl/flm_secded_enc.sv
+../rtl/flm_secded_dec.sv
 ../rtl/flm_ram_1r1w.sv
+../rtl/flm_cb_beats.sv
 ../rtl/flm_cb_write.sv
+flm_formal_secded.sv
 flm_formal_cb_write.sv

@@ -27,32 +27,32 @@ module flm_formal_can_guardian
   logic mask;
   logic bus_idle;
   logic armed;
-  logic st_detect;
-  logic st_raw;
+  logic st_disagree;
+  logic st_compare;
   logic restart;
   // verilator lint_on UNUSEDSIGNAL
 
   flm_can_guardian u_dut (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .mode_i     (mode_i),
-    .clear_i    (1'b0),
-    .fatal_i    (1'b0),
-    .timing_i   (timing_i),
-    .ftti_i     (ftti_i),
-    .inject_i   (inject_i),
-    .main_tx_i  (main_tx_i),
-    .chk_tx_i   (chk_tx_i),
-    .rxd_i      (rxd_i),
-    .txd_o      (txd),
-    .disagree_o (disagree),
-    .repeat_o   (repeat_fault),
-    .mask_o     (mask),
-    .bus_idle_o (bus_idle),
-    .armed_o    (armed),
-    .st_detect_o(st_detect),
-    .st_raw_o   (st_raw),
-    .restart_o  (restart)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .mode_i       (mode_i),
+    .clear_i      (1'b0),
+    .fatal_i      (1'b0),
+    .timing_i     (timing_i),
+    .ftti_i       (ftti_i),
+    .inject_i     (inject_i),
+    .main_tx_i    (main_tx_i),
+    .chk_tx_i     (chk_tx_i),
+    .rxd_i        (rxd_i),
+    .txd_o        (txd),
+    .disagree_o   (disagree),
+    .repeat_o     (repeat_fault),
+    .mask_o       (mask),
+    .bus_idle_o   (bus_idle),
+    .armed_o      (armed),
+    .st_disagree_o(st_disagree),
+    .st_compare_o (st_compare),
+    .restart_o    (restart)
   );
 
   // OBSERVED STATE
@@ -164,18 +164,25 @@ module flm_formal_can_guardian
   endclocking
   default disable iff (!rst_ni); m_env :
   assume property (env_ok);
+
   a_no_disagreeing_bit :
   assert property (!txd && main_dly != chk_tx_i |-> in_flag);
+
   a_armed_gate :
   assert property (in_armed |-> txd == (main_dly | chk_tx_i));
+
   a_flag_dominant :
   assert property (in_flag |-> !txd);
+
   a_flag_start :
   assert property (wait_flag_q && bit_start |-> in_flag);
+
   a_flag_on_boundary :
-  assert property (!in_flag ##1 in_flag |-> bit_start);
+  assert property (in_flag && !flag_q |-> bit_start);
+
   a_flag_length :
-  assert property (in_flag ##1 !in_flag |-> flag_bits_q == CountW'(FlagBits) && bit_start);
+  assert property (flag_q && !in_flag |-> flag_bits_q == CountW'(FlagBits) && bit_start);
+
   a_flag_bits_bound :
   assert property (in_flag |-> flag_bits_q <= CountW'(FlagBits));
 `endif

@@ -1,4 +1,4 @@
-// Proof harness of the commit buffer write side in rollback mode at four held writes.
+// Proof harness of the commit buffer write side in rollback mode at two held writes.
 module flm_formal_cb_write
   import flm_pkg::*;
 #(
@@ -28,9 +28,9 @@ module flm_formal_cb_write
       log_depth: 8,
       log_high_water: 6,
       ckpt_words: 4,
-      cb_writes: 4,
-      cb_beats: 8,
-      cb_max_burst: 4,
+      cb_writes: 2,
+      cb_beats: 4,
+      cb_max_burst: 2,
       can_channels: 4,
       stagger: 2,
       se_windows: 4,
@@ -57,7 +57,10 @@ module flm_formal_cb_write
   logic     writes_busy;
   logic     ckpt_req;
   logic     bus_err;
+  logic     mst_aw_can;
   // verilator lint_on UNUSEDSIGNAL
+  logic     beat_ce;
+  logic     beat_ue;
 
   flm_cb_write #(
     .Cfg(Cfg)
@@ -70,11 +73,14 @@ module flm_formal_cb_write
     .log_snap_i   (log_snap_i),
     .ckpt_commit_i(ckpt_commit_i),
     .mismatch_i   (mismatch_i),
+    .fatal_seen_i (1'b0),
     .fatal_i      (1'b0),
     .rb_done_i    (rb_done_i),
     .slv_req_i    (slv_req),
+    .aw_can_i     (1'b0),
     .slv_rsp_o    (slv_rsp),
     .mst_req_o    (mst_req),
+    .mst_aw_can_o (mst_aw_can),
     .mst_rsp_i    (mst_rsp),
     .page_addr_i  (page_addr_i),
     .page_hit_o   (page_hit),
@@ -82,7 +88,9 @@ module flm_formal_cb_write
     .drained_o    (drained),
     .writes_busy_o(writes_busy),
     .ckpt_req_o   (ckpt_req),
-    .bus_err_o    (bus_err)
+    .bus_err_o    (bus_err),
+    .cb_ce_o      (beat_ce),
+    .cb_ue_o      (beat_ue)
   );
 
   // CORE SIDE
@@ -196,13 +204,10 @@ module flm_formal_cb_write
   logic mst_aw_fire;
   logic mst_w_fire;
   logic mst_b_fire;
-  // Read only by the immediate form of the properties
-  // verilator lint_off UNUSEDSIGNAL
   logic aw_hold_q;
   logic w_hold_q;
   axi_ax_t aw_prev_q;
   axi_w_t w_prev_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic b_hold_q;
   logic b_allowed;
 
@@ -246,6 +251,31 @@ module flm_formal_cb_write
     w_prev_q  <= mst_req.w;
   end
 
+  // A buffer filled with writes of two beats each, none of them answered yet
+  // Read only by the immediate form of the properties
+  // verilator lint_off UNUSEDSIGNAL
+  logic full_seen_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic full_now;
+
+  always_comb begin
+    full_now = epoch_q == '0 && aw_tag_q == tag_t'(Cfg.cb_writes) && rel_b_q == '0
+        && w_tag_q == aw_tag_q;
+    for (int unsigned w = 0; w < Cfg.cb_writes; w++) begin
+      if (len_q[w] != LenW'(1)) begin
+        full_now = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      full_seen_q <= 1'b0;
+    end else if (full_now) begin
+      full_seen_q <= 1'b1;
+    end
+  end
+
   // CORE REQUESTS HELD UNTIL TAKEN
   logic core_aw_hold_q;
   logic core_w_hold_q;
@@ -271,6 +301,7 @@ module flm_formal_cb_write
   logic env_ok;
 
   assign env_ok = (init_q ? !rst_ni : rst_ni)
+      && 32'(aw_len_i) < Cfg.cb_max_burst
       && (!core_aw_hold_q || (aw_valid_i && aw_len_i == aw_len_prev_q))
       && (!core_w_hold_q || (w_valid_i && w_strb_i == w_strb_prev_q))
       && (!w_valid_i || w_tag_q != aw_tag_q || aw_valid_i)
@@ -284,6 +315,18 @@ module flm_formal_cb_write
 
   // PROPERTIES
 `ifdef FORMAL
+  // The solver cannot follow the check bits of a symbolic beat through the RAM in reasonable
+  // time, so the proof cuts the beat decoder's outputs and assumes that it returns the beat of
+  // its word without a flag. The codec proof shows that it does so for every word that the
+  // encoder produced. A read of a RAM word that no beat wrote would return a free value and
+  // fail p_w_order.
+`ifdef FORMAL_CUT_DECODER
+  logic decoder_ideal;
+
+  assign decoder_ideal = u_dut.u_beats.beat_fixed == u_dut.u_beats.word2_q[CB_BEAT_W-1:0]
+      && !u_dut.u_beats.dec_ce && !u_dut.u_beats.dec_ue;
+`endif
+
   logic p_aw_order;
   logic p_aw_committed;
   logic p_w_order;
@@ -292,6 +335,7 @@ module flm_formal_cb_write
   logic p_w_stable;
   logic p_w_not_stalled;
   logic p_b_taken;
+  logic p_no_beat_error;
 
   assign p_aw_order = !mst_aw_fire
       || (mst_req.aw.addr == AXI_ADDR_W'({epoch_of_q[rel_aw_q], rel_aw_q})
@@ -305,9 +349,13 @@ module flm_formal_cb_write
   assign p_w_stable = !w_hold_q || (mst_req.w_valid && mst_req.w == w_prev_q);
   assign p_w_not_stalled = !(accept_en_i && !ignore && w_tag_q != aw_tag_q) || slv_rsp.w_ready;
   assign p_b_taken = !mst_b_valid_i || mst_req.b_ready || b_hold_q;
+  assign p_no_beat_error = !beat_ce && !beat_ue;
 
   always @(posedge clk_i) begin
     assume (env_ok);
+`ifdef FORMAL_CUT_DECODER
+    assume (decoder_ideal);
+`endif
     if (!init_q && rst_ni) begin
       assert (p_aw_order);
       assert (p_aw_committed);
@@ -317,7 +365,9 @@ module flm_formal_cb_write
       assert (p_w_stable);
       assert (p_w_not_stalled);
       assert (p_b_taken);
+      assert (p_no_beat_error);
       cover (mst_w_fire && mst_req.w.last && rel_w_q == tag_t'(1) && epoch_q == epoch_t'(1));
+      cover (full_seen_q && rel_b_q == tag_t'(Cfg.cb_writes));
     end
   end
 `else
@@ -325,24 +375,35 @@ module flm_formal_cb_write
   endclocking
   default disable iff (!rst_ni); m_env :
   assume property (env_ok);
+
   a_aw_order :
   assert property (mst_aw_fire |-> mst_req.aw.addr == AXI_ADDR_W'({epoch_of_q[rel_aw_q], rel_aw_q})
       && mst_req.aw.len == 8'(len_q[rel_aw_q]));
+
   a_aw_committed :
   assert property (mst_aw_fire |-> 32'(tag_t'(commit_q - rel_aw_q - 1'b1)) < Cfg.cb_writes);
+
   a_w_order :
   assert property (mst_w_fire |-> mst_req.w.data == DATA_W'({rel_w_q, rel_beat_q})
       && mst_req.w.last == (rel_beat_q == len_q[rel_w_q]));
+
   a_w_after_aw :
   assert property (mst_w_fire && rel_w_q == rel_aw_q |-> mst_req.aw_valid);
+
   a_aw_stable :
-  assert property (mst_req.aw_valid && !mst_aw_ready_i |=> mst_req.aw_valid && $stable(mst_req.aw));
+  assert property (aw_hold_q |-> mst_req.aw_valid && mst_req.aw == aw_prev_q);
+
   a_w_stable :
-  assert property (mst_req.w_valid && !mst_w_ready_i |=> mst_req.w_valid && $stable(mst_req.w));
+  assert property (w_hold_q |-> mst_req.w_valid && mst_req.w == w_prev_q);
+
   a_w_not_stalled :
   assert property (accept_en_i && !ignore && w_tag_q != aw_tag_q |-> slv_rsp.w_ready);
+
   a_b_taken :
   assert property (mst_b_valid_i && !b_hold_q |-> mst_req.b_ready);
+
+  a_no_beat_error :
+  assert property (!beat_ce && !beat_ue);
 `endif
 
 endmodule

@@ -53,13 +53,14 @@ module flm_formal_detect
   end
 
   // DESIGN
-  logic       [NUM_SLICES-1:0] flag_raw;
   logic       [NUM_SLICES-1:0] flag_masked;
-  logic       [NUM_SLICES-1:0] expect_flag;
   logic                        err;
   // Outputs outside these properties are left unread.
   // verilator lint_off UNUSEDSIGNAL
+  logic       [NUM_SLICES-1:0] flag_raw;
   logic                        st_can;
+  logic       [    CAN_CH-1:0] can_diff;
+  logic                        fatal_seen;
   logic                        mismatch;
   logic                        rb_start;
   logic                        fatal;
@@ -94,8 +95,8 @@ module flm_formal_detect
     .cmp_inject_bit_i  (inject_bits),
     .cmp_flag_raw_o    (flag_raw),
     .cmp_flag_masked_o (flag_masked),
-    .cmp_expect_o      (expect_flag),
-    .cmp_st_can_o      (st_can)
+    .cmp_st_can_o      (st_can),
+    .cmp_can_diff_o    (can_diff)
   );
 
   flm_fault u_fault (
@@ -103,9 +104,7 @@ module flm_formal_detect
     .rst_ni           (rst_ni),
     .mode_i           (mode_i),
     .cfg_i            (cfg_i),
-    .cmp_flag_raw_i   (flag_raw),
     .cmp_flag_masked_i(flag_masked),
-    .cmp_expect_i     (expect_flag),
     .gd_disagree_i    ('0),
     .gd_repeat_i      (1'b0),
     .log_ue_i         (1'b0),
@@ -115,13 +114,18 @@ module flm_formal_detect
     .slot_ce_i        (1'b0),
     .slot_torn_i      (1'b0),
     .st_miss_i        (1'b0),
+    .st_miss_repeat_i (1'b0),
+    .cb_ce_i          (1'b0),
+    .cb_ue_i          (1'b0),
     .cb_bus_err_i     (1'b0),
     .reg_locked_wr_i  (1'b0),
     .cmp_rearm_i      (1'b0),
     .rb_done_i        (1'b0),
+    .entry_done_i     (1'b0),
     .ckpt_commit_i    (1'b0),
     .mode_done_i      (1'b0),
     .mismatch_o       (mismatch),
+    .fatal_seen_o     (fatal_seen),
     .rb_start_o       (rb_start),
     .fatal_o          (fatal),
     .cause_o          (cause),
@@ -145,20 +149,49 @@ module flm_formal_detect
   logic first;
   logic seen_q;
   logic [Latency-1:0] seen_dly_q;  // some divergence by one, two and three cycles ago
+  logic err_q;
   // Read only by the immediate form of the properties
   // verilator lint_off UNUSEDSIGNAL
   logic [Latency-1:0] first_q;  // first divergence one, two and three cycles ago
-  logic err_q;
   // verilator lint_on UNUSEDSIGNAL
   flm_mode_e mode_q;
   flm_regcfg_t cfg_q;
 
-  assign differ = main_axi_req_i != chk_axi_req_i
-      || main_tcm_req_i != chk_tcm_req_i
-      || main_retire_i != chk_retire_i
-      || main_stat_i != chk_stat_i
-      || main_can_tx_i != chk_can_tx_i;
-  assign first = differ && !seen_q;
+  // A divergence on the bit that a self-test injects in that cycle cancels the injection.
+  // The self-test reports that as a miss, so it is left out here, and every other divergence
+  // must reach the pin.
+  localparam int unsigned VecW = $bits(retire_t);  // widest slice
+
+  logic [NUM_SLICES-1:0][VecW-1:0] main_vec;
+  logic [NUM_SLICES-1:0][VecW-1:0] chk_vec;
+  logic [NUM_SLICES-1:0][VecW-1:0] inject_vec;
+
+  always_comb begin
+    main_vec = '0;
+    main_vec[SLICE_AW] = VecW'({main_axi_req_i.aw, main_axi_req_i.aw_valid});
+    main_vec[SLICE_AR] = VecW'({main_axi_req_i.ar, main_axi_req_i.ar_valid});
+    main_vec[SLICE_W] = VecW'({main_axi_req_i.w, main_axi_req_i.w_valid});
+    main_vec[SLICE_READY] = VecW'({main_axi_req_i.b_ready, main_axi_req_i.r_ready});
+    main_vec[SLICE_TCM] = VecW'(main_tcm_req_i);
+    main_vec[SLICE_RETIRE] = VecW'(main_retire_i);
+    main_vec[SLICE_CAN] = VecW'(main_can_tx_i);
+    main_vec[SLICE_CKPT] = VecW'(main_stat_i);
+    chk_vec = '0;
+    chk_vec[SLICE_AW] = VecW'({chk_axi_req_i.aw, chk_axi_req_i.aw_valid});
+    chk_vec[SLICE_AR] = VecW'({chk_axi_req_i.ar, chk_axi_req_i.ar_valid});
+    chk_vec[SLICE_W] = VecW'({chk_axi_req_i.w, chk_axi_req_i.w_valid});
+    chk_vec[SLICE_READY] = VecW'({chk_axi_req_i.b_ready, chk_axi_req_i.r_ready});
+    chk_vec[SLICE_TCM] = VecW'(chk_tcm_req_i);
+    chk_vec[SLICE_RETIRE] = VecW'(chk_retire_i);
+    chk_vec[SLICE_CAN] = VecW'(chk_can_tx_i);
+    chk_vec[SLICE_CKPT] = VecW'(chk_stat_i);
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      inject_vec[s] = inject_valid_i[s] ? VecW'(1) << inject_bit_i : '0;
+    end
+  end
+
+  assign differ = ((main_vec ^ chk_vec) & ~inject_vec) != '0;
+  assign first  = differ && !seen_q;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
@@ -207,8 +240,10 @@ module flm_formal_detect
   endclocking
   default disable iff (!rst_ni); m_env :
   assume property (env_ok);
+
   a_edge_at_latency :
-  assert property (first |-> ##Latency err != $past(err));
+  assert property (first |-> ##Latency err != err_q);
+
   a_quiet_before :
   assert property (!seen_dly_q[Latency-1] |-> !err);
 `endif

@@ -167,11 +167,12 @@ module flm_formal_tcm_log
   logic [IndexW-1:0] newest_idx;
   logic snap_open_q;  // a snapshot has been taken and not committed
   logic replay_q;  // replay requested and not done
-  // Read only by the immediate form of the properties
-  // verilator lint_off UNUSEDSIGNAL
   logic load_q;
   logic [DATA_W-1:0] load_data_q;
   logic replay_seen_q;  // replay has written an entry
+  // Read only by the immediate form of the properties
+  // verilator lint_off UNUSEDSIGNAL
+  logic replay_full_q;  // replay of a full log
   // verilator lint_on UNUSEDSIGNAL
   logic [SEQ_W-1:0] replay_target_q;
   logic [TimerW-1:0] replay_timer_q;
@@ -210,6 +211,7 @@ module flm_formal_tcm_log
       load_q <= 1'b0;
       replay_q <= 1'b0;
       replay_seen_q <= 1'b0;
+      replay_full_q <= 1'b0;
       replay_timer_q <= '0;
     end else begin
       next_q <= next_d;
@@ -229,6 +231,7 @@ module flm_formal_tcm_log
       if (replay_req_i) begin
         replay_q <= 1'b1;
         replay_seen_q <= 1'b0;
+        replay_full_q <= live == SEQ_W'(Depth) && replay_mark_i == base_q;
         replay_target_q <= replay_mark_i;
         replay_timer_q <= '0;
       end else if (replay_done) begin
@@ -257,11 +260,8 @@ module flm_formal_tcm_log
   // Expected append, two cycles after acceptance
   logic exp1_valid_q;
   log_entry_t exp1_q;
-  // Read only by the immediate form of the properties
-  // verilator lint_off UNUSEDSIGNAL
   logic exp2_valid_q;
   log_entry_t exp2_q;
-  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -294,8 +294,143 @@ module flm_formal_tcm_log
       && (!(replay_req_i || replay_q || replay_busy) || (log_enable_i && !log_snap_i && !ckpt_commit_i))
       && (!(replay_q || replay_busy || !tap_idle || snap_open_q) || log_enable_i == log_enable_q);
 
+  // INVARIANTS
+  // The unbounded proof is by induction, which needs the state of the tap and the log tied to
+  // the reference. Every live entry that has left the tap is in the log RAM, written there by
+  // an append since reset, and the replay pipeline holds the entries below the next sequence
+  // in order.
+  logic [Depth-1:0][SEQ_W-1:0] entry_seq;
+  logic [Depth-1:0] entry_stored;
+  log_entry_t [Depth-1:0] entry;
+  logic [Depth-1:0] written_q;  // the append has written this RAM word since reset
+  logic [Depth-1:0] i_entry_stored;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (append_valid) begin
+      written_q[append_entry.seq[IndexW-1:0]] <= 1'b1;
+    end
+  end
+
+  for (genvar e = 0; e < Depth; e++) begin : g_entry
+    logic [IndexW-1:0] offset;
+
+    assign offset = IndexW'(e) - base_q[IndexW-1:0];
+    assign entry_seq[e] = base_q + SEQ_W'(offset);
+    assign entry_stored[e] = SEQ_W'(offset) < live
+        && !(exp1_valid_q && exp1_q.seq == entry_seq[e])
+        && !(exp2_valid_q && exp2_q.seq == entry_seq[e]);
+    assign entry[e] = '{seq: entry_seq[e], addr: shadow_addr_q[e], data: shadow_data_q[e]};
+    assign i_entry_stored[e] = !entry_stored[e]
+        || (written_q[e] && u_log.u_ram.mem[e][LOG_PAYLOAD_W-1:0] == entry[e]);
+  end
+
+  logic [SEQ_W-1:0] stages;  // valid replay stages
+  logic [SEQ_W-1:0] r1_seq;
+  logic [SEQ_W-1:0] r2_seq;
+  logic [SEQ_W-1:0] r3_seq;
+  logic i_marks;
+  logic i_snap_mark;
+  logic i_tap_stages;
+  logic i_tap_old;
+  logic i_tap_merged;
+  logic i_tcm_pending;
+  logic i_append_seq;
+  logic i_replay_state;
+  logic i_replay_drained;
+  logic i_replay_range;
+  logic i_replay_stages;
+  logic i_replay_data;
+  logic i_replay_timer;
+
+  assign stages = SEQ_W'(u_log.r1_valid_q) + SEQ_W'(u_log.r2_valid_q) + SEQ_W'(u_log.r3_valid_q);
+  assign r3_seq = next_q - 1'b1;
+  assign r2_seq = r3_seq - SEQ_W'(u_log.r3_valid_q);
+  assign r1_seq = r2_seq - SEQ_W'(u_log.r2_valid_q);
+
+  assign i_marks = u_log.next_seq_q == next_q && u_log.base_q == base_q && u_log.mark_q == mark_q;
+  assign i_snap_mark = (!snap_open_q || (!replay_q && mark_q - base_q <= live))
+      && (log_enable_q || live == '0);
+  assign i_tap_stages = u_tap.s1_logged_q == exp1_valid_q
+      && u_tap.s2_valid_q == exp2_valid_q
+      && (!u_tap.s1_write_q || u_tap.s1_valid_q)
+      && (!u_tap.s1_logged_q || u_tap.s1_write_q)
+      && load_q == (u_tap.s1_valid_q && !u_tap.s1_write_q);
+  assign i_tap_old = !u_tap.s1_valid_q
+      || (32'(u_tap.s1_addr_q) < TcmWords && u_tap.s1_addr_q == exp1_q.addr
+      && u_tap.s1_seq_q == exp1_q.seq
+      && u_tap.s1_old == exp1_q.data && load_data_q == exp1_q.data);
+  assign i_tap_merged = !u_tap.s1_store || ref_q[TcmIdxW'(u_tap.s1_addr_q)] == u_tap.s1_merged;
+  assign i_append_seq = (!exp1_valid_q || exp1_q.seq == next_q - 1'b1)
+      && (!exp2_valid_q || exp2_q.seq == next_q - 1'b1 - SEQ_W'(exp1_valid_q))
+      && (!u_tap.s2_valid_q || u_tap.s2_entry_q == exp2_q)
+      && (!exp1_valid_q || (shadow_addr_q[exp1_q.seq[IndexW-1:0]] == exp1_q.addr
+      && shadow_data_q[exp1_q.seq[IndexW-1:0]] == exp1_q.data))
+      && (!exp2_valid_q || (shadow_addr_q[exp2_q.seq[IndexW-1:0]] == exp2_q.addr
+      && shadow_data_q[exp2_q.seq[IndexW-1:0]] == exp2_q.data));
+  assign i_replay_state = replay_q == (u_log.pending_q || u_log.busy_q)
+      && !(u_log.pending_q && u_log.busy_q)
+      && (!replay_q || (u_log.target_q == replay_target_q && next_q - replay_target_q <= live))
+      && (!u_log.pending_q || stages == '0)
+      && !u_log.ue_q && !u_log.ce_q;
+  assign i_replay_drained = !u_log.busy_q
+      || (!u_tap.s1_store && !u_tap.s2_valid_q && !exp1_valid_q && !exp2_valid_q);
+  assign i_replay_range = !u_log.busy_q || (u_log.top_q + stages == next_q
+      && u_log.top_q - u_log.target_q <= next_q - u_log.target_q);
+  // Issues are back to back, so the valid stages have no hole, and below the last issue they
+  // fill from the first stage.
+  assign i_replay_stages = (u_log.busy_q || stages == '0)
+      && !(u_log.r1_valid_q && !u_log.r2_valid_q && u_log.r3_valid_q)
+      && (u_log.top_q == u_log.target_q
+      || (!(u_log.r2_valid_q && !u_log.r1_valid_q) && !(u_log.r3_valid_q && !u_log.r2_valid_q)))
+      && (!(u_log.busy_q && replay_seen_q) || u_log.r3_valid_q
+      || (stages == '0 && u_log.top_q == u_log.target_q))
+      && (!u_log.pending_q || !replay_seen_q);
+  assign i_replay_data = (!u_log.r1_valid_q || (u_log.r1_seq_q == r1_seq
+      && u_log.ram_rdata[LOG_PAYLOAD_W-1:0] == entry[r1_seq[IndexW-1:0]]
+      && entry_seq[r1_seq[IndexW-1:0]] == r1_seq))
+      && (!u_log.r2_valid_q || (u_log.r2_seq_q == r2_seq
+      && u_log.r2_word_q[LOG_PAYLOAD_W-1:0] == entry[r2_seq[IndexW-1:0]]
+      && entry_seq[r2_seq[IndexW-1:0]] == r2_seq))
+      && (!u_log.r3_valid_q || (u_log.r3_seq_q == r3_seq
+      && u_log.r3_entry_q == entry[r3_seq[IndexW-1:0]]
+      && entry_seq[r3_seq[IndexW-1:0]] == r3_seq
+      && !u_log.r3_ue_q && !u_log.r3_ce_q));
+  // The replay waits at most two cycles for the tap to drain, then takes one cycle per issued
+  // entry and three for the pipeline.
+  logic [SEQ_W-1:0] drain_left;
+  logic [SEQ_W-1:0] replay_left;
+
+  assign drain_left = u_tap.s1_store ? SEQ_W'(2) : SEQ_W'(u_tap.s2_valid_q);
+  assign replay_left = u_log.top_q != u_log.target_q ? u_log.top_q - u_log.target_q + SEQ_W'(3)
+      : u_log.r1_valid_q ? SEQ_W'(3) : u_log.r2_valid_q ? SEQ_W'(2) : SEQ_W'(u_log.r3_valid_q);
+  assign i_replay_timer = (!u_log.pending_q || SEQ_W'(replay_timer_q) + drain_left <= SEQ_W'(2))
+      && (!u_log.busy_q || SEQ_W'(replay_timer_q) + replay_left <= SEQ_W'(Depth + 6));
+
+  always_comb begin
+    i_tcm_pending = 1'b1;
+    for (int unsigned w = 0; w < TcmWords; w++) begin
+      if (tcm_q[w] != ref_q[w] && !(u_tap.s1_store && TcmIdxW'(u_tap.s1_addr_q) == TcmIdxW'(w))) begin
+        i_tcm_pending = 1'b0;
+      end
+    end
+  end
+
   // PROPERTIES
 `ifdef FORMAL
+  // The induction cannot carry the check bits through the RAM, so the unbounded proof cuts the
+  // replay decoder's outputs and assumes that it returns the payload of its word without a
+  // flag. The codec proof shows that it does so for every word that the encoder produced, and
+  // every word that the replay reads was written by an append (i_entry_stored and
+  // i_replay_data).
+`ifdef FORMAL_CUT_DECODER
+  logic decoder_ideal;
+
+  assign decoder_ideal = u_log.r2_entry == u_log.r2_word_q[LOG_PAYLOAD_W-1:0]
+      && !u_log.r2_ce && !u_log.r2_ue;
+`endif
+
   logic p_live_bound;
   logic p_full_flag;
   logic p_high_water_flag;
@@ -333,6 +468,9 @@ module flm_formal_tcm_log
 
   always @(posedge clk_i) begin
     assume (env_ok);
+`ifdef FORMAL_CUT_DECODER
+    assume (decoder_ideal);
+`endif
     if (!init_q && rst_ni) begin
       assert (p_live_bound);
       assert (p_full_flag);
@@ -349,7 +487,22 @@ module flm_formal_tcm_log
       assert (p_replay_bound);
       assert (p_no_error);
       assert (p_tcm_match);
+      assert (i_marks);
+      assert (i_snap_mark);
+      assert (i_tap_stages);
+      assert (i_tap_old);
+      assert (i_tap_merged);
+      assert (i_tcm_pending);
+      assert (i_append_seq);
+      assert (i_replay_state);
+      assert (i_replay_drained);
+      assert (i_replay_range);
+      assert (i_replay_stages);
+      assert (i_replay_data);
+      assert (i_replay_timer);
+      assert (&i_entry_stored);
       cover (replay_done && replay_seen_q && log_seq == base_q);
+      cover (replay_done && replay_full_q);
       cover (log_full && seq_take == 1'b0 && tcm_req_i.valid && tcm_req_i.write);
     end
   end
@@ -358,45 +511,97 @@ module flm_formal_tcm_log
   endclocking
   default disable iff (!rst_ni); m_env :
   assume property (env_ok);
+
   a_live_bound :
-  assert property (next_q - base_q <= SEQ_W'(Depth));
+  assert property (live <= SEQ_W'(Depth));
+
   a_full_flag :
   assert property (log_full == (live >= SEQ_W'(Depth)));
+
   a_high_water_flag :
   assert property (log_high_water == (live >= SEQ_W'(Cfg.log_high_water)));
+
   a_no_take_full :
   assert property (seq_take |-> live < SEQ_W'(Depth) && !replay_wr_valid);
+
   a_next_seq :
   assert property (log_seq == next_q);
+
   a_mark :
-  assert property (log_snap_i |=> log_mark == $past(next_d));
+  assert property (log_snap_i |=> log_mark == mark_q);
+
   a_append_once :
-  assert property (seq_take |-> ##2 append_valid && append_entry.seq == $past(
-      log_seq, 2
-  ) && append_entry.addr == $past(
-      main_tcm_req.addr, 2
-  ) && append_entry.data == $past(
-      ref_old, 2
-  ));
+  assert property (seq_take |-> ##2 append_valid && append_entry == exp2_q);
+
   a_append_taken :
-  assert property (append_valid |-> $past(seq_take, 2));
+  assert property (append_valid |-> exp2_valid_q);
+
   a_load_data :
-  assert property (load |=> main_tcm_rsp.rvalid && main_tcm_rsp.rdata == $past(ref_old));
+  assert property (load |=> main_tcm_rsp.rvalid && main_tcm_rsp.rdata == load_data_q);
+
   a_replay_entry :
   assert property (replay_wr_valid |-> replay_q && next_q != replay_target_q
       && replay_wr_addr == shadow_addr_q[newest_idx] && replay_wr_data == shadow_data_q[newest_idx]);
+
   a_replay_per_cycle :
   assert property (replay_wr_valid && newest != replay_target_q |=> replay_wr_valid);
+
   a_replay_stops :
   assert property (replay_done |-> replay_q && next_q == replay_target_q);
+
   a_replay_done :
   assert property (replay_q && !replay_busy |-> replay_done);
+
   a_replay_bound :
   assert property (replay_req_i |-> ##[1:ReplayBound] replay_done);
+
   a_no_error :
   assert property (!log_ue && !log_ce);
+
   a_tcm_match :
   assert property (tap_idle |-> tcm_q == ref_q);
+
+  a_inv_marks :
+  assert property (i_marks);
+
+  a_inv_snap_mark :
+  assert property (i_snap_mark);
+
+  a_inv_tap_stages :
+  assert property (i_tap_stages);
+
+  a_inv_tap_old :
+  assert property (i_tap_old);
+
+  a_inv_tap_merged :
+  assert property (i_tap_merged);
+
+  a_inv_tcm_pending :
+  assert property (i_tcm_pending);
+
+  a_inv_append_seq :
+  assert property (i_append_seq);
+
+  a_inv_replay_state :
+  assert property (i_replay_state);
+
+  a_inv_replay_drained :
+  assert property (i_replay_drained);
+
+  a_inv_replay_range :
+  assert property (i_replay_range);
+
+  a_inv_replay_stages :
+  assert property (i_replay_stages);
+
+  a_inv_replay_data :
+  assert property (i_replay_data);
+
+  a_inv_replay_timer :
+  assert property (i_replay_timer);
+
+  a_inv_entry_stored :
+  assert property (&i_entry_stored);
 `endif
 
 endmodule

@@ -16,7 +16,7 @@ section() {
   sed -n "/^\[$1\]/,/^\[/p" "$here/$name.sby" | grep -v '^\[' | grep -v '^$'
 }
 
-kind=""
+kinds=()
 result=PASS
 for task in $(section tasks); do
   dir=$build/${name}_$task
@@ -29,8 +29,8 @@ for task in $(section tasks); do
   mode=$(sed -n "s/^$task: mode //p" "$here/$name.sby")
   depth=$(sed -n "s/^$task: depth //p" "$here/$name.sby")
   case $mode in
-    prove) kind=proved ;;
-    bmc) kind="bounded $depth" ;;
+    prove) kinds+=("$task: proved") ;;
+    bmc) kinds+=("$task: bounded $depth") ;;
   esac
 done
 
@@ -42,8 +42,9 @@ if ! "$verilator" --lint-only -Wall --assert --top-module "flm_formal_$name" \
   echo "formal/$name: Verilator build failed, see $build/${name}_verilator.log" >&2
 fi
 
-if [ "$result" = PASS ] && [ -n "$kind" ]; then
-  echo "formal/$name: PASS ($kind)"
+if [ "$result" = PASS ] && [ ${#kinds[@]} -gt 0 ]; then
+  summary=$(printf '%s, ' "${kinds[@]}")
+  echo "formal/$name: PASS (${summary%, })"
   exit 0
 fi
 echo "formal/$name: FAIL"

@@ -5,3 +5,4 @@ rtl/flm_can_guardians.sv
 dv/unit/can_guardian/tb_can_node.sv
 dv/unit/can_guardian/tb_can_guardian_ref.sv
 dv/unit/can_guardian/tb_can_guardian.sv
+dv/unit/can_guardian/flm_sva_can_guardian.sv

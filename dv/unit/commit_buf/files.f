@@ -8,3 +8,4 @@ rtl/flm_cb_read.sv
 rtl/flm_can_bridge.sv
 rtl/flm_commit_buf.sv
 dv/unit/commit_buf/tb_commit_buf.sv
+dv/unit/commit_buf/flm_sva_cb_write.sv

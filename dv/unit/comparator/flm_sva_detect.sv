@@ -34,9 +34,14 @@ module flm_sva_detect
   input logic [Cfg.can_channels-1:0] gd_disagree_i,
   input logic                        gd_repeat_i,
   input logic                        log_ue_i,
+  input logic                        log_ce_i,
   input logic                        rb_no_slot_i,
   input logic                        rb_repeat_i,
+  input logic                        slot_ce_i,
   input logic                        st_miss_i,
+  input logic                        st_miss_repeat_i,
+  input logic                        cb_ce_i,
+  input logic                        cb_ue_i,
   input logic                        rb_done_i,
   input logic                        ckpt_commit_i,
   input logic                        mode_done_i,
@@ -66,12 +71,41 @@ module flm_sva_detect
   logic [Latency-1:0] seen_dly_q;  // some divergence by one, two and three cycles ago
   logic               err_q;
 
-  assign differ = main_axi_req_i != chk_axi_req_i
-      || main_tcm_req_i != chk_tcm_req_i
-      || main_retire_i != chk_retire_i
-      || main_stat_i != chk_stat_i
-      || main_can_tx_i != chk_can_tx_i;
-  assign first = differ && !seen_q;
+  // A divergence on the bit that a self-test injects in that cycle cancels the injection.
+  // The self-test reports that as a miss, so it is left out here, and every other divergence
+  // must reach the pin.
+  localparam int unsigned VecW = $bits(retire_t);  // widest slice
+
+  logic [NUM_SLICES-1:0][VecW-1:0] main_vec;
+  logic [NUM_SLICES-1:0][VecW-1:0] chk_vec;
+  logic [NUM_SLICES-1:0][VecW-1:0] inject_vec;
+
+  always_comb begin
+    main_vec = '0;
+    main_vec[SLICE_AW] = VecW'({main_axi_req_i.aw, main_axi_req_i.aw_valid});
+    main_vec[SLICE_AR] = VecW'({main_axi_req_i.ar, main_axi_req_i.ar_valid});
+    main_vec[SLICE_W] = VecW'({main_axi_req_i.w, main_axi_req_i.w_valid});
+    main_vec[SLICE_READY] = VecW'({main_axi_req_i.b_ready, main_axi_req_i.r_ready});
+    main_vec[SLICE_TCM] = VecW'(main_tcm_req_i);
+    main_vec[SLICE_RETIRE] = VecW'(main_retire_i);
+    main_vec[SLICE_CAN] = VecW'(main_can_tx_i);
+    main_vec[SLICE_CKPT] = VecW'(main_stat_i);
+    chk_vec = '0;
+    chk_vec[SLICE_AW] = VecW'({chk_axi_req_i.aw, chk_axi_req_i.aw_valid});
+    chk_vec[SLICE_AR] = VecW'({chk_axi_req_i.ar, chk_axi_req_i.ar_valid});
+    chk_vec[SLICE_W] = VecW'({chk_axi_req_i.w, chk_axi_req_i.w_valid});
+    chk_vec[SLICE_READY] = VecW'({chk_axi_req_i.b_ready, chk_axi_req_i.r_ready});
+    chk_vec[SLICE_TCM] = VecW'(chk_tcm_req_i);
+    chk_vec[SLICE_RETIRE] = VecW'(chk_retire_i);
+    chk_vec[SLICE_CAN] = VecW'(chk_can_tx_i);
+    chk_vec[SLICE_CKPT] = VecW'(chk_stat_i);
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      inject_vec[s] = inject_valid_i[s] ? VecW'(1) << inject_bit_i[s] : '0;
+    end
+  end
+
+  assign differ = ((main_vec ^ chk_vec) & ~inject_vec) != '0;
+  assign first  = differ && !seen_q;
 
   always_ff @(posedge clk_i) begin
     err_q <= err_i;
@@ -106,7 +140,8 @@ module flm_sva_detect
 
   assign tied_off = cmp_enable_i == (mode_i != MODE_SPLIT)
       && !cmp_rearm_i && !mode_cmp_clear_i && gd_mask_i == '0 && gd_disagree_i == '0
-      && !gd_repeat_i && !log_ue_i && !rb_no_slot_i && !rb_repeat_i && !st_miss_i
+      && !gd_repeat_i && !log_ue_i && !log_ce_i && !rb_no_slot_i && !rb_repeat_i && !slot_ce_i
+      && !st_miss_i && !st_miss_repeat_i && !cb_ce_i && !cb_ue_i
       && !rb_done_i && !ckpt_commit_i && !mode_done_i;
 
   assign env_ok = (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK)
@@ -191,9 +226,14 @@ bind tb_comparator flm_sva_detect #(
   .gd_disagree_i   (gd_disagree),
   .gd_repeat_i     (gd_repeat),
   .log_ue_i        (log_ue),
+  .log_ce_i        (log_ce),
   .rb_no_slot_i    (rb_no_slot),
   .rb_repeat_i     (rb_repeat),
+  .slot_ce_i       (slot_ce),
   .st_miss_i       (st_miss),
+  .st_miss_repeat_i(st_miss_repeat),
+  .cb_ce_i         (cb_ce),
+  .cb_ue_i         (cb_ue),
   .rb_done_i       (rb_done),
   .ckpt_commit_i   (ckpt_commit),
   .mode_done_i     (mode_done),

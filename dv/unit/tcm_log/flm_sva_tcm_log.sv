@@ -13,7 +13,10 @@ module flm_sva_tcm_log
   // TAP
   input tcm_req_t                  main_tcm_req_i,
   input tcm_rsp_t                  main_tcm_rsp_i,
+  // Only the write enable and address of the TCM port are read.
+  // verilator lint_off UNUSEDSIGNAL
   input tcm_mem_req_t              tcm_mem_req_i,
+  // verilator lint_on UNUSEDSIGNAL
   input logic         [DATA_W-1:0] tcm_i         [TcmDepth],  // TCM model contents
   input logic                      log_enable_i,
   input logic                      tap_idle_i,
@@ -59,25 +62,25 @@ module flm_sva_tcm_log
   input log_entry_t              s2_entry_i,
 
   // LOG STATE
-  input logic       [     SEQ_W-1:0] state_next_i,
-  input logic       [     SEQ_W-1:0] state_base_i,
-  input logic       [     SEQ_W-1:0] state_mark_i,
-  input logic                        pending_i,
-  input logic                        busy_i,
-  input logic       [     SEQ_W-1:0] target_i,
-  input logic       [     SEQ_W-1:0] top_i,
-  input logic                        r1_valid_i,
-  input logic                        r2_valid_i,
-  input logic                        r3_valid_i,
-  input logic       [     SEQ_W-1:0] r1_seq_i,
-  input logic       [     SEQ_W-1:0] r2_seq_i,
-  input logic       [     SEQ_W-1:0] r3_seq_i,
-  input logic       [LOG_WORD_W-1:0] r2_word_i,
-  input log_entry_t                  r3_entry_i,
-  input logic                        r3_ue_i,
-  input logic                        r3_ce_i,
-  input logic                        ue_q_i,
-  input logic                        ce_q_i
+  input logic       [        SEQ_W-1:0] state_next_i,
+  input logic       [        SEQ_W-1:0] state_base_i,
+  input logic       [        SEQ_W-1:0] state_mark_i,
+  input logic                           pending_i,
+  input logic                           busy_i,
+  input logic       [        SEQ_W-1:0] target_i,
+  input logic       [        SEQ_W-1:0] top_i,
+  input logic                           r1_valid_i,
+  input logic                           r2_valid_i,
+  input logic                           r3_valid_i,
+  input logic       [        SEQ_W-1:0] r1_seq_i,
+  input logic       [        SEQ_W-1:0] r2_seq_i,
+  input logic       [        SEQ_W-1:0] r3_seq_i,
+  input logic       [LOG_PAYLOAD_W-1:0] r2_word_i,
+  input log_entry_t                     r3_entry_i,
+  input logic                           r3_ue_i,
+  input logic                           r3_ce_i,
+  input logic                           ue_q_i,
+  input logic                           ce_q_i
 );
 
   localparam int unsigned ReplayBound = Depth + 8;  // replay request to done, cycles
@@ -235,6 +238,8 @@ module flm_sva_tcm_log
   int unsigned tcm_diff_settled;  // differing doublewords other than a store in the tap
   logic tap_merged_ok;
   int unsigned entries_bad;  // live entries out of the tap that the RAM does not hold
+  logic ram_lost;  // a live entry differs from the word written to it
+  logic [LOG_WORD_W-1:0] ram_shadow[int unsigned];  // last word written to each RAM address
 
   function automatic log_entry_t expected_entry(input logic [SEQ_W-1:0] seq);
     return
@@ -246,6 +251,7 @@ module flm_sva_tcm_log
     int unsigned differ;
     int unsigned settled;
     int unsigned bad;
+    logic lost;
     logic [SEQ_W-1:0] seq;
     differ  = 0;
     settled = 0;
@@ -265,8 +271,14 @@ module flm_sva_tcm_log
         (ref_mem.exists(int'(s1_addr_i)) && ref_mem[int'(s1_addr_i)] == s1_merged_i);
 
     bad = 0;
+    lost = 1'b0;
     for (int unsigned offset = 0; offset < int'(live); offset++) begin
       seq = base_q + SEQ_W'(offset);
+      if (ram_shadow.exists(
+              int'(seq[IndexW-1:0])
+          ) && ram_mem_i[seq[IndexW-1:0]] != ram_shadow[int'(seq[IndexW-1:0])]) begin
+        lost = 1'b1;
+      end
       if (!(append_due1_q && append_exp1_q.seq == seq)
           && !(append_due2_q && append_exp2_q.seq == seq)
           && !(written_q[seq[IndexW-1:0]]
@@ -277,13 +289,29 @@ module flm_sva_tcm_log
       end
     end
     entries_bad = bad;
+    ram_lost = lost;
   end
+
+  // CODEC ROUND TRIP
+  // Every word written to the log RAM decodes to its own entry without a flag.
+  log_entry_t round_trip_entry;
+  logic round_trip_ce;
+  logic round_trip_ue;
+
+  flm_secded_dec #(
+    .DataW(LOG_PAYLOAD_W)
+  ) u_round_trip (
+    .data_i (ram_wdata_i[LOG_PAYLOAD_W-1:0]),
+    .check_i(ram_wdata_i[LOG_WORD_W-1:LOG_PAYLOAD_W]),
+    .data_o (round_trip_entry),
+    .ce_o   (round_trip_ce),
+    .ue_o   (round_trip_ue)
+  );
 
   // ENVIRONMENT
   // The properties hold while the testbench stays inside the environment of the proof, from
-  // reset on. The log RAM of the proof never loses data, so a word read back other than it
-  // was written, as an injected upset does, ends the window as well.
-  logic [LOG_WORD_W-1:0] ram_shadow[int unsigned];
+  // reset on. The log RAM of the proof never loses data, so a live word or a word read back
+  // that differs from what was written, as an injected upset does, ends the window as well.
   logic ram_check_q;
   logic [LOG_WORD_W-1:0] ram_expect_q;
   logic ram_ok;
@@ -301,7 +329,7 @@ module flm_sva_tcm_log
     end
   end
 
-  assign ram_ok = !ram_check_q || ram_rdata_i == ram_expect_q;
+  assign ram_ok = (!ram_check_q || ram_rdata_i == ram_expect_q) && !ram_lost;
 
   assign env_ok = ram_ok
       && (!ckpt_commit_i || (snap_open_q && !log_snap_i))
@@ -491,6 +519,10 @@ module flm_sva_tcm_log
   a_tcm_match :
   assert property (tap_idle_i |-> tcm_diff == 0);
 
+  a_codec_round_trip :
+  assert property (ram_en_i && ram_we_i |-> round_trip_entry == ram_wdata_i[LOG_PAYLOAD_W-1:0]
+      && !round_trip_ce && !round_trip_ue);
+
   a_inv_marks :
   assert property (i_marks);
 
@@ -593,7 +625,7 @@ bind tb_tcm_log flm_sva_tcm_log u_sva (
   .r1_seq_i         (u_log.r1_seq_q),
   .r2_seq_i         (u_log.r2_seq_q),
   .r3_seq_i         (u_log.r3_seq_q),
-  .r2_word_i        (u_log.r2_word_q),
+  .r2_word_i        (u_log.r2_word_q[LOG_PAYLOAD_W-1:0]),
   .r3_entry_i       (u_log.r3_entry_q),
   .r3_ue_i          (u_log.r3_ue_q),
   .r3_ce_i          (u_log.r3_ce_q),
