@@ -905,8 +905,9 @@ the rollback start has its response discarded, whenever it arrives, and neither 
 sees it. The buffer counts such reads per ID and discards that many responses of each ID,
 which the AXI4 ordering within one ID makes safe. The only exception is a side-effecting
 read, whose response fills its record. From the rollback start until the release no
-response is presented to either half. A B or R already presented to the main is withdrawn
-in cycle S. This is a deliberate exception to the AXI4 rule that a valid stays until it is
+response is presented to the main, and none to the checker from S+STAGGER. In the STAGGER
+cycles from S the checker still receives what the main was given in the STAGGER cycles
+before S, as its delay line gives. A B or R already presented to the main is withdrawn in cycle S. This is a deliberate exception to the AXI4 rule that a valid stays until it is
 accepted, taken because the halves are no longer trusted and are reset a few cycles
 later.
 

@@ -266,3 +266,63 @@ done faults below.
      - Stage FIFO read by the write index instead of the read index
      - ``a_w_order`` and ``a_w_stable`` fail, after the design's own
        ``a_staged_before_w``
+
+Self-test against stuck nets
+----------------------------
+
+The self-test exists to find latent faults in the compare paths, so we checked that it does.
+Each net below was tied to 0 in a copy of the RTL, and the comparator unit testbench ran a
+self-test-only case on the copy, with copies that always agree and an injection into every
+guardian state. The same was done on a copy of the design as it was before the self-test
+went through the guardian's disagreement register and the comparator's XOR gates. The copies
+and the runs are not part of ``make test``. The top-level test ``top/selftest_stuck_bit``
+builds its own copy with one comparator XOR tied to 0 and runs in ``make test``.
+
+.. list-table:: Stuck nets, self-test misses
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Net tied to 0
+     - Earlier design
+     - Current design
+   * - none
+     - 0 misses
+     - 0 misses
+   * - guardian compare (``differ``)
+     - 0 misses
+     - 2 misses (recoverable, then fatal)
+   * - guardian disagreement register
+     - 0 misses
+     - 2 misses
+   * - guardian arm gate
+     - 0 misses
+     - 1 miss
+   * - comparator CAN difference
+     - 0 misses
+     - 2 misses
+   * - comparator XOR (AW slice, bit 0)
+     - 0 misses
+     - 2 misses
+
+A stuck guardian compare also raises a false disagreement, which puts every channel into
+recovery. That is why the arm gate shows a single miss: the later checks of that channel
+use the compare register of a channel that is not Armed.
+
+Gate-level checks
+-----------------
+
+``make gl-sim`` and ``make gl-reset`` run outside CI on the netlist of ``make synth`` (or on
+the one named by ``GL_NETLIST``). ``gl-sim`` builds the top-level harness around the netlist,
+with the standard cells read from their Liberty files and the PDK's SRAM models, and runs
+``top/lockstep`` with all of its checks, the zlib CRC of every committed slot included.
+``gl-reset`` starts the netlist from X in Icarus with the PDK's cell models and
+``-gno-specify``, holds ``rst_ni`` low with the clock running, and checks that 80 control
+bits of the outputs are known from the third reset cycle to 2,000 cycles after the release:
+the half resets, ``err_o``, ``irq_o``, ``rst_req_o``, every TXD bit, every AXI4 valid and
+ready of the four AXI4 ports, the TCM request valids, ``pready`` and the valid and halt bits
+of the core control ports. A copy of the netlist with the reset pin of the ``err_o`` flop
+left open makes ``gl-reset`` fail, which shows that the check can fail.
+
+Both simulations are zero-delay and use no SDF, so they check neither timing nor glitches.
+Verilator is two-state, so only the Icarus run sees X. The inputs of ``gl-reset`` are idle,
+and payload fields are not checked. RTL assertions are not in a netlist.
