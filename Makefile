@@ -115,6 +115,28 @@ formal:
 	  | tee $(BUILD)/formal/results.txt; true
 	@test "$$(grep -c ': PASS' $(BUILD)/formal/results.txt)" -eq $(words $(FORMAL_PROOFS))
 
+# LAYOUT (outside CI)
+# The stock OpenROAD flow works in its own folder, and the checker reads the
+# final reports of that folder.
+PNR_WORK ?= $(abspath $(BUILD))/pnr
+PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/flm_top/base
+PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/flm_top/base
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+  WORK_HOME=$(PNR_WORK)
+
+.PHONY: pnr pnr-check pnr-clean
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FAIL (FLOW_HOME is not set)"; exit 1; }
+	$(PNR_FLOW) finish
+	$(PYTHON) syn/pnr/check_reports.py $(PNR_LOGS) $(PNR_REPORTS)
+
+pnr-check:
+	$(PYTHON) syn/pnr/check_reports.py $(PNR_LOGS) $(PNR_REPORTS)
+
+pnr-clean:
+	rm -rf $(PNR_WORK)
+
 # COVERAGE
 coverage:
 	TOP_TESTS="$(TOP_TESTS)" TOP_SEED=$(TOP_SEED) TOP_SLOT0='$(TOP_SLOT0)' TOP_SLOT1='$(TOP_SLOT1)' \

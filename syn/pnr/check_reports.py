@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+
+import argparse
+import json
+import os
+import re
+import sys
+
+SLACK = re.compile(r"^slack (\S+) (setup|hold) wns (-?[0-9.]+) tns (-?[0-9.]+)$")
+UNROUTED_NET = re.compile(r"^unrouted net \S+$")
+UNROUTED_COUNT = re.compile(r"^unrouted nets ([0-9]+)$")
+
+
+class CheckError(Exception):
+    pass
+
+
+def read_metrics(path, keys):
+    if not os.path.isfile(path):
+        raise CheckError(f"missing report {path}")
+    with open(path) as handle:
+        try:
+            metrics = json.load(handle)
+        except json.JSONDecodeError as error:
+            raise CheckError(f"cannot parse {path}: {error}")
+    values = {}
+    for key in keys:
+        if key not in metrics:
+            raise CheckError(f"{path}: no {key}")
+        value = metrics[key]
+        if not isinstance(value, (int, float)) or isinstance(value, bool):
+            raise CheckError(f"{path}: {key} is not a number ({value!r})")
+        values[key] = value
+    return values
+
+
+def read_corners(path):
+    if not os.path.isfile(path):
+        raise CheckError(f"missing report {path}")
+    slack = {}
+    unrouted = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            match = SLACK.match(line)
+            if match:
+                corner, check, wns, tns = match.groups()
+                slack[(corner, check)] = (float(wns), float(tns))
+                continue
+            match = UNROUTED_COUNT.match(line)
+            if match:
+                unrouted = int(match.group(1))
+                continue
+            if UNROUTED_NET.match(line):
+                continue
+            raise CheckError(f"{path}:{number}: cannot parse '{line}'")
+    for corner, check in (("slow", "setup"), ("fast", "hold")):
+        if (corner, check) not in slack:
+            raise CheckError(f"{path}: no {check} slack at the {corner} corner")
+    if unrouted is None:
+        raise CheckError(f"{path}: no unrouted net count")
+    return slack, unrouted
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the final layout reports of make pnr.")
+    parser.add_argument("logs", help="flow log folder (logs/<platform>/<design>/<variant>)")
+    parser.add_argument("reports", help="flow report folder (reports/<platform>/<design>/<variant>)")
+    args = parser.parse_args()
+
+    try:
+        final = read_metrics(
+            os.path.join(args.logs, "6_report.json"),
+            [
+                "finish__design__instance__count",
+                "finish__design__instance__area",
+                "finish__design__instance__count__macros",
+            ],
+        )
+        route = read_metrics(
+            os.path.join(args.logs, "5_2_route.json"), ["detailedroute__route__drc_errors"]
+        )
+        slack, unrouted = read_corners(os.path.join(args.reports, "6_corners.rpt"))
+    except CheckError as error:
+        print(f"pnr: FAIL ({error})")
+        return 1
+
+    setup_wns, setup_tns = slack[("slow", "setup")]
+    hold_wns, _ = slack[("fast", "hold")]
+    drc = int(route["detailedroute__route__drc_errors"])
+
+    failures = []
+    if setup_wns < 0:
+        failures.append("setup slack at the slow corner")
+    if hold_wns < 0:
+        failures.append("hold slack at the fast corner")
+    if drc != 0:
+        failures.append("router DRC violations")
+    if unrouted != 0:
+        failures.append("unrouted nets")
+
+    print(
+        "pnr: cells {} area {:.0f} um2 macros {} setup WNS {:.3f} ns TNS {:.3f} ns (slow) "
+        "hold WNS {:.3f} ns (fast) DRC {} unrouted {}".format(
+            int(final["finish__design__instance__count"]),
+            final["finish__design__instance__area"],
+            int(final["finish__design__instance__count__macros"]),
+            setup_wns,
+            setup_tns,
+            hold_wns,
+            drc,
+            unrouted,
+        )
+    )
+    if failures:
+        print("pnr: FAIL ({})".format(", ".join(failures)))
+        return 1
+    print("pnr: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

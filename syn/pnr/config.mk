@@ -1,0 +1,59 @@
+FLM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+FLM_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export DESIGN_NAME = flm_top
+export DESIGN_NICKNAME = flm_top
+export PLATFORM = ihp-sg13g2
+
+# SOURCES
+# The file lists are the ones make synth reads, with the RAM wrappers mapped
+# to the SRAM macros.
+export VERILOG_FILES = $(addprefix $(FLM_ROOT)/,$(shell cat $(FLM_ROOT)/rtl/flm_top.f $(FLM_ROOT)/rtl/flm_macros.f))
+export VERILOG_DEFINES = -D SYNTHESIS -D FLM_SRAM_MACROS
+export SDC_FILE = $(FLM_ROOT)/syn/flm_top.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# The speed script of abc leaves about 40,000 buffers in chains, which the
+# floorplan repair does not take out. They are removed before placement, and
+# the placement repair buffers the netlist again from real wire lengths.
+export REMOVE_ABC_BUFFERS = 1
+
+# SRAM MACROS
+FLM_MACROS = \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x8_c3_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_256x16_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach macro,$(FLM_MACROS),$(FLM_SRAM)/lef/$(macro).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(FLM_MACROS),$(FLM_SRAM)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(FLM_MACROS),$(FLM_SRAM)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(FLM_MACROS),$(FLM_SRAM)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS = $(foreach macro,$(FLM_MACROS),$(FLM_SRAM)/gds/$(macro).gds)
+
+export CORNERS = slow fast
+
+# FLOORPLAN
+# The utilization is taken from the synthesized area, which still holds the
+# buffers of abc, so the placed design fills less of the core than this.
+# The core ring sits in the margin, so the core keeps 20 um from the die edge.
+export CORE_UTILIZATION = 70
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 20
+export MACRO_PLACE_HALO = 25 25
+export PDN_TCL = $(FLM_ROOT)/syn/pnr/pdn.tcl
+export IO_CONSTRAINTS = $(FLM_ROOT)/syn/pnr/io.tcl
+
+# PLACEMENT AND TIMING REPAIR
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 0.2
+export PRE_GLOBAL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/global_route.tcl
+
+export NUM_CORES := $(shell nproc)
+
+export POST_FINAL_REPORT_TCL = $(FLM_ROOT)/syn/pnr/final_corners.tcl
