@@ -41,7 +41,11 @@ notes are `doc/verification.rst`.
   side-effecting read records and 4 KiB page ordering.
 - Four CAN guardians with their own bit timing up to 1 Mbit/s, an active error flag and
   delimiter, and a CAN register window that feeds both controller copies two cycles apart.
-- Latent-fault self-test of every comparator slice and guardian at each checkpoint.
+- Latent-fault self-test of every comparator slice and guardian at each checkpoint, through
+  the same XOR gates and disagreement registers that report a real divergence. In rollback
+  mode a miss rolls back, and a second miss of the same bit is fatal.
+- SECDED over every held write beat, checked before the write's AW leaves, so a write with an
+  uncorrectable beat never reaches the bus.
 - APB4 registers behind a write key and lock, with interrupts and saturating counters. The C
   header is `include/flm_regs.h`.
 
@@ -66,10 +70,13 @@ make lint test elab formal mutants coverage
 | `coverage` | line and branch coverage of the RTL from the unit and top-level tests |
 | `model` | the Rumur protocol models in `dv/model/` (not part of CI) |
 | `synth` | Yosys synthesis to SG13G2 cells and SRAM macros, with static timing at both corners |
+| `pnr` | the stock OpenROAD flow at full size, then `syn/pnr/check_reports.py` on its reports (not part of CI) |
+| `gl-sim`, `gl-reset` | `top/lockstep` on the synthesized netlist, and the netlist from X in Icarus (not part of CI) |
+| `top-seeds` | a few top-level tests at seeds 2 to 5 (not part of CI) |
 
 `make test SEED=n` changes the seed of every unit test. A single unit testbench runs with
-`make unit-<name>`. Tests listed in `dv/known_failures.txt` still run and are reported as
-`KNOWN-FAIL` without failing the target.
+`make unit-<name>`. Tests listed in `dv/known_failures.txt` (there are none at 1.0) still
+run and are reported as `KNOWN-FAIL` without failing the target.
 
 The top-level tests run at seed 1 in CI. The seed also sets the random initial state of the
 design. `make top-seeds` runs a few of them at further seeds outside CI (`TOP_SEEDS`, by
@@ -80,7 +87,30 @@ sg13g2_sram macros. Simulation and lint use the behavioral model inside each wra
 programs in `dv/tests/cases/` are built and run on Spike by the test target, and their commit
 logs drive the two core-half models of the top-level harness.
 
+## Release 1.0
+
+Release 1.0 has every feature of the first scope: the lockstep shell and comparator, the TCM
+write tap and undo log, the checkpoint controller with its two slots, the rollback engine, the
+output commit buffer with the CAN register window, the four CAN guardians, fault collection,
+the mode controller, the latent-fault self-test and the APB4 registers. The ID register reads
+0x464C4D10, which carries the release number 1.0 in its low byte (`FLM_ID_MAJOR` and
+`FLM_ID_MINOR` in the C header). Against the earlier state of the block it adds:
+
+- a self-test that goes through the comparator's XOR gates and the guardian's disagreement
+  register, so a stuck compare net or flop is found,
+- a recoverable self-test miss in rollback mode, with the missed bit repeated at the next
+  checkpoint,
+- SECDED on the held write beats, with the new fatal cause CAUSE_CB_UE (code 10),
+- the CAN window target of a write decided at its AW acceptance,
+- interrupt status bits and `irq_o` set in the cycle after fault collection sees an event,
+- a layout flow (`make pnr`) and gate-level checks (`make gl-sim gl-reset`).
+
+No data corruption or hang is known. The layout does not close timing yet (see the known
+issues), so the block has not passed layout sign-off.
+
 ## Measured results
+
+All figures below come from runs of the 1.0 RTL unless the row says otherwise.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -89,49 +119,80 @@ logs drive the two core-half models of the top-level harness.
 | Guardian transmit delay | exactly 2 clocks | 2 clocks on every bit | `make test` (unit/can_guardian) |
 | Guardian error flag after a disagreement | first bit boundary after it | next bit start, offset 0, at 1 Mbit/s, 500 kbit/s and 125 kbit/s | `make test` (top/can_1m, top/can_500k, top/can_125k) |
 | Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % | `make test` (top/stall) |
-| Cells and area, full size | | 42,454 cells with 10 SRAM macros, 1.72 mm2 | `make synth` |
+| Cells and area, full size, after synthesis | | 48,885 cells with 10 SRAM macros, 1.86 mm2 | `make synth` |
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.275 ns (ports) | `make synth` |
 | Hold, fast corner, before layout | no negative slack | -0.351 ns at SRAM macro and TCM port inputs | `make synth` |
+| Layout, full size (RTL before 1.0, see below) | every net routed, no DRC, no negative slack | not finished: 28,652 router violations after the second detailed-route pass, setup WNS -1.74 ns at the slow corner after global route, hold WNS +0.128 ns | `make pnr` |
+| Gate-level top-level test | passes | `top/lockstep` passes on the synthesized netlist (6,060 retired, 273 commits, 482 device writes), the same counts as RTL | `make gl-sim` |
+| Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
+
+The layout runs were made at full size on the RTL of two earlier commits (43,863 cells at
+floorplan, 10 macros), before the self-test and held beat changes of 1.0, which add about
+5,000 cells. `syn/pnr/config.mk` lists the macros of the 1.0 RTL.
 
 ## Verification gates
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 36 passed, 0 failed (6 unit testbenches, 30 top-level tests, seed 1) | `make test` |
-| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log and commit buffer write side bounded at depth 14 | `make formal` |
-| Mutants | 30 rows, 29 killed, 1 survived and waived with its reason | `make mutants` |
-| Coverage with exclusions | line 97.7 %, branch 97.0 % (target 90 %), one RTL cover point missed | `make coverage` |
+| Unit and top-level tests | 46 passed, 0 failed (6 unit testbenches, 40 top-level tests, seed 1) | `make test` |
+| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side bounded at depth 18 at two writes and four beats | `make formal` |
+| Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
+| Mutants | 35 rows, 35 killed, none waived | `make mutants` |
+| Coverage with exclusions | line 98.1 %, branch 97.1 % (target 90 %), one RTL cover point missed | `make coverage` |
 | Lint and elaboration | clean, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
 and leave out continuous assignments. `dv/coverage_exclusions.txt` lists each exclusion with
 its reason. The one missed cover point is a read and write of the same address in the
-one-read-one-write RAM, which no test produced.
+one-read-one-write RAM, which no test produced. `doc/verification.rst` describes the proofs, the bound properties, the self-test
+runs against stuck nets and the gate-level checks.
+
+Mutant M031 (the reset value of the self-test's fail flag), which was waived as equivalent by
+inspection, left the table because the 1.0 self-test no longer has that flag. M018 left it
+because its line in the commit buffer is gone.
 
 ## Known issues
 
-- Hold fails before layout by up to 0.351 ns at the SRAM macro inputs and the TCM request
-  ports, because the macros' hold requirement is met only by the layout flow's hold repair.
-  `make pnr` has not been built or run, and no gate-level simulation has been run.
+- The layout does not close. Two full-size runs of `make pnr` reached detailed routing and
+  neither finished in the time we gave them. After global route the slow corner misses setup
+  by 1.74 ns (the better run), and the second detailed-route pass left 28,652 violations.
+  The failing paths are the commit buffer's pointer state to the AXI4 readies and B of
+  `main_axi_rsp_o` (about 45 logic levels), the combinational APB read data, the
+  combinational `axi_rsp_i` to `axi_req_o` ready path, `chk_can_tx_i` to `can_txd_o` within
+  its 2.5 ns, and APB to `irq_o`. Part of the miss comes from the clock tree's insertion delay
+  of 1.6 to 2.0 ns, which the port budgets of the SDC do not model. No routed netlist exists,
+  so the gate-level checks ran on the synthesized netlist only.
+- The global route uses a workaround for a crash of OpenROAD's 3D maze router (GRT-0183) in
+  `syn/pnr/global_route.tcl`.
 - The TCM read data passes through the tap's forward mux to `main_tcm_rsp_o` without a
-  register, with 0.275 ns of setup slack under an assumed 8.0 ns TCM clock-to-output.
+  register. It has 0.275 ns of setup slack before layout under an assumed 8.0 ns TCM
+  clock-to-output, and 0.00 to -0.06 ns after the clock tree in the two layout runs.
 - At a rollback start a B or R response already shown to the main half is withdrawn before
   its handshake, a deliberate exception to the AXI4 stable-valid rule toward the halves, which
   are reset a few cycles later.
-- A real divergence on exactly the bit that the self-test injects in that cycle is reported
-  as a self-test miss and is fatal, also in rollback mode, because it cannot be told from a
-  stuck compare gate.
-- The formal proofs of the undo log and the commit buffer write side are bounded at depth 14.
-  Their concurrent SVA copies are compiled by Verilator but not run.
-- `top/split_programs_to_lockstep` fails. The release of a lockstep entry from split mode does
-  not raise IRQ_RB_DONE, which the interrupt status table of the specification requires. The
-  rest of the entry (main-only checkpoint, wait for bus idle, restore of both halves from the
-  main's slot) behaves as specified.
-- `top/quiesce_slow_reads` fails. The half resets of a rollback are asserted in S+9, one cycle
-  later than the rollback sequence of the specification gives (S+8). The forced quiesce itself,
-  the discard of late read responses and the budget are met.
-- The Rumur models were written alongside the RTL of the memory path, not ahead of it.
-- Mutant M031 (the reset value of the self-test's fail flag) survives and is waived as
-  equivalent by inspection, without an eqy proof.
-- The RTL holds about 7,400 lines, against the 15,000 to 20,000 lines the requirements give
+- The AW fields of a held write (address, length, burst, ID and the rest) wait in flops
+  outside the compare and without a code for up to a whole interval, so an upset there becomes
+  a write to a wrong address that nothing detects. A checked beat also waits unprotected in
+  the staging registers until the bus takes it.
+- No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
+  that latent fault is not covered.
+- A guardian self-test miss cannot be made from the ports, so it is tested in
+  `dv/unit/comparator` and `dv/unit/can_guardian` only, and `top/selftest_miss_rollback`
+  leaves out the CAN slice.
+- The commit buffer write-side proof is bounded (depth 18 at two writes and four beats), and
+  the undo log's induction cuts the SECDED decoder. The decoder's round trip is proved for the
+  zero payload and every one-bit payload, and the extension to every payload is an argument
+  of linearity written in the verification notes, not machine-checked.
+- The bound SVA copies check only while a unit test stays inside its proof's environment, and
+  the detection latency in rollback mode is proved but not checked in simulation.
+- The alignment assertions of the lockstep shell and the synchronizer take `$past(rst_ni, 2)`
+  as their antecedent, so a reset that spans exactly one clock edge would fire them on a
+  correct design. No test makes such a reset.
+- A write that clears CNT_CORRECTED while corrections wait to be added has no direct test.
+- The specification gives no bound on how long a committed write takes to leave, so
+  `top/lockstep` waits up to 500 cycles of its own choosing for the last commit's writes.
+- The top-level tests run at seed 1 in CI. `make top-seeds` ran four of them at seeds 2 to 5.
+- The Rumur models were written alongside the RTL of the memory path, not ahead of it, and
+  the interval model has no event for an uncorrectable held beat.
+- The RTL holds about 8,000 lines, against the 15,000 to 20,000 lines the requirements give
   as a guide.
