@@ -1,6 +1,27 @@
 Verification notes
 ==================
 
+Runs of release 1.0
+-------------------
+
+We ran the following on the 1.0 RTL, on an 8-core machine:
+
+- ``make lint test elab formal mutants coverage``, the CI command, in a clean clone. All six
+  targets passed: 46 tests (6 unit testbenches and 40 top-level tests at seed 1), 4 proofs,
+  35 mutants killed of 35, line coverage 98.1 % and branch coverage 97.1 %. The targets took
+  190 s, 138 s, 341 s and 236 s for test, formal, mutants and coverage.
+- ``make top-seeds``: ``top/lockstep``, ``top/faults_rollback``, ``top/rollback_full`` and
+  ``top/can_window`` at seeds 2 to 5, 16 runs, all passed.
+- ``make model``: both Rumur models, no error found.
+- ``make synth``: 48,885 cells and 10 macros, setup met at the slow corner with ideal
+  clocks, hold -0.351 ns at the fast corner before layout.
+- ``make gl-sim gl-reset`` on that synthesized netlist: both passed.
+
+We did not finish ``make pnr``. Two full-size runs were made on the RTL of two commits
+before 1.0. Both reached detailed routing, and neither finished in the time we gave it. No
+routed netlist exists, so the gate-level checks have not run on one. The README lists the
+failing paths of those runs.
+
 Protocol models
 ---------------
 
