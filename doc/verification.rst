@@ -18,7 +18,8 @@ We ran the following on the 1.0 RTL, on an 8-core machine:
 - ``make gl-sim gl-reset`` on that synthesized netlist: both passed.
 
 We did not finish ``make pnr``. Two full-size runs were made on the RTL of two commits
-before 1.0. Both reached detailed routing, and neither finished in the time we gave it. No
+before 1.0. Both reached detailed routing, and neither finished in the time we gave it. The
+better one still had 4 router violations after 45 passes. No
 routed netlist exists, so the gate-level checks have not run on one. The README lists the
 failing paths of those runs.
 

@@ -122,7 +122,7 @@ All figures below come from runs of the 1.0 RTL unless the row says otherwise.
 | Cells and area, full size, after synthesis | | 48,885 cells with 10 SRAM macros, 1.86 mm2 | `make synth` |
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.275 ns (ports) | `make synth` |
 | Hold, fast corner, before layout | no negative slack | -0.351 ns at SRAM macro and TCM port inputs | `make synth` |
-| Layout, full size (RTL before 1.0, see below) | every net routed, no DRC, no negative slack | not finished: 28,652 router violations after the second detailed-route pass, setup WNS -1.74 ns at the slow corner after global route, hold WNS +0.128 ns | `make pnr` |
+| Layout, full size (RTL before 1.0, see below) | every net routed, no DRC, no negative slack | not finished: the better run's detailed route was still at 4 violations after 45 passes, setup WNS -1.74 ns at the slow corner after global route, hold WNS +0.128 ns | `make pnr` |
 | Gate-level top-level test | passes | `top/lockstep` passes on the synthesized netlist (6,060 retired, 273 commits, 482 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
@@ -155,7 +155,8 @@ because its line in the commit buffer is gone.
 
 - The layout does not close. Two full-size runs of `make pnr` reached detailed routing and
   neither finished in the time we gave them. After global route the slow corner misses setup
-  by 1.74 ns (the better run), and the second detailed-route pass left 28,652 violations.
+  by 1.74 ns (the better run), and that run's detailed route still had 4 violations after 45
+  passes, down from 53,666 after the first.
   The failing paths are the commit buffer's pointer state to the AXI4 readies and B of
   `main_axi_rsp_o` (about 45 logic levels), the combinational APB read data, the
   combinational `axi_rsp_i` to `axi_req_o` ready path, `chk_can_tx_i` to `can_txd_o` within
