@@ -586,6 +586,45 @@ This is the timing requirement of the TCM port on the integrating system. The ch
 TX also reaches ``can_txd_o`` through one gate, with at most 2.5 ns inside the block, so
 that the transmit delay at the pin stays exactly 2 clocks.
 
+The safety, APB, core control and shell outputs below come from flops. Where a port is
+gated, the gate is a 2:1 choice whose select is itself a flop. The cycle numbers in the
+sections named in the table already include these registers.
+
+.. list-table:: Registered outputs
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Driven by
+   * - ``err_o``, ``rst_req_o``
+     - The pin register and the fatal latch of fault collection. Nothing lies between the
+       stage-2 compare flags and the pin register except the event OR (see `Error pin`_).
+   * - ``irq_o``
+     - A register loaded from IRQ_STATUS and IRQ_ENABLE of the cycle before (see
+       `Reset request and interrupt`_).
+   * - ``apb_rsp_o``
+     - ``prdata`` and ``pslverr`` registered in the setup phase, ``pready`` from a flop (see
+       `Registers`_).
+   * - ``main_ctrl_o``
+     - ``halt`` from one register loaded with the next halt decision, so it keeps its cycle.
+       ``snap_req`` and ``ckpt_ready`` from the checkpoint controller's registers. The
+       restore stream from an output register (see `Restore stream`_).
+   * - ``main_irq_o``
+     - The synchronizer's second flop, forced to 0 by the registered read record mask.
+   * - ``main_can_ctl_o``
+     - ``reset`` from the mode controller's register, which is 1 in reset. ``restart`` from
+       each guardian's register.
+   * - ``main_rst_no``, ``chk_rst_no``, ``main_can_rx_o``
+     - The half reset registers and the RXD synchronizer.
+   * - ``chk_ctrl_o``, ``chk_irq_o``, ``chk_can_rx_o``, ``chk_can_ctl_o``, ``chk_can_reg_o``
+     - The last stage of the STAGGER delay line.
+   * - ``chk_axi_rsp_o``, ``chk_tcm_rsp_o``
+     - The last stage of the delay line in lockstep. In split mode the checker's own
+       responses, chosen by a registered split flag of the mode controller. ``rvalid`` in
+       split mode is a register and ``ready`` a constant 1.
+   * - ``chk_axi_req_o``, ``chk_tcm_mem_req_o``
+     - The checker's requests, passed through only while the registered split flag is 1.
+
 Reset
 -----
 
@@ -596,12 +635,14 @@ While ``rst_ni`` is 0 every output has its reset value and no port accepts a tra
 block leaves reset at the second rising edge of ``clk_i`` at which ``rst_ni`` is 1. We call
 the cycle after that edge R0, the first cycle out of reset. Then:
 
-- ``apb_rsp_o.pready`` is 1 from R0 and 0 before (see `Registers`_). An APB access whose
-  access phase falls before R0 gets wait states and completes in R0 or later. An access
-  whose setup phase is in R0 completes normally.
+- ``apb_rsp_o.pready`` is 0 before R0+1 and 1 from R0+1 (see `Registers`_). The response
+  of an access is decided in the cycle before it completes, and R0 is the first cycle in
+  which the block can decide it. An APB access whose access phase falls in R0 or earlier
+  therefore gets wait states and completes in R0+1. An access whose setup phase is in R0
+  completes with no wait state in R0+1.
 - ``main_rst_no`` rises in R0+1 and ``chk_rst_no`` exactly STAGGER cycles later. ``halt``
   is 0 when each half leaves reset, so both halves fetch from their reset vector.
-- ``main_can_ctl_o.reset`` falls in R0, and ``chk_can_ctl_o.reset`` STAGGER cycles later.
+- ``main_can_ctl_o.reset`` falls in R0+1, and ``chk_can_ctl_o.reset`` STAGGER cycles later.
 - The main's AXI4 and TCM ports accept requests from R0, so the first request of the main
   half after its reset is accepted at once.
 - The system AXI4 master and the TCM macro ports are idle until the main half issues
@@ -655,8 +696,10 @@ requests go only to the comparator.
 
 In split mode the checker's AXI4 port is wired straight through, without a register, to
 ``chk_axi_req_o`` and ``chk_axi_rsp_i``, and its TCM port to ``chk_tcm_mem_req_o`` and
-``chk_tcm_mem_rsp_i``.
-Its core control, interrupts and CAN signals are still the main's, delayed by STAGGER.
+``chk_tcm_mem_rsp_i``. The routing follows the effective mode of the same cycle, taken from
+a register of the mode controller. ``chk_tcm_rsp_o.ready`` is 1 in split mode, and
+``rvalid`` is 1 in the cycle after a checker load is presented to its macro. Its core
+control, interrupts and CAN signals are still the main's, delayed by STAGGER.
 
 The halves must be deterministic: given the same inputs in the same cycles, a checker half
 drives the same outputs as the main half, STAGGER cycles later, in every field, whether
@@ -674,11 +717,15 @@ not fetch and accepts a restore stream. A core that leaves reset with ``halt`` =
 from its reset vector. A halted core still completes a checkpoint stream that it has
 started.
 
+``halt`` is driven from one register, which is loaded with the halt decision of the next
+cycle. The register adds no cycle, so ``halt`` rises and falls in the cycles given under
+`Rollback`_, `Fault classes`_ and `Modes`_.
+
 Snapshot boundary
 ~~~~~~~~~~~~~~~~~
 
-``snap_req`` is raised by the block and stays 1 up to and including the cycle of the
-main's ``snap_ack``. It is 0 in the cycle after. At its next instruction boundary the core
+``snap_req`` is raised by the block from a register and stays 1 up to and including the
+cycle of the main's ``snap_ack``. It is 0 in the cycle after. At its next instruction boundary the core
 pulses ``snap_ack`` for one cycle. At the boundary:
 
 - every request of an older instruction has been accepted in full, every W beat included,
@@ -708,7 +755,8 @@ Checkpoint stream
 The stream is a valid/ready stream of N = 96 words from the core (``ckpt_valid``,
 ``ckpt_data``, ``ckpt_last``) with ``ckpt_ready`` from the block. Words go in order 0 to
 N-1, and ``ckpt_last`` is 1 on word N-1 only. The first word may be presented from the
-cycle after ``snap_ack``. ``ckpt_ready`` may be 0 in any cycle. A core must hold a
+cycle after ``snap_ack``. ``ckpt_ready`` comes from a register and may be 0 in any cycle.
+It never depends on ``ckpt_valid`` of the same cycle. A core must hold a
 presented word until it is accepted. The block reads the stream from the main only and
 compares the checker's stream in the checkpoint slice. If the checkpoint is abandoned by a
 rollback, the half is reset and its stream ends there.
@@ -723,6 +771,12 @@ and ``restore_ready`` are both 1. A new stream replaces the earlier one, whether
 partial or complete. After ``restore_last`` the state is complete, and the core restarts
 from the last complete stream at the release. The checker receives the same stream STAGGER
 cycles later and its ``restore_ready`` is compared.
+
+``restore_valid``, ``restore_data`` and ``restore_last`` come from an output register. A
+word is loaded into it when the register is empty or its word is taken in the same cycle,
+so a core that holds ``restore_ready`` at 1 takes one word per cycle. A word leaves the slot
+store one cycle before it is presented. The register is emptied when the rollback stops on
+a fatal fault, so ``restore_valid`` can fall without a handshake only then.
 
 TCM port
 ~~~~~~~~
@@ -749,7 +803,8 @@ Retire trace and interrupts
 
 ``retire_t`` has one ``valid`` per retired instruction and is only compared. The interrupt
 lines are levels. ``main_irq_o`` follows ``irq_i`` through the two-flop synchronizer, two
-cycles late, and is forced to 0 while the side-effecting read record masks interrupts
+cycles late, and is forced to 0 while the registered mask of the side-effecting read record
+is set
 (see `Side-effecting reads`_). ``chk_irq_o`` is ``main_irq_o`` delayed by STAGGER, so the
 checker never sees an interrupt that the main did not see.
 
@@ -1336,7 +1391,8 @@ for a mismatch) inverts ``err_o`` in E+1 and starts a pattern there:
 
 Every new event, an escalation included, inverts the pin in its own E+1 and restarts the
 pattern there, so each event shows an edge at its exact latency. Two events in one cycle
-make one edge, with the pattern of the more severe. The recoverable pattern ends once the
+make one edge, with the pattern of the more severe. ``err_o`` is the pin register itself,
+so the latency stays exactly D+3. The recoverable pattern ends once the
 rollback has released the main and at least 16 cycles have passed since the last pattern
 start. It then stops at its next inversion that takes ``err_o`` to 0, or at once if
 ``err_o`` is already 0, and ``err_o`` stays 0.
@@ -1346,10 +1402,11 @@ Reset request and interrupt
 
 ``rst_req_o`` is 1 from E+1 of the first fatal event until ``rst_ni``.
 
-``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE, from a register. An event in cycle E
-sets its IRQ_STATUS bit so that APB reads it as 1 from E+1, and ``irq_o`` is 1 from E+1
-when the bit is enabled. A W1C write or an IRQ_ENABLE write in cycle C takes effect on
-``irq_o`` in C+1.
+``irq_o`` is a register loaded every cycle with the OR of IRQ_STATUS AND IRQ_ENABLE, so it
+follows the two registers one cycle late. An event in cycle E sets its IRQ_STATUS bit in
+E+1, where a read whose setup phase is in E+1 or later returns it as 1, and ``irq_o`` is 1
+from E+2 when the bit is enabled. A W1C write or an IRQ_ENABLE write whose access phase is
+in cycle C changes the registers in C+1 and ``irq_o`` in C+2.
 
 .. list-table:: Interrupt status bits
    :header-rows: 1
@@ -1817,9 +1874,19 @@ is under way.
 Registers
 ---------
 
-The registers are on APB4 with zero wait states. Every access completes in its first access
-cycle. ``prdata`` and ``pslverr`` are combinational in the access phase and 0 outside it.
-While the block is in reset ``pready``, ``prdata`` and ``pslverr`` are 0. ``pstrb`` selects
+The registers are on APB4 with zero wait states. Out of reset every access completes in its
+first access cycle. The response comes from registers. ``prdata`` and ``pslverr`` are
+decided in the setup phase (``psel`` = 1, ``penable`` = 0) and shown in the access phase,
+and they are 0 in every other cycle. ``pready`` comes from a flop. While the block is in
+reset ``pready``, ``prdata`` and ``pslverr`` are 0, and in R0 ``pready`` is still 0 (see
+`Reset of the block`_). An access phase with ``pready`` at 0 decides the response again,
+and the access completes in the next cycle.
+
+A read returns the register as it was in its setup phase. A value that changes in the setup
+cycle or later (a counter increment, an IRQ_STATUS event, STATUS or FAULT_CAUSE) is
+returned by the next read. A write still takes effect at the end of its access phase, and
+the refusal that ``pslverr`` shows is exactly the one applied, because the state it depends
+on (KEY, the lock and the offset) only changes at the end of an access phase. ``pstrb`` selects
 the bytes written, and a KEY or MODE write is decoded from the data after masking with
 ``pstrb``. ``pprot`` is ignored. ``pslverr`` is 1, and a write has no effect, for an
 unmapped offset, for a write to a read-only register, for a configuration write while
@@ -1965,12 +2032,21 @@ IRQ_LOCKED_WR.
      - 0
      - Committed checkpoints.
 
-Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. Any write clears a counter. A
-hardware increment in the same cycle as the write is applied after the clear, so the
-counter then reads 1. CNT_CORRECTED counts every correction once, but it rises by at most
-one per cycle. Corrections that come in the same cycle (a log entry, a slot check and a
-held beat) are added in consecutive cycles, and none is lost. Increments that still wait
-when a write clears CNT_CORRECTED are added after the clear. An IRQ_STATUS bit whose event
+Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. A counter counts events by the
+cycle in which fault collection sees them: E of a mismatch or fatal fault, S of a rollback,
+the commit cycle, the cycle of a torn slot report and the cycle of each correction. An
+event of cycle t is added at the end of t+1 at the earliest.
+
+Any write clears a counter. A write whose access phase is in cycle C sets the counter to
+the number of its events in cycles C and later. Every event of cycle C-1 or earlier is
+removed, even when it has not been added yet. An event of cycle C is added after the clear,
+so a single event in C makes the counter read 1 from C+2.
+
+CNT_CORRECTED counts every correction once, but it rises by at most one per cycle.
+Corrections that come in the same cycle (a log entry, a slot check and a held beat) are
+added in consecutive cycles, and none is lost. A clear in cycle C discards the corrections
+that still wait to be added, because they are from C-1 or earlier. The corrections of cycle
+C itself are kept and added from C+1, one per cycle. An IRQ_STATUS bit whose event
 comes in the cycle of a W1C write that clears it stays set. STATUS, SLOTn_SEQ and the slot
 valid bits change at the slot check after reset, one cycle after every ``snap_ack`` (the
 target's valid bit clears), at every commit and at every slot check of a rollback. The
