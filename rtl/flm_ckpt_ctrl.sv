@@ -28,6 +28,7 @@ module flm_ckpt_ctrl
   output logic       snap_req_o,
   output logic       ckpt_ready_o,
   output logic       ckpt_hold_o,
+  output logic       ckpt_hold_next_o, // ckpt_hold_o of the next cycle
 
   // LOG, SELF-TEST AND ROLLBACK
   input  logic [SEQ_W-1:0] log_mark_i,
@@ -138,6 +139,9 @@ module flm_ckpt_ctrl
   // CHECKPOINT STATE
   logic selftest_q;
   logic hold_q;
+  logic hold_d;
+  logic snap_req_q;
+  logic ckpt_ready_q;
   logic slot_q;
   logic [CKPT_SEQ_W-1:0] seq_q;
   logic [CKPT_SEQ_W-1:0] next_seq_q;
@@ -212,11 +216,22 @@ module flm_ckpt_ctrl
     end
   end
 
+  always_comb begin
+    hold_d = hold_q;
+    if (start) begin
+      hold_d = mode_start && mode_ckpt_hold_i;
+    end else if (!mode_ckpt_hold_i && state_q inside {CkptIdle, CkptSettle, CkptInit}) begin
+      hold_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= CkptInit;
       selftest_q <= 1'b0;
       hold_q <= 1'b0;
+      snap_req_q <= 1'b0;
+      ckpt_ready_q <= 1'b0;
       slot_q <= 1'b0;
       seq_q <= '0;
       count_q <= '0;
@@ -227,17 +242,17 @@ module flm_ckpt_ctrl
       word_addr_q <= '0;
     end else begin
       state_q <= state_d;
+      snap_req_q <= state_d == CkptSnap;
+      ckpt_ready_q <= state_d == CkptStream;
+      hold_q <= hold_d;
       st_start_q <= snap_done && selftest_q && !abort;
 
       // Start
       if (start) begin
         selftest_q <= lockstep && !(mode_start && mode_ckpt_main_only_i);
-        hold_q <= mode_start && mode_ckpt_hold_i;
         slot_q <= !newest_slot_o;
         seq_q <= next_seq_q;
         st_passed_q <= 1'b0;
-      end else if (!mode_ckpt_hold_i && state_q inside {CkptIdle, CkptSettle, CkptInit}) begin
-        hold_q <= 1'b0;
       end
 
       if (st_done_i && st_pass_i) begin
@@ -372,9 +387,10 @@ module flm_ckpt_ctrl
   end
 
   // OUTPUTS
-  assign snap_req_o = state_q == CkptSnap;
-  assign ckpt_ready_o = state_q == CkptStream;
+  assign snap_req_o = snap_req_q;
+  assign ckpt_ready_o = ckpt_ready_q;
   assign ckpt_hold_o = hold_q;
+  assign ckpt_hold_next_o = hold_d;
   assign st_start_o = st_start_q;
   assign st_commit_o = state_q == CkptCommit && selftest_q;
   assign ckpt_busy_o = state_q != CkptIdle;
@@ -393,6 +409,8 @@ module flm_ckpt_ctrl
   endclocking
   default disable iff (!rst_ni); a_commit_one_cycle :
   assert property (ckpt_commit_o |=> !ckpt_commit_o);
+  a_request_registers :
+  assert property (snap_req_o == (state_q == CkptSnap) && ckpt_ready_o == (state_q == CkptStream));
   a_commit_writes_header1 :
   assert property (ckpt_commit_o |-> wr_en_o && wr_addr_o == SLOT_AW'(SLOT_HDR1_ADDR));
   a_header1_only_at_commit :

@@ -31,10 +31,12 @@ module flm_fault
   input  logic                               entry_done_i,
   input  logic                               ckpt_commit_i,
   input  logic                               mode_done_i,
+  input  logic                               cnt_corrected_clear_i,
   output logic                               mismatch_o,
-  output logic                               fatal_seen_o,       // fatal fault seen this cycle
+  output logic                               fatal_seen_o,           // fatal fault seen this cycle
   output logic                               rb_start_o,
   output logic                               fatal_o,
+  output logic                               fatal_next_o,           // fatal_o of the next cycle
   output flm_cause_e                         cause_o,
   output logic                               rst_req_o,
   output logic                               err_o,
@@ -187,9 +189,10 @@ module flm_fault
     end
   end
 
-  assign fatal_o   = fatal_q;
-  assign rst_req_o = fatal_q;
-  assign cause_o   = cause_q;
+  assign fatal_o      = fatal_q;
+  assign fatal_next_o = fatal_q || fatal_event;
+  assign rst_req_o    = fatal_q;
+  assign cause_o      = cause_q;
 
   // ERROR PIN
   // Every event inverts the pin in the next cycle and restarts the pattern there, so the
@@ -258,15 +261,15 @@ module flm_fault
   // Log, slot and beat corrections can arrive in one cycle, while the counter takes one
   // increment per cycle, so the others wait in a backlog. Only the replay and the beat release
   // correct more than once in a row, so the backlog grows by at most the 128 beats of the beat
-  // RAM.
+  // RAM. A counter clear drops the backlog, which holds only corrections of earlier cycles.
   localparam int unsigned BacklogW = 8;
   localparam int unsigned TotalW = BacklogW + 1;
 
   logic [BacklogW-1:0] corrected_pending_q;
   logic [  TotalW-1:0] corrected_total;
 
-  assign corrected_total = TotalW'(corrected_pending_q) + TotalW'(log_ce_i) + TotalW'(slot_ce_i) +
-      TotalW'(cb_ce_i);
+  assign corrected_total = (cnt_corrected_clear_i ? '0 : TotalW'(corrected_pending_q)) +
+      TotalW'(log_ce_i) + TotalW'(slot_ce_i) + TotalW'(cb_ce_i);
 
   always_comb begin
     irq_d = '0;
@@ -365,6 +368,9 @@ module flm_fault
 
   a_backlog_kept :
   assert property (corrected_total <= TotalW'(1 << BacklogW));
+
+  a_clear_drops_backlog :
+  assert property (cnt_corrected_clear_i |=> corrected_pending_q <= BacklogW'(2));
 `endif
 
 endmodule

@@ -6,12 +6,12 @@ module flm_lockstep_shell
   parameter type      axi_req_t = flm_pkg::axi_req_t,
   parameter type      axi_rsp_t = flm_pkg::axi_rsp_t
 ) (
-  input logic      clk_i,
-  input logic      rst_ni,
-  input flm_mode_e mode_i,
-  input logic      half_rst_req_i,
-  input logic      fatal_i,
-  input logic      irq_mask_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic split_i,         // registered, the effective mode is split
+  input logic half_rst_req_i,
+  input logic fatal_i,
+  input logic irq_mask_i,
 
   // HALF RESETS
   output logic main_rst_no,
@@ -81,15 +81,15 @@ module flm_lockstep_shell
 
   logic lockstep;
 
-  assign lockstep = mode_i != MODE_SPLIT;
+  assign lockstep = !split_i;
 
   // MAIN INTERRUPTS AND CAN CONTROL
   // Interrupts are masked ahead of the delay line, so the checker sees exactly the masked
   // value the main saw.
   assign main_irq_o = irq_mask_i ? '0 : irq_sync_i;
 
-  // The controller copies are held in reset together with the block.
-  assign main_can_ctl_o.reset = mode_can_reset_i | {CAN_CH{!rst_ni}};
+  // The mode controller's reset register is 1 while the block is in reset.
+  assign main_can_ctl_o.reset = mode_can_reset_i;
   assign main_can_ctl_o.restart = gd_restart_i;
 
   // INPUT DELAY LINE
@@ -227,6 +227,20 @@ module flm_lockstep_shell
 
   initial assert (Stagger >= 1);
 
+  // Edges since the last reset, up to Stagger. A reset that spans one edge, or that falls
+  // between two edges, clears it as well, so the delay-line checks below wait for Stagger
+  // edges with rst_ni high.
+  localparam int unsigned AgeW = $clog2(Stagger + 1);
+  logic [AgeW-1:0] reset_age_q;
+  logic settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_age_q <= '0;
+    else if (reset_age_q != AgeW'(Stagger)) reset_age_q <= reset_age_q + 1'b1;
+  end
+
+  assign settled = reset_age_q == AgeW'(Stagger);
+
   // Port groups of each half
   typedef struct packed {
     core_ctrl_t               ctrl;
@@ -260,13 +274,13 @@ module flm_lockstep_shell
   };
 
   a_ctrl_aligned :
-  assert property ($past(rst_ni, Stagger) |-> chk_sideband == $past(main_sideband, Stagger));
+  assert property (settled |-> chk_sideband == $past(main_sideband, Stagger));
 
   a_lockstep_rsp_aligned :
-  assert property ($past(rst_ni, Stagger) && lockstep |-> chk_rsp == $past(main_rsp, Stagger));
+  assert property (settled && lockstep |-> chk_rsp == $past(main_rsp, Stagger));
 
   a_output_aligned :
-  assert property ($past(rst_ni, Stagger) |-> main_dly_outputs == $past(main_outputs, Stagger));
+  assert property (settled |-> main_dly_outputs == $past(main_outputs, Stagger));
 
   a_checker_port_idle_in_lockstep :
   assert property (lockstep |-> chk_axi_req_o == '0 && chk_tcm_mem_req_o == '0);

@@ -16,6 +16,7 @@ module flm_mode_ctrl
   input  logic                               restore_done_i,
   input  logic        [Cfg.can_channels-1:0] gd_bus_idle_i,
   output flm_mode_e                          mode_o,
+  output logic                               split_o,                // mode_o is MODE_SPLIT
   output logic                               mode_pending_o,
   output logic                               mode_done_o,
   output logic                               mode_ckpt_req_o,
@@ -52,7 +53,8 @@ module flm_mode_ctrl
   logic clear_d;
   logic clear_q;
   logic can_reset_d;
-  logic can_reset_q;
+  logic can_reset_q;  // 1 in reset, so the controller copies leave reset with the block
+  logic split_q;
 
   assign request_valid = cfg_i.mode_req_pulse &&
                          cfg_i.mode_req inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT};
@@ -136,7 +138,8 @@ module flm_mode_ctrl
       done_q <= 1'b0;
       restore_req_q <= 1'b0;
       clear_q <= 1'b0;
-      can_reset_q <= 1'b0;
+      can_reset_q <= 1'b1;
+      split_q <= 1'b0;
     end else begin
       state_q <= state_d;
       mode_q <= mode_d;
@@ -144,6 +147,7 @@ module flm_mode_ctrl
       restore_req_q <= restore_req_d;
       clear_q <= clear_d;
       can_reset_q <= can_reset_d;
+      split_q <= mode_d == MODE_SPLIT;
       if (state_q == MC_IDLE && request_valid && !fatal_i) target_q <= cfg_i.mode_req;
       if (state_q != MC_BUS_IDLE) wait_q <= '0;
       else if (wait_q != '1) wait_q <= wait_q + 32'd1;
@@ -152,6 +156,7 @@ module flm_mode_ctrl
 
   // OUTPUTS
   assign mode_o = mode_q;
+  assign split_o = split_q;
   assign mode_pending_o = state_q != MC_IDLE;
   assign mode_done_o = done_q;
   assign mode_ckpt_req_o = state_q == MC_CKPT;
@@ -172,6 +177,9 @@ module flm_mode_ctrl
 
   a_mode_legal :
   assert property (mode_q inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT});
+
+  a_split_flag :
+  assert property (split_o == (mode_q == MODE_SPLIT));
 
   a_mode_changes_when_held :
   assert property ($changed(mode_q) |-> $past(mode_ckpt_hold_o) && $past(!rb_active_i));

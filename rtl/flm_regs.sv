@@ -13,7 +13,8 @@ module flm_regs
   output flm_regcfg_t  cfg_o,
   input  flm_regstat_t stat_i,
   output logic         irq_o,
-  output logic         reg_locked_wr_o
+  output logic         reg_locked_wr_o,
+  output logic         cnt_corrected_clear_o
 );
 
   localparam int unsigned CountW = 16;
@@ -37,13 +38,18 @@ module flm_regs
   end
 
   // APB DECODE
+  // The response of an access is decided in the cycle before it completes: the setup phase,
+  // or an access phase that waits because the block has just left reset.
+  logic                  pready_q;
+  logic                  decide;
   logic                  access;
   logic                  write;
   logic [APB_ADDR_W-1:0] addr;
   logic [APB_DATA_W-1:0] wdata_masked;
   logic [APB_DATA_W-1:0] strobe_mask;
 
-  assign access = apb_req_i.psel & apb_req_i.penable;
+  assign access = apb_req_i.psel & apb_req_i.penable & pready_q;
+  assign decide = apb_req_i.psel & !(apb_req_i.penable & pready_q);
   assign write  = access & apb_req_i.pwrite;
   assign addr   = apb_req_i.paddr;
 
@@ -77,6 +83,9 @@ module flm_regs
   logic        [NumCounters-1:0][    CountW-1:0] count_q;
   logic                                          irq_q;
   logic                                          locked_wr_q;
+  logic        [ APB_DATA_W-1:0]                 prdata_q;
+  logic                                          pslverr_q;
+  logic                                          refused_q;
 
   // READ MUX AND ERROR DECODE
   logic                                          mapped;
@@ -205,11 +214,28 @@ module flm_regs
   assign config_refused = config_reg && (!open_q || locked_q);
   assign error = !mapped || (apb_req_i.pwrite && (read_only || config_refused || key_refused ||
                                                    mode_invalid));
-  assign write_ok = write && !error;
 
-  assign apb_rsp_o.pready = rst_ni;
-  assign apb_rsp_o.prdata = (rst_ni && access && !apb_req_i.pwrite && mapped) ? rdata : '0;
-  assign apb_rsp_o.pslverr = rst_ni && access && error;
+  // REGISTERED RESPONSE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+      refused_q <= 1'b0;
+    end else begin
+      pready_q  <= 1'b1;
+      prdata_q  <= (decide && !apb_req_i.pwrite && mapped) ? rdata : '0;
+      pslverr_q <= decide && error;
+      refused_q <= decide && mapped && (config_refused || key_refused);
+    end
+  end
+
+  // The decision of the setup phase is the one applied, so PSLVERR and the write never differ.
+  assign write_ok = write && !pslverr_q;
+
+  assign apb_rsp_o.pready = pready_q;
+  assign apb_rsp_o.prdata = prdata_q;
+  assign apb_rsp_o.pslverr = pslverr_q;
 
   // KEY AND LOCK
   logic key_write;
@@ -314,7 +340,7 @@ module flm_regs
   logic [NUM_IRQ-1:0] irq_enable_d;
   logic               locked_wr;
 
-  assign locked_wr = write && (config_refused || key_refused) && mapped;
+  assign locked_wr = write && refused_q;
 
   always_comb begin
     irq_event = stat_i.irq_event;
@@ -335,7 +361,7 @@ module flm_regs
     end else begin
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
-      irq_q <= |(irq_status_d & irq_enable_d);
+      irq_q <= |(irq_status_q & irq_enable_q);
       locked_wr_q <= locked_wr;
     end
   end
@@ -344,7 +370,8 @@ module flm_regs
   assign reg_locked_wr_o = locked_wr_q;
 
   // EVENT COUNTERS
-  // A clear and an increment in the same cycle leave the counter at 1.
+  // An increment arrives one cycle after its event, so the increment of the clear's own
+  // cycle belongs to an older event and is dropped with the count.
   logic [NumCounters-1:0] count_inc;
   logic [NumCounters-1:0] count_clear;
 
@@ -365,12 +392,14 @@ module flm_regs
       if (!rst_ni) begin
         count_q[i] <= '0;
       end else if (count_clear[i]) begin
-        count_q[i] <= CountW'(count_inc[i]);
+        count_q[i] <= '0;
       end else if (count_inc[i] && count_q[i] != '1) begin
         count_q[i] <= count_q[i] + 1'b1;
       end
     end
   end
+
+  assign cnt_corrected_clear_o = count_clear[CNT_CORRECTED];
 
   // CONFIGURATION OUTPUT
   always_comb begin
@@ -397,8 +426,12 @@ module flm_regs
   default disable iff (!rst_ni);
 
   // APB protocol
-  a_pready_high :
-  assert property (apb_rsp_o.pready);
+  a_pready_stays :
+  assert property (apb_rsp_o.pready |=> apb_rsp_o.pready);
+  a_response_in_access :
+  assert property (!access |-> apb_rsp_o.prdata == '0 || $past(decide));
+  a_refusal_unchanged :
+  assert property (access |-> apb_rsp_o.pslverr == error);
   a_penable_needs_psel :
   assert property (apb_req_i.penable |-> apb_req_i.psel);
   a_setup_then_access :
@@ -415,8 +448,8 @@ module flm_regs
   assert property (locked_q |=> locked_q);
   a_refused_config_kept :
   assert property (write && config_refused |=> $stable(cfg_o.ckpt_timer) && $stable(cfg_o.ftti));
-  a_irq_matches_status :
-  assert property (irq_o == |(irq_status_q & irq_enable_q));
+  a_irq_follows_status :
+  assert property (irq_o == |$past(irq_status_q & irq_enable_q));
   a_event_sets_status :
   assert property (irq_event[IRQ_FATAL] |=> irq_status_q[IRQ_FATAL]);
 
@@ -425,6 +458,8 @@ module flm_regs
     assert property (count_q[i] == '1 && !count_clear[i] |=> count_q[i] == '1);
     a_count_step :
     assert property (!count_clear[i] |=> count_q[i] - $past(count_q[i]) <= 1);
+    a_count_cleared :
+    assert property (count_clear[i] |=> count_q[i] == '0);
   end
 `endif
 

@@ -21,6 +21,7 @@ module flm_rollback
   input  logic tap_idle_i,
   output logic half_rst_req_o,
   output logic rb_halt_o,
+  output logic rb_halt_next_o,  // rb_halt_o of the next cycle
   output logic cmp_rearm_o,
   output logic rb_active_o,
 
@@ -101,6 +102,7 @@ module flm_rollback
   } scan_state_e;
 
   rb_phase_e phase_q;
+  rb_phase_e phase_d;
   reset_phase_e reset_q;
   replay_state_e replay_q;
   scan_state_e scan_q;
@@ -122,6 +124,11 @@ module flm_rollback
   logic first_check_q;
   logic [NumSlots-1:0] torn_q;
   logic rearm_q;
+  logic restore_offer;
+  logic restore_free;
+  logic restore_valid_q;
+  logic restore_last_q;
+  logic [DATA_W-1:0] restore_data_q;
 
   // CANDIDATE CHOICE
   logic [NumSlots-1:0] agree;
@@ -174,50 +181,89 @@ module flm_rollback
 
   assign replay_issue = phase_q == RbRun && replay_q == ReplayPending && reset_q != ResetWait &&
       tap_idle_i;
-  assign scan_issue = phase_q == RbRun && scan_q == ScanPending && !store_busy_i;
+  // A new scan waits until the last word of the stream before it has left the output
+  // register, so that word is never presented while its successor's slot is being checked.
+  assign scan_issue = phase_q == RbRun && scan_q == ScanPending && !store_busy_i &&
+      !(restore_valid_q && restore_last_q);
   assign restore_end = restore_valid_o && restore_ready_i && restore_last_o;
   assign reset_end = reset_q == ResetOn && count_q >= CountW'(ResetHold) && tap_idle_i;
   assign release_now = phase_q == RbRun && reset_q == ResetOff && replay_q == ReplayDone &&
       scan_q == ScanGood && restored_q;
 
   // PHASE
+  always_comb begin
+    phase_d = phase_q;
+    unique case (phase_q)
+      RbIdle: begin
+        if (start_rb) begin
+          phase_d = repeat_hit ? RbStop : RbHeader;
+        end else if (start_restore) begin
+          phase_d = RbHeader;
+        end
+      end
+      RbHeader: begin
+        if (hdr_choose) begin
+          phase_d = agree == '0 ? RbStop : RbRun;
+        end
+      end
+      RbRun: begin
+        if (scan_check && !target_good && !fall_back) begin
+          phase_d = RbStop;
+        end else if (release_now) begin
+          phase_d = RbIdle;
+        end
+      end
+      RbStop:  ;
+      default: phase_d = RbIdle;
+    endcase
+    if (stop) begin
+      phase_d = RbStop;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= RbIdle;
       restore_only_q <= 1'b0;
       hdr_sent_q <= 1'b0;
     end else begin
-      unique case (phase_q)
-        RbIdle: begin
-          if (start_rb) begin
-            phase_q <= repeat_hit ? RbStop : RbHeader;
-            restore_only_q <= 1'b0;
-          end else if (start_restore) begin
-            phase_q <= RbHeader;
-            restore_only_q <= 1'b1;
-          end
-          hdr_sent_q <= 1'b0;
-        end
-        RbHeader: begin
-          if (!hdr_sent_q && !store_busy_i) begin
-            hdr_sent_q <= 1'b1;
-          end
-          if (hdr_choose) begin
-            phase_q <= agree == '0 ? RbStop : RbRun;
-          end
-        end
-        RbRun: begin
-          if (scan_check && !target_good && !fall_back) begin
-            phase_q <= RbStop;
-          end else if (release_now) begin
-            phase_q <= RbIdle;
-          end
-        end
-        RbStop:  ;
-        default: phase_q <= RbIdle;
-      endcase
-      if (stop) begin
-        phase_q <= RbStop;
+      phase_q <= phase_d;
+      if (start_rb) begin
+        restore_only_q <= 1'b0;
+      end else if (start_restore) begin
+        restore_only_q <= 1'b1;
+      end
+      if (phase_q == RbIdle) begin
+        hdr_sent_q <= 1'b0;
+      end else if (phase_q == RbHeader && !hdr_sent_q && !store_busy_i) begin
+        hdr_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  // RESTORE OUTPUT REGISTER
+  // Slot words pass one register on their way to the core port. The register is emptied
+  // when the rollback leaves RbRun, which happens with a word in it only on a fatal stop.
+  // The last word waits for the slot verdict, so a slot that fails with no fallback never
+  // completes a restore. After a fallback the failed stream is finished and then replaced by
+  // the other slot's stream, because a restore stream has no start marker.
+  assign restore_offer = phase_q == RbRun && stream_valid_i &&
+      (!stream_last_i || scan_q != ScanBusy);
+  assign restore_free = !restore_valid_q || restore_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_valid_q <= 1'b0;
+      restore_last_q  <= 1'b0;
+      restore_data_q  <= '0;
+    end else if (phase_d != RbRun) begin
+      restore_valid_q <= 1'b0;
+      restore_last_q  <= 1'b0;
+    end else if (restore_free) begin
+      restore_valid_q <= restore_offer;
+      if (restore_offer) begin
+        restore_last_q <= stream_last_i;
+        restore_data_q <= stream_data_i;
       end
     end
   end
@@ -360,6 +406,7 @@ module flm_rollback
   // OUTPUTS
   assign rb_active_o = phase_q != RbIdle;
   assign rb_halt_o = phase_q != RbIdle;
+  assign rb_halt_next_o = phase_d != RbIdle;
   assign half_rst_req_o = phase_q == RbStop ||
       (phase_q inside {RbHeader, RbRun} && reset_q == ResetOn);
   assign cmp_rearm_o = rearm_q;
@@ -369,14 +416,10 @@ module flm_rollback
   assign scan_req_o = scan_issue;
   assign scan_slot_o = target_q;
   assign scan_stream_o = 1'b1;
-  // The last word waits for the slot verdict, so a slot that fails with no fallback never
-  // completes a restore. After a fallback the failed stream is finished and then replaced by
-  // the other slot's stream, because a restore stream has no start marker.
-  assign restore_valid_o = phase_q == RbRun && stream_valid_i &&
-      (!stream_last_i || scan_q != ScanBusy);
-  assign restore_data_o = stream_data_i;
-  assign restore_last_o = stream_last_i;
-  assign stream_ready_o = restore_valid_o && restore_ready_i;
+  assign restore_valid_o = restore_valid_q;
+  assign restore_data_o = restore_data_q;
+  assign restore_last_o = restore_last_q;
+  assign stream_ready_o = restore_offer && restore_free;
   assign rb_done_o = rb_done_q;
   assign rb_restored_seq_o = restored_seq_q;
   assign restore_done_o = restore_done_q;
@@ -397,7 +440,7 @@ module flm_rollback
   a_no_start_while_active :
   assert property (rb_start_i |-> phase_q == RbIdle || phase_q == RbStop);
   a_restore_stable :
-  assert property (restore_valid_o && !restore_ready_i && phase_q == RbRun |=>
+  assert property (restore_valid_o && !restore_ready_i && phase_d == RbRun |=>
       restore_valid_o && $stable(
       restore_data_o
   ) && $stable(

@@ -30,9 +30,18 @@ module flm_sync #(
   endclocking
   default disable iff (!rst_ni);
 
+  // Edges since the last reset, up to two. A reset that spans one edge, or that falls
+  // between two edges, clears it as well.
+  logic [1:0] reset_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_age_q <= '0;
+    else if (reset_age_q != 2'd2) reset_age_q <= reset_age_q + 1'b1;
+  end
+
   // Two-cycle latency
   a_two_stage :
-  assert property ($past(rst_ni, 2) |-> q_o == $past(d_i, 2));
+  assert property (reset_age_q == 2'd2 |-> q_o == $past(d_i, 2));
 `endif
 
 endmodule

@@ -108,7 +108,9 @@ module flm_top
   flm_regcfg_t cfg;
   flm_regstat_t stat;
   flm_mode_e mode;
+  logic split;
   logic reg_locked_wr;
+  logic cnt_corrected_clear;
 
   axi_req_t main_dly_axi_req;
   tcm_req_t main_dly_tcm_req;
@@ -132,6 +134,7 @@ module flm_top
   logic fatal_seen;
   logic rb_start;
   logic fatal;
+  logic fatal_next;
   flm_cause_e cause;
 
   logic mode_pending;
@@ -175,6 +178,7 @@ module flm_top
   logic snap_req;
   logic ckpt_ready;
   logic ckpt_hold;
+  logic ckpt_hold_next;
   logic ckpt_commit;
   logic [CKPT_SEQ_W-1:0] ckpt_commit_seq;
   logic ckpt_abort;
@@ -207,6 +211,8 @@ module flm_top
 
   logic half_rst_req;
   logic rb_halt;
+  logic rb_halt_next;
+  logic halt_q;
   logic rb_active;
   logic rb_done;
   logic [CKPT_SEQ_W-1:0] rb_restored_seq;
@@ -246,14 +252,15 @@ module flm_top
     .apb_req_t(apb_req_t),
     .apb_rsp_t(apb_rsp_t)
   ) u_regs (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .apb_req_i      (apb_req_i),
-    .apb_rsp_o      (apb_rsp_o),
-    .cfg_o          (cfg),
-    .stat_i         (stat),
-    .irq_o          (irq_o),
-    .reg_locked_wr_o(reg_locked_wr)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .apb_req_i            (apb_req_i),
+    .apb_rsp_o            (apb_rsp_o),
+    .cfg_o                (cfg),
+    .stat_i               (stat),
+    .irq_o                (irq_o),
+    .reg_locked_wr_o      (reg_locked_wr),
+    .cnt_corrected_clear_o(cnt_corrected_clear)
   );
 
   always_comb begin
@@ -276,10 +283,20 @@ module flm_top
     stat.cnt_commit = cnt_commit;
   end
 
+  // CORE CONTROL
+  // The halt register takes the decision of the next cycle, so halt keeps its cycle.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_q <= 1'b0;
+    end else begin
+      halt_q <= ckpt_hold_next | rb_halt_next | fatal_next;
+    end
+  end
+
   // LOCKSTEP SHELL
   always_comb begin
     main_ctrl = '0;
-    main_ctrl.halt = ckpt_hold | rb_halt | fatal;
+    main_ctrl.halt = halt_q;
     main_ctrl.snap_req = snap_req;
     main_ctrl.ckpt_ready = ckpt_ready;
     main_ctrl.restore_valid = restore_valid;
@@ -299,7 +316,7 @@ module flm_top
   ) u_shell (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
-    .mode_i            (mode),
+    .split_i           (split),
     .half_rst_req_i    (half_rst_req),
     .fatal_i           (fatal),
     .irq_mask_i        (irq_mask),
@@ -402,43 +419,45 @@ module flm_top
   flm_fault #(
     .Cfg(Cfg)
   ) u_fault (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .mode_i           (mode),
-    .cfg_i            (cfg),
-    .cmp_flag_masked_i(cmp_flag_masked),
-    .gd_disagree_i    (gd_disagree),
-    .gd_repeat_i      (gd_repeat),
-    .log_ue_i         (log_ue),
-    .log_ce_i         (log_ce),
-    .rb_no_slot_i     (rb_no_slot),
-    .rb_repeat_i      (rb_repeat),
-    .slot_ce_i        (slot_ce),
-    .slot_torn_i      (ckpt_slot_torn | rb_slot_torn),
-    .st_miss_i        (st_miss),
-    .st_miss_repeat_i (st_miss_repeat),
-    .cb_ce_i          (cb_ce),
-    .cb_ue_i          (cb_ue),
-    .cb_bus_err_i     (cb_bus_err),
-    .reg_locked_wr_i  (reg_locked_wr),
-    .cmp_rearm_i      (cmp_rearm),
-    .rb_done_i        (rb_done),
-    .entry_done_i     (restore_done),
-    .ckpt_commit_i    (ckpt_commit),
-    .mode_done_i      (mode_done),
-    .mismatch_o       (mismatch),
-    .fatal_seen_o     (fatal_seen),
-    .rb_start_o       (rb_start),
-    .fatal_o          (fatal),
-    .cause_o          (cause),
-    .rst_req_o        (rst_req_o),
-    .err_o            (err_o),
-    .irq_event_o      (irq_event),
-    .cnt_mismatch_o   (cnt_mismatch),
-    .cnt_rollback_o   (cnt_rollback),
-    .cnt_torn_o       (cnt_torn),
-    .cnt_corrected_o  (cnt_corrected),
-    .cnt_commit_o     (cnt_commit)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .mode_i               (mode),
+    .cfg_i                (cfg),
+    .cmp_flag_masked_i    (cmp_flag_masked),
+    .gd_disagree_i        (gd_disagree),
+    .gd_repeat_i          (gd_repeat),
+    .log_ue_i             (log_ue),
+    .log_ce_i             (log_ce),
+    .rb_no_slot_i         (rb_no_slot),
+    .rb_repeat_i          (rb_repeat),
+    .slot_ce_i            (slot_ce),
+    .slot_torn_i          (ckpt_slot_torn | rb_slot_torn),
+    .st_miss_i            (st_miss),
+    .st_miss_repeat_i     (st_miss_repeat),
+    .cb_ce_i              (cb_ce),
+    .cb_ue_i              (cb_ue),
+    .cb_bus_err_i         (cb_bus_err),
+    .reg_locked_wr_i      (reg_locked_wr),
+    .cmp_rearm_i          (cmp_rearm),
+    .rb_done_i            (rb_done),
+    .entry_done_i         (restore_done),
+    .ckpt_commit_i        (ckpt_commit),
+    .mode_done_i          (mode_done),
+    .cnt_corrected_clear_i(cnt_corrected_clear),
+    .mismatch_o           (mismatch),
+    .fatal_seen_o         (fatal_seen),
+    .rb_start_o           (rb_start),
+    .fatal_o              (fatal),
+    .fatal_next_o         (fatal_next),
+    .cause_o              (cause),
+    .rst_req_o            (rst_req_o),
+    .err_o                (err_o),
+    .irq_event_o          (irq_event),
+    .cnt_mismatch_o       (cnt_mismatch),
+    .cnt_rollback_o       (cnt_rollback),
+    .cnt_torn_o           (cnt_torn),
+    .cnt_corrected_o      (cnt_corrected),
+    .cnt_commit_o         (cnt_commit)
   );
 
   // MODE CONTROLLER
@@ -454,6 +473,7 @@ module flm_top
     .restore_done_i       (restore_done),
     .gd_bus_idle_i        (gd_bus_idle),
     .mode_o               (mode),
+    .split_o              (split),
     .mode_pending_o       (mode_pending),
     .mode_done_o          (mode_done),
     .mode_ckpt_req_o      (mode_ckpt_req),
@@ -537,6 +557,7 @@ module flm_top
     .snap_req_o           (snap_req),
     .ckpt_ready_o         (ckpt_ready),
     .ckpt_hold_o          (ckpt_hold),
+    .ckpt_hold_next_o     (ckpt_hold_next),
     .log_mark_i           (log_mark),
     .st_start_o           (st_start),
     .st_done_i            (st_done),
@@ -603,6 +624,7 @@ module flm_top
     .tap_idle_i       (tap_idle),
     .half_rst_req_o   (half_rst_req),
     .rb_halt_o        (rb_halt),
+    .rb_halt_next_o   (rb_halt_next),
     .cmp_rearm_o      (cmp_rearm),
     .rb_active_o      (rb_active),
     .replay_req_o     (replay_req),
@@ -697,5 +719,13 @@ module flm_top
     .gd_st_compare_o (gd_st_compare),
     .gd_restart_o    (gd_restart)
   );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_n); a_halt_register :
+  assert property (halt_q == (ckpt_hold | rb_halt | fatal));
+`endif
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/flm_pkg.sv
+rtl/flm_sync.sv
 rtl/flm_lockstep_shell.sv
 rtl/flm_comparator.sv
 rtl/flm_fault.sv

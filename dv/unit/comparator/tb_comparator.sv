@@ -136,6 +136,7 @@ module tb_comparator;
   logic slot_ce;
   logic cb_ce;
   logic cb_ue;
+  logic corrected_clear;  // CNT_CORRECTED written in this cycle
   logic rb_no_slot;
   logic rb_repeat;
   logic cmp_rearm;
@@ -147,6 +148,7 @@ module tb_comparator;
   logic st_commit;
 
   flm_mode_e mode;
+  logic split;
   logic main_rst_n;
   logic chk_rst_n;
   logic [IRQ_W-1:0] main_irq;
@@ -212,12 +214,23 @@ module tb_comparator;
   assign guard_rxd = gd_live ? guard_txd : '0;
 
   // DESIGN UNDER TEST
+  // A synchronizer on the random CAN RX, for its own latency check across resets.
+  flm_sync #(
+    .Width     (CAN_CH),
+    .ResetValue({CAN_CH{1'b1}})
+  ) u_sync_probe (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .d_i   (main_can_rx),
+    .q_o   ()
+  );
+
   flm_lockstep_shell #(
     .Cfg(Cfg)
   ) u_shell (
     .clk_i             (clk),
     .rst_ni            (rst_n),
-    .mode_i            (mode),
+    .split_i           (split),
     .half_rst_req_i    (half_rst_req),
     .fatal_i           (fatal),
     .irq_mask_i        (irq_mask),
@@ -312,10 +325,12 @@ module tb_comparator;
     .rb_done_i        (rb_done),
     .ckpt_commit_i    (ckpt_commit),
     .mode_done_i      (mode_done),
+    .cnt_corrected_clear_i(corrected_clear),
     .mismatch_o       (mismatch),
     .fatal_seen_o     (fatal_seen),
     .rb_start_o       (rb_start),
     .fatal_o          (fatal),
+    .fatal_next_o     (),
     .cause_o          (cause),
     .rst_req_o        (rst_req),
     .err_o            (err),
@@ -339,6 +354,7 @@ module tb_comparator;
     .restore_done_i       (restore_done),
     .gd_bus_idle_i        (gd_bus_idle),
     .mode_o               (mode),
+    .split_o              (split),
     .mode_pending_o       (mode_pending),
     .mode_done_o          (mode_done),
     .mode_ckpt_req_o      (mode_ckpt_req),
@@ -576,7 +592,7 @@ module tb_comparator;
     can_event_before = cand_gd;
     begin
       int unsigned total;
-      total = m_backlog + 32'(log_ce) + 32'(slot_ce) + 32'(cb_ce);
+      total = (corrected_clear ? 0 : m_backlog) + 32'(log_ce) + 32'(slot_ce) + 32'(cb_ce);
       corrected_before = log_ce || slot_ce || cb_ce;
       corrected_count_before = total != 0;
       m_backlog = total != 0 ? total - 1 : 0;
@@ -1019,6 +1035,7 @@ module tb_comparator;
     log_ce = 1'b0;
     slot_ce = 1'b0;
     cb_ce = 1'b0;
+    corrected_clear = 1'b0;
     cb_ue = 1'b0;
     rb_no_slot = 1'b0;
     rb_repeat = 1'b0;
@@ -1631,6 +1648,50 @@ module tb_comparator;
       fail($sformatf("%0d corrections counted", corrected_counts));
     end
     end_case();
+
+    // A CNT_CORRECTED write in cycle C drops the waiting corrections, which are all from
+    // before C, and keeps the corrections of C itself. The register file drops the increment
+    // shown in C, so only the increments from C+1 on count after the clear.
+    begin_case("counter clear with corrections waiting");
+    enter(MODE_ROLLBACK);
+    log_ce  = 1'b1;
+    slot_ce = 1'b1;
+    cb_ce   = 1'b1;
+    run(10);
+    log_ce  = 1'b0;
+    slot_ce = 1'b0;
+    cb_ce   = 1'b0;
+    step();
+    begin
+      int unsigned at_clear;
+      log_ce = 1'b1;
+      cb_ce = 1'b1;
+      corrected_clear = 1'b1;
+      step();
+      log_ce = 1'b0;
+      cb_ce = 1'b0;
+      corrected_clear = 1'b0;
+      at_clear = corrected_counts;
+      run(40);
+      if (corrected_counts - at_clear != 2) begin
+        fail($sformatf("%0d corrections counted after the clear, expected the 2 of its cycle",
+                       corrected_counts - at_clear));
+      end
+    end
+    end_case();
+
+    begin_case("counter clear with nothing waiting");
+    enter(MODE_ROLLBACK);
+    begin
+      int unsigned at_clear;
+      corrected_clear = 1'b1;
+      step();
+      corrected_clear = 1'b0;
+      at_clear = corrected_counts;
+      run(10);
+      if (corrected_counts != at_clear) fail("a clear alone counted a correction");
+    end
+    end_case();
   endtask
 
   // Self-test misses in rollback mode: the first miss of a unit is recoverable, a second miss
@@ -2013,6 +2074,23 @@ module tb_comparator;
     end_case();
   endtask
 
+  // A reset that spans a single clock edge. The delay-line and synchronizer checks must wait
+  // for STAGGER edges with the reset released, not look at the reset STAGGER edges back.
+  task automatic test_one_edge_reset();
+    begin_case("reset across a single clock edge");
+    enter(MODE_FAIL_SILENT);
+    run(10);
+    rst_n = 1'b0;
+    step();
+    rst_n = 1'b1;
+    run(4);
+    if (fatal || err || !main_rst_n || !chk_rst_n) fail("state after a one-edge reset");
+    upset(int'(SLICE_READY), 0, 1'b0);
+    expect_edge(cycle + 1);
+    run(10);
+    end_case();
+  endtask
+
   task automatic test_half_reset();
     int unsigned r;
     // Both halves enter reset together, so the main's delayed outputs differ from the checker's
@@ -2170,6 +2248,7 @@ module tb_comparator;
     if (only == "" || only == "guardian_armed") test_guardian_armed();
     if (only == "" || only == "guardian_selftest") test_guardian_selftest();
     if (only == "" || only == "reset_mid_pattern") test_reset_mid_pattern();
+    if (only == "" || only == "one_edge_reset") test_one_edge_reset();
     if (only == "" || only == "half_reset") test_half_reset();
     if (only == "" || only == "irq_mask") test_irq_mask();
     if (only == "" || only == "entry_timeout") test_entry_timeout();

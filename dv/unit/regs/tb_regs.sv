@@ -19,6 +19,7 @@ module tb_regs;
   flm_regstat_t stat;
   logic         irq;
   logic         locked_wr;
+  logic         corrected_clear;
 
   flm_regs u_dut (
     .clk_i          (clk),
@@ -27,8 +28,9 @@ module tb_regs;
     .apb_rsp_o      (rsp),
     .cfg_o          (cfg),
     .stat_i         (stat),
-    .irq_o          (irq),
-    .reg_locked_wr_o(locked_wr)
+    .irq_o                (irq),
+    .reg_locked_wr_o      (locked_wr),
+    .cnt_corrected_clear_o(corrected_clear)
   );
 
   initial clk = 1'b0;
@@ -81,6 +83,8 @@ module tb_regs;
   int unsigned m_irq_status, m_irq_enable;
   int unsigned m_count[5];
   bit m_irq, m_locked_wr, m_mode_pulse, m_ckpt_pulse;
+  bit m_pready, m_pslverr, m_corrected_clear;
+  int unsigned m_prdata;
   int unsigned m_mode_req;
 
   function automatic bit is_counter(input int unsigned addr, output int index);
@@ -172,12 +176,18 @@ module tb_regs;
     m_mode_pulse = 0;
     m_ckpt_pulse = 0;
     m_mode_req = hdr("MODE_FAIL_SILENT");
+    m_pready = 0;
+    m_pslverr = 0;
+    m_prdata = 0;
+    m_corrected_clear = 0;
   endtask
 
-  // One clock of the register file, from the inputs before the edge.
+  // One clock of the register file, from the inputs before the edge. The response of an
+  // access is decided in the cycle before it completes, from the state of that cycle.
   task automatic model_step();
     int unsigned addr = 32'(req.paddr);
-    bit access = req.psel && req.penable;
+    bit access = req.psel && req.penable && m_pready;
+    bit decide = req.psel && !(req.penable && m_pready);
     bit write = access && req.pwrite;
     int unsigned mask = strobe_mask(req.pstrb);
     int unsigned wdata_masked = req.pwdata & mask;
@@ -187,14 +197,11 @@ module tb_regs;
     bit inc[5];
     int index;
 
-    if (access) begin
-      check(rsp.pready, "PREADY high");
-      check(rsp.pslverr == error, $sformatf("PSLVERR %0b at 0x%03x", rsp.pslverr, addr));
-      if (!req.pwrite && !error) begin
-        check(rsp.prdata == model_read(addr), $sformatf(
-              "read 0x%03x got 0x%08x expected 0x%08x", addr, rsp.prdata, model_read(addr)));
-      end
-    end
+    m_pslverr = decide && error;
+    m_prdata = (decide && !req.pwrite && !error) ? model_read(addr) : 0;
+    m_pready = 1;
+    m_irq = (m_irq_status & m_irq_enable) != 0;
+    m_corrected_clear = write && !error && addr == h_cnt[3];
 
     m_locked_wr = write && is_mapped(addr) &&
         ((config_addr.exists(addr) && (!m_open || m_locked)) || (addr == h_key && m_locked));
@@ -227,7 +234,7 @@ module tb_regs;
         m_irq_enable = ((m_irq_enable & ~mask) | (req.pwdata & mask)) & hdr("IRQ_ALL");
       end
       if (is_counter(addr, index)) begin
-        m_count[index] = inc[index] ? 1 : 0;
+        m_count[index] = 0;
         inc[index] = 0;
       end
     end
@@ -237,7 +244,6 @@ module tb_regs;
     for (int i = 0; i < 5; i++) begin
       if (inc[i] && m_count[i] != h_count_mask) m_count[i]++;
     end
-    m_irq = (m_irq_status & m_irq_enable) != 0;
   endtask
 
   always @(posedge clk or negedge rst_ni) begin
@@ -258,6 +264,10 @@ module tb_regs;
   always @(negedge clk) begin
     if (compare_outputs && rst_ni) begin
       check(irq == m_irq, "irq_o");
+      check(rsp.pready == m_pready, "PREADY");
+      check(rsp.pslverr == m_pslverr, $sformatf("PSLVERR %0b", rsp.pslverr));
+      check(rsp.prdata == m_prdata, $sformatf(
+            "PRDATA 0x%08x expected 0x%08x", rsp.prdata, m_prdata));
       check(locked_wr == m_locked_wr, "reg_locked_wr_o");
       check(cfg.mode_req_pulse == m_mode_pulse, "mode_req_pulse");
       check(cfg.ckpt_sw_req == m_ckpt_pulse, "ckpt_sw_req");
@@ -277,6 +287,14 @@ module tb_regs;
         check(can_bt_word(cfg.can_timing[c]) == store[h_can_bt[c]], $sformatf(
               "cfg can_timing[%0d]", c));
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (compare_outputs && rst_ni) begin
+      check(corrected_clear == (req.psel && req.penable && m_pready && req.pwrite &&
+                                32'(req.paddr) == h_cnt[3] && !m_pslverr),
+            "CNT_CORRECTED clear output");
     end
   end
 
@@ -303,6 +321,7 @@ module tb_regs;
     @(negedge clk);
     req.penable = 1;
     #1;
+    check(rsp.pready, "PREADY in the access phase");
     last_rdata = rsp.prdata;
     last_err   = rsp.pslverr;
     @(negedge clk);
@@ -505,7 +524,9 @@ module tb_regs;
     stat.irq_event[IRQ_FATAL] = 1;
     @(negedge clk);
     stat.irq_event = '0;
-    check(irq, "irq_o after an enabled event");
+    check(!irq, "irq_o not yet in the cycle after the event");
+    @(negedge clk);
+    check(irq, "irq_o two cycles after an enabled event");
     stat.irq_event[IRQ_TORN] = 1;
     @(negedge clk);
     stat.irq_event = '0;
@@ -526,7 +547,9 @@ module tb_regs;
     expect_read(h_irq_status, hdr("IRQ_FATAL"), "event wins over W1C in the same cycle");
     check(irq, "irq_o stays with the event");
     wr(h_irq_status, hdr("IRQ_FATAL"));
-    check(!irq, "irq_o drops after W1C");
+    check(irq, "irq_o still set in the cycle after the W1C access");
+    @(negedge clk);
+    check(!irq, "irq_o drops two cycles after the W1C access");
     wr(h_irq_enable, 0);
   endtask
 
@@ -553,7 +576,22 @@ module tb_regs;
     @(negedge clk);
     idle();
     stat.cnt_mismatch = 0;
-    expect_read(h_cnt[0], 1, "clear with increment reads 1");
+    expect_read(h_cnt[0], 0, "clear drops the increment of its own cycle");
+    // an event in the write's cycle arrives one cycle later and counts
+    req.psel = 1;
+    req.penable = 0;
+    req.pwrite = 1;
+    req.paddr = APB_ADDR_W'(h_cnt[3]);
+    req.pwdata = 32'h0;
+    req.pstrb = 4'hF;
+    stat.cnt_corrected = 1;
+    @(negedge clk);
+    req.penable = 1;
+    @(negedge clk);
+    idle();
+    @(negedge clk);
+    stat.cnt_corrected = 0;
+    expect_read(h_cnt[3], 1, "clear keeps the increment of the next cycle");
     stat.cnt_commit = 1;
     @(negedge clk);
     stat.cnt_commit = 0;
@@ -609,7 +647,11 @@ module tb_regs;
     rst_ni = 1;
     req.penable = 1;
     #1;
-    check(!rsp.pslverr && rsp.prdata == hdr("FTTI_RESET"), "read in the first cycle after reset");
+    check(!rsp.pready, "wait state in the first cycle after reset");
+    @(negedge clk);
+    #1;
+    check(rsp.pready && !rsp.pslverr && rsp.prdata == hdr("FTTI_RESET"),
+          "read whose access phase starts in the first cycle after reset");
     @(negedge clk);
     idle();
   endtask
