@@ -64,6 +64,7 @@ module flm_formal_detect
   logic                        mismatch;
   logic                        rb_start;
   logic                        fatal;
+  logic                        fatal_next;
   flm_cause_e                  cause;
   logic                        rst_req;
   logic       [   NUM_IRQ-1:0] irq_event;
@@ -124,10 +125,12 @@ module flm_formal_detect
     .entry_done_i     (1'b0),
     .ckpt_commit_i    (1'b0),
     .mode_done_i      (1'b0),
+    .cnt_corrected_clear_i(1'b0),
     .mismatch_o       (mismatch),
     .fatal_seen_o     (fatal_seen),
     .rb_start_o       (rb_start),
     .fatal_o          (fatal),
+    .fatal_next_o     (fatal_next),
     .cause_o          (cause),
     .rst_req_o        (rst_req),
     .err_o            (err),
