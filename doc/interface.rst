@@ -787,33 +787,92 @@ The main's AXI4 port ends in the commit buffer, which owns the system master
 ``axi_req_o``. Its behaviour depends on the mode. Every AXI4 rule holds on both sides. The
 rules below apply in rollback mode unless a paragraph says otherwise.
 
+Every ready and response that the buffer drives toward the main comes from a register, and
+so does every valid, payload and ready on ``axi_req_o`` and every access on
+``main_can_reg_o``. A request is therefore decided from registered state, and a ready can
+rise at the earliest in the cycle after its valid.
+
+Handshakes at the main's port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer decides the readies of cycle c+1 at the end of cycle c, from its state after
+the transfers of c. A request that the buffer accepts never waits inside the block for a
+checkpoint, a commit or a page. A request that must wait stays presented at the port with
+its ready at 0.
+
+.. list-table:: Main port handshakes in the lockstep modes
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Signal
+     - Value in cycle c+1
+   * - ``aw_ready``
+     - 1 when the port is open and, at the end of c, the buffer holds at most 31 writes
+       and at most 112 beats, an AW accepted in c included. An entry and CB_MAX_BURST
+       beats are then free, whatever AWLEN the next AW carries. In rollback mode
+       ``aw_ready`` is also 0 in every cycle in which ``main_ctrl_o.snap_req`` is 1.
+   * - ``w_ready``
+     - 1 when the port is open and an AW accepted in c or earlier still has W beats to
+       come. The first beat of a write is accepted at the earliest in the cycle after its
+       AW, and its beats are never stalled after that.
+   * - ``ar_ready``
+     - Decided as `Reads`_ describes.
+   * - ``b_valid``, ``b``
+     - The B register (see `Writes in rollback mode`_).
+   * - ``r_valid``, ``r``
+     - The head of the two-beat R register (see `Reads`_).
+
+A write occupies its command entry from its AW acceptance until it has passed in release
+order and its bus B has been absorbed. An error burst frees its entry once it has passed,
+and a write to the CAN window once its last access to the controller copies is answered.
+Its beats occupy the beat RAM from its AW acceptance until they are read for the held
+beat check (see `Held beat check`_).
+
+The port is closed, with every ready at 0:
+
+- in R0, because the ready registers leave reset at 0. The first request of the main is
+  accepted at the earliest in R0+1, the cycle in which ``main_rst_no`` rises,
+- from S+1 up to and including H+1, where S is the rollback start and H is the cycle in
+  which the main's ``halt`` falls at the release,
+- from S+1 until ``rst_ni``, where S is the cycle in which fault collection first sees a
+  fatal fault (a mismatch in fail-silent mode included).
+
+A ready is a register, so it can still be 1 in S. A handshake of the main in S has no
+effect. The AW, W beat or AR is discarded, and it is never held, issued or counted,
+because both halves are reset from S+8 and present the request again only from a restored
+state.
+
 Writes in rollback mode
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A write is held until the interval it was accepted in has committed.
 
-- ``aw_ready`` is 1 when the buffer has a free command entry and free beat space for the
-  whole burst (AWLEN+1 beats) of the presented AW, and 0 otherwise. The buffer holds at
-  most 32 writes and 128 beats. Accepting AW reserves both, so the W beats of an accepted
-  AW are never stalled.
-- ``w_ready`` is 1 while an accepted AW still has W beats to come, including an AW
-  accepted in the same cycle. The buffer does not take W beats ahead of their AW.
-- Every write is answered at once with OKAY, whatever the bus later answers. B follows
-  acceptance order, the earliest B of a write comes in the cycle after its WLAST is
-  accepted, and ``b_valid`` stays 1 until ``b_ready``.
-- A write belongs to the interval of its AW acceptance cycle. All W beats of a write of the
-  closing interval are accepted by the ``snap_ack`` cycle at the latest, because a core
-  reaches a boundary only with older requests accepted in full.
-- A full buffer stalls AW alone and requests a checkpoint. The stalled write is younger than
-  the next boundary, so that checkpoint can complete, and its commit frees room.
+- The buffer holds at most 32 writes and 128 beats. Accepting AW reserves the entry and
+  the beats of the whole burst, so the W beats of an accepted AW are never stalled. The
+  buffer does not take W beats ahead of their AW.
+- Every write is answered with OKAY, whatever the bus later answers. The B of a write is
+  loaded into the B register at the end of the cycle in which its WLAST is accepted at
+  the earliest, so ``b_valid`` rises at the earliest in the cycle after WLAST. B follows
+  acceptance order, and ``b_valid`` stays 1 until ``b_ready``.
+- A write belongs to the interval that is open when the main's port accepts its AW. An AW
+  accepted in a ``snap_ack`` cycle would belong to the closing interval, but in rollback
+  mode ``aw_ready`` is 0 while ``snap_req`` is 1, so a write waiting at the boundary is
+  always accepted after it and belongs to the next interval. Every W beat of a write of
+  the closing interval is accepted by the ``snap_ack`` cycle, because a core reaches a
+  boundary only with older requests accepted in full.
+- The buffer is *full* when it holds 32 writes or more than 112 beats. A full buffer stalls
+  AW alone. While it holds a write of an uncommitted interval it also requests a
+  checkpoint. The stalled write is younger than the next boundary, so that checkpoint can
+  complete, and its commit frees room.
 
 Writes are *released* to ``axi_req_o`` in acceptance order once their interval has
 committed, each exactly once. The AW fields and the W beats (data, strobes, last) leave
 unchanged, in the same order. The first release of an interval's write is in the cycle
 after the commit at the earliest. Release order is also AW order on ``axi_req_o``, and W
-beats follow their AW order, as AXI4 requires. A released write is not waited for before
-the next one is released. B responses from the bus are absorbed (``axi_req_o.b_ready`` is
-1 out of reset). A B response other than OKAY raises the informational fault
+beats follow their AW order, as AXI4 requires. The first W beat of a write is presented at
+the earliest in the cycle after its AW. A released write is not waited for before the next
+one is released. B responses from the bus are absorbed (``axi_req_o.b_ready`` is 1 from R0
+in the lockstep modes). A B response other than OKAY raises the informational fault
 IRQ_BUS_ERR, which fault collection sees in the cycle after the bus B, and is not reported
 to the core.
 
@@ -833,24 +892,43 @@ Reads
 ~~~~~
 
 Reads pass to ``axi_req_o`` with every AR field unchanged, in acceptance order, and R beats
-return to the main unchanged, in arrival order. Latency and the number of outstanding reads
-are the buffer's choice, and ``ar_ready`` may be 0 while its limit is reached. There are two
-exceptions, a read to a page with a held write and a side-effecting read. A held read stays
-presented at the main's port with ``ar_ready`` = 0. Reads behind it wait too, because AXI4
-presents one AR at a time. While any write waits for its B response from the bus, a read
-is decided in its second cycle at the port, so ``ar_ready`` is 0 in the first cycle in which
-an AR is presented.
+return to the main unchanged, in arrival order. An accepted read enters a two-read queue
+and is presented on ``axi_req_o`` at the earliest two cycles after its acceptance. At most
+15 reads are outstanding, from acceptance until the last R beat has been taken from the
+bus or the CAN copies.
 
-``axi_req_o.r_ready`` is the main's ``r_ready`` passed through, except that it is 1 while a
-response is discarded (see `Reads after a rollback`_).
+``ar_ready`` in cycle c+1 is decided at the end of cycle c:
+
+- If an AR is presented in c and not accepted, ``ar_ready`` is 1 in c+1 exactly when that
+  read may be accepted with the state at the end of c. It must not be held by the page
+  rule or the side-effecting rule, the queue must have room and fewer than 15 reads may be
+  outstanding.
+- Otherwise ``ar_ready`` is 1 in c+1 only when any read would be accepted. That needs the
+  queue room and the outstanding limit above, no write holding a page for reads (see
+  `Page ordering`_), no pending read record, and, in rollback mode, SE_EN at 0.
+
+A read that can be held is therefore decided in its first cycle at the port and accepted
+at the earliest in its second. A held read stays presented at the main's port with
+``ar_ready`` = 0. Reads behind it wait too, because AXI4 presents one AR at a time. A core
+never has a held read accepted.
+
+Every R beat toward the main, from the bus, from the CAN copies or from the read record,
+passes the two-beat R register. A beat taken from ``axi_req_o`` in cycle r is presented to
+the main from r+1 at the earliest. An SLVERR burst (see `Error bursts`_) or an answer from
+the read record starts at the earliest two cycles after its AR is accepted. ``axi_req_o.r_ready`` is a register. It is 1 from R0,
+and in cycle c+1 it is 1 when the R register holds at most one beat at the end of c, or
+under a fatal hold. A response to be discarded (see `Reads after a rollback`_) is taken
+only while ``r_ready`` is 1, and it never enters the R register.
 
 Page ordering
 ~~~~~~~~~~~~~
 
-A write *holds its page* (AWADDR bits 31:12) from its AW acceptance until its B response
-from the bus, or until a rollback drops it. A write to the CAN window holds its page until
-its last access to the controller copies has been made. A read whose ARADDR lies in a held
-page is not accepted until no write holds that page. The read raises a checkpoint request
+A write *holds its page* (AWADDR bits 31:12) for reads from its AW acceptance cycle up to
+and including the cycle after its bus B is absorbed, or until a rollback drops it. A write
+to the CAN window holds its page in the same way until the cycle after its last access to
+the controller copies has been answered. A read whose ARADDR lies in a held page is not
+accepted until no write holds that page, so a read that waits only for a write whose bus
+B comes in cycle b is accepted at the earliest in b+3. The read raises a checkpoint request
 while it waits, because in rollback mode the writes leave only after a commit. Reads to
 other pages may pass held writes, and their order against those writes is free. A driver
 that writes a control register and then reads its status in the same page sees its own
@@ -865,16 +943,20 @@ reads in rollback mode only. In fail-silent and split mode a read in a window is
 ordinary read.
 
 A single-beat read that starts in a window is held at the port and raises a checkpoint
-request. It is accepted only when both hold:
+request. It is accepted in cycle c+1 only when at the end of c both hold:
 
 - a checkpoint whose ``snap_ack`` came while the read was presented has committed, and
-- every write accepted before the read has its B response from the bus.
+- every write accepted before the read has its B response from the bus,
+
+and ``snap_req`` is 0 in c+1. A read in a window is never accepted in a cycle in which
+``snap_req`` is 1, so none is accepted in a ``snap_ack`` cycle.
 
 The accepted read is then presented on ``axi_req_o``. In the cycle of its acceptance the
 buffer allocates the *read record*, tagged with the last committed checkpoint. The bus
 response fills the record with RDATA and RRESP whenever it arrives, and is also passed to
 the main unless a rollback has started since the acceptance. The device sees the read
-exactly once, even when a rollback or a fatal fault follows at any point.
+exactly once, even when a rollback or a fatal fault follows at any point. The read is
+*answered* in the cycle in which the main takes its R beat.
 
 The record lives until a checkpoint commits whose snapshot came after the read was
 answered to the main. Any rollback while the record lives restores a checkpoint from before
@@ -883,9 +965,9 @@ that answer, so the core will present the same read again, and the record become
 
 - the first single-beat read from the main to the recorded address is answered from it
   (RDATA and RRESP from the record, RID from the new AR, ``last`` = 1) and is not sent to
-  the bus. It needs no new checkpoint, and it waits until the record is filled if the bus
-  has not answered yet. A side-effecting read to another address drops the record and is
-  handled as a new side-effecting read,
+  the bus. It needs no new checkpoint, and it waits at the port until the record is filled
+  if the bus has not answered yet. A side-effecting read to another address drops the
+  record and is handled as a new side-effecting read,
 - ``main_irq_o`` is 0 from the cycle after the rollback start (S+1) up to and including the
   cycle in which the main accepts the answer from the record, so that no interrupt can
   divert the re-executed path before the read (the checker sees the same mask STAGGER
@@ -901,43 +983,52 @@ Reads after a rollback
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Outstanding reads are not waited for at a rollback. Every read accepted from the main before
-the rollback start has its response discarded, whenever it arrives, and neither half ever
-sees it. The buffer counts such reads per ID and discards that many responses of each ID,
-which the AXI4 ordering within one ID makes safe. The only exception is a side-effecting
-read, whose response fills its record. From the rollback start until the release no
-response is presented to the main, and none to the checker from S+STAGGER. In the STAGGER
-cycles from S the checker still receives what the main was given in the STAGGER cycles
-before S, as its delay line gives. A B or R already presented to the main is withdrawn in cycle S. This is a deliberate exception to the AXI4 rule that a valid stays until it is
-accepted, taken because the halves are no longer trusted and are reset a few cycles
-later.
+the rollback start S has its response discarded, whenever it arrives, and neither half ever
+sees it. A read handshake in S is discarded with the request (see
+`Handshakes at the main's port`_), so it is never issued. The buffer counts the reads
+accepted before S per ID, queued ones included, and discards that many responses of each
+ID, which the AXI4 ordering within one ID makes safe. The only exception is a
+side-effecting read, whose response fills its record.
+
+The B register and the R register are emptied at the end of S. A B or R that the main sees
+in S stays presented in S, because its valid is a register, and is withdrawn from S+1. If
+the main takes it in S, nothing else changes, because the halves are reset from S+8. From
+S+1 until the release no response is presented to the main, and none to the checker from
+S+STAGGER+1. Up to S+STAGGER the checker still receives what the main was given up to S,
+as its delay line gives. The withdrawal is a deliberate exception to the AXI4 rule that a
+valid stays until it is accepted, taken because the halves are no longer trusted.
 
 The system master at a rollback or fatal fault
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An AR, AW or W beat already presented on ``axi_req_o`` stays presented with stable fields
-until the bus accepts it, through a rollback and through a fatal fault. A released write
-always completes all its beats. Responses to reads that belong to a rolled-back interval
-are discarded, and in a fatal fault every response is discarded.
+until the bus accepts it, through a rollback and through a fatal fault. So does a read in
+the queue, which is presented in its turn. A released write always completes all its
+beats. Responses to reads that belong to a rolled-back interval are discarded, and in a
+fatal fault every response is discarded.
 
 Fail-silent mode
 ~~~~~~~~~~~~~~~~
 
-Writes are accepted and answered as in rollback mode, with the same buffer limits, but a
-write is released once the comparator has cleared it. If the last handshake of a write
-(AW or its last W beat, whichever is later) is in cycle t, the write is released in cycle
-t+5 or later, and only if fault collection has seen no mismatch, self-test miss or other
-fatal fault up to and including t+4. Each of these is fatal in fail-silent mode and drops
-every write not yet released. Reads obey the page rule. There
-are no side-effecting windows.
+Writes are accepted and answered as in rollback mode, with the same buffer limits and the
+same handshake rules, but ``aw_ready`` does not depend on ``snap_req`` and a write is
+released once the comparator has cleared it. The last handshake of a write is its WLAST,
+because W beats are accepted only after their AW. If that handshake is in cycle t, the
+write is released in cycle t+5 or later, and only if fault collection has seen no
+mismatch, self-test miss or other fatal fault up to and including t+4. Each of these is
+fatal in fail-silent mode and drops every write not yet released. Reads obey the page
+rule. There are no side-effecting windows.
 
 Split mode
 ~~~~~~~~~~
 
-The buffer is a pass-through in both directions, with latency of its choice and AXI4 order
-kept. Bus B responses, including errors, reach the main one cycle after the bus B. There is
-no write hold, no burst limit and no page rule. Writes do not wait in the beat RAM, and the
-held beat check does not apply (see `Held beat check`_). The CAN window stays decoded on the
-main's path.
+The buffer is a registered pass-through in both directions, with AXI4 order kept. There is
+no write hold, no burst limit and no page rule. ``aw_ready`` needs a free command entry
+only, and ``w_ready`` may also be 0 while the release stage toward ``axi_req_o`` is
+short of room. A read is accepted on the blind rule of `Reads`_. Writes do not wait in the
+beat RAM, and the held beat check does not apply (see `Held beat check`_). Bus B responses,
+including errors, reach the main at the earliest two cycles after the bus B, and R beats
+one cycle after the bus R. The CAN window stays decoded on the main's path.
 
 CAN register window
 ~~~~~~~~~~~~~~~~~~~
@@ -946,8 +1037,8 @@ The registers of the CAN controller copies are reached through a 64 KiB window o
 main's AXI4 path, behind the commit buffer, at CAN_WIN base (bits 31:16) when CAN_WIN bit 0
 is 1. Only address bits 11:0 reach the copies, so the window repeats every 4 KiB. A write
 goes to the CAN copies when its AWADDR lies in the window in its AW acceptance cycle, and a
-later change of CAN_WIN does not change the target of a held write. An AR presented on
-``axi_req_o`` keeps its target until it is accepted.
+read when its ARADDR lies in the window in its AR acceptance cycle. A later change of
+CAN_WIN does not change the target of a held write or a queued read.
 
 - A write to the window is held, accepted and answered like any other write. When it is
   released, it does not go to ``axi_req_o``. Instead ``main_can_reg_o`` carries one access
@@ -957,9 +1048,9 @@ later change of CAN_WIN does not change the target of a held write. An AR presen
 - A read of the window obeys the page and side-effecting rules, then ``main_can_reg_o``
   carries one read access per beat, and ``main_can_reg_i.rdata`` in the next cycle is
   returned to the main with OKAY.
-- ``chk_can_reg_o`` carries the same accesses exactly STAGGER cycles later, in every mode,
-  so the checker copies receive each committed write and each read. Only the main copies
-  answer.
+- ``main_can_reg_o`` comes from a register. ``chk_can_reg_o`` carries the same accesses
+  exactly STAGGER cycles later, in every mode, so the checker copies receive each committed
+  write and each read. Only the main copies answer.
 - Window accesses from the checker half in split mode are not decoded and go to
   ``chk_axi_req_o``.
 
@@ -981,9 +1072,10 @@ cycle. Reading starts in the cycle R in which the write may leave:
 
 The AW of a write is presented on ``axi_req_o`` only after every beat of the write has
 been checked, so a write with an uncorrectable beat never starts. At most 20 checked beats
-wait to be taken by the bus or the CAN copies. When no older write is waiting to leave,
-beat i of a write (i from 0 to AWLEN) is read in cycle R+i, fault collection sees its
-result in E = R+i+3, and the AW is presented in cycle R+AWLEN+4. While the bus is ready,
+wait to be taken by the bus or the CAN copies, and one more waits in the W register of
+``axi_req_o``. When no older write is waiting to leave, beat i of a write (i from 0 to
+AWLEN) is read in cycle R+i, fault collection sees its result in E = R+i+3, the AW is
+presented in cycle R+AWLEN+4 and its first W beat in R+AWLEN+5. While the bus is ready,
 the beats of consecutive bus writes still leave at one per cycle.
 
 A beat with one flipped bit, check bits included, leaves corrected in its own place in the
