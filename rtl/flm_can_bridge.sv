@@ -1,4 +1,4 @@
-// Routes released accesses of the CAN register window to the main CAN copies' register port.
+// Registers the system master and routes accesses of the CAN register window to the main copies.
 module flm_can_bridge
   import flm_pkg::*;
 #(
@@ -11,12 +11,9 @@ module flm_can_bridge
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
-  // Only the window fields of the register configuration are used.
-  // verilator lint_off UNUSEDSIGNAL
-  input  flm_regcfg_t  cfg_i,
-  // verilator lint_on UNUSEDSIGNAL
   input  axi_req_t     slv_req_i,
-  input  logic         aw_can_i,   // presented AW was accepted into the CAN window
+  input  logic         aw_can_i,   // offered AW was accepted into the CAN window
+  input  logic         ar_can_i,   // offered AR was accepted into the CAN window
   output axi_rsp_t     slv_rsp_o,
   output axi_req_t     axi_req_o,
   input  axi_rsp_t     axi_rsp_i,
@@ -24,22 +21,26 @@ module flm_can_bridge
   input  can_reg_rsp_t can_reg_i
 );
 
-  localparam int unsigned WindowLsb = 16;  // 64 KiB window
   localparam int unsigned CountW = 6;  // outstanding bus writes, above the buffer's 32 entries
-  localparam int unsigned RdCountW = 8;  // outstanding bus reads, up to 15 for each of 16 IDs
-  localparam int unsigned LenW = 8;
+  localparam int unsigned RdCountW = 5;  // outstanding bus reads, at most 15
 
-  typedef enum logic [1:0] {
-    RD_IDLE  = 2'd0,
-    RD_ISSUE = 2'd1,
-    RD_DATA  = 2'd2,
-    RD_RESP  = 2'd3
+  typedef enum logic [2:0] {
+    RD_IDLE   = 3'd0,
+    RD_ISSUE  = 3'd1,
+    RD_ACCESS = 3'd2,  // the read access is on the register port
+    RD_DATA   = 3'd3,  // read data of that access
+    RD_RESP   = 3'd4
   } rd_state_e;
 
   // WRITE ROUTING
   // CAN and bus writes are serialized. A CAN AW waits until every bus write has its
   // response, and a bus AW waits until the CAN write has been answered, so per-ID order
-  // holds without tracking IDs.
+  // holds without tracking IDs. The W beats on offer therefore all belong to the kind of
+  // write in progress.
+  logic aw_valid_q;
+  axi_ax_t aw_q;
+  logic w_valid_q;
+  axi_w_t w_q;
   logic can_wr_active_q;
   logic [AXI_ID_W-1:0] can_wr_id_q;
   logic [AXI_ADDR_W-1:0] can_wr_addr_q;
@@ -47,50 +48,42 @@ module flm_can_bridge
   logic local_b_valid_q;
   logic [AXI_ID_W-1:0] local_b_id_q;
   logic [CountW-1:0] bus_wr_count_q;
-  logic [CountW-1:0] w_queue_q;  // bus AWs accepted whose last W has not passed
-  logic w_ahead_q;  // last W of the presented bus AW passed before its handshake
   logic can_wr_busy;
-  logic bus_aw_valid;
-  logic bus_aw_accept;
-  logic can_aw_accept;
-  logic w_to_bus;
-  logic w_to_can;
-  logic bus_w_accept;
-  logic bus_w_last;
-  logic can_w_accept;
+  logic bus_aw_take;
+  logic can_aw_take;
+  logic bus_w_take;
+  logic can_w_take;
   logic bus_b_accept;
 
   assign can_wr_busy = can_wr_active_q || local_b_valid_q;
-  assign bus_aw_valid = slv_req_i.aw_valid && !aw_can_i && !can_wr_busy;
-  assign bus_aw_accept = bus_aw_valid && axi_rsp_i.aw_ready;
-  assign can_aw_accept = slv_req_i.aw_valid && aw_can_i && !can_wr_busy && bus_wr_count_q == '0
-      && w_queue_q == '0 && !w_ahead_q;
-
-  assign w_to_bus = w_queue_q != '0 || (bus_aw_valid && !w_ahead_q);
-  assign w_to_can = can_wr_active_q && w_queue_q == '0;
-  assign bus_w_accept = w_to_bus && slv_req_i.w_valid && axi_rsp_i.w_ready;
-  assign bus_w_last = bus_w_accept && slv_req_i.w.last;
-  assign can_w_accept = w_to_can && slv_req_i.w_valid;
+  assign bus_aw_take = slv_req_i.aw_valid && !aw_can_i && !can_wr_busy
+      && (!aw_valid_q || axi_rsp_i.aw_ready);
+  assign can_aw_take = slv_req_i.aw_valid && aw_can_i && !can_wr_busy && bus_wr_count_q == '0;
+  assign bus_w_take = slv_req_i.w_valid && !can_wr_active_q && (!w_valid_q || axi_rsp_i.w_ready);
+  assign can_w_take = slv_req_i.w_valid && can_wr_active_q;
   assign bus_b_accept = axi_rsp_i.b_valid && slv_req_i.b_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_queue_q <= '0;
-      w_ahead_q <= 1'b0;
+      aw_valid_q <= 1'b0;
+      aw_q <= '0;
+      w_valid_q <= 1'b0;
+      w_q <= '0;
       bus_wr_count_q <= '0;
     end else begin
-      bus_wr_count_q <= bus_wr_count_q + CountW'(bus_aw_accept) - CountW'(bus_b_accept);
-      if (w_queue_q != '0) begin
-        w_queue_q <= w_queue_q + CountW'(bus_aw_accept) - CountW'(bus_w_last);
-      end else if (bus_aw_accept && !bus_w_last) begin
-        if (w_ahead_q) begin
-          w_ahead_q <= 1'b0;
-        end else begin
-          w_queue_q <= CountW'(1);
-        end
-      end else if (!bus_aw_accept && bus_w_last) begin
-        w_ahead_q <= 1'b1;
+      if (bus_aw_take) begin
+        aw_valid_q <= 1'b1;
+        aw_q <= slv_req_i.aw;
+      end else if (axi_rsp_i.aw_ready) begin
+        aw_valid_q <= 1'b0;
       end
+      if (bus_w_take) begin
+        w_valid_q <= 1'b1;
+        w_q <= slv_req_i.w;
+      end else if (axi_rsp_i.w_ready) begin
+        w_valid_q <= 1'b0;
+      end
+      bus_wr_count_q <= bus_wr_count_q + CountW'(bus_aw_take) - CountW'(bus_b_accept);
     end
   end
 
@@ -103,12 +96,12 @@ module flm_can_bridge
       local_b_valid_q <= 1'b0;
       local_b_id_q <= '0;
     end else begin
-      if (can_aw_accept) begin
+      if (can_aw_take) begin
         can_wr_active_q <= 1'b1;
         can_wr_id_q <= slv_req_i.aw.id;
         can_wr_addr_q <= slv_req_i.aw.addr;
         can_wr_size_q <= slv_req_i.aw.size;
-      end else if (can_w_accept) begin
+      end else if (can_w_take) begin
         can_wr_addr_q <= can_wr_addr_q + (AXI_ADDR_W'(1) << can_wr_size_q);
         if (slv_req_i.w.last) begin
           can_wr_active_q <= 1'b0;
@@ -123,50 +116,42 @@ module flm_can_bridge
   end
 
   // READ ROUTING
-  // A CAN read is one register access per beat, with its data one cycle later. The target
-  // of a waiting AR is kept, so a CAN_WIN write cannot withdraw an AR from the bus.
-  logic ar_can;
-  logic ar_can_now;
-  logic ar_wait_q;
-  logic ar_can_q;
+  // A CAN read is one register access per beat, with its data one cycle after the access.
+  // It starts once every bus read has its last beat, and a bus AR waits for it to end.
+  logic ar_valid_q;
+  axi_ax_t ar_q;
   rd_state_e rd_state_q;
   logic [AXI_ID_W-1:0] can_rd_id_q;
   logic [AXI_ADDR_W-1:0] can_rd_addr_q;
   logic [2:0] can_rd_size_q;
-  logic [LenW-1:0] can_rd_beats_q;  // beats left after the current one
+  logic [7:0] can_rd_beats_q;  // beats left after the current one
   logic [DATA_W-1:0] can_rd_data_q;
   logic [RdCountW-1:0] bus_rd_count_q;
-  logic bus_ar_valid;
-  logic bus_ar_accept;
-  logic can_ar_accept;
+  logic bus_ar_take;
+  logic can_ar_take;
   logic bus_r_accept;
   logic can_rd_issue;
 
-  assign ar_can_now = cfg_i.can_win_en
-      && slv_req_i.ar.addr[AXI_ADDR_W-1:WindowLsb] == cfg_i.can_win_base[AXI_ADDR_W-1:WindowLsb];
-  assign ar_can = ar_wait_q ? ar_can_q : ar_can_now;
-  assign bus_ar_valid = slv_req_i.ar_valid && !ar_can && rd_state_q == RD_IDLE;
-  assign bus_ar_accept = bus_ar_valid && axi_rsp_i.ar_ready;
-  assign can_ar_accept = slv_req_i.ar_valid && ar_can && rd_state_q == RD_IDLE
+  assign bus_ar_take = slv_req_i.ar_valid && !ar_can_i && rd_state_q == RD_IDLE
+      && (!ar_valid_q || axi_rsp_i.ar_ready);
+  assign can_ar_take = slv_req_i.ar_valid && ar_can_i && rd_state_q == RD_IDLE
       && bus_rd_count_q == '0;
-  assign bus_r_accept = axi_rsp_i.r_valid && rd_state_q != RD_RESP && slv_req_i.r_ready;
-  assign can_rd_issue = rd_state_q == RD_ISSUE && !can_w_accept;
+  assign bus_r_accept = axi_rsp_i.r_valid && slv_req_i.r_ready;
+  assign can_rd_issue = rd_state_q == RD_ISSUE && !can_w_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_wait_q <= 1'b0;
-      ar_can_q  <= 1'b0;
-    end else begin
-      ar_wait_q <= slv_req_i.ar_valid && !bus_ar_accept && !can_ar_accept;
-      ar_can_q  <= ar_can;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
       bus_rd_count_q <= '0;
     end else begin
-      bus_rd_count_q <= bus_rd_count_q + RdCountW'(bus_ar_accept)
+      if (bus_ar_take) begin
+        ar_valid_q <= 1'b1;
+        ar_q <= slv_req_i.ar;
+      end else if (axi_rsp_i.ar_ready) begin
+        ar_valid_q <= 1'b0;
+      end
+      bus_rd_count_q <= bus_rd_count_q + RdCountW'(bus_ar_take)
           - RdCountW'(bus_r_accept && axi_rsp_i.r.last);
     end
   end
@@ -182,7 +167,7 @@ module flm_can_bridge
     end else begin
       unique case (rd_state_q)
         RD_IDLE: begin
-          if (can_ar_accept) begin
+          if (can_ar_take) begin
             rd_state_q <= RD_ISSUE;
             can_rd_id_q <= slv_req_i.ar.id;
             can_rd_addr_q <= slv_req_i.ar.addr;
@@ -192,8 +177,11 @@ module flm_can_bridge
         end
         RD_ISSUE: begin
           if (can_rd_issue) begin
-            rd_state_q <= RD_DATA;
+            rd_state_q <= RD_ACCESS;
           end
+        end
+        RD_ACCESS: begin
+          rd_state_q <= RD_DATA;
         end
         RD_DATA: begin
           rd_state_q <= RD_RESP;
@@ -214,23 +202,46 @@ module flm_can_bridge
     end
   end
 
+  // REGISTER PORT
+  // One access per cycle, a write beat before a waiting read access
+  can_reg_req_t can_reg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      can_reg_q <= '0;
+    end else begin
+      can_reg_q <= '0;
+      if (can_w_take) begin
+        can_reg_q.valid <= 1'b1;
+        can_reg_q.write <= 1'b1;
+        can_reg_q.addr  <= can_wr_addr_q[CAN_REG_AW-1:0];
+        can_reg_q.wdata <= slv_req_i.w.data;
+        can_reg_q.strb  <= slv_req_i.w.strb;
+      end else if (can_rd_issue) begin
+        can_reg_q.valid <= 1'b1;
+        can_reg_q.addr  <= can_rd_addr_q[CAN_REG_AW-1:0];
+      end
+    end
+  end
+
+  assign can_reg_o = can_reg_q;
+
   // OUTPUTS
   always_comb begin
     axi_req_o = '0;
-    axi_req_o.aw_valid = bus_aw_valid;
-    axi_req_o.aw = slv_req_i.aw;
-    axi_req_o.w_valid = w_to_bus && slv_req_i.w_valid;
-    axi_req_o.w = slv_req_i.w;
-    // No bus write is outstanding while the CAN write is answered, so b_ready need not
-    // wait for it.
+    axi_req_o.aw_valid = aw_valid_q;
+    axi_req_o.aw = aw_q;
+    axi_req_o.w_valid = w_valid_q;
+    axi_req_o.w = w_q;
     axi_req_o.b_ready = slv_req_i.b_ready;
-    axi_req_o.ar_valid = bus_ar_valid;
-    axi_req_o.ar = slv_req_i.ar;
-    axi_req_o.r_ready = slv_req_i.r_ready && rd_state_q != RD_RESP;
+    axi_req_o.ar_valid = ar_valid_q;
+    axi_req_o.ar = ar_q;
+    // No bus beat can arrive during a CAN read, so the register needs no gate.
+    axi_req_o.r_ready = slv_req_i.r_ready;
 
     slv_rsp_o = '0;
-    slv_rsp_o.aw_ready = (bus_aw_valid && axi_rsp_i.aw_ready) || can_aw_accept;
-    slv_rsp_o.w_ready = (w_to_bus && axi_rsp_i.w_ready) || w_to_can;
+    slv_rsp_o.aw_ready = bus_aw_take || can_aw_take;
+    slv_rsp_o.w_ready = bus_w_take || can_w_take;
     if (local_b_valid_q) begin
       slv_rsp_o.b_valid = 1'b1;
       slv_rsp_o.b.id = local_b_id_q;
@@ -239,7 +250,7 @@ module flm_can_bridge
       slv_rsp_o.b_valid = axi_rsp_i.b_valid;
       slv_rsp_o.b = axi_rsp_i.b;
     end
-    slv_rsp_o.ar_ready = bus_ar_accept || can_ar_accept;
+    slv_rsp_o.ar_ready = bus_ar_take || can_ar_take;
     if (rd_state_q == RD_RESP) begin
       slv_rsp_o.r_valid = 1'b1;
       slv_rsp_o.r.id = can_rd_id_q;
@@ -249,18 +260,6 @@ module flm_can_bridge
     end else begin
       slv_rsp_o.r_valid = axi_rsp_i.r_valid;
       slv_rsp_o.r = axi_rsp_i.r;
-    end
-
-    can_reg_o = '0;
-    if (can_w_accept) begin
-      can_reg_o.valid = 1'b1;
-      can_reg_o.write = 1'b1;
-      can_reg_o.addr  = can_wr_addr_q[CAN_REG_AW-1:0];
-      can_reg_o.wdata = slv_req_i.w.data;
-      can_reg_o.strb  = slv_req_i.w.strb;
-    end else if (can_rd_issue) begin
-      can_reg_o.valid = 1'b1;
-      can_reg_o.addr  = can_rd_addr_q[CAN_REG_AW-1:0];
     end
   end
 
@@ -280,28 +279,20 @@ module flm_can_bridge
   assert property (axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
       axi_req_o.ar
   ));
-  a_slv_b_stable :
-  assert property (slv_rsp_o.b_valid && !slv_req_i.b_ready |=> slv_rsp_o.b_valid && $stable(
-      slv_rsp_o.b
-  ));
-  a_slv_r_stable :
-  assert property (slv_rsp_o.r_valid && !slv_req_i.r_ready |=> slv_rsp_o.r_valid && $stable(
-      slv_rsp_o.r
-  ));
   a_bus_b_expected :
   assert property (bus_b_accept |-> bus_wr_count_q != '0);
   a_bus_r_expected :
   assert property (bus_r_accept |-> bus_rd_count_q != '0);
   a_no_overlap_b :
-  assert property (local_b_valid_q |-> bus_wr_count_q == '0);
+  assert property (local_b_valid_q |-> bus_wr_count_q == '0 && !axi_rsp_i.b_valid);
   a_no_overlap_r :
-  assert property (rd_state_q != RD_IDLE |-> bus_rd_count_q == '0);
+  assert property (rd_state_q != RD_IDLE |-> bus_rd_count_q == '0 && !axi_rsp_i.r_valid);
   a_count_no_wrap :
-  assert property (bus_aw_accept |-> bus_wr_count_q != '1);
-  a_w_ahead_single :
-  assert property (w_ahead_q |-> w_queue_q == '0);
-  a_ar_target_kept :
-  assert property (slv_req_i.ar_valid && !slv_rsp_o.ar_ready |=> ar_can == $past(ar_can));
+  assert property (bus_aw_take |-> bus_wr_count_q != '1);
+  a_can_w_routed :
+  assert property (can_w_take |-> !w_valid_q);
+  a_one_access :
+  assert property (!(can_w_take && can_rd_issue));
 `endif
 
 endmodule

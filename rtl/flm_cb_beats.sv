@@ -9,18 +9,18 @@ module flm_cb_beats
   input  logic              rst_ni,
   input  logic [DATA_W-1:0] w_data_i,
   input  logic [STRB_W-1:0] w_strb_i,
-  input  logic              store_i,         // write the beat into the RAM
+  input  logic              store_i,        // write the beat into the RAM
   input  logic [ BeatW-1:0] store_addr_i,
-  input  logic              bypass_i,        // split beat, stored without a check
+  input  logic              bypass_i,       // split beat, stored without a check
   input  logic              bypass_last_i,
   input  logic              read_i,
   input  logic [ BeatW-1:0] read_addr_i,
-  input  logic              read_last_i,     // last beat of its write
-  input  logic              skip_i,          // error burst token, no beat
+  input  logic              read_last_i,    // last beat of its write
+  input  logic              skip_i,         // error burst token, no beat
   output logic              read_room_o,
-  output logic              bypass_ready_o,
-  output logic              stop_o,          // an uncorrectable beat froze the release
-  output logic              check_end_o,     // every beat of the write checked
+  output logic              bypass_room_o,  // a split beat may be taken next cycle
+  output logic              stop_o,         // an uncorrectable beat froze the release
+  output logic              check_end_o,    // every beat of the write checked
   output logic              ce_o,
   output logic              ue_o,
   output logic              stage_valid_o,
@@ -84,8 +84,10 @@ module flm_cb_beats
 
   assign read_room_o = 32'(stage_count_q) + 32'(read1_q) + 32'(read2_q || bypass2_q) < StageDepth;
 
-  // A split beat enters in the decoder's place, so it waits while a read is in flight.
-  assign bypass_ready_o = !read1_q && read_room_o && !ue_stop_q;
+  // A split beat enters in the decoder's place, so the ready for the next cycle needs every
+  // read out of the way and room for the beats already in flight.
+  assign bypass_room_o = !ue_stop_q && !read_i && !read1_q && !read2_q
+      && 32'(stage_count_q) + 4 <= StageDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,8 +224,8 @@ module flm_cb_beats
   endclocking
   default disable iff (!rst_ni); a_read_room :
   assert property (read_i |-> read_room_o);
-  a_bypass_ready :
-  assert property (bypass_i |-> bypass_ready_o);
+  a_bypass_room :
+  assert property (bypass_i |-> !read1_q && !ue_stop_q && read_room_o);
   a_pop_staged :
   assert property (stage_pop_i |-> stage_valid_o);
   a_stage_bound :

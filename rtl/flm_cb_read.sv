@@ -9,13 +9,13 @@ module flm_cb_read
   input  logic                         clk_i,
   input  logic                         rst_ni,
   input  flm_mode_e                    mode_i,
-  // Only the side-effecting windows of the register configuration are used.
+  // Only the side-effecting and CAN windows of the register configuration are used.
   // verilator lint_off UNUSEDSIGNAL
   input  flm_regcfg_t                  cfg_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic                         run_i,
-  input  logic                         accept_en_i,
-  input  logic                         ignore_i,
+  input  logic                         accept_en_i,        // the main's requests count
+  input  logic                         ar_en_i,            // an AR handshake counts
+  input  logic                         ignore_i,           // the main gets no responses
   input  logic                         log_snap_i,
   input  logic                         ckpt_commit_i,
   input  logic        [CKPT_SEQ_W-1:0] ckpt_commit_seq_i,
@@ -31,21 +31,26 @@ module flm_cb_read
   input  axi_req_t                     slv_req_i,
   output axi_rsp_t                     slv_rsp_o,
   output axi_req_t                     mst_req_o,
+  output logic                         mst_ar_can_o,       // queued read targets the CAN window
   input  axi_rsp_t                     mst_rsp_i,
   // verilator lint_on UNUSEDSIGNAL
   output logic        [AXI_ADDR_W-1:0] page_addr_o,
   input  logic                         page_hit_i,
   input  logic                         page_open_i,
   input  logic                         drained_i,
-  input  logic                         writes_busy_i,
+  input  logic                         writes_held_i,
   output logic                         ckpt_req_o,
   output logic                         irq_mask_o
 );
 
   localparam int unsigned NumIds = 1 << AXI_ID_W;
   localparam int unsigned CountW = 4;  // outstanding reads per ID
+  localparam int unsigned TotalW = 5;
+  localparam int unsigned OutLimit = 15;  // outstanding reads, all IDs together
+  localparam int unsigned QueueDepth = 2;
   localparam int unsigned LenW = 8;
   localparam int unsigned SeWindows = Cfg.se_windows;
+  localparam int unsigned WindowLsb = 16;  // 64 KiB CAN register window
 
   typedef enum logic [1:0] {
     SE_IDLE        = 2'd0,
@@ -54,30 +59,40 @@ module flm_cb_read
     SE_GO          = 2'd3   // committed, waiting for earlier writes to finish
   } se_state_e;
 
+  // What an AR accepted next cycle turns into
+  typedef enum logic [1:0] {
+    ACT_BUS    = 2'd0,
+    ACT_SE     = 2'd1,
+    ACT_REPLAY = 2'd2,
+    ACT_ERROR  = 2'd3
+  } ar_act_e;
+
+  typedef struct packed {
+    axi_ax_t ar;
+    logic    can;
+  } ar_entry_t;
+
+  typedef struct packed {
+    axi_r_t r;
+    logic   answer;  // the answer of the recorded read
+    logic   replay;  // that answer comes from the record
+  } r_entry_t;
+
   // CLASSIFY AR
-  // The wide compares of a presented AR are registered, and a read is decided from its
-  // second cycle at the port, since AXI4 keeps it stable until accepted. Only a read that
-  // nothing can hold is accepted in its first cycle.
   logic se_window;
-  logic se_now;
-  logic seen_q;  // the AR at the port was there last cycle, unaccepted
-  logic se_window_q;
-  logic single_q;
-  logic addr_match_q;
+  logic single;
+  logic addr_match;
   logic is_se;
   logic replay_q;
   logic replay_match;
-  logic present;
+  logic ar_can_now;
   logic [NumIds-1:0][CountW-1:0] out_count_q;
   logic [NumIds-1:0][CountW-1:0] out_count_d;
   logic [NumIds-1:0][CountW-1:0] discard_q;
   logic [NumIds-1:0][CountW-1:0] discard_d;
+  logic [TotalW-1:0] total_q;
+  logic [TotalW-1:0] total_d;
   logic id_idle;
-  logic id_room;
-  logic bus_r_shown;
-  logic ar_out_valid_q;
-  axi_ax_t ar_out_q;
-  logic ar_free;
 
   logic rec_valid_q;  // the record lives
   logic rec_answered_q;  // its read was answered to the main since the last rollback
@@ -87,18 +102,19 @@ module flm_cb_read
   logic rec_filled_q;
   logic [DATA_W-1:0] rec_data_q;
   logic [1:0] rec_resp_q;
-  logic se_out_q;  // the recorded read is on the bus
+  logic se_out_q;  // the recorded read is queued or on the bus
   logic [AXI_ID_W-1:0] se_id_q;
   se_state_e se_state_q, se_state_d;
   logic [CKPT_SEQ_W-1:0] last_seq_q;  // last committed checkpoint
 
   logic local_valid_q;
+  logic local_valid_d;
   logic [AXI_ID_W-1:0] local_id_q;
   logic [DATA_W-1:0] local_data_q;
   logic [1:0] local_resp_q;
   logic [LenW-1:0] local_beats_q;  // beats left after the current one
   logic local_replay_q;
-  logic local_accept;
+  logic local_push;
 
   always_comb begin
     se_window = 1'b0;
@@ -111,81 +127,307 @@ module flm_cb_read
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seen_q <= 1'b0;
-    end else begin
-      seen_q <= slv_req_i.ar_valid && !slv_rsp_o.ar_ready;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    se_window_q  <= se_window;
-    single_q     <= slv_req_i.ar.len == '0;
-    addr_match_q <= slv_req_i.ar.addr == rec_addr_q;
-  end
-
-  assign se_now = mode_i == MODE_ROLLBACK && se_window;
-  assign is_se = mode_i == MODE_ROLLBACK && se_window_q;
-  assign replay_match = replay_q && rec_valid_q && single_q && addr_match_q;
-  assign present = slv_req_i.ar_valid;
+  assign single = slv_req_i.ar.len == '0;
+  assign addr_match = slv_req_i.ar.addr == rec_addr_q;
+  assign is_se = mode_i == MODE_ROLLBACK && se_window;
+  assign replay_match = replay_q && rec_valid_q && single && addr_match;
   assign id_idle = out_count_q[slv_req_i.ar.id] == '0;
-  assign id_room = out_count_q[slv_req_i.ar.id] != '1;
-  assign ar_free = !ar_out_valid_q || mst_rsp_i.ar_ready;
-  assign bus_r_shown = mst_rsp_i.r_valid && discard_q[mst_rsp_i.r.id] == '0;
   assign page_addr_o = slv_req_i.ar.addr;
 
+  // A read keeps the target that the window had when the main's port accepted it.
+  assign ar_can_now = cfg_i.can_win_en && slv_req_i.ar.addr[AXI_ADDR_W-1:WindowLsb]
+      == cfg_i.can_win_base[AXI_ADDR_W-1:WindowLsb];
+
   // ACCEPT AR
-  // Local answers wait until their ID has nothing on the bus, so per-ID order holds.
+  // The action of an accepted AR was decided at the end of the cycle before, together
+  // with ar_ready.
+  logic ar_ready_q;
+  ar_act_e act_q;
+  logic ar_accept;
+  logic waiting;
   logic accept_bus;
   logic accept_error;
   logic accept_replay;
   logic accept_se;
+  logic ar_load;
+
+  assign ar_accept = slv_req_i.ar_valid && ar_ready_q && ar_en_i;
+  assign waiting = slv_req_i.ar_valid && !ar_accept;
+  assign accept_bus = ar_accept && act_q == ACT_BUS;
+  assign accept_se = ar_accept && act_q == ACT_SE;
+  assign accept_replay = ar_accept && act_q == ACT_REPLAY;
+  assign accept_error = ar_accept && act_q == ACT_ERROR;
+  assign ar_load = accept_bus || accept_se;
+
+  // READ QUEUE
+  // Accepted reads wait here for the bus or the CAN copies. The queue is never flushed,
+  // so a read accepted before a rollback still leaves and its response is discarded.
+  ar_entry_t [QueueDepth-1:0] queue_q;
+  logic [QueueDepth-1:0] queue_valid_q;
+  logic queue_rd_q;
+  logic queue_wr_q;
+  logic queue_pop;
+  logic [1:0] queue_count_d;
+
+  assign queue_pop = queue_valid_q[queue_rd_q] && mst_rsp_i.ar_ready;
+  assign queue_count_d = 2'(queue_valid_q[0]) + 2'(queue_valid_q[1]) + 2'(ar_load) - 2'(queue_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      queue_rd_q <= 1'b0;
+      queue_wr_q <= 1'b0;
+    end else begin
+      if (ar_load) begin
+        queue_valid_q[queue_wr_q] <= 1'b1;
+        queue_wr_q <= !queue_wr_q;
+      end
+      if (queue_pop) begin
+        queue_valid_q[queue_rd_q] <= 1'b0;
+        queue_rd_q <= !queue_rd_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      queue_q[queue_wr_q] <= '{ar: slv_req_i.ar, can: ar_can_now};
+    end
+  end
+
+  // BUS R
+  logic r_ready_q;
+  logic mst_r_ready;
+  logic [AXI_ID_W-1:0] r_id;
+  logic r_discard;
+  logic r_accept;
+  logic r_done;
+  logic rec_fill;
+  logic bus_push;
+
+  // The synchronized reset gates the register, so no beat is taken during reset.
+  assign mst_r_ready = rst_ni && r_ready_q;
+  assign r_id = mst_rsp_i.r.id;
+  assign r_discard = discard_q[r_id] != '0;
+  assign r_accept = mst_rsp_i.r_valid && mst_r_ready;
+  assign r_done = r_accept && mst_rsp_i.r.last;
+  assign rec_fill = r_accept && se_out_q && r_id == se_id_q;
+  assign bus_push = r_accept && !r_discard && !ignore_i;
+
+  // Every read still outstanding when a rollback starts is discarded, queued ones
+  // included. Nothing is accepted in the start cycle, so the counts to discard are the
+  // outstanding counts after the beat that ends in this cycle.
+  always_comb begin
+    for (int unsigned i = 0; i < NumIds; i++) begin
+      out_count_d[i] = out_count_q[i];
+      discard_d[i]   = discard_q[i];
+    end
+    if (ar_load) begin
+      out_count_d[slv_req_i.ar.id] = out_count_d[slv_req_i.ar.id] + 1'b1;
+    end
+    if (r_done) begin
+      out_count_d[r_id] = out_count_d[r_id] - 1'b1;
+      if (r_discard) begin
+        discard_d[r_id] = discard_d[r_id] - 1'b1;
+      end
+    end
+    if (rb_start_i) begin
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        discard_d[i] = out_count_q[i] - CountW'(r_done && r_id == AXI_ID_W'(i));
+      end
+    end
+  end
+
+  assign total_d = total_q + TotalW'(ar_load) - TotalW'(r_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        out_count_q[i] <= '0;
+        discard_q[i]   <= '0;
+      end
+      total_q <= '0;
+    end else begin
+      out_count_q <= out_count_d;
+      discard_q   <= discard_d;
+      total_q     <= total_d;
+    end
+  end
+
+  // R REGISTER
+  // Two beats toward the main. r_ready toward the bus promises a free place for the next
+  // cycle. The register is emptied at the rollback start, and a beat it showed in that
+  // cycle is withdrawn from the next.
+  r_entry_t [1:0] rreg_q;
+  logic [1:0] rreg_valid_q;
+  logic rreg_rd_q;
+  logic rreg_wr_q;
+  logic [1:0] rreg_count;
+  logic [1:0] rreg_count_d;
+  logic r_push;
+  logic r_pop;
+  r_entry_t r_in;
+  r_entry_t r_head;
+
+  assign rreg_count = 2'(rreg_valid_q[0]) + 2'(rreg_valid_q[1]);
+  assign r_head = rreg_q[rreg_rd_q];
+  assign r_pop = rreg_valid_q[rreg_rd_q] && slv_req_i.r_ready;
+  assign local_push = local_valid_q && !bus_push && !ignore_i && (rreg_count != 2'd2 || r_pop);
+  assign r_push = bus_push || local_push;
+  assign rreg_count_d = ignore_i ? '0 : rreg_count + 2'(r_push) - 2'(r_pop);
+
+  always_comb begin
+    if (bus_push) begin
+      r_in = '{r: mst_rsp_i.r, answer: rec_fill, replay: 1'b0};
+    end else begin
+      r_in = '{
+          r: '{
+              id: local_id_q,
+              data: local_data_q,
+              resp: local_resp_q,
+              last: local_beats_q == '0
+          },
+          answer: local_replay_q,
+          replay: local_replay_q
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rreg_valid_q <= '0;
+      rreg_rd_q <= 1'b0;
+      rreg_wr_q <= 1'b0;
+      r_ready_q <= 1'b1;
+    end else begin
+      if (ignore_i) begin
+        rreg_valid_q <= '0;
+        rreg_rd_q <= 1'b0;
+        rreg_wr_q <= 1'b0;
+      end else begin
+        if (r_push) begin
+          rreg_valid_q[rreg_wr_q] <= 1'b1;
+          rreg_wr_q <= !rreg_wr_q;
+        end
+        if (r_pop) begin
+          rreg_valid_q[rreg_rd_q] <= 1'b0;
+          rreg_rd_q <= !rreg_rd_q;
+        end
+      end
+      r_ready_q <= rreg_count_d != 2'd2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_push) begin
+      rreg_q[rreg_wr_q] <= r_in;
+    end
+  end
+
+  // LOCAL R
+  // SLVERR for a side-effecting burst and answers from the record
+  always_comb begin
+    local_valid_d = local_valid_q;
+    if (local_push && local_beats_q == '0) begin
+      local_valid_d = 1'b0;
+    end
+    if (accept_error || accept_replay) begin
+      local_valid_d = 1'b1;
+    end
+    if (ignore_i) begin
+      local_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_valid_q <= 1'b0;
+      local_id_q <= '0;
+      local_data_q <= '0;
+      local_resp_q <= '0;
+      local_beats_q <= '0;
+      local_replay_q <= 1'b0;
+    end else begin
+      local_valid_q <= local_valid_d;
+      if (accept_error) begin
+        local_id_q <= slv_req_i.ar.id;
+        local_data_q <= '0;
+        local_resp_q <= AXI_RESP_SLVERR;
+        local_beats_q <= slv_req_i.ar.len;
+        local_replay_q <= 1'b0;
+      end else if (accept_replay) begin
+        local_id_q <= slv_req_i.ar.id;
+        local_data_q <= rec_data_q;
+        local_resp_q <= rec_resp_q;
+        local_beats_q <= '0;
+        local_replay_q <= 1'b1;
+      end else if (local_push && local_beats_q != '0) begin
+        local_beats_q <= local_beats_q - 1'b1;
+      end
+    end
+  end
+
+  // AR DECISION
+  // ar_ready of the next cycle. An AR that waits is judged with the state after this
+  // cycle, and the port is otherwise opened only for a read that nothing could hold.
+  // Local answers wait until their ID has nothing on the bus, so per-ID order holds.
+  logic room;
+  logic blind_ok;
+  logic ready_d;
+  ar_act_e act_d;
   logic replay_abandon;
   logic se_enter;
   logic page_wait;
-  logic take_any;
+  logic page_wait_q;
+
+  assign room = 32'(queue_count_d) < QueueDepth && 32'(total_d) < OutLimit && !local_valid_d;
+  assign blind_ok = mode_i == MODE_SPLIT || (!writes_held_i && !replay_q
+      && !(mode_i == MODE_ROLLBACK && cfg_i.se_en != '0));
 
   always_comb begin
-    accept_bus = 1'b0;
-    accept_error = 1'b0;
-    accept_replay = 1'b0;
-    accept_se = 1'b0;
+    ready_d = 1'b0;
+    act_d = ACT_BUS;
     replay_abandon = 1'b0;
     se_enter = 1'b0;
     page_wait = 1'b0;
-    if (mode_i == MODE_SPLIT) begin
-      accept_bus = present && ar_free && id_room;
-    end else if (!seen_q) begin
-      accept_bus = present && !writes_busy_i && !replay_q && !se_now && ar_free && id_room;
+    if (!waiting) begin
+      ready_d = room && blind_ok;
+    end else if (mode_i == MODE_SPLIT) begin
+      ready_d = room;
     end else if (is_se) begin
-      // A local answer must not displace a bus beat already shown to the main.
       if (replay_match) begin
-        accept_replay = present && rec_filled_q && !local_valid_q && !bus_r_shown && id_idle;
+        act_d   = ACT_REPLAY;
+        ready_d = room && rec_filled_q && id_idle;
       end else if (replay_q) begin
-        replay_abandon = present;
-      end else if (!single_q) begin
-        accept_error = present && !local_valid_q && !bus_r_shown && id_idle;
+        replay_abandon = 1'b1;
+      end else if (!single) begin
+        act_d   = ACT_ERROR;
+        ready_d = room && id_idle;
       end else begin
-        se_enter = present && se_state_q == SE_IDLE;
-        accept_se = present && se_state_q == SE_GO && drained_i && !page_hit_i && id_idle
-            && !se_out_q && ar_free;
+        act_d = ACT_SE;
+        se_enter = se_state_q == SE_IDLE;
+        ready_d = room && se_state_q == SE_GO && drained_i && !page_hit_i && id_idle && !se_out_q;
       end
     end else begin
-      page_wait  = present && page_hit_i;
-      accept_bus = present && !page_hit_i && ar_free && id_room;
+      page_wait = page_hit_i;
+      ready_d   = room && !page_hit_i;
     end
-
-    // The enable falls in the rollback start cycle, which is decided late, so it is
-    // applied last.
-    take_any = accept_bus || accept_error || accept_replay || accept_se;
-    accept_bus = accept_bus && accept_en_i;
-    accept_error = accept_error && accept_en_i;
-    accept_replay = accept_replay && accept_en_i;
-    accept_se = accept_se && accept_en_i;
+    ready_d = ready_d && accept_en_i;
     replay_abandon = replay_abandon && accept_en_i;
     se_enter = se_enter && accept_en_i;
     page_wait = page_wait && accept_en_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_ready_q  <= 1'b0;
+      act_q       <= ACT_BUS;
+      page_wait_q <= 1'b0;
+    end else begin
+      ar_ready_q  <= ready_d;
+      act_q       <= act_d;
+      page_wait_q <= page_wait && page_open_i && mode_i == MODE_ROLLBACK;
+    end
   end
 
   // SIDE-EFFECTING READ HOLD
@@ -230,110 +472,23 @@ module flm_cb_read
     end
   end
 
-  // AR TOWARD THE BUS
-  // Once presented, the AR stays until accepted, through a rollback or a fatal hold.
-  logic ar_load;
-
-  assign ar_load = accept_bus || accept_se;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_out_valid_q <= 1'b0;
-    end else if (ar_load) begin
-      ar_out_valid_q <= 1'b1;
-    end else if (mst_rsp_i.ar_ready) begin
-      ar_out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_load) begin
-      ar_out_q.id <= slv_req_i.ar.id;
-      ar_out_q.addr <= slv_req_i.ar.addr;
-      ar_out_q.len <= slv_req_i.ar.len;
-      ar_out_q.size <= slv_req_i.ar.size;
-      ar_out_q.burst <= slv_req_i.ar.burst;
-      ar_out_q.lock <= slv_req_i.ar.lock;
-      ar_out_q.cache <= slv_req_i.ar.cache;
-      ar_out_q.prot <= slv_req_i.ar.prot;
-      ar_out_q.qos <= slv_req_i.ar.qos;
-    end
-  end
-
-  // BUS R
-  logic [AXI_ID_W-1:0] r_id;
-  logic r_discard;
-  logic mst_r_ready;
-  logic r_accept;
-  logic r_done;
-  logic rec_fill;
-
-  assign r_id = mst_rsp_i.r.id;
-  assign r_discard = discard_q[r_id] != '0;
-  // Under a fatal hold every response is absorbed, so the bus is never blocked.
-  assign mst_r_ready = run_i && (r_discard || fatal_i
-      || (!local_valid_q && slv_req_i.r_ready && !ignore_i));
-  assign r_accept = mst_rsp_i.r_valid && mst_r_ready;
-  assign r_done = r_accept && mst_rsp_i.r.last;
-  assign rec_fill = r_accept && se_out_q && r_id == se_id_q;
-
-  // Every read still outstanding when a rollback starts is discarded, the one in the
-  // AR register included. Nothing is accepted in the start cycle, so the counts to discard
-  // are taken from the outstanding counts and the beat that ends this cycle alone. That
-  // keeps the late start signal off the acceptance logic.
-  logic start_r_done;
-
-  assign start_r_done = run_i && mst_rsp_i.r_valid && mst_rsp_i.r.last && (r_discard || fatal_i);
-
-  always_comb begin
-    for (int unsigned i = 0; i < NumIds; i++) begin
-      out_count_d[i] = out_count_q[i];
-      discard_d[i]   = discard_q[i];
-    end
-    if (ar_load) begin
-      out_count_d[slv_req_i.ar.id] = out_count_d[slv_req_i.ar.id] + 1'b1;
-    end
-    if (r_done) begin
-      out_count_d[r_id] = out_count_d[r_id] - 1'b1;
-      if (r_discard) begin
-        discard_d[r_id] = discard_d[r_id] - 1'b1;
-      end
-    end
-    if (rb_start_i) begin
-      for (int unsigned i = 0; i < NumIds; i++) begin
-        discard_d[i] = out_count_q[i] - CountW'(start_r_done && r_id == AXI_ID_W'(i));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < NumIds; i++) begin
-        out_count_q[i] <= '0;
-        discard_q[i]   <= '0;
-      end
-    end else begin
-      out_count_q <= out_count_d;
-      discard_q   <= discard_d;
-    end
-  end
-
   // SIDE-EFFECTING READ RECORD
   // The record lives until a checkpoint commits whose snapshot came after the read was
-  // answered to the main. A snapshot in the answer cycle counts, because the shadow holds
-  // the results of that cycle. Any rollback while the record lives restores a state from
-  // before the answer, so the record turns pending and the re-executed read is answered
-  // from it. A commit in the rollback start cycle stands, and if it frees the record the
-  // rollback restores a state after the answer.
-  logic answer_bus;
+  // answered to the main, that is after the main took its beat from the R register. A
+  // snapshot in the answer cycle counts, because the shadow holds the results of that
+  // cycle. Any rollback while the record lives restores a state from before the answer,
+  // so the record turns pending and the re-executed read is answered from it. A commit in
+  // the rollback start cycle stands, and if it frees the record the rollback restores a
+  // state after the answer.
+  logic answer_now;
   logic answer_replay;
   logic answered;
   logic rec_free;
   logic rec_pend;
 
-  assign answer_bus = rec_fill && !r_discard;
-  assign answer_replay = local_accept && local_replay_q;
-  assign answered = rec_answered_q || answer_bus || answer_replay;
+  assign answer_now = r_pop && r_head.answer;
+  assign answer_replay = r_pop && r_head.replay;
+  assign answered = rec_answered_q || answer_now;
   assign rec_free = rec_valid_q && ckpt_commit_i && rec_snap_after_q;
   assign rec_pend = rb_start_i && rec_valid_q && !rec_free;
 
@@ -392,65 +547,20 @@ module flm_cb_read
     end
   end
 
-  // LOCAL R
-  // SLVERR for a side-effecting burst and answers from the record.
-  assign local_accept = local_valid_q && slv_req_i.r_ready && !ignore_i && local_beats_q == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      local_valid_q <= 1'b0;
-      local_id_q <= '0;
-      local_data_q <= '0;
-      local_resp_q <= '0;
-      local_beats_q <= '0;
-      local_replay_q <= 1'b0;
-    end else if (rb_start_i || fatal_i) begin
-      local_valid_q <= 1'b0;
-    end else if (accept_error) begin
-      local_valid_q <= 1'b1;
-      local_id_q <= slv_req_i.ar.id;
-      local_data_q <= '0;
-      local_resp_q <= AXI_RESP_SLVERR;
-      local_beats_q <= slv_req_i.ar.len;
-      local_replay_q <= 1'b0;
-    end else if (accept_replay) begin
-      local_valid_q <= 1'b1;
-      local_id_q <= slv_req_i.ar.id;
-      local_data_q <= rec_data_q;
-      local_resp_q <= rec_resp_q;
-      local_beats_q <= '0;
-      local_replay_q <= 1'b1;
-    end else if (local_valid_q && slv_req_i.r_ready && !ignore_i) begin
-      if (local_beats_q == '0) begin
-        local_valid_q <= 1'b0;
-      end else begin
-        local_beats_q <= local_beats_q - 1'b1;
-      end
-    end
-  end
-
   // OUTPUTS
-  assign ckpt_req_o = se_state_q == SE_WAIT_SNAP || (se_enter && !log_snap_i)
-      || (page_wait && page_open_i && mode_i == MODE_ROLLBACK);
-  assign irq_mask_o = replay_q;
+  assign ckpt_req_o   = se_state_q == SE_WAIT_SNAP || page_wait_q;
+  assign irq_mask_o   = replay_q;
+  assign mst_ar_can_o = queue_q[queue_rd_q].can;
 
   always_comb begin
     slv_rsp_o = '0;
-    slv_rsp_o.ar_ready = accept_en_i && take_any;
-    if (local_valid_q) begin
-      slv_rsp_o.r_valid = !ignore_i;
-      slv_rsp_o.r.id = local_id_q;
-      slv_rsp_o.r.data = local_data_q;
-      slv_rsp_o.r.resp = local_resp_q;
-      slv_rsp_o.r.last = local_beats_q == '0;
-    end else begin
-      slv_rsp_o.r_valid = run_i && mst_rsp_i.r_valid && !r_discard && !ignore_i;
-      slv_rsp_o.r = mst_rsp_i.r;
-    end
+    slv_rsp_o.ar_ready = ar_ready_q;
+    slv_rsp_o.r_valid = rreg_valid_q[rreg_rd_q];
+    slv_rsp_o.r = r_head.r;
 
     mst_req_o = '0;
-    mst_req_o.ar_valid = ar_out_valid_q;
-    mst_req_o.ar = ar_out_q;
+    mst_req_o.ar_valid = queue_valid_q[queue_rd_q];
+    mst_req_o.ar = queue_q[queue_rd_q].ar;
     mst_req_o.r_ready = mst_r_ready;
   end
 
@@ -458,12 +568,12 @@ module flm_cb_read
 `ifndef SYNTHESIS
   default clocking cb_clk @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_ar_stable :
+  default disable iff (!rst_ni); a_ar_offer_stable :
   assert property (mst_req_o.ar_valid && !mst_rsp_i.ar_ready |=> mst_req_o.ar_valid && $stable(
       mst_req_o.ar
   ));
   a_slv_r_stable :
-  assert property (slv_rsp_o.r_valid && !slv_req_i.r_ready && !ignore_i && !rb_start_i
+  assert property (slv_rsp_o.r_valid && !slv_req_i.r_ready && !ignore_i
       |=> ignore_i || slv_rsp_o.r_valid && $stable(
       slv_rsp_o.r
   ));
@@ -473,10 +583,16 @@ module flm_cb_read
   assert property (r_accept |-> discard_q[r_id] <= out_count_q[r_id]);
   a_count_no_wrap :
   assert property (ar_load |-> out_count_q[slv_req_i.ar.id] != '1);
+  a_total_bound :
+  assert property (32'(total_q) <= OutLimit);
+  a_queue_room :
+  assert property (ar_load |-> !queue_valid_q[queue_wr_q]);
+  a_r_room :
+  assert property (r_push |-> rreg_count != 2'd2 || r_pop);
   a_se_single :
   assert property (accept_se |-> slv_req_i.ar.len == '0);
   a_start_no_accept :
-  assert property (rb_start_i |-> !ar_load && (r_done == start_r_done));
+  assert property (rb_start_i |-> !ar_accept);
   a_one_record :
   assert property (accept_se |-> !rec_valid_q || rec_free);
   a_replay_live :
@@ -485,10 +601,16 @@ module flm_cb_read
   assert property (rb_start_i && rec_valid_q && !rec_free |=> irq_mask_o);
   a_restore_not_older :
   assert property (rb_done_i && replay_q |-> rb_restored_seq_i - rec_seq_q < 32'h8000_0000);
-  a_one_accept :
-  assert property ($onehot0({accept_bus, accept_error, accept_replay, accept_se}));
-  a_no_accept_held :
-  assert property (!accept_en_i |-> !slv_rsp_o.ar_ready);
+  a_closed_no_ready :
+  assert property (!$past(rst_ni && accept_en_i) |-> !ar_ready_q);
+  a_se_not_held :
+  assert property (accept_se |-> se_state_q == SE_GO && !se_out_q);
+  a_held_page_not_taken :
+  assert property (accept_bus && mode_i != MODE_SPLIT && $past(
+      slv_req_i.ar_valid && !ar_accept
+  ) |-> !$past(
+      page_hit_i
+  ));
 `endif
 
 endmodule

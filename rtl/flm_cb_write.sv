@@ -9,8 +9,10 @@ module flm_cb_write
   input  logic                       clk_i,
   input  logic                       rst_ni,
   input  flm_mode_e                  mode_i,
-  input  logic                       accept_en_i,    // requests of the main may be taken
-  input  logic                       ignore_i,       // main in reset, it gets no responses
+  input  logic                       aw_en_i,        // an AW handshake of the main counts
+  input  logic                       w_en_i,         // a W handshake of the main counts
+  input  logic                       open_i,         // the readies may be 1 next cycle
+  input  logic                       ignore_i,       // the main gets no responses
   input  logic                       log_snap_i,
   input  logic                       ckpt_commit_i,
   input  logic                       mismatch_i,
@@ -31,7 +33,7 @@ module flm_cb_write
   output logic                       page_hit_o,
   output logic                       page_open_o,
   output logic                       drained_o,
-  output logic                       writes_busy_o,  // some write waits for its bus B
+  output logic                       writes_held_o,  // a write holds a page next cycle
   output logic                       ckpt_req_o,
   output logic                       bus_err_o,
   output logic                       cb_ce_o,
@@ -53,6 +55,15 @@ module flm_cb_write
   typedef logic [EntryW-1:0] entry_idx_t;
   typedef logic [BeatPtrW-1:0] beat_ptr_t;
 
+  // One held command: the AW fields and the tags decided at acceptance
+  typedef struct packed {
+    axi_ax_t   aw;
+    logic      bad;   // burst too long, answered SLVERR
+    logic      fwd;   // accepted in split mode, bus B goes to the main
+    logic      can;   // target is the CAN window
+    beat_ptr_t base;  // first beat RAM word
+  } cmd_t;
+
   // Entries from one pointer up to, not including, another
   function automatic logic [Writes-1:0] entry_range(entry_ptr_t from, entry_ptr_t to);
     logic [Writes-1:0] mask;
@@ -67,19 +78,7 @@ module flm_cb_write
   endfunction
 
   // ENTRY STATE
-  logic [Writes-1:0][AXI_ID_W-1:0] id_q;
-  logic [Writes-1:0][AXI_ADDR_W-1:0] addr_q;
-  logic [Writes-1:0][LenW-1:0] len_q;
-  logic [Writes-1:0][2:0] size_q;
-  logic [Writes-1:0][1:0] burst_q;
-  logic [Writes-1:0] lock_q;
-  logic [Writes-1:0][3:0] cache_q;
-  logic [Writes-1:0][2:0] prot_q;
-  logic [Writes-1:0][3:0] qos_q;
-  logic [Writes-1:0] bad_q;  // burst too long, answered SLVERR
-  logic [Writes-1:0] fwd_q;  // accepted in split mode, bus B goes to the main
-  logic [Writes-1:0] can_q;  // target is the CAN window
-  beat_ptr_t [Writes-1:0] base_q;
+  cmd_t [Writes-1:0] cmd_q;
   logic [Writes-1:0] bdone_q;
   logic [Writes-1:0] bdone_d;
 
@@ -103,6 +102,11 @@ module flm_cb_write
   beat_ptr_t beat_wr_q, beat_wr_d;
   beat_ptr_t beat_rd_q, beat_rd_d;
 
+  // PORT READIES
+  logic aw_ready_q;
+  logic w_ready_q;
+  logic full_q;  // no entry or fewer than CB_MAX_BURST beats free
+
   // ACCEPT AW
   entry_ptr_t entries_used;
   beat_ptr_t beats_used;
@@ -110,10 +114,8 @@ module flm_cb_write
   logic long_burst;
   logic split;
   logic error_burst;
-  logic room_entry;
-  logic room_beats;
-  logic aw_ready;
   logic aw_accept;
+  logic aw_takes_beats;
   entry_idx_t tail_idx;
   entry_ptr_t tail_alloc;
 
@@ -123,44 +125,32 @@ module flm_cb_write
   assign long_burst = 32'(slv_req_i.aw.len) >= MaxBurst;
   assign split = mode_i == MODE_SPLIT;
   assign error_burst = long_burst && !split;
-  assign room_entry = 32'(entries_used) < Writes;
-  assign room_beats = 32'(beats_used) + 32'(beats_need) <= Beats;
   assign tail_idx = tail_q[EntryW-1:0];
 
   // Split writes and error bursts take no beat space.
-  assign aw_ready = accept_en_i && room_entry && (split || error_burst || room_beats);
-
-  assign aw_accept = slv_req_i.aw_valid && aw_ready;
+  assign aw_accept = slv_req_i.aw_valid && aw_ready_q && aw_en_i;
+  assign aw_takes_beats = aw_accept && !error_burst && !split;
   assign tail_alloc = tail_q + entry_ptr_t'(aw_accept);
 
   always_ff @(posedge clk_i) begin
     if (aw_accept) begin
-      id_q[tail_idx] <= slv_req_i.aw.id;
-      addr_q[tail_idx] <= slv_req_i.aw.addr;
-      len_q[tail_idx] <= slv_req_i.aw.len;
-      size_q[tail_idx] <= slv_req_i.aw.size;
-      burst_q[tail_idx] <= slv_req_i.aw.burst;
-      lock_q[tail_idx] <= slv_req_i.aw.lock;
-      cache_q[tail_idx] <= slv_req_i.aw.cache;
-      prot_q[tail_idx] <= slv_req_i.aw.prot;
-      qos_q[tail_idx] <= slv_req_i.aw.qos;
-      bad_q[tail_idx] <= error_burst;
-      fwd_q[tail_idx] <= split;
-      can_q[tail_idx] <= aw_can_i;
-      base_q[tail_idx] <= beat_alloc_q;
+      cmd_q[tail_idx] <= '{
+          aw: slv_req_i.aw,
+          bad: error_burst,
+          fwd: split,
+          can: aw_can_i,
+          base: beat_alloc_q
+      };
     end
   end
 
   // ACCEPT W
-  // A beat that arrives before its AW is taken only together with that AW. A split write
-  // takes its beats once every older beat has been read, straight into the check pipeline.
+  // Beats are taken only for an AW accepted in an earlier cycle. A split write takes its
+  // beats once every older beat has been read, straight into the check pipeline.
   entry_idx_t fill_idx;
   logic fill_open;
-  logic [LenW-1:0] target_len;
   logic target_bad;
   logic target_fwd;
-  logic bypass_ready;
-  logic w_ready;
   logic w_accept;
   logic w_store;
   logic w_bypass;
@@ -168,14 +158,12 @@ module flm_cb_write
 
   assign fill_idx = fill_q[EntryW-1:0];
   assign fill_open = fill_q != tail_q;
-  assign target_len = fill_open ? len_q[fill_idx] : slv_req_i.aw.len;
-  assign target_bad = fill_open ? bad_q[fill_idx] : error_burst;
-  assign target_fwd = fill_open ? fwd_q[fill_idx] : split;
-  assign w_ready = accept_en_i && (target_fwd ? bypass_ready : fill_open || aw_accept);
-  assign w_accept = slv_req_i.w_valid && w_ready;
+  assign target_bad = cmd_q[fill_idx].bad;
+  assign target_fwd = cmd_q[fill_idx].fwd;
+  assign w_accept = slv_req_i.w_valid && w_ready_q && w_en_i;
   assign w_store = w_accept && !target_bad && !target_fwd;
   assign w_bypass = w_accept && target_fwd;
-  assign w_done = w_accept && fill_count_q == target_len;
+  assign w_done = w_accept && fill_count_q == cmd_q[fill_idx].aw.len;
 
   // CHECK READ
   // Beats of committed, filled writes are read in release order. An error burst sends a
@@ -190,12 +178,11 @@ module flm_cb_write
   logic bypass_room;
   logic check_end;
 
-  assign rd_idx = rd_ptr_q[EntryW-1:0];
+  assign rd_idx   = rd_ptr_q[EntryW-1:0];
   assign rd_avail = rd_ptr_q != commit_q && rd_ptr_q != fill_q && !ue_stop;
-  assign rd_issue = rd_avail && !bad_q[rd_idx] && rd_room;
-  assign rd_skip = rd_avail && bad_q[rd_idx];
-  assign rd_last = read_count_q == len_q[rd_idx];
-  assign bypass_ready = fill_open && rd_ptr_q == fill_q && bypass_room;
+  assign rd_issue = rd_avail && !cmd_q[rd_idx].bad && rd_room;
+  assign rd_skip  = rd_avail && cmd_q[rd_idx].bad;
+  assign rd_last  = read_count_q == cmd_q[rd_idx].aw.len;
 
   // CHECK POINTER
   // A split write has no check, so its AW may follow the older ones at once.
@@ -203,50 +190,24 @@ module flm_cb_write
   logic chk_pass;
 
   assign chk_idx  = chk_ptr_q[EntryW-1:0];
-  assign chk_pass = chk_ptr_q != commit_q && fwd_q[chk_idx];
+  assign chk_pass = chk_ptr_q != commit_q && cmd_q[chk_idx].fwd;
 
   // RELEASE AW
+  // The head command is offered to the bridge, which registers it for the bus.
   entry_idx_t aw_idx;
   logic aw_avail;
-  logic aw_load;
+  logic aw_offer;
+  logic aw_take;
   logic aw_skip;
-  logic aw_out_valid_q;
-  logic aw_out_can_q;
-  axi_ax_t aw_out_q;
 
   assign aw_idx   = aw_ptr_q[EntryW-1:0];
   assign aw_avail = aw_ptr_q != chk_ptr_q;
-  assign aw_load  = aw_avail && !bad_q[aw_idx] && (!aw_out_valid_q || mst_rsp_i.aw_ready);
-  assign aw_skip  = aw_avail && bad_q[aw_idx];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_out_valid_q <= 1'b0;
-      aw_out_can_q   <= 1'b0;
-    end else if (aw_load) begin
-      aw_out_valid_q <= 1'b1;
-      aw_out_can_q   <= can_q[aw_idx];
-    end else if (mst_rsp_i.aw_ready) begin
-      aw_out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      aw_out_q.id <= id_q[aw_idx];
-      aw_out_q.addr <= addr_q[aw_idx];
-      aw_out_q.len <= len_q[aw_idx];
-      aw_out_q.size <= size_q[aw_idx];
-      aw_out_q.burst <= burst_q[aw_idx];
-      aw_out_q.lock <= lock_q[aw_idx];
-      aw_out_q.cache <= cache_q[aw_idx];
-      aw_out_q.prot <= prot_q[aw_idx];
-      aw_out_q.qos <= qos_q[aw_idx];
-    end
-  end
+  assign aw_offer = aw_avail && !cmd_q[aw_idx].bad;
+  assign aw_take  = aw_offer && mst_rsp_i.aw_ready;
+  assign aw_skip  = aw_avail && cmd_q[aw_idx].bad;
 
   // RELEASE W
-  // W beats leave only for an entry whose AW is already presented, so the bridge can
+  // W beats leave only for an entry whose AW has been taken, so the bridge can
   // always route them.
   entry_idx_t w_idx;
   logic w_avail;
@@ -260,62 +221,66 @@ module flm_cb_write
 
   assign w_idx = w_ptr_q[EntryW-1:0];
   assign w_avail = w_ptr_q != aw_ptr_q;
-  assign w_skip = w_avail && bad_q[w_idx];
-  assign w_out_valid = w_avail && !bad_q[w_idx] && stage_valid;
+  assign w_skip = w_avail && cmd_q[w_idx].bad;
+  assign w_out_valid = w_avail && !cmd_q[w_idx].bad && stage_valid;
   assign w_out_accept = w_out_valid && mst_rsp_i.w_ready;
 
   // BEAT STORE
   flm_cb_beats #(
     .Cfg(Cfg)
   ) u_beats (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .w_data_i      (slv_req_i.w.data),
-    .w_strb_i      (slv_req_i.w.strb),
-    .store_i       (w_store),
-    .store_addr_i  (beat_wr_q[BeatW-1:0]),
-    .bypass_i      (w_bypass),
-    .bypass_last_i (w_done),
-    .read_i        (rd_issue),
-    .read_addr_i   (beat_rd_q[BeatW-1:0]),
-    .read_last_i   (rd_last),
-    .skip_i        (rd_skip),
-    .read_room_o   (rd_room),
-    .bypass_ready_o(bypass_room),
-    .stop_o        (ue_stop),
-    .check_end_o   (check_end),
-    .ce_o          (cb_ce_o),
-    .ue_o          (cb_ue_o),
-    .stage_valid_o (stage_valid),
-    .stage_data_o  (stage_data),
-    .stage_strb_o  (stage_strb),
-    .stage_last_o  (stage_last),
-    .stage_pop_i   (w_out_accept)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .w_data_i     (slv_req_i.w.data),
+    .w_strb_i     (slv_req_i.w.strb),
+    .store_i      (w_store),
+    .store_addr_i (beat_wr_q[BeatW-1:0]),
+    .bypass_i     (w_bypass),
+    .bypass_last_i(w_done),
+    .read_i       (rd_issue),
+    .read_addr_i  (beat_rd_q[BeatW-1:0]),
+    .read_last_i  (rd_last),
+    .skip_i       (rd_skip),
+    .read_room_o  (rd_room),
+    .bypass_room_o(bypass_room),
+    .stop_o       (ue_stop),
+    .check_end_o  (check_end),
+    .ce_o         (cb_ce_o),
+    .ue_o         (cb_ue_o),
+    .stage_valid_o(stage_valid),
+    .stage_data_o (stage_data),
+    .stage_strb_o (stage_strb),
+    .stage_last_o (stage_last),
+    .stage_pop_i  (w_out_accept)
   );
 
   // BUS B
-  // Bus responses are registered before the ID lookup, so b_ready never waits on the
-  // search over the entries. The two places keep one response per cycle.
+  // Bus responses are registered before the ID lookup. The two places keep one response
+  // per cycle, and b_ready is a register that promises a free place.
   localparam int unsigned BStage = 2;
 
   axi_b_t [BStage-1:0] bq_q;
   logic [1:0] bq_count_q;
+  logic [1:0] bq_count_d;
   logic bq_valid;
   logic bq_push;
   logic bq_pop;
+  logic b_room_q;
   logic mst_b_ready;
 
   assign bq_valid = bq_count_q != '0;
-  // The synchronized reset gates b_ready directly, so responses are taken from the first
-  // cycle out of reset and never during it.
-  assign mst_b_ready = rst_ni && 32'(bq_count_q) < BStage;
+  // The synchronized reset gates the register, so no response is taken during reset.
+  assign mst_b_ready = rst_ni && b_room_q;
   assign bq_push = mst_rsp_i.b_valid && mst_b_ready;
+  assign bq_count_d = bq_count_q + 2'(bq_push) - 2'(bq_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bq_count_q <= '0;
+      b_room_q   <= 1'b1;
     end else begin
-      bq_count_q <= bq_count_q + 2'(bq_push) - 2'(bq_pop);
+      bq_count_q <= bq_count_d;
+      b_room_q   <= 32'(bq_count_d) < BStage;
     end
   end
 
@@ -342,7 +307,7 @@ module flm_cb_write
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
-      b_cand[i] = issued[i] && !bad_q[i] && !bdone_q[i] && id_q[i] == bq_q[0].id;
+      b_cand[i] = issued[i] && !cmd_q[i].bad && !bdone_q[i] && cmd_q[i].aw.id == bq_q[0].id;
     end
   end
 
@@ -359,24 +324,52 @@ module flm_cb_write
     end
   end
 
-  // EARLY B TOWARD THE MAIN
+  // B TOWARD THE MAIN
+  // The B register takes the oldest write with all its beats. A write whose last beat is
+  // taken in this cycle and that has no older B waiting is loaded straight away.
   entry_idx_t b_idx;
   logic b_pend;
   logic b_skip;
-  logic early_valid;
-  logic early_accept;
+  logic b_now;
+  logic b_slot_free;
+  logic early_load;
+  logic fwd_load;
+  logic b_valid_q;
+  axi_b_t b_q;
 
   assign b_idx = b_ptr_q[EntryW-1:0];
   assign b_pend = b_ptr_q != fill_q;
-  assign b_skip = b_pend && fwd_q[b_idx] && !bad_q[b_idx];
-  assign early_valid = b_pend && !b_skip && !ignore_i;
-  assign early_accept = early_valid && slv_req_i.b_ready;
+  assign b_skip = b_pend && cmd_q[b_idx].fwd && !cmd_q[b_idx].bad;
+  assign b_now = (b_pend && !b_skip) || (!b_pend && w_done && !target_fwd);
+  assign b_slot_free = !b_valid_q || slv_req_i.b_ready;
+  assign early_load = b_now && b_slot_free && !ignore_i;
 
   // Only split mode forwards bus responses. Early responses are older than forwarded
   // ones and go first. In the lockstep modes every response is absorbed in the cycle
   // after it arrives, so b_ready stays 1 there.
-  assign b_fwd = bq_valid && fwd_q[b_hit_idx] && mode_i == MODE_SPLIT && !ignore_i;
-  assign bq_pop = bq_valid && (!b_fwd || (!early_valid && slv_req_i.b_ready));
+  assign b_fwd = bq_valid && cmd_q[b_hit_idx].fwd && split && !ignore_i;
+  assign fwd_load = b_fwd && !b_now && b_slot_free;
+  assign bq_pop = bq_valid && (!b_fwd || fwd_load);
+
+  // The register is emptied at the rollback start, and what it showed in that cycle is
+  // withdrawn from the next.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_q <= '0;
+    end else if (ignore_i) begin
+      b_valid_q <= 1'b0;
+    end else if (early_load) begin
+      b_valid_q <= 1'b1;
+      b_q.id <= cmd_q[b_idx].aw.id;
+      b_q.resp <= cmd_q[b_idx].bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end else if (fwd_load) begin
+      b_valid_q <= 1'b1;
+      b_q <= bq_q[0];
+    end else if (slv_req_i.b_ready) begin
+      b_valid_q <= 1'b0;
+    end
+  end
 
   // COMMIT
   // A mismatch or any other fatal fault in fail-silent mode stops every later commit. The
@@ -426,11 +419,11 @@ module flm_cb_write
   entry_idx_t head_idx;
 
   assign head_idx = head_q[EntryW-1:0];
-  assign pop = head_q != b_ptr_q && head_q != w_ptr_q && (bad_q[head_idx] || bdone_q[head_idx]);
+  assign pop = head_q != b_ptr_q && head_q != w_ptr_q && (cmd_q[head_idx].bad || bdone_q[head_idx]);
 
   always_comb begin
     head_d = head_q + entry_ptr_t'(pop);
-    aw_ptr_d = aw_ptr_q + entry_ptr_t'(aw_load || aw_skip);
+    aw_ptr_d = aw_ptr_q + entry_ptr_t'(aw_take || aw_skip);
     chk_ptr_d = chk_ptr_q + entry_ptr_t'(check_end || chk_pass);
     w_ptr_d = w_ptr_q + entry_ptr_t'(w_skip || (w_out_accept && stage_last));
     rd_ptr_d = rd_ptr_q;
@@ -450,7 +443,7 @@ module flm_cb_write
 
     tail_d = tail_alloc;
     beat_alloc_d = beat_alloc_q;
-    if (aw_accept && !error_burst && !split) begin
+    if (aw_takes_beats) begin
       beat_alloc_d = beat_alloc_q + beat_ptr_t'(beats_need);
     end
     fill_d = fill_q;
@@ -472,7 +465,7 @@ module flm_cb_write
     if (ignore_i) begin
       b_ptr_d = fill_q;
     end else begin
-      b_ptr_d = b_ptr_q + entry_ptr_t'(b_skip || early_accept);
+      b_ptr_d = b_ptr_q + entry_ptr_t'(b_skip || early_load);
     end
 
     bdone_d = bdone_q;
@@ -493,7 +486,7 @@ module flm_cb_write
         fs_pipe_d[s] = commit_d;
       end
       if (commit_d != tail_q) begin
-        beat_alloc_d = base_q[commit_d[EntryW-1:0]];
+        beat_alloc_d = cmd_q[commit_d[EntryW-1:0]].base;
       end
       beat_wr_d = beat_alloc_d;
       if (b_ptr_d - head_q > commit_d - head_q) begin
@@ -544,63 +537,78 @@ module flm_cb_write
     end
   end
 
+  // READIES FOR THE NEXT CYCLE
+  // The room is counted after this cycle's acceptance and frees, without looking at the
+  // next request, so aw_ready asks for a whole burst of beats. A cycle that drops writes
+  // always closes the port, so the counts need not follow the drop.
+  entry_ptr_t entries_next;
+  beat_ptr_t beats_next;
+  entry_ptr_t open_writes;
+  entry_ptr_t open_next;
+  logic room_next;
+
+  assign entries_next = entries_used + entry_ptr_t'(aw_accept) - entry_ptr_t'(pop);
+  assign beats_next = beats_used + (aw_takes_beats ? beat_ptr_t'(beats_need) : '0)
+      - beat_ptr_t'(rd_issue);
+  assign room_next = 32'(entries_next) < Writes && (split || 32'(beats_next) <= Beats - MaxBurst);
+  assign open_writes = tail_q - fill_q;
+  assign open_next = open_writes + entry_ptr_t'(aw_accept) - entry_ptr_t'(w_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_ready_q <= 1'b0;
+      w_ready_q  <= 1'b0;
+      full_q     <= 1'b0;
+    end else begin
+      aw_ready_q <= open_i && room_next;
+      w_ready_q  <= open_i && open_next != '0 && (!split || (rd_ptr_q == fill_q && bypass_room));
+      full_q     <= !room_next;
+    end
+  end
+
   // PAGE LOOKUP AND DRAIN STATE
-  // The page compare of the presented read is registered, so the hit is valid from its
-  // second cycle at the port. An entry taken in the same cycle is compared with its AW.
+  // The presented read is compared with every held write and with an AW accepted in this
+  // cycle, whose page is held from the next cycle on.
   logic [Writes-1:0] live;
   logic [Writes-1:0] open;
   logic [Writes-1:0] busy;
-  logic [Writes-1:0] page_match_q;
+  logic [Writes-1:0] page_match;
+  logic aw_page_match;
 
   assign live = entry_range(head_q, tail_q);
   assign open = entry_range(commit_q, tail_q);
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < Writes; i++) begin
-      if (aw_accept && entry_idx_t'(i) == tail_idx) begin
-        page_match_q[i] <= slv_req_i.aw.addr[AXI_ADDR_W-1:PageLsb]
-            == page_addr_i[AXI_ADDR_W-1:PageLsb];
-      end else begin
-        page_match_q[i] <= addr_q[i][AXI_ADDR_W-1:PageLsb] == page_addr_i[AXI_ADDR_W-1:PageLsb];
-      end
-    end
-  end
+  assign aw_page_match = aw_accept && !error_burst
+      && slv_req_i.aw.addr[AXI_ADDR_W-1:PageLsb] == page_addr_i[AXI_ADDR_W-1:PageLsb];
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
-      busy[i] = live[i] && !bad_q[i] && !bdone_q[i];
+      busy[i] = live[i] && !cmd_q[i].bad && !bdone_q[i];
+      page_match[i] = cmd_q[i].aw.addr[AXI_ADDR_W-1:PageLsb] == page_addr_i[AXI_ADDR_W-1:PageLsb];
     end
   end
 
-  assign page_hit_o = |(busy & page_match_q);
-  assign page_open_o = |(busy & page_match_q & open);
+  assign page_hit_o = |(busy & page_match) || aw_page_match;
+  assign page_open_o = |(busy & page_match & open) || aw_page_match;
   assign drained_o = !(|(busy & ~open));
-  assign writes_busy_o = |busy;
+  assign writes_held_o = |busy || (aw_accept && !error_burst);
 
   // A full buffer forces a checkpoint only while it holds a write of an uncommitted
   // interval. Committed writes leave without one, and a request then would only start
   // checkpoint after checkpoint while they drain.
-  assign ckpt_req_o = mode_i == MODE_ROLLBACK && commit_q != tail_q
-      && (!room_entry || (slv_req_i.aw_valid && !long_burst && !room_beats));
-  assign bus_err_o = bq_pop && b_hit && !fwd_q[b_hit_idx] && bq_q[0].resp[1];
+  assign ckpt_req_o = mode_i == MODE_ROLLBACK && commit_q != tail_q && full_q;
+  assign bus_err_o = bq_pop && b_hit && !cmd_q[b_hit_idx].fwd && bq_q[0].resp[1];
 
   // OUTPUTS
   always_comb begin
     slv_rsp_o = '0;
-    slv_rsp_o.aw_ready = aw_ready;
-    slv_rsp_o.w_ready = w_ready;
-    if (early_valid) begin
-      slv_rsp_o.b_valid = 1'b1;
-      slv_rsp_o.b.id = id_q[b_idx];
-      slv_rsp_o.b.resp = bad_q[b_idx] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    end else if (b_fwd) begin
-      slv_rsp_o.b_valid = 1'b1;
-      slv_rsp_o.b = bq_q[0];
-    end
+    slv_rsp_o.aw_ready = aw_ready_q;
+    slv_rsp_o.w_ready = w_ready_q;
+    slv_rsp_o.b_valid = b_valid_q;
+    slv_rsp_o.b = b_q;
 
     mst_req_o = '0;
-    mst_req_o.aw_valid = aw_out_valid_q;
-    mst_req_o.aw = aw_out_q;
+    mst_req_o.aw_valid = aw_offer;
+    mst_req_o.aw = cmd_q[aw_idx].aw;
     mst_req_o.w_valid = w_out_valid;
     mst_req_o.w.data = stage_data;
     mst_req_o.w.strb = stage_strb;
@@ -608,17 +616,17 @@ module flm_cb_write
     mst_req_o.b_ready = mst_b_ready;
   end
 
-  assign mst_aw_can_o = aw_out_can_q;
+  assign mst_aw_can_o = cmd_q[aw_idx].can;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking cb_clk @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_aw_stable :
+  default disable iff (!rst_ni); a_aw_offer_stable :
   assert property (mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(
       mst_req_o.aw
   ));
-  a_w_stable :
+  a_w_offer_stable :
   assert property (mst_req_o.w_valid && !mst_rsp_i.w_ready |=> mst_req_o.w_valid && $stable(
       mst_req_o.w
   ));
@@ -642,32 +650,59 @@ module flm_cb_write
   a_b_ptr_order :
   assert property (b_ptr_q - head_q <= fill_q - head_q && fill_q - head_q <= tail_q - head_q);
   a_release_committed :
-  assert property (aw_load |-> aw_ptr_q - head_q < commit_q - head_q);
+  assert property (aw_take |-> aw_ptr_q - head_q < commit_q - head_q);
   a_write_space :
   assert property (w_store |-> beat_wr_q != beat_alloc_q || !fill_open);
   a_bus_b_known :
   assert property (bq_valid |-> b_hit);
   a_b_stage_bound :
   assert property (32'(bq_count_q) <= BStage);
+  a_b_stage_room :
+  assert property (bq_push |-> 32'(bq_count_q) < BStage || bq_pop);
   a_b_ready_lockstep :
   assert property (mode_i != MODE_SPLIT && $past(mode_i != MODE_SPLIT) |-> mst_b_ready);
   a_pop_released :
-  assert property (pop |-> bad_q[head_idx] || head_q != aw_ptr_q);
+  assert property (pop |-> cmd_q[head_idx].bad || head_q != aw_ptr_q);
+
+  // Readies from registered state
+  a_aw_ready_room :
+  assert property (aw_ready_q |-> 32'(entries_used) < Writes
+      && (split || 32'(beats_used) <= Beats - MaxBurst));
+  a_aw_ready_exact :
+  assert property ($past(
+      rst_ni && open_i
+  ) && $past(
+      mode_i
+  ) == mode_i && 32'(entries_used) < Writes &&
+      (split || 32'(beats_used) <= Beats - MaxBurst) |-> aw_ready_q);
+  a_aw_accept_room :
+  assert property (aw_accept |-> 32'(entries_used) < Writes
+      && (split || error_burst || 32'(beats_used) + 32'(beats_need) <= Beats));
+  a_w_ready_open :
+  assert property (w_ready_q |-> fill_open);
+  a_w_ready_exact :
+  assert property ($past(rst_ni && open_i) && !split && !$past(split) && fill_open |-> w_ready_q);
+  a_w_not_own_cycle :
+  assert property (aw_accept && !fill_open |-> !w_accept);
+  a_fill_mode :
+  assert property (w_accept |-> target_fwd == split);
+  a_closed_no_ready :
+  assert property (!$past(rst_ni && open_i) |-> !aw_ready_q && !w_ready_q);
 
   // Held beat check
   a_check_committed :
-  assert property (rd_issue |-> !fwd_q[rd_idx] && rd_ptr_q - head_q < commit_q - head_q
+  assert property (rd_issue |-> !cmd_q[rd_idx].fwd && rd_ptr_q - head_q < commit_q - head_q
       && rd_ptr_q - head_q < fill_q - head_q);
   a_check_in_order :
-  assert property (check_end |-> !fwd_q[chk_idx] && chk_ptr_q - head_q < rd_ptr_q - head_q);
+  assert property (check_end |-> !cmd_q[chk_idx].fwd && chk_ptr_q - head_q < rd_ptr_q - head_q);
   a_aw_after_check :
-  assert property (aw_load && !fwd_q[aw_idx] |-> aw_ptr_q - head_q < rd_ptr_q - head_q);
+  assert property (aw_take && !cmd_q[aw_idx].fwd |-> aw_ptr_q - head_q < rd_ptr_q - head_q);
   a_staged_before_w :
-  assert property (w_avail && !bad_q[w_idx] && !fwd_q[w_idx] |-> stage_valid);
+  assert property (w_avail && !cmd_q[w_idx].bad && !cmd_q[w_idx].fwd |-> stage_valid);
   a_w_after_aw :
   assert property (mst_req_o.w_valid |-> w_ptr_q != aw_ptr_q);
   a_bypass_split :
-  assert property (w_bypass |-> fwd_q[fill_idx] && rd_ptr_q == fill_q);
+  assert property (w_bypass |-> cmd_q[fill_idx].fwd && rd_ptr_q == fill_q);
   a_ue_holds_check :
   assert property (ue_stop |=> chk_ptr_q == $past(chk_ptr_q));
 `endif

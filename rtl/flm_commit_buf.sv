@@ -10,6 +10,7 @@ module flm_commit_buf
   input  logic                          rst_ni,
   input  flm_mode_e                     mode_i,
   input  flm_regcfg_t                   cfg_i,
+  input  logic                          snap_req_i,         // snap_req as the main sees it
   input  logic                          log_snap_i,
   input  logic                          ckpt_commit_i,
   input  logic         [CKPT_SEQ_W-1:0] ckpt_commit_seq_i,
@@ -35,30 +36,30 @@ module flm_commit_buf
   localparam int unsigned WindowLsb = 16;  // 64 KiB CAN register window
 
   // REQUEST GATING
-  // Nothing is taken in the first cycle after reset, during a rollback, under a fatal hold
-  // or in the cycle of a fail-silent mismatch.
-  logic run_q;
+  // The rollback start and a fatal fault are seen late in their cycle S. A handshake in S
+  // is discarded, the response registers are emptied at its end, and the ready registers
+  // are 0 from S+1. They stay 0 up to the cycle after the release, because the drop of
+  // the uncommitted writes happens in the release cycle.
   logic ignore_q;
+  logic stop;
   logic ignore;
   logic accept_en;
 
+  assign stop = rb_start_i || fatal_seen_i || (mismatch_i && mode_i == MODE_FAIL_SILENT);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q <= 1'b0;
       ignore_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-      if (rb_start_i) begin
-        ignore_q <= 1'b1;
-      end else if (rb_done_i) begin
-        ignore_q <= 1'b0;
-      end
+    end else if (rb_start_i) begin
+      ignore_q <= 1'b1;
+    end else if (rb_done_i) begin
+      ignore_q <= 1'b0;
     end
   end
 
   // The main half is in reset during a rollback and under a fatal hold.
-  assign ignore = ignore_q || rb_start_i || fatal_i;
-  assign accept_en = run_q && !ignore && !fatal_i && !(mismatch_i && mode_i == MODE_FAIL_SILENT);
+  assign ignore = ignore_q || stop || fatal_i;
+  assign accept_en = !ignore;
 
   // WRITE AND READ SIDES
   // Each side drives its own channels of these structs, and the rest stays zero.
@@ -74,16 +75,19 @@ module flm_commit_buf
   logic page_hit;
   logic page_open;
   logic drained;
-  logic writes_busy;
+  logic writes_held;
   logic wr_ckpt_req;
   logic rd_ckpt_req;
   logic aw_can;
   logic mst_aw_can;
+  logic mst_ar_can;
 
   // A write keeps the target that the window had when its AW was accepted.
   assign aw_can = cfg_i.can_win_en && main_axi_req_i.aw.addr[AXI_ADDR_W-1:WindowLsb]
       == cfg_i.can_win_base[AXI_ADDR_W-1:WindowLsb];
 
+  // No AW or AR is taken while a snapshot is requested, so none is accepted in a snap_ack
+  // cycle. A request waiting there belongs to the next interval.
   flm_cb_write #(
     .Cfg      (Cfg),
     .axi_req_t(axi_req_t),
@@ -92,7 +96,9 @@ module flm_commit_buf
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .mode_i       (mode_i),
-    .accept_en_i  (accept_en),
+    .aw_en_i      (accept_en && !snap_req_i),
+    .w_en_i       (accept_en),
+    .open_i       (accept_en),
     .ignore_i     (ignore),
     .log_snap_i   (log_snap_i),
     .ckpt_commit_i(ckpt_commit_i),
@@ -110,7 +116,7 @@ module flm_commit_buf
     .page_hit_o   (page_hit),
     .page_open_o  (page_open),
     .drained_o    (drained),
-    .writes_busy_o(writes_busy),
+    .writes_held_o(writes_held),
     .ckpt_req_o   (wr_ckpt_req),
     .bus_err_o    (cb_bus_err_o),
     .cb_ce_o      (cb_ce_o),
@@ -126,8 +132,8 @@ module flm_commit_buf
     .rst_ni           (rst_ni),
     .mode_i           (mode_i),
     .cfg_i            (cfg_i),
-    .run_i            (run_q),
     .accept_en_i      (accept_en),
+    .ar_en_i          (accept_en && !snap_req_i),
     .ignore_i         (ignore),
     .log_snap_i       (log_snap_i),
     .ckpt_commit_i    (ckpt_commit_i),
@@ -139,12 +145,13 @@ module flm_commit_buf
     .slv_req_i        (main_axi_req_i),
     .slv_rsp_o        (rd_slv_rsp),
     .mst_req_o        (rd_mst_req),
+    .mst_ar_can_o     (mst_ar_can),
     .mst_rsp_i        (mst_rsp),
     .page_addr_o      (page_addr),
     .page_hit_i       (page_hit),
     .page_open_i      (page_open),
     .drained_i        (drained),
-    .writes_busy_i    (writes_busy),
+    .writes_held_i    (writes_held),
     .ckpt_req_o       (rd_ckpt_req),
     .irq_mask_o       (irq_mask_o)
   );
@@ -152,13 +159,15 @@ module flm_commit_buf
   assign cb_ckpt_req_o = wr_ckpt_req || rd_ckpt_req;
 
   // CHANNEL MERGE
+  // Every field toward the main is a register. The readies of AW and AR are also 0 while
+  // snap_req is 1.
   always_comb begin
     main_axi_rsp_o = '0;
-    main_axi_rsp_o.aw_ready = wr_slv_rsp.aw_ready;
+    main_axi_rsp_o.aw_ready = wr_slv_rsp.aw_ready && !snap_req_i;
     main_axi_rsp_o.w_ready = wr_slv_rsp.w_ready;
     main_axi_rsp_o.b_valid = wr_slv_rsp.b_valid;
     main_axi_rsp_o.b = wr_slv_rsp.b;
-    main_axi_rsp_o.ar_ready = rd_slv_rsp.ar_ready;
+    main_axi_rsp_o.ar_ready = rd_slv_rsp.ar_ready && !snap_req_i;
     main_axi_rsp_o.r_valid = rd_slv_rsp.r_valid;
     main_axi_rsp_o.r = rd_slv_rsp.r;
 
@@ -173,7 +182,7 @@ module flm_commit_buf
     mst_req.r_ready = rd_mst_req.r_ready;
   end
 
-  // CAN REGISTER BRIDGE
+  // SYSTEM MASTER AND CAN REGISTER BRIDGE
   flm_can_bridge #(
     .Cfg      (Cfg),
     .axi_req_t(axi_req_t),
@@ -181,9 +190,9 @@ module flm_commit_buf
   ) u_can_bridge (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .cfg_i    (cfg_i),
     .slv_req_i(mst_req),
     .aw_can_i (mst_aw_can),
+    .ar_can_i (mst_ar_can),
     .slv_rsp_o(mst_rsp),
     .axi_req_o(axi_req_o),
     .axi_rsp_i(axi_rsp_i),
@@ -218,23 +227,35 @@ module flm_commit_buf
       main_axi_rsp_o.r
   )));
   a_main_aw_held :
-  assert property (main_axi_req_i.aw_valid && !main_axi_rsp_o.aw_ready && !ignore && !fatal_i
-      |=> ignore || fatal_i || (main_axi_req_i.aw_valid && $stable(
+  assert property (main_axi_req_i.aw_valid && !main_axi_rsp_o.aw_ready && !ignore
+      |=> ignore || (main_axi_req_i.aw_valid && $stable(
       main_axi_req_i.aw
   )));
   a_main_w_held :
-  assert property (main_axi_req_i.w_valid && !main_axi_rsp_o.w_ready && !ignore && !fatal_i
-      |=> ignore || fatal_i || (main_axi_req_i.w_valid && $stable(
+  assert property (main_axi_req_i.w_valid && !main_axi_rsp_o.w_ready && !ignore
+      |=> ignore || (main_axi_req_i.w_valid && $stable(
       main_axi_req_i.w
   )));
   a_main_ar_held :
-  assert property (main_axi_req_i.ar_valid && !main_axi_rsp_o.ar_ready && !ignore && !fatal_i
-      |=> ignore || fatal_i || (main_axi_req_i.ar_valid && $stable(
+  assert property (main_axi_req_i.ar_valid && !main_axi_rsp_o.ar_ready && !ignore
+      |=> ignore || (main_axi_req_i.ar_valid && $stable(
       main_axi_req_i.ar
   )));
-  a_no_accept_in_rollback :
-  assert property (ignore |-> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.w_ready
+
+  // Readies from S+1 up to the cycle after the release
+  a_no_accept_from_start :
+  assert property (stop |=> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.w_ready
       && !main_axi_rsp_o.ar_ready);
+  a_no_accept_in_rollback :
+  assert property ($past(
+      ignore_q || fatal_i
+  ) |-> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.w_ready && !main_axi_rsp_o.ar_ready);
+  a_start_discarded :
+  assert property (stop |-> !u_write.aw_accept && !u_write.w_accept && !u_read.ar_accept);
+  a_no_accept_in_snap :
+  assert property (snap_req_i |-> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.ar_ready);
+  a_no_response_after_start :
+  assert property (stop |=> !main_axi_rsp_o.b_valid && !main_axi_rsp_o.r_valid);
   a_ctrl_known :
   assert property (!$isunknown(
       {

@@ -14,7 +14,9 @@ module flm_sva_cb_write
   // The properties read the write channels of the port structs only.
   // verilator lint_off UNUSEDSIGNAL
   input flm_mode_e mode_i,
-  input logic      accept_en_i,
+  input logic      aw_en_i,
+  input logic      w_en_i,
+  input logic      open_i,
   input logic      ignore_i,
   input logic      log_snap_i,
   input logic      ckpt_commit_i,
@@ -67,8 +69,8 @@ module flm_sva_cb_write
     return write * 256 + beat;
   endfunction
 
-  assign aw_accept = slv_req_i.aw_valid && slv_rsp_i.aw_ready;
-  assign w_accept  = slv_req_i.w_valid && slv_rsp_i.w_ready;
+  assign aw_accept = slv_req_i.aw_valid && slv_rsp_i.aw_ready && aw_en_i;
+  assign w_accept  = slv_req_i.w_valid && slv_rsp_i.w_ready && w_en_i;
 
   always_comb begin
     aw_count_d = aw_count_q + 32'(aw_accept);
@@ -200,8 +202,8 @@ module flm_sva_cb_write
       core_aw_hold_q <= 1'b0;
       core_w_hold_q  <= 1'b0;
     end else begin
-      core_aw_hold_q <= slv_req_i.aw_valid && !slv_rsp_i.aw_ready && !ignore_i;
-      core_w_hold_q  <= slv_req_i.w_valid && !slv_rsp_i.w_ready && !ignore_i;
+      core_aw_hold_q <= slv_req_i.aw_valid && !aw_accept && !ignore_i;
+      core_w_hold_q  <= slv_req_i.w_valid && !w_accept && !ignore_i;
     end
     aw_len_prev_q <= slv_req_i.aw.len;
     w_strb_prev_q <= slv_req_i.w.strb;
@@ -344,7 +346,7 @@ module flm_sva_cb_write
   assert property (w_hold_q |-> mst_req_i.w_valid && mst_req_i.w == w_prev_q);
 
   a_w_not_stalled :
-  assert property (accept_en_i && !ignore_i && w_count_q != aw_count_q |-> slv_rsp_i.w_ready);
+  assert property ($past(open_i) && w_count_q != aw_count_q |-> slv_rsp_i.w_ready);
 
   a_b_taken :
   assert property (mst_rsp_i.b_valid && !b_hold_q |-> mst_req_i.b_ready);
@@ -368,7 +370,9 @@ bind flm_cb_write flm_sva_cb_write #(
   .clk_i        (clk_i),
   .rst_ni       (rst_ni),
   .mode_i       (mode_i),
-  .accept_en_i  (accept_en_i),
+  .aw_en_i      (aw_en_i),
+  .w_en_i       (w_en_i),
+  .open_i       (open_i),
   .ignore_i     (ignore_i),
   .log_snap_i   (log_snap_i),
   .ckpt_commit_i(ckpt_commit_i),
@@ -380,7 +384,7 @@ bind flm_cb_write flm_sva_cb_write #(
   .slv_rsp_i    (slv_rsp_o),
   .mst_req_i    (mst_req_o),
   .mst_rsp_i    (mst_rsp_i),
-  .writes_busy_i(writes_busy_o),
+  .writes_busy_i(writes_held_o),
   .cb_ce_i      (cb_ce_o),
   .cb_ue_i      (cb_ue_o),
   .ram_re_i     (u_beats.u_beat_ram.re_i),

@@ -26,6 +26,7 @@ module tb_commit_buf;
 
   flm_mode_e mode;
   flm_regcfg_t cfg;
+  logic snap_req;
   logic log_snap;
   logic ckpt_commit;
   logic [31:0] ckpt_commit_seq;
@@ -52,6 +53,7 @@ module tb_commit_buf;
     .rst_ni           (rst_n),
     .mode_i           (mode),
     .cfg_i            (cfg),
+    .snap_req_i       (snap_req),
     .log_snap_i       (log_snap),
     .ckpt_commit_i    (ckpt_commit),
     .ckpt_commit_seq_i(ckpt_commit_seq),
@@ -151,6 +153,7 @@ module tb_commit_buf;
   int stat_read_beats = 0;
   int stat_read_all = 0;
   int stat_snap_accept = 0;
+  int stat_snap_wait = 0;  // AW presented and not taken in a snap_ack cycle
   bit seen_full = 1'b0;  // AW stalled for room with a checkpoint requested
   int stat_main_b = 0;
   int stat_bus_err = 0;
@@ -427,6 +430,7 @@ module tb_commit_buf;
     bit w_hs = main_req.w_valid && main_rsp.w_ready;
     bit ar_hs = main_req.ar_valid && main_rsp.ar_ready;
     if (main_req.aw_valid && !main_rsp.aw_ready && cb_ckpt_req) seen_full = 1'b1;
+    if (log_snap && main_req.aw_valid && !aw_hs) stat_snap_wait++;
     if (ar_hs && mode != MODE_SPLIT && page_held(main_req.ar.addr))
       fail($sformatf("read of %h accepted while a write holds its page", main_req.ar.addr));
     if (aw_hs) begin
@@ -901,8 +905,10 @@ module tb_commit_buf;
     if (main_req.aw_valid && main_rsp.aw_ready) owed += int'(main_req.aw.len) + 1;
     if (main_req.w_valid && main_rsp.w_ready) owed -= 1;
     boundary = owed == 0;
-    log_snap = rst_n && ck_state == CK_SNAP && boundary && !master_reset;
+    log_snap = snap_req && boundary && !master_reset;
   end
+
+  assign snap_req = rst_n && ck_state == CK_SNAP;
 
   longint commit_cycle = -1;
 
@@ -1364,6 +1370,7 @@ module tb_commit_buf;
     stream_min = 0;
     stream_max = 2;
     stat_snap_accept = 0;
+    stat_snap_wait = 0;
     for (int k = 0; k < 24; k++) begin
       Wr w = new_write(rand_addr(0), 0, 4'(k % 4));
       w.aw_delay = 0;
@@ -1375,9 +1382,13 @@ module tb_commit_buf;
       rollback(3);
     end
     drain();
-    if (stat_snap_accept == 0) fail("no write was accepted in a snapshot cycle");
-    $display("  writes accepted in a snapshot cycle: %0d", stat_snap_accept);
-    finish_test("write accepted in the snapshot cycle, then commit and rollback");
+    // A write waiting at the boundary is taken after snap_ack and belongs to the next
+    // interval, so the rollback drops it and the model expects it once, from the
+    // re-executed program.
+    if (stat_snap_accept != 0) fail("a write was accepted in a snap_ack cycle");
+    if (stat_snap_wait == 0) fail("no write waited at the port in a snap_ack cycle");
+    $display("  writes waiting in a snap_ack cycle: %0d", stat_snap_wait);
+    finish_test("write waiting at the snapshot, then commit and rollback");
   endtask
 
   task automatic t_fail_silent_drop();
