@@ -789,8 +789,8 @@ rules below apply in rollback mode unless a paragraph says otherwise.
 
 Every ready and response that the buffer drives toward the main comes from a register, and
 so does every valid, payload and ready on ``axi_req_o`` and every access on
-``main_can_reg_o``. A request is therefore decided from registered state, and a ready can
-rise at the earliest in the cycle after its valid.
+``main_can_reg_o``. A request is therefore decided from registered state. A ready is either
+1 already when its valid rises, or rises at the earliest in the cycle after.
 
 Handshakes at the main's port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -809,14 +809,15 @@ its ready at 0.
    * - ``aw_ready``
      - 1 when the port is open and, at the end of c, the buffer holds at most 31 writes
        and at most 112 beats, an AW accepted in c included. An entry and CB_MAX_BURST
-       beats are then free, whatever AWLEN the next AW carries. In rollback mode
-       ``aw_ready`` is also 0 in every cycle in which ``main_ctrl_o.snap_req`` is 1.
+       beats are then free, whatever AWLEN the next AW carries. ``aw_ready`` is also 0 in
+       every cycle in which ``main_ctrl_o.snap_req`` is 1.
    * - ``w_ready``
      - 1 when the port is open and an AW accepted in c or earlier still has W beats to
        come. The first beat of a write is accepted at the earliest in the cycle after its
        AW, and its beats are never stalled after that.
    * - ``ar_ready``
-     - Decided as `Reads`_ describes.
+     - Decided as `Reads`_ describes, and 0 in every cycle in which
+       ``main_ctrl_o.snap_req`` is 1.
    * - ``b_valid``, ``b``
      - The B register (see `Writes in rollback mode`_).
    * - ``r_valid``, ``r``
@@ -824,7 +825,7 @@ its ready at 0.
 
 A write occupies its command entry from its AW acceptance until it has passed in release
 order and its bus B has been absorbed. An error burst frees its entry once it has passed,
-and a write to the CAN window once its last access to the controller copies is answered.
+and a write to the CAN window once its last access to the controller copies has been made.
 Its beats occupy the beat RAM from its AW acceptance until they are read for the held
 beat check (see `Held beat check`_).
 
@@ -836,6 +837,9 @@ The port is closed, with every ready at 0:
   which the main's ``halt`` falls at the release,
 - from S+1 until ``rst_ni``, where S is the cycle in which fault collection first sees a
   fatal fault (a mismatch in fail-silent mode included).
+
+No AW or AR is accepted while ``snap_req`` is 1, so none is accepted in a ``snap_ack``
+cycle, and a request waiting at the boundary belongs to the next interval.
 
 A ready is a register, so it can still be 1 in S. A handshake of the main in S has no
 effect. The AW, W beat or AR is discarded, and it is never held, issued or counted,
@@ -855,11 +859,11 @@ A write is held until the interval it was accepted in has committed.
   the earliest, so ``b_valid`` rises at the earliest in the cycle after WLAST. B follows
   acceptance order, and ``b_valid`` stays 1 until ``b_ready``.
 - A write belongs to the interval that is open when the main's port accepts its AW. An AW
-  accepted in a ``snap_ack`` cycle would belong to the closing interval, but in rollback
-  mode ``aw_ready`` is 0 while ``snap_req`` is 1, so a write waiting at the boundary is
-  always accepted after it and belongs to the next interval. Every W beat of a write of
-  the closing interval is accepted by the ``snap_ack`` cycle, because a core reaches a
-  boundary only with older requests accepted in full.
+  accepted in a ``snap_ack`` cycle would belong to the closing interval, but ``aw_ready``
+  is 0 while ``snap_req`` is 1, so a write waiting at the boundary is always accepted after
+  it and belongs to the next interval. Every W beat of a write of the closing interval
+  is accepted by the ``snap_ack`` cycle, because a core reaches a boundary only with older
+  requests accepted in full.
 - The buffer is *full* when it holds 32 writes or more than 112 beats. A full buffer stalls
   AW alone. While it holds a write of an uncommitted interval it also requests a
   checkpoint. The stalled write is younger than the next boundary, so that checkpoint can
@@ -925,8 +929,8 @@ Page ordering
 
 A write *holds its page* (AWADDR bits 31:12) for reads from its AW acceptance cycle up to
 and including the cycle after its bus B is absorbed, or until a rollback drops it. A write
-to the CAN window holds its page in the same way until the cycle after its last access to
-the controller copies has been answered. A read whose ARADDR lies in a held page is not
+to the CAN window holds its page in the same way, with its last access to the controller
+copies in place of the bus B. A read whose ARADDR lies in a held page is not
 accepted until no write holds that page, so a read that waits only for a write whose bus
 B comes in cycle b is accepted at the earliest in b+3. The read raises a checkpoint request
 while it waits, because in rollback mode the writes leave only after a commit. Reads to
@@ -948,8 +952,7 @@ request. It is accepted in cycle c+1 only when at the end of c both hold:
 - a checkpoint whose ``snap_ack`` came while the read was presented has committed, and
 - every write accepted before the read has its B response from the bus,
 
-and ``snap_req`` is 0 in c+1. A read in a window is never accepted in a cycle in which
-``snap_req`` is 1, so none is accepted in a ``snap_ack`` cycle.
+and ``snap_req`` is 0 in c+1.
 
 The accepted read is then presented on ``axi_req_o``. In the cycle of its acceptance the
 buffer allocates the *read record*, tagged with the last committed checkpoint. The bus
@@ -1011,8 +1014,7 @@ Fail-silent mode
 ~~~~~~~~~~~~~~~~
 
 Writes are accepted and answered as in rollback mode, with the same buffer limits and the
-same handshake rules, but ``aw_ready`` does not depend on ``snap_req`` and a write is
-released once the comparator has cleared it. The last handshake of a write is its WLAST,
+same handshake rules, but a write is released once the comparator has cleared it. The last handshake of a write is its WLAST,
 because W beats are accepted only after their AW. If that handshake is in cycle t, the
 write is released in cycle t+5 or later, and only if fault collection has seen no
 mismatch, self-test miss or other fatal fault up to and including t+4. Each of these is

@@ -87,6 +87,7 @@ module tb_commit_buf;
     bit long_burst;
     bit can;
     int interval;
+    longint aw_cycle;
     longint done_cycle;
     bit committed;
     int w_sent;
@@ -154,6 +155,8 @@ module tb_commit_buf;
   int stat_read_all = 0;
   int stat_snap_accept = 0;
   int stat_snap_wait = 0;  // AW presented and not taken in a snap_ack cycle
+  int stat_start_hs = 0;  // handshakes of the main in a rollback start cycle
+  int bus_reads_owed = 0;  // reads accepted from the main that must reach the bus
   bit seen_full = 1'b0;  // AW stalled for room with a checkpoint requested
   int stat_main_b = 0;
   int stat_bus_err = 0;
@@ -426,11 +429,14 @@ module tb_commit_buf;
   bit [BeatWordW-1:0] flip_mask_q[$];
 
   function automatic void main_monitor();
-    bit aw_hs = main_req.aw_valid && main_rsp.aw_ready;
-    bit w_hs = main_req.w_valid && main_rsp.w_ready;
-    bit ar_hs = main_req.ar_valid && main_rsp.ar_ready;
+    // A handshake in the cycle in which a rollback or a fatal fault starts is discarded.
+    bit start = rb_start || fatal || fatal_seen || (mismatch && mode == MODE_FAIL_SILENT);
+    bit aw_hs = main_req.aw_valid && main_rsp.aw_ready && !start;
+    bit w_hs = main_req.w_valid && main_rsp.w_ready && !start;
+    bit ar_hs = main_req.ar_valid && main_rsp.ar_ready && !start;
     if (main_req.aw_valid && !main_rsp.aw_ready && cb_ckpt_req) seen_full = 1'b1;
     if (log_snap && main_req.aw_valid && !aw_hs) stat_snap_wait++;
+    if ((aw_hs || ar_hs) && snap_req) fail("AW or AR accepted while snap_req is 1");
     if (ar_hs && mode != MODE_SPLIT && page_held(main_req.ar.addr))
       fail($sformatf("read of %h accepted while a write holds its page", main_req.ar.addr));
     if (aw_hs) begin
@@ -442,6 +448,7 @@ module tb_commit_buf;
         w.ue_beat = -1;
       end
       w.interval = cur_interval;
+      w.aw_cycle = longint'(cycle);
       if (log_snap) stat_snap_accept++;
       w.committed  = mode == MODE_SPLIT;
       w.done_cycle = -1;
@@ -462,6 +469,7 @@ module tb_commit_buf;
       end else begin
         Wr w = w_active[0];
         beats_owed--;
+        if (w.aw_cycle == longint'(cycle)) fail("W beat accepted in the cycle of its AW");
         if (w.flips[w.w_sent] != 0) begin
           flip_word_q.push_back((w.base_word + w.w_sent) % BeatWords);
           flip_mask_q.push_back(w.flip_mask[w.w_sent]);
@@ -478,6 +486,7 @@ module tb_commit_buf;
       Rd r = ar_todo.pop_front();
       rd_out[r.id].push_back(r);
       if (r.se && r.len == 0) record_accept(r);
+      if (!(cfg.can_win_en && r.can) && !(r.se && (r.len != 0 || r.replay))) bus_reads_owed++;
     end
     if (main_rsp.b_valid && main_req.b_ready) check_main_b();
     if (main_rsp.r_valid && main_req.r_ready) check_main_r();
@@ -501,6 +510,7 @@ module tb_commit_buf;
     if (!exp_b[idx].long_burst && mode != MODE_SPLIT && main_rsp.b.resp != AXI_RESP_OKAY)
       fail("held write not answered OKAY");
     if (exp_b[idx].done_cycle < 0) fail("B before the last W beat");
+    else if (exp_b[idx].done_cycle == longint'(cycle)) fail("B in the cycle of its last W beat");
     if (mode == MODE_SPLIT && exp_b[idx].can) begin
       if (!exp_b[idx].can_done) fail("split mode B before the last CAN register access");
     end else if (mode == MODE_SPLIT && !exp_b[idx].long_burst) begin
@@ -615,6 +625,28 @@ module tb_commit_buf;
       open_writes.push_back(cur_interval);
   endfunction
 
+  // The port is closed from the cycle after a rollback start or a fatal fault up to and
+  // including the cycle after the release.
+  bit port_closed = 1'b0;
+  bit rb_done_d = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_closed <= 1'b0;
+      rb_done_d   <= 1'b0;
+    end else begin
+      rb_done_d <= rb_done;
+      if (rb_start || fatal) begin
+        port_closed <= 1'b1;
+      end else if (rb_done_d) begin
+        port_closed <= 1'b0;
+      end
+      if (rb_start && ((main_req.aw_valid && main_rsp.aw_ready)
+          || (main_req.w_valid && main_rsp.w_ready) || (main_req.ar_valid && main_rsp.ar_ready)))
+        stat_start_hs++;
+    end
+  end
+
   // Checks on the state of this cycle, before the edge updates any model
   int run_cycles = 0;
 
@@ -625,6 +657,9 @@ module tb_commit_buf;
       ckpt_req_bad++;
       if (ckpt_req_bad == 1) fail("checkpoint requested with no uncommitted write or held read");
     end
+    if (port_closed && (main_rsp.aw_ready || main_rsp.w_ready || main_rsp.ar_ready
+        || main_rsp.b_valid || main_rsp.r_valid))
+      fail("ready or response toward the main while the port is closed");
     // Bus responses are absorbed at once in the lockstep modes.
     if (mode != MODE_SPLIT && run_cycles > 0 && !bus_req.b_ready) fail("bus b_ready is 0");
   endfunction
@@ -811,6 +846,8 @@ module tb_commit_buf;
     op.beat = 0;
     op.ready_at = longint'(cycle) + longint'($urandom_range(1, r_delay_max));
     if (in_can(op.addr)) fail("CAN window read reached the bus");
+    bus_reads_owed--;
+    if (bus_reads_owed < 0) fail("read on the bus that the main never had accepted");
     for (int b = 0; b <= op.len; b++) begin
       if (in_se(op.addr)) begin
         device_reads++;
@@ -1142,6 +1179,7 @@ module tb_commit_buf;
     bus_mem.delete();
     arch_mem.delete();
     device_reads = 0;
+    bus_reads_owed = 0;
     hold_ar_ready = 1'b0;
     hold_aw_ready = 1'b0;
     hold_r = 1'b0;
@@ -1253,6 +1291,31 @@ module tb_commit_buf;
     end
     drain();
     finish_test(name);
+  endtask
+
+  // Requests of every kind at the port around the rollback start, with reads waiting on the
+  // bus. A handshake in the start cycle is discarded and nothing reaches the main from the
+  // next cycle until the release.
+  task automatic t_start_handshakes();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    p_aw = 60;
+    p_ar = 60;
+    p_bready = 50;
+    p_rready = 50;
+    r_delay_max = 30;
+    ckpt_timer = 25;
+    stat_start_hs = 0;
+    gen_enable = 1;
+    for (int k = 0; k < 60; k++) begin
+      tick($urandom_range(2, 25));
+      rollback($urandom_range(3, 12));
+    end
+    drain();
+    if (stat_start_hs == 0) fail("no handshake fell in a rollback start cycle");
+    $display("  handshakes in a rollback start cycle: %0d", stat_start_hs);
+    finish_test("requests around the rollback start, reads on the bus");
   endtask
 
   task automatic t_back_to_back(int count, int len, string name);
@@ -2230,6 +2293,7 @@ module tb_commit_buf;
     t_random(MODE_FAIL_SILENT, 2000, 10, 0, "random traffic with bus errors");
     t_random(MODE_ROLLBACK, 5000, 5, 20, "random rollback traffic with rollbacks");
     t_random(MODE_SPLIT, 3000, 10, 0, "split pass-through");
+    t_start_handshakes();
     t_back_to_back(33, 0, "33 back-to-back single-beat writes");
     t_fill_120_then_16();
     t_fill_during_stream();
