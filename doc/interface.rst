@@ -602,11 +602,10 @@ the cycle after that edge R0, the first cycle out of reset. Then:
 - ``main_rst_no`` rises in R0+1 and ``chk_rst_no`` exactly STAGGER cycles later. ``halt``
   is 0 when each half leaves reset, so both halves fetch from their reset vector.
 - ``main_can_ctl_o.reset`` falls in R0, and ``chk_can_ctl_o.reset`` STAGGER cycles later.
-- The main's AXI4 and TCM ports accept requests from R0, so the first request of the main
-  half after its reset is accepted at once.
+- The main's TCM port accepts requests from R0. Its AXI4 port accepts requests from R0+1,
+  the cycle in which ``main_rst_no`` rises (see `Handshakes at the main's port`_).
 - The system AXI4 master and the TCM macro ports are idle until the main half issues
-  requests. ``axi_req_o.b_ready`` is 1 from R0, and ``axi_req_o.r_ready`` follows the
-  main's ``r_ready`` (see `Reads`_).
+  requests. ``axi_req_o.b_ready`` and ``axi_req_o.r_ready`` are 1 from R0 (see `Reads`_).
 - The mode is fail-silent lockstep.
 - The slot check starts in R0 and ends within 128 cycles (see `Slot check`_).
 
@@ -632,8 +631,8 @@ While a half is in reset the block presents to it:
 - ``*_irq_o`` and ``*_can_rx_o`` as usual (the CAN copies are not reset with the halves).
 
 A half in reset must drive every output field to 0. From the cycle in which ``halt``
-falls, the half's ports accept requests, so its first request after a release is accepted
-at once when the buffer and the log have room. The comparator is never armed while
+falls, the half's TCM port accepts requests, and the main's AXI4 port accepts them from the
+second cycle after (see `Handshakes at the main's port`_). The comparator is never armed while
 the two sides of a compared pair differ only because one half is in reset (see
 `Rollback`_).
 
@@ -691,12 +690,9 @@ presents a new request in that cycle. The cycle of the main's ``snap_ack`` is th
 boundary for the whole block, and the undo log's snapshot mark and the commit buffer's
 interval tag both switch in it.
 
-An ordinary read of a younger instruction that was already waiting at the boundary
-(``ar_valid`` at 1, outside the side-effecting windows) may be accepted in the ``snap_ack``
-cycle. A read has no effect that a rollback must undo, so such a read is simply executed
-again after a rollback to that checkpoint, and it does not matter which interval it is
-counted in. In rollback mode a waiting write or side-effecting read cannot be accepted in
-the ``snap_ack`` cycle, because it waits for a commit.
+The commit buffer accepts no AW and no AR while ``snap_req`` is 1 (see
+`Handshakes at the main's port`_), so a peripheral request waiting at the boundary is
+never accepted in the ``snap_ack`` cycle and belongs to the next interval.
 
 The core copies into its shadow the architectural state that follows every older
 instruction, including the results of requests accepted in the ``snap_ack`` cycle. After
@@ -1156,7 +1152,7 @@ A checkpoint is requested by any of:
 - a read held by the page rule while a write of an uncommitted interval holds its page,
 - a side-effecting read waiting at the main's port, until a checkpoint whose ``snap_ack``
   came while it waited has been taken,
-- a full commit buffer (32 writes, or too little beat space for the presented AW) while it
+- a full commit buffer (32 writes, or more than 112 beats) while it
   holds a write of an uncommitted interval,
 - a write of 1 to CKPT_REQ bit 0,
 - a mode change.
@@ -1508,8 +1504,8 @@ injection in cycle T). The sequence is:
    * - S
      - The rollback starts. A checkpoint in progress is abandoned. The tap and the commit
        buffer accept nothing from the halves. Writes of uncommitted intervals are dropped.
-       No response goes to either half, and a B or R already presented to the main is
-       withdrawn.
+       A handshake of the main in S is discarded. No response goes to either half from
+       S+1, and a B or R presented to the main in S is withdrawn from S+1.
    * - S+1
      - ``err_o`` inverts (D+3). ``main_irq_o`` goes to 0 if a read record lives.
    * - S+8
@@ -2140,12 +2136,11 @@ order is stated to be free.
        boundary, so the checkpoint completes.
    * - Stores accepted before a rollback start, still in the tap
      - They are written and logged, then undone by the replay.
-   * - AW accepted in the ``snap_ack`` cycle
-     - It belongs to the closing interval, and its beats were all accepted by then.
+   * - AW or AR presented in the ``snap_ack`` cycle
+     - Not accepted, because ``aw_ready`` and ``ar_ready`` are 0 while ``snap_req`` is 1.
+       It belongs to the next interval.
    * - AW waiting unaccepted at ``snap_ack`` (full buffer)
      - It belongs to the next interval and is accepted once the commit frees room.
-   * - Ordinary read waiting at the boundary, accepted in the ``snap_ack`` cycle
-     - Allowed. After a rollback to that checkpoint the read is executed again.
    * - Commit and mismatch detected in one cycle
      - The commit stands. A rollback restores the new checkpoint.
    * - Mismatch detected before the commit cycle
@@ -2179,7 +2174,10 @@ order is stated to be free.
    * - Bus response and rollback start in one cycle
      - The response is discarded (or fills the record).
    * - B or R presented to the main at the rollback start
-     - Withdrawn in cycle S, before the main accepts it.
+     - Stays presented in S and is withdrawn from S+1. A handshake in S changes nothing
+       in the block.
+   * - AW, W or AR handshake of the main in the rollback start cycle
+     - Discarded. The request is never held, issued or counted.
    * - Side-effecting read to another address while a record is pending
      - The record is dropped, and the read is handled as a new side-effecting read.
    * - Two writes to one address in one interval
