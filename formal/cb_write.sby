@@ -5,11 +5,11 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 20
 codec: mode prove
 codec: depth 2
 cover: mode cover
-cover: depth 18
+cover: depth 20
 multiclock off
 
 [engines]

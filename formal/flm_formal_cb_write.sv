@@ -48,13 +48,15 @@ module flm_formal_cb_write
   axi_req_t slv_req;
   axi_rsp_t mst_rsp;
   logic     ignore;
+  logic     accept_en;
+  logic     open_prev_q;  // the readies of this cycle were allowed
   // verilator lint_off UNUSEDSIGNAL
   axi_rsp_t slv_rsp;
   axi_req_t mst_req;
   logic     page_hit;
   logic     page_open;
   logic     drained;
-  logic     writes_busy;
+  logic     writes_held;
   logic     ckpt_req;
   logic     bus_err;
   logic     mst_aw_can;
@@ -68,7 +70,9 @@ module flm_formal_cb_write
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .mode_i       (MODE_ROLLBACK),
-    .accept_en_i  (accept_en_i && !ignore),
+    .aw_en_i      (accept_en),
+    .w_en_i       (accept_en),
+    .open_i       (accept_en),
     .ignore_i     (ignore),
     .log_snap_i   (log_snap_i),
     .ckpt_commit_i(ckpt_commit_i),
@@ -86,7 +90,7 @@ module flm_formal_cb_write
     .page_hit_o   (page_hit),
     .page_open_o  (page_open),
     .drained_o    (drained),
-    .writes_busy_o(writes_busy),
+    .writes_held_o(writes_held),
     .ckpt_req_o   (ckpt_req),
     .bus_err_o    (bus_err),
     .cb_ce_o      (beat_ce),
@@ -120,8 +124,9 @@ module flm_formal_cb_write
   logic w_last;
 
   assign ignore = rb_start_i || rollback_q;
-  assign aw_accept = slv_req.aw_valid && slv_rsp.aw_ready;
-  assign w_accept = slv_req.w_valid && slv_rsp.w_ready;
+  assign accept_en = accept_en_i && !ignore;
+  assign aw_accept = slv_req.aw_valid && slv_rsp.aw_ready && accept_en;
+  assign w_accept = slv_req.w_valid && slv_rsp.w_ready && accept_en;
   assign w_len = (w_tag_q == aw_tag_q) ? aw_len_i : len_q[w_tag_q];
   assign w_last = w_beat_q == w_len;
 
@@ -284,11 +289,19 @@ module flm_formal_cb_write
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      open_prev_q <= 1'b0;
+    end else begin
+      open_prev_q <= accept_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
       core_aw_hold_q <= 1'b0;
       core_w_hold_q  <= 1'b0;
     end else begin
-      core_aw_hold_q <= aw_valid_i && !slv_rsp.aw_ready && !ignore;
-      core_w_hold_q  <= w_valid_i && !slv_rsp.w_ready && !ignore;
+      core_aw_hold_q <= aw_valid_i && !aw_accept && !ignore;
+      core_w_hold_q  <= w_valid_i && !w_accept && !ignore;
     end
     aw_len_prev_q <= aw_len_i;
     w_strb_prev_q <= w_strb_i;
@@ -347,7 +360,7 @@ module flm_formal_cb_write
   assign p_w_after_aw = !mst_w_fire || rel_w_q != rel_aw_q || mst_req.aw_valid;
   assign p_aw_stable = !aw_hold_q || (mst_req.aw_valid && mst_req.aw == aw_prev_q);
   assign p_w_stable = !w_hold_q || (mst_req.w_valid && mst_req.w == w_prev_q);
-  assign p_w_not_stalled = !(accept_en_i && !ignore && w_tag_q != aw_tag_q) || slv_rsp.w_ready;
+  assign p_w_not_stalled = !(open_prev_q && w_tag_q != aw_tag_q) || slv_rsp.w_ready;
   assign p_b_taken = !mst_b_valid_i || mst_req.b_ready || b_hold_q;
   assign p_no_beat_error = !beat_ce && !beat_ue;
 
@@ -397,7 +410,7 @@ module flm_formal_cb_write
   assert property (w_hold_q |-> mst_req.w_valid && mst_req.w == w_prev_q);
 
   a_w_not_stalled :
-  assert property (accept_en_i && !ignore && w_tag_q != aw_tag_q |-> slv_rsp.w_ready);
+  assert property (open_prev_q && w_tag_q != aw_tag_q |-> slv_rsp.w_ready);
 
   a_b_taken :
   assert property (mst_b_valid_i && !b_hold_q |-> mst_req.b_ready);
