@@ -26,6 +26,7 @@ module tb_commit_buf;
 
   flm_mode_e mode;
   flm_regcfg_t cfg;
+  logic snap_req;
   logic log_snap;
   logic ckpt_commit;
   logic [31:0] ckpt_commit_seq;
@@ -52,6 +53,7 @@ module tb_commit_buf;
     .rst_ni           (rst_n),
     .mode_i           (mode),
     .cfg_i            (cfg),
+    .snap_req_i       (snap_req),
     .log_snap_i       (log_snap),
     .ckpt_commit_i    (ckpt_commit),
     .ckpt_commit_seq_i(ckpt_commit_seq),
@@ -85,6 +87,7 @@ module tb_commit_buf;
     bit long_burst;
     bit can;
     int interval;
+    longint aw_cycle;
     longint done_cycle;
     bit committed;
     int w_sent;
@@ -151,6 +154,9 @@ module tb_commit_buf;
   int stat_read_beats = 0;
   int stat_read_all = 0;
   int stat_snap_accept = 0;
+  int stat_snap_wait = 0;  // AW presented and not taken in a snap_ack cycle
+  int stat_start_hs = 0;  // handshakes of the main in a rollback start cycle
+  int bus_reads_owed = 0;  // reads accepted from the main that must reach the bus
   bit seen_full = 1'b0;  // AW stalled for room with a checkpoint requested
   int stat_main_b = 0;
   int stat_bus_err = 0;
@@ -423,10 +429,14 @@ module tb_commit_buf;
   bit [BeatWordW-1:0] flip_mask_q[$];
 
   function automatic void main_monitor();
-    bit aw_hs = main_req.aw_valid && main_rsp.aw_ready;
-    bit w_hs = main_req.w_valid && main_rsp.w_ready;
-    bit ar_hs = main_req.ar_valid && main_rsp.ar_ready;
+    // A handshake in the cycle in which a rollback or a fatal fault starts is discarded.
+    bit start = rb_start || fatal || fatal_seen || (mismatch && mode == MODE_FAIL_SILENT);
+    bit aw_hs = main_req.aw_valid && main_rsp.aw_ready && !start;
+    bit w_hs = main_req.w_valid && main_rsp.w_ready && !start;
+    bit ar_hs = main_req.ar_valid && main_rsp.ar_ready && !start;
     if (main_req.aw_valid && !main_rsp.aw_ready && cb_ckpt_req) seen_full = 1'b1;
+    if (log_snap && main_req.aw_valid && !aw_hs) stat_snap_wait++;
+    if ((aw_hs || ar_hs) && snap_req) fail("AW or AR accepted while snap_req is 1");
     if (ar_hs && mode != MODE_SPLIT && page_held(main_req.ar.addr))
       fail($sformatf("read of %h accepted while a write holds its page", main_req.ar.addr));
     if (aw_hs) begin
@@ -438,6 +448,7 @@ module tb_commit_buf;
         w.ue_beat = -1;
       end
       w.interval = cur_interval;
+      w.aw_cycle = longint'(cycle);
       if (log_snap) stat_snap_accept++;
       w.committed  = mode == MODE_SPLIT;
       w.done_cycle = -1;
@@ -458,6 +469,7 @@ module tb_commit_buf;
       end else begin
         Wr w = w_active[0];
         beats_owed--;
+        if (w.aw_cycle == longint'(cycle)) fail("W beat accepted in the cycle of its AW");
         if (w.flips[w.w_sent] != 0) begin
           flip_word_q.push_back((w.base_word + w.w_sent) % BeatWords);
           flip_mask_q.push_back(w.flip_mask[w.w_sent]);
@@ -474,6 +486,7 @@ module tb_commit_buf;
       Rd r = ar_todo.pop_front();
       rd_out[r.id].push_back(r);
       if (r.se && r.len == 0) record_accept(r);
+      if (!(cfg.can_win_en && r.can) && !(r.se && (r.len != 0 || r.replay))) bus_reads_owed++;
     end
     if (main_rsp.b_valid && main_req.b_ready) check_main_b();
     if (main_rsp.r_valid && main_req.r_ready) check_main_r();
@@ -497,6 +510,7 @@ module tb_commit_buf;
     if (!exp_b[idx].long_burst && mode != MODE_SPLIT && main_rsp.b.resp != AXI_RESP_OKAY)
       fail("held write not answered OKAY");
     if (exp_b[idx].done_cycle < 0) fail("B before the last W beat");
+    else if (exp_b[idx].done_cycle == longint'(cycle)) fail("B in the cycle of its last W beat");
     if (mode == MODE_SPLIT && exp_b[idx].can) begin
       if (!exp_b[idx].can_done) fail("split mode B before the last CAN register access");
     end else if (mode == MODE_SPLIT && !exp_b[idx].long_burst) begin
@@ -611,6 +625,28 @@ module tb_commit_buf;
       open_writes.push_back(cur_interval);
   endfunction
 
+  // The port is closed from the cycle after a rollback start or a fatal fault up to and
+  // including the cycle after the release.
+  bit port_closed = 1'b0;
+  bit rb_done_d = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_closed <= 1'b0;
+      rb_done_d   <= 1'b0;
+    end else begin
+      rb_done_d <= rb_done;
+      if (rb_start || fatal) begin
+        port_closed <= 1'b1;
+      end else if (rb_done_d) begin
+        port_closed <= 1'b0;
+      end
+      if (rb_start && ((main_req.aw_valid && main_rsp.aw_ready)
+          || (main_req.w_valid && main_rsp.w_ready) || (main_req.ar_valid && main_rsp.ar_ready)))
+        stat_start_hs++;
+    end
+  end
+
   // Checks on the state of this cycle, before the edge updates any model
   int run_cycles = 0;
 
@@ -621,6 +657,9 @@ module tb_commit_buf;
       ckpt_req_bad++;
       if (ckpt_req_bad == 1) fail("checkpoint requested with no uncommitted write or held read");
     end
+    if (port_closed && (main_rsp.aw_ready || main_rsp.w_ready || main_rsp.ar_ready
+        || main_rsp.b_valid || main_rsp.r_valid))
+      fail("ready or response toward the main while the port is closed");
     // Bus responses are absorbed at once in the lockstep modes.
     if (mode != MODE_SPLIT && run_cycles > 0 && !bus_req.b_ready) fail("bus b_ready is 0");
   endfunction
@@ -807,6 +846,8 @@ module tb_commit_buf;
     op.beat = 0;
     op.ready_at = longint'(cycle) + longint'($urandom_range(1, r_delay_max));
     if (in_can(op.addr)) fail("CAN window read reached the bus");
+    bus_reads_owed--;
+    if (bus_reads_owed < 0) fail("read on the bus that the main never had accepted");
     for (int b = 0; b <= op.len; b++) begin
       if (in_se(op.addr)) begin
         device_reads++;
@@ -901,8 +942,10 @@ module tb_commit_buf;
     if (main_req.aw_valid && main_rsp.aw_ready) owed += int'(main_req.aw.len) + 1;
     if (main_req.w_valid && main_rsp.w_ready) owed -= 1;
     boundary = owed == 0;
-    log_snap = rst_n && ck_state == CK_SNAP && boundary && !master_reset;
+    log_snap = snap_req && boundary && !master_reset;
   end
+
+  assign snap_req = rst_n && ck_state == CK_SNAP;
 
   longint commit_cycle = -1;
 
@@ -1136,6 +1179,7 @@ module tb_commit_buf;
     bus_mem.delete();
     arch_mem.delete();
     device_reads = 0;
+    bus_reads_owed = 0;
     hold_ar_ready = 1'b0;
     hold_aw_ready = 1'b0;
     hold_r = 1'b0;
@@ -1247,6 +1291,31 @@ module tb_commit_buf;
     end
     drain();
     finish_test(name);
+  endtask
+
+  // Requests of every kind at the port around the rollback start, with reads waiting on the
+  // bus. A handshake in the start cycle is discarded and nothing reaches the main from the
+  // next cycle until the release.
+  task automatic t_start_handshakes();
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    p_aw = 60;
+    p_ar = 60;
+    p_bready = 50;
+    p_rready = 50;
+    r_delay_max = 30;
+    ckpt_timer = 25;
+    stat_start_hs = 0;
+    gen_enable = 1;
+    for (int k = 0; k < 60; k++) begin
+      tick($urandom_range(2, 25));
+      rollback($urandom_range(3, 12));
+    end
+    drain();
+    if (stat_start_hs == 0) fail("no handshake fell in a rollback start cycle");
+    $display("  handshakes in a rollback start cycle: %0d", stat_start_hs);
+    finish_test("requests around the rollback start, reads on the bus");
   endtask
 
   task automatic t_back_to_back(int count, int len, string name);
@@ -1364,6 +1433,7 @@ module tb_commit_buf;
     stream_min = 0;
     stream_max = 2;
     stat_snap_accept = 0;
+    stat_snap_wait = 0;
     for (int k = 0; k < 24; k++) begin
       Wr w = new_write(rand_addr(0), 0, 4'(k % 4));
       w.aw_delay = 0;
@@ -1375,9 +1445,13 @@ module tb_commit_buf;
       rollback(3);
     end
     drain();
-    if (stat_snap_accept == 0) fail("no write was accepted in a snapshot cycle");
-    $display("  writes accepted in a snapshot cycle: %0d", stat_snap_accept);
-    finish_test("write accepted in the snapshot cycle, then commit and rollback");
+    // A write waiting at the boundary is taken after snap_ack and belongs to the next
+    // interval, so the rollback drops it and the model expects it once, from the
+    // re-executed program.
+    if (stat_snap_accept != 0) fail("a write was accepted in a snap_ack cycle");
+    if (stat_snap_wait == 0) fail("no write waited at the port in a snap_ack cycle");
+    $display("  writes waiting in a snap_ack cycle: %0d", stat_snap_wait);
+    finish_test("write waiting at the snapshot, then commit and rollback");
   endtask
 
   task automatic t_fail_silent_drop();
@@ -2219,6 +2293,7 @@ module tb_commit_buf;
     t_random(MODE_FAIL_SILENT, 2000, 10, 0, "random traffic with bus errors");
     t_random(MODE_ROLLBACK, 5000, 5, 20, "random rollback traffic with rollbacks");
     t_random(MODE_SPLIT, 3000, 10, 0, "split pass-through");
+    t_start_handshakes();
     t_back_to_back(33, 0, "33 back-to-back single-beat writes");
     t_fill_120_then_16();
     t_fill_during_stream();
