@@ -974,17 +974,20 @@ writes pass through without waiting in the beat RAM, because split mode has no b
 and their beats are not checked. Error bursts store no beats and are not checked.
 
 The beats are checked as they are read for release, in release order and at most one per
-cycle. Reading starts in the cycle R in which the write may leave:
+cycle, once the write's command has been decoded (see `Held command check`_). A write may
+leave from cycle R:
 
 - in rollback mode, the cycle after the commit of its interval,
 - in fail-silent mode, cycle t+5, with t as defined in `Fail-silent mode`_.
 
 The AW of a write is presented on ``axi_req_o`` only after every beat of the write has
 been checked, so a write with an uncorrectable beat never starts. At most 20 checked beats
-wait to be taken by the bus or the CAN copies. When no older write is waiting to leave,
-beat i of a write (i from 0 to AWLEN) is read in cycle R+i, fault collection sees its
-result in E = R+i+3, and the AW is presented in cycle R+AWLEN+4. While the bus is ready,
-the beats of consecutive bus writes still leave at one per cycle.
+wait to be taken by the bus or the CAN copies, and one more waits in the W register of
+``axi_req_o``. When every older write has left in full, beat i of a write (i from 0 to
+AWLEN) is read in cycle R+2+i and fault collection sees its result in E = R+i+5. The AW is
+presented after the E of the last beat, within the limit given in `Release bound`_, and
+its first W beat in the cycle after the AW. While the bus is ready, the beats of
+consecutive bus writes still leave at one per cycle.
 
 A beat with one flipped bit, check bits included, leaves corrected in its own place in the
 burst, with the data and strobes that the main wrote, and takes no longer than a clean
@@ -1016,6 +1019,183 @@ write of up to 16 beats takes AWLEN+1 consecutive words, modulo 128, in acceptan
 from word 0 after reset. When a rollback or a fatal fault drops writes, the next accepted
 write starts at the first word of the oldest dropped write that took words. If none of
 them took words, the next write starts where it would have without the drop.
+
+Held command check
+~~~~~~~~~~~~~~~~~~
+
+A held write's command waits in the commit buffer as long as its beats do, and the release
+acts on its fields, so it is protected in the same way. In both lockstep modes every
+accepted write, error bursts and writes to the CAN register window included, keeps its AW
+fields and its tags in one 80-bit command word. The word has 72 payload bits and 8 check
+bits of the (80,72) Hsiao code of the beats (see `SECDED`_). Payload bit j takes the place
+of bit j of a beat's {strb, data}, so the check-bit equations are the same. The word is
+formed from the AW fields and tags of the acceptance cycle and is written at the end of
+that cycle. In split mode writes pass through without being held, and the check does not
+apply.
+
+.. list-table:: Command word
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Content
+   * - 3:0
+     - ``qos``
+     - AWQOS
+   * - 6:4
+     - ``prot``
+     - AWPROT
+   * - 10:7
+     - ``cache``
+     - AWCACHE
+   * - 11
+     - ``lock``
+     - AWLOCK
+   * - 13:12
+     - ``burst``
+     - AWBURST
+   * - 16:14
+     - ``size``
+     - AWSIZE
+   * - 24:17
+     - ``len``
+     - AWLEN, all eight bits, also for an error burst
+   * - 56:25
+     - ``addr``
+     - AWADDR
+   * - 60:57
+     - ``id``
+     - AWID
+   * - 61
+     - interval
+     - The commit buffer's interval tag in the acceptance cycle. It is 0 when the block
+       leaves reset and switches in every ``snap_ack`` cycle of the main. A write accepted
+       in that cycle takes the value from before the switch.
+   * - 62
+     - CAN target
+     - 1 when the write goes to the CAN controller copies (see `CAN register window`_).
+   * - 63
+     - error burst
+     - 1 for a write of more than 16 beats (see `Error bursts`_).
+   * - 70:64
+     - beat base
+     - Beat RAM word of the write's first beat. An error burst stores the word at which a
+       write with beats accepted in its place would have started.
+   * - 71
+     - reserved
+     - 0
+   * - 79:72
+     - check
+     - SECDED check bits over bits 71:0.
+
+Bits 60:0 are the AW as a packed ``axi_ax_t``. The command store holds 32 such words in
+flops, one per entry. Writes take entries in acceptance order, from entry 0 after reset,
+modulo 32. When a rollback or a fatal fault drops writes, the next accepted write takes the
+entry of the oldest dropped write. The testbench flips bits in these words. A bit flipped
+before the end of the acceptance cycle is overwritten by the new word, and a bit flipped
+at any later time is an upset of the stored word.
+
+The command of a write is decoded in a stage of its own before any of its fields is used,
+for every kind of entry (bus write, CAN window write, error burst). Commands are taken from
+the store in release order, at most one per cycle. The command of a write is taken at the
+earliest in its cycle R (see `Held beat check`_) and after the command before it. It is
+decoded in the next cycle, and fault collection sees the result one cycle later, in its E.
+When every older write has left in full, the command is taken in R and E = R+2. The
+corrected fields alone decide:
+
+- whether the entry is skipped as an error burst,
+- which beat words are read,
+- whether the beats go to the bus or to the CAN copies, and at which addresses,
+- the AW presented on ``axi_req_o`` and the accesses on ``main_can_reg_o`` and
+  ``chk_can_reg_o``.
+
+A command with one flipped bit, check bits included, leaves exactly as a clean one would,
+with the fields and target that the main wrote, and takes no longer. A bus write whose
+error-burst flag was flipped still leaves, and an error burst whose flag was flipped is
+still skipped. The correction is an informational event in its E that raises
+IRQ_CORRECTED. It counts once in CNT_CORRECTED, however long the write then waits for the
+bus. Corrections of a command and of a beat, or of a log entry or slot, in one cycle are
+added one per cycle as `Registers`_ describes.
+
+A command with two flipped bits is uncorrectable. It is a fatal fault with cause
+CAUSE_CB_UE, seen by fault collection in its E, so ``err_o`` starts the fatal pattern in
+E+1. ``rst_req_o`` and IRQ_FATAL follow as for an uncorrectable beat (see
+`Reset request and interrupt`_). The release stops at that write, as it does at an
+uncorrectable beat:
+
+- no beat of the write is read, checked or counted,
+- neither the write nor any later write in release order ever appears on ``axi_req_o``,
+  ``main_can_reg_o`` or ``chk_can_reg_o``,
+- every write before it in release order leaves in full, with its beats checked as
+  `Held beat check`_ describes,
+- the write and every later one stay held until ``rst_ni``.
+
+An error burst with an uncorrectable command is handled the same way. It would not have
+left, but nothing after it leaves either. This holds in both lockstep modes, also while
+committed writes drain during a rollback, and then the halves are not released.
+
+A write whose command and one of its beats are both uncorrectable makes one fatal event, at
+the command's E, because its beats are never read. Commands are decoded ahead of the beat
+reads, so the command of a later write can be decoded while an older write's beats are
+still being checked. That older write still leaves in full, and if one of its beats is
+uncorrectable the release stops at that beat without a new event. In every case the
+release stops at the first uncorrectable command or beat in release order. If another
+fatal fault came first, the commands of the writes that still leave are checked in the
+same way. A correction is then still counted, and an uncorrectable command stops the
+release there without a new event.
+
+A command is taken only once its write may leave. A write that a rollback or a fatal fault
+drops is never decoded, so an upset in its command is neither counted nor reported.
+
+The check has these limits:
+
+- The word is formed in the acceptance cycle. An upset in that cycle, in the AW fields on
+  their way to the store or in the logic that forms the tags, is stored with a matching
+  code and is not detected.
+- Once decoded, the corrected fields wait in registers until the write has left, and the
+  check does not cover that wait. The stored word is not read again, so an upset in it
+  after the decode is not counted.
+- The commit buffer's pointers and counters (entry and beat pointers, the boundary of the
+  committed writes, the beats received per write, the writes waiting for a B response and
+  the read record) are control state without a code. An upset there can drop, repeat or
+  reorder writes and is not detected by this check.
+- The page rule (see `Page ordering`_) compares a read with the held writes' pages as
+  stored, without a decode. An upset in a held page may let a read pass a write to its
+  page, or hold a read to another page until that write has its B response.
+
+Release bound
+~~~~~~~~~~~~~
+
+A write that may leave is presented within a fixed number of cycles. For a write w, R(w)
+is the cycle from which it may leave (see `Held beat check`_). P(w) is the cycle in which
+its AW is first presented on ``axi_req_o``, or for a write to the CAN register window the
+cycle of its first access on ``main_can_reg_o``. A *stall cycle* is a cycle in which
+``axi_req_o`` presents an AW or a W beat that the bus does not accept in that cycle. These
+limits hold in both lockstep modes:
+
+- When every older write has left in full, P(w) is at most R(w)+AWLEN+8. In rollback mode
+  that is at most AWLEN+9 cycles after the commit, and in fail-silent mode at most cycle
+  t+AWLEN+13.
+- Behind the bus or window write v that comes before w in release order, with a bus that
+  accepts every AW and W beat in the cycle it is presented, P(w) is at most
+  P(v)+max(AWLEN(v), AWLEN(w))+2.
+- Every error burst between v and w in release order adds one cycle.
+- Every stall cycle after R(w), or after P(v) if that is earlier, adds one cycle, so with
+  backpressure the bound counts only the cycles in which the bus takes what it is
+  offered.
+
+Put together, P(w) <= max(R(w)+AWLEN(w)+8, P(v)+max(AWLEN(v), AWLEN(w))+2) + e + s, where
+e counts the error bursts between v and w and s the stall cycles above. Without an earlier
+bus or window write since reset, only the first term applies. A window write makes its
+accesses in consecutive cycles from P(w), one per beat. The bound holds during a rollback
+and after an earlier fatal fault for every write that still leaves, and it does not wait
+for B responses.
+
+The stages described in `Held command check`_ and `Held beat check`_ present the AW on an
+idle bus in R+AWLEN+6 at the earliest: two cycles for the command, AWLEN+1 beat reads,
+three cycles to the result of the last beat and one for the AW register. The first limit
+therefore leaves two cycles for registers at the port, and the second leaves one.
 
 Undo log
 --------
@@ -1163,16 +1343,18 @@ when (A - B) mod 2^32 lies in 1 to 2^31-1.
 SECDED
 ~~~~~~
 
-Log entries, slot words and held write beats carry 8 check bits of a Hsiao code: (103,95)
-for a log entry {seq, addr, old data}, (72,64) for a slot word and (80,72) for a beat
-{strb, data}. The check-bit equations are the design's constant table. Verification needs
-only their effect:
+Log entries, slot words, held write beats and held write commands carry 8 check bits of
+a Hsiao code: (103,95) for a log entry {seq, addr, old data}, (72,64) for a slot word and
+(80,72) for a beat {strb, data} and for a command (see `Held command check`_). The
+check-bit equations are the design's constant table. Verification needs only their
+effect:
 
 - any single flipped bit of a stored word, check bits included, is corrected and counted,
 - any two flipped bits are detected as uncorrectable,
 - words written by the block always decode without error.
 
-The testbench flips stored bits through the RAM models' ``mem`` arrays.
+The testbench flips stored bits through the RAM models' ``mem`` arrays and in the command
+words of the commit buffer.
 
 Slot check
 ~~~~~~~~~~
@@ -1289,11 +1471,12 @@ Fault classes
    * - Rollback count to one checkpoint reaches RB_LIMIT
      - fatal
      - CAUSE_RB_REPEAT.
-   * - Uncorrectable held write beat
+   * - Uncorrectable held write beat or command
      - fatal
-     - CAUSE_CB_UE. The write and every later one never leave (see `Held beat check`_).
-   * - Corrected log entry, slot or held write beat, torn slot, error B on a released
-       write, refused register write
+     - CAUSE_CB_UE. The write and every later one never leave (see `Held beat check`_
+       and `Held command check`_).
+   * - Corrected log entry, slot, held write beat or held write command, torn slot, error
+       B on a released write, refused register write
      - informational
      - Counter and interrupt only.
 
@@ -1369,7 +1552,8 @@ when the bit is enabled. A W1C write or an IRQ_ENABLE write in cycle C takes eff
      - a rollback release, or the release of a lockstep entry
    * - 3
      - IRQ_CORRECTED
-     - every corrected log entry, slot check with a corrected word, or corrected held beat
+     - every corrected log entry, slot check with a corrected word, corrected held beat or
+       corrected held command
    * - 4
      - IRQ_TORN
      - every CNT_TORN increment
@@ -1958,7 +2142,7 @@ IRQ_LOCKED_WR.
      - counter
      - 0
      - Corrected log entries replayed, slot checks that corrected a word, and corrected
-       held write beats.
+       held write beats and commands.
    * - 0x090
      - CNT_COMMIT
      - counter
@@ -2015,7 +2199,7 @@ FAULT_CAUSE codes are:
      - CAN disagreement in fail-silent mode
    * - 10
      - CAUSE_CB_UE
-     - uncorrectable held write beat
+     - uncorrectable held write beat or command
 
 Requests that meet
 ------------------
@@ -2110,6 +2294,21 @@ order is stated to be free.
      - The release stops at that beat. There is no new event, and FAULT_CAUSE keeps the
        first cause.
    * - Corrected held beat and a corrected log entry or slot check in one cycle
+     - Each counts once in CNT_CORRECTED, in consecutive cycles.
+   * - Uncorrectable held command while older writes wait for the bus
+     - The older writes leave in full. No beat of that write is read, and neither it nor
+       any later write leaves.
+   * - Uncorrectable held command and an uncorrectable beat of the same write
+     - One fatal event at the command's E. The beats are never read or counted.
+   * - Uncorrectable held command of a later write while an older write's beats are
+       checked
+     - The older write leaves in full, unless one of its own beats is uncorrectable, in
+       which case the release stops at that beat without a new event.
+   * - Upset in a held command of a write that a rollback drops
+     - The command is never decoded. Nothing is counted or reported.
+   * - Flipped error-burst flag in a held command
+     - Corrected. An error burst is still skipped, and a bus or window write still leaves.
+   * - Corrected held command and a corrected beat in one cycle
      - Each counts once in CNT_CORRECTED, in consecutive cycles.
    * - APB write to a counter and its hardware increment in one cycle
      - The counter reads 1.
