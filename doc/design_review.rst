@@ -7,11 +7,14 @@ was fixed in the architecture before the RTL was written. A second review of the
 architecture added six cases, which were worked into the design and the specification while
 the RTL was being written. A later review took three faults found by reading the RTL, with
 the specification changes that fix them, and worked cases through the changed rules. It
-added the last eight rows, one for each of those faults and one for each case it found. The
-specification states the resulting rule of every row. The last column names the test or run
-that covers the case. A unit testbench is named by its folder, with the case in parentheses,
-a top-level test by its result name, and a protocol model by its file, which ``make model``
-runs.
+added eight rows, one for each of those faults and one for each case it found. The last six
+rows come from a review of the change that drives every port from a register, protects held
+write commands and changes the TCM write tap. The first form of that change put two-entry
+register slices on the main's request channels and held a load after a store to the same
+doubleword for one cycle. The specification states the resulting rule of every row. The
+last column names the test or run that covers the case. A unit testbench is named by its
+folder, with the case in parentheses, a top-level test by its result name, and a protocol
+model by its file, which ``make model`` runs.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -218,3 +221,59 @@ runs.
      - The CAN slice check is chosen by the channel's mask in the injection cycle.
      - ``dv/unit/comparator`` (CAN slice injection in the cycle the mask is set and in the
        last masked cycle)
+   * - A register slice on the request channels accepted the AR of a status load in a page
+       with a held write. The buffer held the read and asked for a checkpoint, but the core
+       had an accepted load outstanding and never acknowledged the snapshot, so the write
+       waited for a commit that never came. A side-effecting read hung the same way.
+     - serious
+     - No slices on the request channels. The readies are registers fed by registered
+       checks, a held read waits at the port with ARREADY low, and AWREADY needs a free
+       entry and 16 free beats.
+     - ``dv/unit/commit_buf`` (held reads wait at the port, readies a cycle after valid),
+       ``top/page_read_after_writes``, ``top/se_read_after_writes``,
+       ``top/se_read_after_writes_rollback``
+   * - A slice passed an AW accepted at the port in the snapshot acknowledge cycle to the
+       buffer a cycle later, after the interval had switched. The commit left the write
+       out, and a rollback dropped a write that the restored state counts as done, so it
+       never left.
+     - serious
+     - A write belongs to the interval open when the main's port accepts its AW.
+     - ``dv/unit/commit_buf`` (AW accepted in the snapshot acknowledge cycle),
+       ``top/aw_at_snap_ack``
+   * - An AR taken by a slice in the rollback start cycle was issued after the release, and
+       its response went to the restarted main, which had never issued it. Both halves took
+       the same wrong data, so the comparator could not see it.
+     - serious
+     - No request of the main is accepted from the rollback start, and the per-ID discard
+       counts only reads issued on the system port. Responses waiting in the response
+       registers are dropped at the rollback start.
+     - ``dv/unit/commit_buf`` (no acceptance from the rollback start),
+       ``top/offers_around_rollback``
+   * - An upset set the error-burst flag of a committed write, so the release skipped it
+       before any check and it vanished without a fault. A flipped beat base or CAN target
+       bit misrouted beats before the command was checked.
+     - serious
+     - Every held command carries SECDED made at acceptance. The command at the head of
+       the release is decoded in a stage of its own, and only the corrected fields drive
+       the skip, the beat reads, the CAN routing and the AW. An uncorrectable command stops
+       the release in order and is fatal (CAUSE_CB_UE).
+     - ``dv/unit/commit_buf`` (command SECDED), ``top/held_cmd_upset`` (single and double
+       upsets in each field group, rollback and fail-silent), ``dv/model/interval.m``
+   * - Unoptimized code stores a loop variable and loads it in the next instruction on
+       every iteration, so holding a load after a store to the same doubleword cost more
+       than 3 % stall at 30 % stores. Writing the store in the cycle of its old-data read
+       was rejected as well, because the log would then rely on what the TCM returns for a
+       read of the address written in the same cycle, which SRAM macros leave undefined.
+     - serious
+     - The forwarding register stays, behind one 2:1 mux with a registered select on the
+       read data toward the main. The TCM write comes from registers, with the store's own
+       bytes under their strobes, in the cycle after the read.
+     - ``dv/unit/tcm_log`` (loads and stores after stores, every strobe pattern),
+       ``dv/model/tap.m``, ``top/stall_forward``, ``top/stall``
+   * - The list of allowed input-to-output paths lacked the TCM read request and the
+       checker's split-mode responses, and the TCM read data toward the halves had a reset
+       value that a path without a register cannot give.
+     - lesser
+     - Both paths are listed. Read data toward the halves is defined only while its valid
+       is asserted.
+     - ``make synth`` port-path check
