@@ -7,14 +7,15 @@ was fixed in the architecture before the RTL was written. A second review of the
 architecture added six cases, which were worked into the design and the specification while
 the RTL was being written. A later review took three faults found by reading the RTL, with
 the specification changes that fix them, and worked cases through the changed rules. It
-added eight rows, one for each of those faults and one for each case it found. The last six
+added eight rows, one for each of those faults and one for each case it found. The next six
 rows come from a review of the change that drives every port from a register, protects held
 write commands and changes the TCM write tap. The first form of that change put two-entry
 register slices on the main's request channels and held a load after a store to the same
-doubleword for one cycle. The specification states the resulting rule of every row. The
-last column names the test or run that covers the case. A unit testbench is named by its
-folder, with the case in parentheses, a top-level test by its result name, and a protocol
-model by its file, which ``make model`` runs.
+doubleword for one cycle. The last seven rows come from a review of the held command check
+and the release bound in the specification. The specification states the resulting rule of
+every row. The last column names the test or run that covers the case. A unit testbench is
+named by its folder, with the case in parentheses, a top-level test by its result name, and
+a protocol model by its file, which ``make model`` runs.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -277,3 +278,63 @@ model by its file, which ``make model`` runs.
      - Both paths are listed. Read data toward the halves is defined only while its valid
        is asserted.
      - ``make synth`` port-path check
+   * - A command was taken "at the earliest" in its R and after the command before it. With
+       w1 (AWLEN 15) and w2 (AWLEN 0) in one interval and two flips in w2's word, at C-20
+       and C+4, a design that took w2 in C+2 counted a correction, and one that took it in
+       C+17 raised a fatal fault in C+20. Both followed the text.
+     - serious
+     - The command of w is taken in the latest of R(w), the cycle after the command before
+       it was taken and, when the write before it has beats, the cycle before its last beat
+       is read. The decoded word is the stored word at the end of that cycle. Beat reads,
+       the room for checked beats and the cycle in which a write is presented are exact
+       too, and at most two commands are decoded ahead of their beat reads.
+     - ``top/held_cmd_upset`` (flips in, before and after the take cycle, behind heads of
+       AWLEN 0 and 15), ``dv/unit/commit_buf`` (command take cycle)
+   * - Entries were taken modulo 32 but freed at each write's own B. With B responses of
+       other IDs returning before that of write 0, write 32 took entry 0 and overwrote
+       write 0's stored page, so a status read to that page passed the write with no upset.
+     - serious
+     - Entries are taken and freed in acceptance order. An entry is free once its write and
+       every older write have finished (B absorbed, error burst passed, window accesses
+       answered, or dropped), so ``aw_ready`` counts every write from the oldest unfinished
+       one to the newest.
+     - ``dv/unit/commit_buf`` (B responses out of order across IDs, error bursts and window
+       writes ahead of a slow B), ``top/page_read_after_writes``
+   * - 31 error bursts and then w with AWLEN 0 committed in one cycle put w's AW in C+38,
+       while the bound without an earlier bus write gave C+9. It was also unclear whether
+       error bursts, which never leave, had to leave before the first limit applied.
+     - lesser
+     - Every error burst taken in or after R(w), or P(v) if that is earlier, adds one
+       cycle, and the first limit needs every older bus or window write to have left.
+     - ``top/release_bound`` (error bursts ahead of the first write after reset and between
+       two bus writes)
+   * - A window read with ARLEN 255 put 256 accesses on ``main_can_reg_o`` while a
+       committed window write waited behind it. The text gave neither the order of the
+       two nor a term in the bound for the wait.
+     - lesser
+     - Bursts on ``main_can_reg_o`` are never interleaved, and the write goes first when
+       both would start in one cycle. Every cycle in which a window read holds
+       ``main_can_reg_o`` adds one cycle to the bound of a window write.
+     - ``top/release_bound`` (window write behind a long window read with R backpressure),
+       ``dv/unit/commit_buf`` (window read and window write starting in one cycle)
+   * - An uncorrectable command in the E of a recoverable mismatch had no stated outcome,
+       so a test could not tell whether a rollback started.
+     - lesser
+     - The row for an uncorrectable held beat and a recoverable mismatch in one cycle
+       covers a beat or command. One fatal event with CAUSE_CB_UE, and no rollback.
+     - ``top/held_cmd_upset`` (command UE in the cycle of a recoverable mismatch)
+   * - Two changes of the commit buffer gave different beat read cycles for one paragraph.
+       One read beat i in R+i and presented the AW in R+AWLEN+4, the other read it in R+2+i
+       after the command decode, so ``err_o`` for a beat UE moved by two cycles.
+     - lesser
+     - Beat i is read in R+2+i with E = R+i+5, the AW follows in R+AWLEN+6 and the first W
+       beat in R+AWLEN+7. The W register holds one beat beyond the 20 checked beats.
+     - ``dv/unit/commit_buf`` (beat read cycles and E), ``top/held_beat_upset``,
+       ``top/release_bound``
+   * - The testbench was told to flip bits of the command words, but they are flops
+       inside the block with no named place to reach them.
+     - lesser
+     - The command words are flops of the commit buffer's write side, reached by a
+       hierarchical path that the testbench configuration names. The path is not part of
+       the port interface.
+     - ``top/held_cmd_upset``, ``dv/unit/commit_buf`` (command SECDED)

@@ -963,6 +963,15 @@ later change of CAN_WIN does not change the target of a held write. An AR presen
 - Window accesses from the checker half in split mode are not decoded and go to
   ``chk_axi_req_o``.
 
+Bursts on ``main_can_reg_o`` are never interleaved. A read of the window makes ARLEN+1
+accesses and *holds* ``main_can_reg_o`` from its first access up to and including its last,
+also in cycles in which it waits for the main to take its R beats. A released window write
+waits until the cycle after the last access of a read that holds ``main_can_reg_o``, and a
+read waits until the cycle after the last access of a window write that has started. When
+the first access of a read and that of a released window write would fall in one cycle, the
+write goes first. The wait of a window write behind reads enters its release bound (see
+`Release bound`_).
+
 Held beat check
 ~~~~~~~~~~~~~~~
 
@@ -980,14 +989,33 @@ leave from cycle R:
 - in rollback mode, the cycle after the commit of its interval,
 - in fail-silent mode, cycle t+5, with t as defined in `Fail-silent mode`_.
 
-The AW of a write is presented on ``axi_req_o`` only after every beat of the write has
-been checked, so a write with an uncorrectable beat never starts. At most 20 checked beats
-wait to be taken by the bus or the CAN copies, and one more waits in the W register of
-``axi_req_o``. When every older write has left in full, beat i of a write (i from 0 to
-AWLEN) is read in cycle R+2+i and fault collection sees its result in E = R+i+5. The AW is
-presented after the E of the last beat, within the limit given in `Release bound`_, and
-its first W beat in the cycle after the AW. While the bus is ready, the beats of
-consecutive bus writes still leave at one per cycle.
+Beat 0 of a write is read at the earliest in the cycle after its command is decoded, and
+every later beat at the earliest in the cycle after the beat before it in release order. A
+beat is read in the first such cycle c in which, at the end of c-1, fewer than 20 beats
+have been read that have neither entered the W register of ``axi_req_o`` nor been carried
+on ``main_can_reg_o``. At most 20 checked beats therefore wait to be taken by the bus or
+the CAN copies, and one more waits in the W register. Fault collection sees the result of
+a beat read in cycle c in its E = c+3.
+
+A write is *presented* in cycle P, the cycle of its AW on ``axi_req_o`` or, for a write to
+the CAN register window, of its first access on ``main_can_reg_o``. P is the latest of:
+
+- the cycle after the E of its last beat,
+- the cycle after P of the bus or window write before it in release order,
+- for a bus write, the cycle after the AW before it on ``axi_req_o`` was accepted,
+- for a window write, the cycle after the last access of the burst before it on
+  ``main_can_reg_o`` (see `CAN register window`_).
+
+A write with an uncorrectable beat is therefore never presented. Each W beat is presented
+in the latest of the cycle after its AW was first presented and the cycle after the W beat
+before it on ``axi_req_o`` was accepted. A window write makes one access per beat in
+consecutive cycles from P.
+
+When every older write has left in full before R (an error burst counts as left once its
+command has been taken), beat i of a write (i from 0 to AWLEN) is read in cycle R+2+i and
+fault collection sees its result in E = R+i+5. The AW is then presented in R+AWLEN+6 and
+its first W beat in R+AWLEN+7. While the bus is ready, the beats of consecutive bus writes
+still leave at one per cycle.
 
 A beat with one flipped bit, check bits included, leaves corrected in its own place in the
 burst, with the data and strobes that the main wrote, and takes no longer than a clean
@@ -1089,20 +1117,51 @@ apply.
      - check
      - SECDED check bits over bits 71:0.
 
-Bits 60:0 are the AW as a packed ``axi_ax_t``. The command store holds 32 such words in
-flops, one per entry. Writes take entries in acceptance order, from entry 0 after reset,
-modulo 32. When a rollback or a fatal fault drops writes, the next accepted write takes the
-entry of the oldest dropped write. The testbench flips bits in these words. A bit flipped
-before the end of the acceptance cycle is overwritten by the new word, and a bit flipped
-at any later time is an upset of the stored word.
+Bits 60:0 are the AW as a packed ``axi_ax_t``. The command store holds 32 such words, one
+per entry, in flops of the commit buffer's write side. The testbench flips bits in them
+through a hierarchical path that its configuration names. That path is not part of the
+port interface. A bit flipped before the end of the acceptance cycle is overwritten by the
+new word, and a bit flipped at any later time is an upset of the stored word.
+
+Entries are taken and freed in acceptance order, from entry 0 after reset, modulo 32. A
+write has *finished* when one of these holds:
+
+- a bus write, its bus B has been absorbed,
+- an error burst, its command has been decoded and the release has passed it,
+- a write to the CAN window, its last access to the controller copies has been answered,
+- any write, a rollback or a fatal fault has dropped it.
+
+An entry becomes free only once its own write and every older write have finished. The
+writes that ``aw_ready`` counts against the limit of 32 are therefore every write from the
+oldest unfinished one to the newest accepted one, finished or not. A write that finishes
+early keeps its entry, and the stored page of every write stays in place at least until its
+B. When a rollback or a fatal fault drops writes, the next accepted write takes the entry of
+the oldest dropped write.
 
 The command of a write is decoded in a stage of its own before any of its fields is used,
 for every kind of entry (bus write, CAN window write, error burst). Commands are taken from
-the store in release order, at most one per cycle. The command of a write is taken at the
-earliest in its cycle R (see `Held beat check`_) and after the command before it. It is
-decoded in the next cycle, and fault collection sees the result one cycle later, in its E.
-When every older write has left in full, the command is taken in R and E = R+2. The
-corrected fields alone decide:
+the store in release order, at most one per cycle. The command of a write w is taken in
+cycle T(w), the latest of:
+
+- R(w), the cycle from which w may leave (see `Held beat check`_),
+- the cycle after the command before it in release order was taken,
+- when the write before it has beats, the cycle before the last of them is read.
+
+The word that is decoded is the stored word as it is at the end of T(w). A bit flipped in
+T(w) or earlier is seen by the check, and a bit flipped later is not. The command is
+decoded in T(w)+1, and fault collection sees the result in E = T(w)+2. The decode thus
+overlaps the read of the last beat of the write before it, and the beat reads go on
+without a bubble. At most two commands are decoded ahead of their beat reads, the one
+whose beats are being read and the next one. When every older write has left in full
+before R, the command is taken in R, its E is R+2 and its beat 0 is read in R+2.
+
+For example, in rollback mode an interval that commits in C holds w1 (AWLEN 15) and then w2
+(AWLEN 0), so R = C+1 for both. The command of w1 is taken in C+1 and its beats are read
+from C+3 to C+18. The command of w2 is taken in C+17, its E is C+19 and its beat is read in
+C+19. Bits of w2's word flipped in C-20 and in C+4 are both seen, so the command is
+uncorrectable and ``err_o`` starts the fatal pattern in C+20.
+
+The corrected fields alone decide:
 
 - whether the entry is skipped as an error burst,
 - which beat words are read,
@@ -1135,15 +1194,22 @@ An error burst with an uncorrectable command is handled the same way. It would n
 left, but nothing after it leaves either. This holds in both lockstep modes, also while
 committed writes drain during a rollback, and then the halves are not released.
 
+The command after an uncorrectable command is never taken, and no command is taken in or
+after the E of an uncorrectable beat. Every command that was taken is decoded, and its
+result reaches fault collection in its own E, also when that E comes after the E of an
+uncorrectable beat or command of an older write. A correction is then counted. The first
+uncorrectable result to reach fault collection is the fatal event, and a later one makes
+no new event.
+
 A write whose command and one of its beats are both uncorrectable makes one fatal event, at
-the command's E, because its beats are never read. Commands are decoded ahead of the beat
-reads, so the command of a later write can be decoded while an older write's beats are
-still being checked. That older write still leaves in full, and if one of its beats is
-uncorrectable the release stops at that beat without a new event. In every case the
-release stops at the first uncorrectable command or beat in release order. If another
-fatal fault came first, the commands of the writes that still leave are checked in the
-same way. A correction is then still counted, and an uncorrectable command stops the
-release there without a new event.
+the command's E, because its beats are never read. The command of a later write can be
+decoded while the last beat of an older write is read, so its E can come before the E of
+that beat. The older write then still leaves in full unless one of its own beats is
+uncorrectable, and then it stops at that beat. In every case the release stops at the
+first uncorrectable command or beat in release order. If another fatal fault came first,
+the commands of the writes that still leave are checked in the same way. A correction is
+then still counted, and an uncorrectable command stops the release there without a new
+event.
 
 A command is taken only once its write may leave. A write that a rollback or a fatal fault
 drops is never decoded, so an upset in its command is neither counted nor reported.
@@ -1155,7 +1221,7 @@ The check has these limits:
   code and is not detected.
 - Once decoded, the corrected fields wait in registers until the write has left, and the
   check does not cover that wait. The stored word is not read again, so an upset in it
-  after the decode is not counted.
+  after T(w) is not counted.
 - The commit buffer's pointers and counters (entry and beat pointers, the boundary of the
   committed writes, the beats received per write, the writes waiting for a B response and
   the read record) are control state without a code. An upset there can drop, repeat or
@@ -1168,34 +1234,39 @@ Release bound
 ~~~~~~~~~~~~~
 
 A write that may leave is presented within a fixed number of cycles. For a write w, R(w)
-is the cycle from which it may leave (see `Held beat check`_). P(w) is the cycle in which
-its AW is first presented on ``axi_req_o``, or for a write to the CAN register window the
-cycle of its first access on ``main_can_reg_o``. A *stall cycle* is a cycle in which
-``axi_req_o`` presents an AW or a W beat that the bus does not accept in that cycle. These
-limits hold in both lockstep modes:
+is the cycle from which it may leave and P(w) the cycle in which it is presented (see
+`Held beat check`_). A *stall cycle* is a cycle in which ``axi_req_o`` presents an AW or a
+W beat that the bus does not accept in that cycle. These limits hold in both lockstep
+modes:
 
-- When every older write has left in full, P(w) is at most R(w)+AWLEN+8. In rollback mode
-  that is at most AWLEN+9 cycles after the commit, and in fail-silent mode at most cycle
-  t+AWLEN+13.
+- When every older bus or window write has left in full, P(w) is at most R(w)+AWLEN+8. In
+  rollback mode that is at most AWLEN+9 cycles after the commit, and in fail-silent mode at
+  most cycle t+AWLEN+13.
 - Behind the bus or window write v that comes before w in release order, with a bus that
   accepts every AW and W beat in the cycle it is presented, P(w) is at most
   P(v)+max(AWLEN(v), AWLEN(w))+2.
-- Every error burst between v and w in release order adds one cycle.
+- Every error burst before w in release order that is taken in or after R(w), or in or
+  after P(v) if that is earlier, adds one cycle.
 - Every stall cycle after R(w), or after P(v) if that is earlier, adds one cycle, so with
   backpressure the bound counts only the cycles in which the bus takes what it is
   offered.
+- For a window write, every cycle from R(w), or from P(v) if that is earlier, in which a
+  read of the window holds ``main_can_reg_o`` (see `CAN register window`_) adds one cycle.
 
-Put together, P(w) <= max(R(w)+AWLEN(w)+8, P(v)+max(AWLEN(v), AWLEN(w))+2) + e + s, where
-e counts the error bursts between v and w and s the stall cycles above. Without an earlier
-bus or window write since reset, only the first term applies. A window write makes its
-accesses in consecutive cycles from P(w), one per beat. The bound holds during a rollback
-and after an earlier fatal fault for every write that still leaves, and it does not wait
-for B responses.
+Put together, P(w) <= max(R(w)+AWLEN(w)+8, P(v)+max(AWLEN(v), AWLEN(w))+2) + e + s + r,
+where e counts the error bursts, s the stall cycles and r the window read cycles above.
+Without an earlier bus or window write since reset, the second term is left out and e, s
+and r are counted from R(w). For example, 31 error bursts and then w with AWLEN 0, all in
+one interval that commits in C, give T(w) = C+32 and P(w) = C+38, within the limit of
+C+1+8+31. A window write makes its accesses in consecutive cycles from P(w), one per beat.
+The bound holds during a rollback and after an earlier fatal fault for every write that
+still leaves, and it does not wait for B responses.
 
-The stages described in `Held command check`_ and `Held beat check`_ present the AW on an
-idle bus in R+AWLEN+6 at the earliest: two cycles for the command, AWLEN+1 beat reads,
-three cycles to the result of the last beat and one for the AW register. The first limit
-therefore leaves two cycles for registers at the port, and the second leaves one.
+On an idle bus the rules of `Held command check`_ and `Held beat check`_ present a write
+whose older writes have all left before R in R+AWLEN+6: two cycles for the command,
+AWLEN+1 beat reads, three cycles to the result of the last beat and one for the AW
+register. That is two cycles inside the first limit. Behind v they present w at most in
+P(v)+max(AWLEN(v), AWLEN(w))+1, one cycle inside the second.
 
 Undo log
 --------
@@ -1353,8 +1424,8 @@ effect:
 - any two flipped bits are detected as uncorrectable,
 - words written by the block always decode without error.
 
-The testbench flips stored bits through the RAM models' ``mem`` arrays and in the command
-words of the commit buffer.
+The testbench flips stored bits through the RAM models' ``mem`` arrays, and in the command
+words of the commit buffer as `Held command check`_ describes.
 
 Slot check
 ~~~~~~~~~~
@@ -2284,14 +2355,14 @@ order is stated to be free.
        ``chk_can_reg_o``.
    * - Upset in a held beat of a write that a rollback drops
      - The beat is never read. Nothing is counted or reported.
-   * - Uncorrectable held beat during a rollback
+   * - Uncorrectable held beat or command during a rollback
      - Fatal (CAUSE_CB_UE). The writes before it leave in full, and the halves are not
        released.
-   * - Uncorrectable held beat and a recoverable mismatch seen in one cycle
+   * - Uncorrectable held beat or command and a recoverable mismatch seen in one cycle
      - One fatal event with CAUSE_CB_UE. No rollback starts, and neither CNT_MISMATCH nor
        CNT_ROLLBACK counts.
-   * - Uncorrectable held beat after an earlier fatal fault
-     - The release stops at that beat. There is no new event, and FAULT_CAUSE keeps the
+   * - Uncorrectable held beat or command after an earlier fatal fault
+     - The release stops there. There is no new event, and FAULT_CAUSE keeps the
        first cause.
    * - Corrected held beat and a corrected log entry or slot check in one cycle
      - Each counts once in CNT_CORRECTED, in consecutive cycles.
@@ -2300,12 +2371,24 @@ order is stated to be free.
        any later write leaves.
    * - Uncorrectable held command and an uncorrectable beat of the same write
      - One fatal event at the command's E. The beats are never read or counted.
-   * - Uncorrectable held command of a later write while an older write's beats are
-       checked
-     - The older write leaves in full, unless one of its own beats is uncorrectable, in
-       which case the release stops at that beat without a new event.
+   * - Uncorrectable held command of a later write while an older write's last beat is
+       read
+     - One fatal event at the first of the two E. The older write leaves in full, unless
+       one of its own beats is uncorrectable, in which case the release stops at that beat.
+   * - Uncorrectable held beat and a later write's command taken before the beat's E
+     - The command is decoded, and a correction of it counts. No command is taken from
+       the beat's E on.
+   * - Upset in a held command in or before its take cycle T, and after it
+     - A flip in T or earlier is seen by the check. A flip after T is neither corrected,
+       counted nor reported.
    * - Upset in a held command of a write that a rollback drops
      - The command is never decoded. Nothing is counted or reported.
+   * - Bus B of a younger write before the B of an older one (other ID)
+     - The younger write has finished but keeps its entry until every older write has
+       finished. ``aw_ready`` counts it.
+   * - Read of the CAN window and a released window write on ``main_can_reg_o``
+     - Never interleaved. The write waits for a read that has started, a read waits for a
+       write that has started, and the write goes first when both would start in one cycle.
    * - Flipped error-burst flag in a held command
      - Corrected. An error burst is still skipped, and a bus or window write still leaves.
    * - Corrected held command and a corrected beat in one cycle
