@@ -874,11 +874,14 @@ its ready at 0.
    * - ``r_valid``, ``r``
      - The head of the two-beat R register (see `Reads`_).
 
-A write occupies its command entry from its AW acceptance until it has passed in release
-order and its bus B has been absorbed. An error burst frees its entry once it has passed,
-and a write to the CAN window once its last access to the controller copies has been made.
-Its beats occupy the beat RAM from its AW acceptance until they are read for the held
-beat check (see `Held beat check`_).
+Command entries are taken and freed in acceptance order (see `Held command check`_). A
+write has finished when its bus B has been absorbed, an error burst when the release has
+passed it, a write to the CAN window when its last access to the controller copies has been
+answered, and a dropped write when it is dropped. An entry becomes free only once its own
+write and every older write have finished, so the writes that the ``aw_ready`` rule counts
+are every write from the oldest unfinished one to the newest accepted one. Its beats occupy
+the beat RAM from its AW acceptance until they are read for the held beat check (see `Held
+beat check`_).
 
 The port is closed, with every ready at 0:
 
@@ -1107,6 +1110,15 @@ CAN_WIN does not change the target of a held write or a queued read.
 - Window accesses from the checker half in split mode are not decoded and go to
   ``chk_axi_req_o``.
 
+Bursts on ``main_can_reg_o`` are never interleaved. A read of the window makes ARLEN+1
+accesses and *holds* ``main_can_reg_o`` from its first access up to and including its last,
+also in cycles in which it waits for the main to take its R beats. A released window write
+waits until the cycle after the last access of a read that holds ``main_can_reg_o``, and a
+read waits until the cycle after the last access of a window write that has started. When
+the first access of a read and that of a released window write would fall in one cycle, the
+write goes first. The wait of a window write behind reads enters its release bound (see
+`Release bound`_).
+
 Held beat check
 ~~~~~~~~~~~~~~~
 
@@ -1118,18 +1130,39 @@ writes pass through without waiting in the beat RAM, because split mode has no b
 and their beats are not checked. Error bursts store no beats and are not checked.
 
 The beats are checked as they are read for release, in release order and at most one per
-cycle. Reading starts in the cycle R in which the write may leave:
+cycle, once the write's command has been decoded (see `Held command check`_). A write may
+leave from cycle R:
 
 - in rollback mode, the cycle after the commit of its interval,
 - in fail-silent mode, cycle t+5, with t as defined in `Fail-silent mode`_.
 
-The AW of a write is presented on ``axi_req_o`` only after every beat of the write has
-been checked, so a write with an uncorrectable beat never starts. At most 20 checked beats
-wait to be taken by the bus or the CAN copies, and one more waits in the W register of
-``axi_req_o``. When no older write is waiting to leave, beat i of a write (i from 0 to
-AWLEN) is read in cycle R+i, fault collection sees its result in E = R+i+3, the AW is
-presented in cycle R+AWLEN+4 and its first W beat in R+AWLEN+5. While the bus is ready,
-the beats of consecutive bus writes still leave at one per cycle.
+Beat 0 of a write is read at the earliest in the cycle after its command is decoded, and
+every later beat at the earliest in the cycle after the beat before it in release order. A
+beat is read in the first such cycle c in which, at the end of c-1, fewer than 20 beats
+have been read that have neither entered the W register of ``axi_req_o`` nor been carried
+on ``main_can_reg_o``. At most 20 checked beats therefore wait to be taken by the bus or
+the CAN copies, and one more waits in the W register. Fault collection sees the result of
+a beat read in cycle c in its E = c+3.
+
+A write is *presented* in cycle P, the cycle of its AW on ``axi_req_o`` or, for a write to
+the CAN register window, of its first access on ``main_can_reg_o``. P is the latest of:
+
+- the cycle after the E of its last beat,
+- the cycle after P of the bus or window write before it in release order,
+- for a bus write, the cycle after the AW before it on ``axi_req_o`` was accepted,
+- for a window write, the cycle after the last access of the burst before it on
+  ``main_can_reg_o`` (see `CAN register window`_).
+
+A write with an uncorrectable beat is therefore never presented. Each W beat is presented
+in the latest of the cycle after its AW was first presented and the cycle after the W beat
+before it on ``axi_req_o`` was accepted. A window write makes one access per beat in
+consecutive cycles from P.
+
+When every older write has left in full before R (an error burst counts as left once its
+command has been taken), beat i of a write (i from 0 to AWLEN) is read in cycle R+2+i and
+fault collection sees its result in E = R+i+5. The AW is then presented in R+AWLEN+6 and
+its first W beat in R+AWLEN+7. While the bus is ready, the beats of consecutive bus writes
+still leave at one per cycle.
 
 A beat with one flipped bit, check bits included, leaves corrected in its own place in the
 burst, with the data and strobes that the main wrote, and takes no longer than a clean
@@ -1161,6 +1194,226 @@ write of up to 16 beats takes AWLEN+1 consecutive words, modulo 128, in acceptan
 from word 0 after reset. When a rollback or a fatal fault drops writes, the next accepted
 write starts at the first word of the oldest dropped write that took words. If none of
 them took words, the next write starts where it would have without the drop.
+
+Held command check
+~~~~~~~~~~~~~~~~~~
+
+A held write's command waits in the commit buffer as long as its beats do, and the release
+acts on its fields, so it is protected in the same way. In both lockstep modes every
+accepted write, error bursts and writes to the CAN register window included, keeps its AW
+fields and its tags in one 80-bit command word. The word has 72 payload bits and 8 check
+bits of the (80,72) Hsiao code of the beats (see `SECDED`_). Payload bit j takes the place
+of bit j of a beat's {strb, data}, so the check-bit equations are the same. The word is
+formed from the AW fields and tags of the acceptance cycle and is written at the end of
+that cycle. In split mode writes pass through without being held, and the check does not
+apply.
+
+.. list-table:: Command word
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Content
+   * - 3:0
+     - ``qos``
+     - AWQOS
+   * - 6:4
+     - ``prot``
+     - AWPROT
+   * - 10:7
+     - ``cache``
+     - AWCACHE
+   * - 11
+     - ``lock``
+     - AWLOCK
+   * - 13:12
+     - ``burst``
+     - AWBURST
+   * - 16:14
+     - ``size``
+     - AWSIZE
+   * - 24:17
+     - ``len``
+     - AWLEN, all eight bits, also for an error burst
+   * - 56:25
+     - ``addr``
+     - AWADDR
+   * - 60:57
+     - ``id``
+     - AWID
+   * - 61
+     - interval
+     - The commit buffer's interval tag in the acceptance cycle. It is 0 when the block
+       leaves reset and switches in every ``snap_ack`` cycle of the main. A write accepted
+       in that cycle takes the value from before the switch.
+   * - 62
+     - CAN target
+     - 1 when the write goes to the CAN controller copies (see `CAN register window`_).
+   * - 63
+     - error burst
+     - 1 for a write of more than 16 beats (see `Error bursts`_).
+   * - 70:64
+     - beat base
+     - Beat RAM word of the write's first beat. An error burst stores the word at which a
+       write with beats accepted in its place would have started.
+   * - 71
+     - reserved
+     - 0
+   * - 79:72
+     - check
+     - SECDED check bits over bits 71:0.
+
+Bits 60:0 are the AW as a packed ``axi_ax_t``. The command store holds 32 such words, one
+per entry, in flops of the commit buffer's write side. The testbench flips bits in them
+through a hierarchical path that its configuration names. That path is not part of the
+port interface. A bit flipped before the end of the acceptance cycle is overwritten by the
+new word, and a bit flipped at any later time is an upset of the stored word.
+
+Entries are taken and freed in acceptance order, from entry 0 after reset, modulo 32. A
+write has *finished* when one of these holds:
+
+- a bus write, its bus B has been absorbed,
+- an error burst, its command has been decoded and the release has passed it,
+- a write to the CAN window, its last access to the controller copies has been answered,
+- any write, a rollback or a fatal fault has dropped it.
+
+An entry becomes free only once its own write and every older write have finished. The
+writes that ``aw_ready`` counts against the limit of 32 are therefore every write from the
+oldest unfinished one to the newest accepted one, finished or not. A write that finishes
+early keeps its entry, and the stored page of every write stays in place at least until its
+B. When a rollback or a fatal fault drops writes, the next accepted write takes the entry of
+the oldest dropped write.
+
+The command of a write is decoded in a stage of its own before any of its fields is used,
+for every kind of entry (bus write, CAN window write, error burst). Commands are taken from
+the store in release order, at most one per cycle. The command of a write w is taken in
+cycle T(w), the latest of:
+
+- R(w), the cycle from which w may leave (see `Held beat check`_),
+- the cycle after the command before it in release order was taken,
+- when the write before it has beats, the cycle before the last of them is read.
+
+The word that is decoded is the stored word as it is at the end of T(w). A bit flipped in
+T(w) or earlier is seen by the check, and a bit flipped later is not. The command is
+decoded in T(w)+1, and fault collection sees the result in E = T(w)+2. The decode thus
+overlaps the read of the last beat of the write before it, and the beat reads go on
+without a bubble. At most two commands are decoded ahead of their beat reads, the one
+whose beats are being read and the next one. When every older write has left in full
+before R, the command is taken in R, its E is R+2 and its beat 0 is read in R+2.
+
+For example, in rollback mode an interval that commits in C holds w1 (AWLEN 15) and then w2
+(AWLEN 0), so R = C+1 for both. The command of w1 is taken in C+1 and its beats are read
+from C+3 to C+18. The command of w2 is taken in C+17, its E is C+19 and its beat is read in
+C+19. Bits of w2's word flipped in C-20 and in C+4 are both seen, so the command is
+uncorrectable and ``err_o`` starts the fatal pattern in C+20.
+
+The corrected fields alone decide:
+
+- whether the entry is skipped as an error burst,
+- which beat words are read,
+- whether the beats go to the bus or to the CAN copies, and at which addresses,
+- the AW presented on ``axi_req_o`` and the accesses on ``main_can_reg_o`` and
+  ``chk_can_reg_o``.
+
+A command with one flipped bit, check bits included, leaves exactly as a clean one would,
+with the fields and target that the main wrote, and takes no longer. A bus write whose
+error-burst flag was flipped still leaves, and an error burst whose flag was flipped is
+still skipped. The correction is an informational event in its E that raises
+IRQ_CORRECTED. It counts once in CNT_CORRECTED, however long the write then waits for the
+bus. Corrections of a command and of a beat, or of a log entry or slot, in one cycle are
+added one per cycle as `Registers`_ describes.
+
+A command with two flipped bits is uncorrectable. It is a fatal fault with cause
+CAUSE_CB_UE, seen by fault collection in its E, so ``err_o`` starts the fatal pattern in
+E+1. ``rst_req_o`` and IRQ_FATAL follow as for an uncorrectable beat (see
+`Reset request and interrupt`_). The release stops at that write, as it does at an
+uncorrectable beat:
+
+- no beat of the write is read, checked or counted,
+- neither the write nor any later write in release order ever appears on ``axi_req_o``,
+  ``main_can_reg_o`` or ``chk_can_reg_o``,
+- every write before it in release order leaves in full, with its beats checked as
+  `Held beat check`_ describes,
+- the write and every later one stay held until ``rst_ni``.
+
+An error burst with an uncorrectable command is handled the same way. It would not have
+left, but nothing after it leaves either. This holds in both lockstep modes, also while
+committed writes drain during a rollback, and then the halves are not released.
+
+The command after an uncorrectable command is never taken, and no command is taken in or
+after the E of an uncorrectable beat. Every command that was taken is decoded, and its
+result reaches fault collection in its own E, also when that E comes after the E of an
+uncorrectable beat or command of an older write. A correction is then counted. The first
+uncorrectable result to reach fault collection is the fatal event, and a later one makes
+no new event.
+
+A write whose command and one of its beats are both uncorrectable makes one fatal event, at
+the command's E, because its beats are never read. The command of a later write can be
+decoded while the last beat of an older write is read, so its E can come before the E of
+that beat. The older write then still leaves in full unless one of its own beats is
+uncorrectable, and then it stops at that beat. In every case the release stops at the
+first uncorrectable command or beat in release order. If another fatal fault came first,
+the commands of the writes that still leave are checked in the same way. A correction is
+then still counted, and an uncorrectable command stops the release there without a new
+event.
+
+A command is taken only once its write may leave. A write that a rollback or a fatal fault
+drops is never decoded, so an upset in its command is neither counted nor reported.
+
+The check has these limits:
+
+- The word is formed in the acceptance cycle. An upset in that cycle, in the AW fields on
+  their way to the store or in the logic that forms the tags, is stored with a matching
+  code and is not detected.
+- Once decoded, the corrected fields wait in registers until the write has left, and the
+  check does not cover that wait. The stored word is not read again, so an upset in it
+  after T(w) is not counted.
+- The commit buffer's pointers and counters (entry and beat pointers, the boundary of the
+  committed writes, the beats received per write, the writes waiting for a B response and
+  the read record) are control state without a code. An upset there can drop, repeat or
+  reorder writes and is not detected by this check.
+- The page rule (see `Page ordering`_) compares a read with the held writes' pages as
+  stored, without a decode. An upset in a held page may let a read pass a write to its
+  page, or hold a read to another page until that write has its B response.
+
+Release bound
+~~~~~~~~~~~~~
+
+A write that may leave is presented within a fixed number of cycles. For a write w, R(w)
+is the cycle from which it may leave and P(w) the cycle in which it is presented (see
+`Held beat check`_). A *stall cycle* is a cycle in which ``axi_req_o`` presents an AW or a
+W beat that the bus does not accept in that cycle. These limits hold in both lockstep
+modes:
+
+- When every older bus or window write has left in full, P(w) is at most R(w)+AWLEN+8. In
+  rollback mode that is at most AWLEN+9 cycles after the commit, and in fail-silent mode at
+  most cycle t+AWLEN+13.
+- Behind the bus or window write v that comes before w in release order, with a bus that
+  accepts every AW and W beat in the cycle it is presented, P(w) is at most
+  P(v)+max(AWLEN(v), AWLEN(w))+2.
+- Every error burst before w in release order that is taken in or after R(w), or in or
+  after P(v) if that is earlier, adds one cycle.
+- Every stall cycle after R(w), or after P(v) if that is earlier, adds one cycle, so with
+  backpressure the bound counts only the cycles in which the bus takes what it is
+  offered.
+- For a window write, every cycle from R(w), or from P(v) if that is earlier, in which a
+  read of the window holds ``main_can_reg_o`` (see `CAN register window`_) adds one cycle.
+
+Put together, P(w) <= max(R(w)+AWLEN(w)+8, P(v)+max(AWLEN(v), AWLEN(w))+2) + e + s + r,
+where e counts the error bursts, s the stall cycles and r the window read cycles above.
+Without an earlier bus or window write since reset, the second term is left out and e, s
+and r are counted from R(w). For example, 31 error bursts and then w with AWLEN 0, all in
+one interval that commits in C, give T(w) = C+32 and P(w) = C+38, within the limit of
+C+1+8+31. A window write makes its accesses in consecutive cycles from P(w), one per beat.
+The bound holds during a rollback and after an earlier fatal fault for every write that
+still leaves, and it does not wait for B responses.
+
+On an idle bus the rules of `Held command check`_ and `Held beat check`_ present a write
+whose older writes have all left before R in R+AWLEN+6: two cycles for the command,
+AWLEN+1 beat reads, three cycles to the result of the last beat and one for the AW
+register. That is two cycles inside the first limit. Behind v they present w at most in
+P(v)+max(AWLEN(v), AWLEN(w))+1, one cycle inside the second.
 
 Undo log
 --------
@@ -1308,16 +1561,18 @@ when (A - B) mod 2^32 lies in 1 to 2^31-1.
 SECDED
 ~~~~~~
 
-Log entries, slot words and held write beats carry 8 check bits of a Hsiao code: (103,95)
-for a log entry {seq, addr, old data}, (72,64) for a slot word and (80,72) for a beat
-{strb, data}. The check-bit equations are the design's constant table. Verification needs
-only their effect:
+Log entries, slot words, held write beats and held write commands carry 8 check bits of
+a Hsiao code: (103,95) for a log entry {seq, addr, old data}, (72,64) for a slot word and
+(80,72) for a beat {strb, data} and for a command (see `Held command check`_). The
+check-bit equations are the design's constant table. Verification needs only their
+effect:
 
 - any single flipped bit of a stored word, check bits included, is corrected and counted,
 - any two flipped bits are detected as uncorrectable,
 - words written by the block always decode without error.
 
-The testbench flips stored bits through the RAM models' ``mem`` arrays.
+The testbench flips stored bits through the RAM models' ``mem`` arrays, and in the command
+words of the commit buffer as `Held command check`_ describes.
 
 Slot check
 ~~~~~~~~~~
@@ -1434,11 +1689,12 @@ Fault classes
    * - Rollback count to one checkpoint reaches RB_LIMIT
      - fatal
      - CAUSE_RB_REPEAT.
-   * - Uncorrectable held write beat
+   * - Uncorrectable held write beat or command
      - fatal
-     - CAUSE_CB_UE. The write and every later one never leave (see `Held beat check`_).
-   * - Corrected log entry, slot or held write beat, torn slot, error B on a released
-       write, refused register write
+     - CAUSE_CB_UE. The write and every later one never leave (see `Held beat check`_
+       and `Held command check`_).
+   * - Corrected log entry, slot, held write beat or held write command, torn slot, error
+       B on a released write, refused register write
      - informational
      - Counter and interrupt only.
 
@@ -1516,7 +1772,8 @@ in cycle C changes the registers in C+1 and ``irq_o`` in C+2.
      - a rollback release, or the release of a lockstep entry
    * - 3
      - IRQ_CORRECTED
-     - every corrected log entry, slot check with a corrected word, or corrected held beat
+     - every corrected log entry, slot check with a corrected word, corrected held beat or
+       corrected held command
    * - 4
      - IRQ_TORN
      - every CNT_TORN increment
@@ -2115,7 +2372,7 @@ IRQ_LOCKED_WR.
      - counter
      - 0
      - Corrected log entries replayed, slot checks that corrected a word, and corrected
-       held write beats.
+       held write beats and commands.
    * - 0x090
      - CNT_COMMIT
      - counter
@@ -2181,7 +2438,7 @@ FAULT_CAUSE codes are:
      - CAN disagreement in fail-silent mode
    * - 10
      - CAUSE_CB_UE
-     - uncorrectable held write beat
+     - uncorrectable held write beat or command
 
 Requests that meet
 ------------------
@@ -2268,16 +2525,43 @@ order is stated to be free.
        ``chk_can_reg_o``.
    * - Upset in a held beat of a write that a rollback drops
      - The beat is never read. Nothing is counted or reported.
-   * - Uncorrectable held beat during a rollback
+   * - Uncorrectable held beat or command during a rollback
      - Fatal (CAUSE_CB_UE). The writes before it leave in full, and the halves are not
        released.
-   * - Uncorrectable held beat and a recoverable mismatch seen in one cycle
+   * - Uncorrectable held beat or command and a recoverable mismatch seen in one cycle
      - One fatal event with CAUSE_CB_UE. No rollback starts, and neither CNT_MISMATCH nor
        CNT_ROLLBACK counts.
-   * - Uncorrectable held beat after an earlier fatal fault
-     - The release stops at that beat. There is no new event, and FAULT_CAUSE keeps the
+   * - Uncorrectable held beat or command after an earlier fatal fault
+     - The release stops there. There is no new event, and FAULT_CAUSE keeps the
        first cause.
    * - Corrected held beat and a corrected log entry or slot check in one cycle
+     - Each counts once in CNT_CORRECTED, in consecutive cycles.
+   * - Uncorrectable held command while older writes wait for the bus
+     - The older writes leave in full. No beat of that write is read, and neither it nor
+       any later write leaves.
+   * - Uncorrectable held command and an uncorrectable beat of the same write
+     - One fatal event at the command's E. The beats are never read or counted.
+   * - Uncorrectable held command of a later write while an older write's last beat is
+       read
+     - One fatal event at the first of the two E. The older write leaves in full, unless
+       one of its own beats is uncorrectable, in which case the release stops at that beat.
+   * - Uncorrectable held beat and a later write's command taken before the beat's E
+     - The command is decoded, and a correction of it counts. No command is taken from
+       the beat's E on.
+   * - Upset in a held command in or before its take cycle T, and after it
+     - A flip in T or earlier is seen by the check. A flip after T is neither corrected,
+       counted nor reported.
+   * - Upset in a held command of a write that a rollback drops
+     - The command is never decoded. Nothing is counted or reported.
+   * - Bus B of a younger write before the B of an older one (other ID)
+     - The younger write has finished but keeps its entry until every older write has
+       finished. ``aw_ready`` counts it.
+   * - Read of the CAN window and a released window write on ``main_can_reg_o``
+     - Never interleaved. The write waits for a read that has started, a read waits for a
+       write that has started, and the write goes first when both would start in one cycle.
+   * - Flipped error-burst flag in a held command
+     - Corrected. An error burst is still skipped, and a bus or window write still leaves.
+   * - Corrected held command and a corrected beat in one cycle
      - Each counts once in CNT_CORRECTED, in consecutive cycles.
    * - APB write to a counter and its hardware increment in one cycle
      - The counter reads 1.
