@@ -159,11 +159,11 @@ module flm_regs
       end
       REG_SLOT0_SEQ: begin
         read_only = 1'b1;
-        rdata = stat_i.slot0_seq;
+        rdata = stat_i.slot_valid[0] ? stat_i.slot0_seq : '0;
       end
       REG_SLOT1_SEQ: begin
         read_only = 1'b1;
-        rdata = stat_i.slot1_seq;
+        rdata = stat_i.slot_valid[1] ? stat_i.slot1_seq : '0;
       end
       REG_FAULT_CAUSE: begin
         read_only = 1'b1;
