@@ -53,6 +53,7 @@ void CoreHalf::reset_state() {
   stream_pos_ = 0;
   stream_hold_ = 0;
   restore_pos_ = 0;
+  ready_clock_ = 0;
   halted_ = halt_ack_ = false;
   run_ = false;
   suppress_issue_ = false;
@@ -144,6 +145,7 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
     drive();
     return ev;
   }
+  ready_clock_++;
   if (in_reset_) {
     // First cycle out of reset: held for a restore, or start from the reset vector
     in_reset_ = false;
@@ -317,6 +319,17 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
   return ev;
 }
 
+bool CoreHalf::ready_low(int percent, uint64_t salt) const {
+  if (percent <= 0) return false;
+  uint64_t x = ready_clock_ * 4 + salt + seed_ * 0x9e3779b97f4a7c15ull;
+  x ^= x >> 30;
+  x *= 0xbf58476d1ce4e5b9ull;
+  x ^= x >> 27;
+  x *= 0x94d049bb133111ebull;
+  x ^= x >> 31;
+  return int(x % 100) < percent;
+}
+
 void CoreHalf::drive() {
   HalfOutputs o;
   o.retire = out_.retire;
@@ -325,8 +338,8 @@ void CoreHalf::drive() {
     return;
   }
   const Insn* insn = index_ < log_->insns.size() ? &log_->insns[index_] : nullptr;
-  o.axi.b_ready = true;
-  o.axi.r_ready = true;
+  o.axi.b_ready = !ready_low(b_low_percent_, 1);
+  o.axi.r_ready = !ready_low(r_low_percent_, 2);
   if (insn && op_ == Op::TCM_ISSUE) {
     o.tcm.valid = true;
     o.tcm.write = insn->store;

@@ -100,6 +100,14 @@ class CoreHalf {
   void set_burst_writes(int beats) { burst_max_ = beats < 1 ? 1 : beats; }
   int reads_outstanding() const { return int(reads_.size()); }
 
+  // b_ready and r_ready are 0 in about this share of cycles. The pattern is drawn
+  // from the half's own count of cycles out of reset, so the checker repeats the
+  // main's pattern STAGGER cycles later.
+  void set_ready_low(int b_percent, int r_percent) {
+    b_low_percent_ = b_percent;
+    r_low_percent_ = r_percent;
+  }
+
   // An AR of no instruction, presented once the AR channel is free. Its
   // response is waited for before anything else, so the half never again
   // reaches an instruction boundary.
@@ -164,4 +172,9 @@ class CoreHalf {
   ArchState restore_buf_{};
   bool just_released_ = false;
   bool se_windows_ = false;  // side-effecting windows apply (rollback mode)
+
+  // RESPONSE BACKPRESSURE
+  bool ready_low(int percent, uint64_t salt) const;
+  int b_low_percent_ = 0, r_low_percent_ = 0;
+  uint64_t ready_clock_ = 0;  // cycles out of reset
 };

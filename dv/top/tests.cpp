@@ -9,6 +9,7 @@
 
 #include "harness.h"
 #include "tests_beats.h"
+#include "tests_ports.h"
 #include "tests_selftest.h"
 
 // COMMAND LINE
@@ -1965,6 +1966,12 @@ int main(int argc, char** argv) {
       {"selftest_failsilent_write", [] { auto s = selftest_failsilent_write(options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_beat_upset", [] { auto s = held_beat_upset(options_for("beats")); return Result{s.failures, s.detail}; }},
       {"split_long_burst", [] { auto s = split_long_burst(options_for("longburst")); return Result{s.failures, s.detail}; }},
+      {"ports_backpressure_rollback", [] { auto s = ports_backpressure(options_for("ports"), MODE_ROLLBACK); return Result{s.failures, s.detail}; }},
+      {"ports_backpressure_failsilent", [] { auto s = ports_backpressure(options_for("ports"), MODE_FAIL_SILENT); return Result{s.failures, s.detail}; }},
+      {"ports_backpressure_split", [] { auto s = ports_backpressure(options_for("ports"), MODE_SPLIT); return Result{s.failures, s.detail}; }},
+      {"ports_rollback_sweep", [] { auto s = ports_rollback_sweep(options_for("ports")); return Result{s.failures, s.detail}; }},
+      {"ports_same_doubleword", [] { auto s = ports_same_doubleword(options_for("samedw")); return Result{s.failures, s.detail}; }},
+      {"ports_stall", [] { auto s = ports_stall(options_for("stall30")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

@@ -14,7 +14,9 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   slot_upset_double reset_traffic irq_rollback can_window ar_held_rollback rb_repeat entry_timeout \
   log_ue reset_each se_read_after_writes se_read_after_writes_rollback split_programs_to_lockstep \
   quiesce_slow_reads selftest_checkpoints selftest_miss_rollback selftest_stuck_bit selftest_failsilent_write \
-  held_beat_upset split_long_burst
+  held_beat_upset split_long_burst \
+  ports_backpressure_rollback ports_backpressure_failsilent ports_backpressure_split ports_rollback_sweep \
+  ports_same_doubleword ports_stall
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
