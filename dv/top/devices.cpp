@@ -11,6 +11,10 @@ void TcmMacro::clock(const TcmMemReq& req) {
   if (req.re) {
     rdata_ = mem[req.raddr & 0x7fff];
     reads++;
+    if (req.we && (req.waddr & 0x7fff) == (req.raddr & 0x7fff)) {
+      collisions++;
+      if (undefined_collisions) rdata_ = ~(rdata_ ^ req.wdata) ^ 0x5a5a5a5a5a5a5a5aull;
+    }
   }
   if (req.we) {
     uint64_t mask = 0;

@@ -19,6 +19,10 @@ class TcmMacro {
   void clock(const TcmMemReq& req);
   std::vector<uint64_t> mem;
   uint64_t reads = 0, writes = 0;
+  // A read of the address written in the same cycle returns a value that is
+  // neither the old nor the new content, which the macro leaves undefined.
+  bool undefined_collisions = false;
+  uint64_t collisions = 0;
 
  private:
   uint64_t rdata_ = 0;

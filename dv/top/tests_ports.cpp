@@ -12,15 +12,9 @@
 
 namespace {
 
-// CYCLE RULES OF THE SPECIFICATION
-// Reads after a rollback: a B or R shown to the main is withdrawn in S, so no
-// response is shown from S on.
-constexpr bool RESPONSE_SHOWN_IN_START = false;
-// TCM macro port: the write of a store may carry the merged doubleword under
-// all strobes, so only the outcome in the macro is checked.
-constexpr bool TCM_WRITE_OWN_BYTES = false;
-
-constexpr int QUIESCE = 8;  // rb_quiesce, S to the half resets
+constexpr int QUIESCE = 8;        // rb_quiesce, S to the half resets
+constexpr int MAX_READS = 15;     // reads outstanding at the main's port
+constexpr int PAGE_AFTER_B = 3;   // a read held by a page is accepted from b+3
 
 struct Check {
   PortsResult result;
@@ -67,94 +61,144 @@ bool wait_running(Harness& h, uint64_t limit = 5000) {
   return h.run_until(limit, [&] { return h.main_retired > start + 10; });
 }
 
-// AXI4 PORT SCOREBOARD
-// Follows the main's port and the system master every cycle. Reads are mapped
-// from the main's AR to the bus AR by acceptance order, so programs with
-// side-effecting reads or CAN window accesses run with map_reads off.
-class AxiBoard {
+class Board {
  public:
-  struct Options {
-    bool map_reads = true;
-    bool map_writes = true;  // bus AW and W are the main's, in order (no rollback)
-    bool map_b = false;      // bus B passes to the main (split mode)
-    bool lockstep = true;    // B to the main is the buffer's own OKAY
-  };
-  AxiBoard(Harness& h, const Options& o) : h_(h), o_(o) {}
-
-  void sample(uint64_t cycle, const BlockIn& in, const BlockOut& out);
-  bool rolling() const { return rolling_; }
-  uint64_t reads_on_bus() const { return bus_ar - bus_r_last; }
-  uint64_t start() const { return start_; }
-
   std::vector<std::string> errors;
-  std::vector<uint64_t> starts, releases;
-  // handshakes and stalls
-  uint64_t main_aw = 0, main_w = 0, main_ar = 0, main_b = 0, main_r = 0, main_tcm = 0;
-  uint64_t bus_aw = 0, bus_w = 0, bus_ar = 0, bus_b = 0, bus_r = 0, bus_r_last = 0;
-  uint64_t bus_aw_stall = 0, bus_w_stall = 0, bus_ar_stall = 0, bus_b_wait = 0, bus_r_wait = 0;
-  uint64_t main_b_stall = 0, main_r_stall = 0, discarded = 0;
-  // requests offered by the main from the last rollback start to its release
-  uint64_t offered_in_rollback = 0;
 
- private:
+ protected:
   void error(uint64_t cycle, const std::string& text) {
     if (errors.size() < 40) {
       std::printf("  [cycle %" PRIu64 "] %s\n", cycle, text.c_str());
       errors.push_back("cycle " + num(cycle) + ": " + text);
     }
   }
+};
+
+// AXI4 PORT SCOREBOARD
+// Follows the main's port and the system master every cycle, with the rollback
+// window from S to H+1 (H is the cycle in which the main's halt falls at the
+// release). Reads are mapped from the main's AR to the bus AR by acceptance
+// order, so programs with side-effecting reads or CAN window accesses run with
+// map_reads off. Writes are mapped the same way only in runs without a rollback.
+class AxiBoard : public Board {
+ public:
+  struct Options {
+    bool map_reads = true;
+    bool map_writes = true;
+    bool se_enabled = false;  // SE_EN is not 0 (rollback mode decides reads later)
+  };
+  AxiBoard(Harness& h, const Options& o) : h_(h), o_(o) {}
+
+  void sample(uint64_t cycle, const BlockIn& in, const BlockOut& out);
+  bool rolling() const { return rolling_; }
+  // in S or later, up to and including H
+  bool after_start(uint64_t cycle) const { return rolling_ && cycle >= start_; }
+  uint64_t reads_on_bus() const { return bus_ar - bus_r_last; }
+
+  std::vector<uint64_t> starts, halt_falls;
+  // handshakes and stalls
+  uint64_t main_aw = 0, main_w = 0, main_ar = 0, main_b = 0, main_r = 0, main_tcm = 0;
+  uint64_t bus_aw = 0, bus_w = 0, bus_ar = 0, bus_b = 0, bus_r = 0, bus_r_last = 0;
+  uint64_t bus_aw_stall = 0, bus_w_stall = 0, bus_ar_stall = 0, bus_b_wait = 0, bus_r_wait = 0;
+  uint64_t main_b_stall = 0, main_r_stall = 0, discarded = 0, taken_in_start = 0;
+  uint64_t page_hits = 0, held_ar_cycles = 0;
+
+ private:
   struct Read {
-    uint64_t epoch;
+    uint64_t epoch, cycle;
     AxiAx ar;
   };
   struct Beat {
     uint64_t id, data, resp;
     bool last;
+    uint64_t cycle;  // taken from the bus
   };
+  struct WriteBeat {
+    uint64_t data, strb;
+    bool last;
+  };
+  void clear_epoch();
+  bool open(uint64_t cycle, const BlockOut& out) const;
 
   Harness& h_;
   Options o_;
   size_t faults_seen_ = 0;
   std::deque<uint64_t> pending_starts_;
-  bool rolling_ = false;
-  uint64_t start_ = ~0ull, epoch_ = 0;
-  bool was_reset_ = true;
+  bool rolling_ = false, was_reset_ = true;
+  uint64_t start_ = ~0ull, epoch_ = 0, closed_until_ = 0;
+  // reads
   std::vector<Read> main_ars_;
   size_t bus_ar_index_ = 0;
   std::map<uint64_t, std::deque<uint64_t>> bus_reads_;  // epoch per ID, oldest first
   std::deque<Beat> expected_r_, expected_b_;
-  struct WriteBeat {
-    uint64_t data, strb;
-    bool last;
-  };
+  uint64_t live_reads_ = 0;  // accepted and not yet answered by the bus
+  bool ar_waiting_ = false;  // an AR was presented and not accepted in the cycle before
+  uint64_t bus_ar_shown_ = ~0ull;
+  // writes
   std::vector<AxiAx> main_aws_;
   std::vector<WriteBeat> main_ws_;
   size_t bus_aw_index_ = 0, bus_w_index_ = 0;
+  uint64_t owed_beats_ = 0;  // W beats still to come for AWs accepted before this cycle
+  std::deque<uint64_t> wlast_cycles_;
+  std::vector<uint64_t> bus_aw_shown_;  // first cycle on axi_req_o of each bus AW
+  std::vector<uint64_t> bus_aw_len_;
+  bool bus_aw_waiting_ = false, bus_w_waiting_ = false;
+  uint64_t bus_beats_shown_ = 0;
+  std::map<uint64_t, uint64_t> page_writes_;                // main AWs per page
+  std::map<uint64_t, std::vector<uint64_t>> page_b_;        // bus B cycles per page
+  std::vector<uint64_t> bus_aw_page_;
+  size_t bus_b_index_ = 0;
   AxiRsp last_rsp_;
   AxiReq last_req_;
 };
+
+void AxiBoard::clear_epoch() {
+  epoch_++;
+  expected_r_.clear();
+  expected_b_.clear();
+  wlast_cycles_.clear();
+  owed_beats_ = 0;
+  ar_waiting_ = false;
+}
+
+// Readies may be 1 only while the port is open: not in R0, not from S+1 to H+1
+// and not after a fatal fault.
+bool AxiBoard::open(uint64_t cycle, const BlockOut& out) const {
+  if (cycle <= h_.release_cycle + 2) return false;
+  if (rolling_ && cycle > start_) return false;
+  if (cycle <= closed_until_) return false;
+  return !out.rst_req;
+}
 
 void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   const AxiReq& m = in.main_axi;
   const AxiRsp& mr = out.main_axi;
   const AxiReq& bus = out.axi;
   const AxiRsp& br = in.axi_rsp;
+  const bool lockstep = h_.mode != MODE_SPLIT;
 
   // RESET
   // Everything in flight is gone with rst_ni, on both sides of the block.
   if (!in.rst_n) {
     if (!was_reset_) {
-      epoch_++;
+      clear_epoch();
       rolling_ = false;
       pending_starts_.clear();
       main_ars_.clear();
       bus_ar_index_ = 0;
       bus_reads_.clear();
-      expected_r_.clear();
-      expected_b_.clear();
+      live_reads_ = 0;
       main_aws_.clear();
       main_ws_.clear();
-      bus_aw_index_ = bus_w_index_ = 0;
+      bus_aw_index_ = bus_w_index_ = bus_b_index_ = 0;
+      bus_aw_shown_.clear();
+      bus_aw_len_.clear();
+      bus_aw_page_.clear();
+      bus_beats_shown_ = 0;
+      bus_aw_waiting_ = bus_w_waiting_ = false;
+      bus_ar_shown_ = ~0ull;
+      page_writes_.clear();
+      page_b_.clear();
       faults_seen_ = h_.faults.size();
     }
     was_reset_ = true;
@@ -165,27 +209,26 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   was_reset_ = false;
 
   // ROLLBACK WINDOW
-  // S is D+2 of a mismatch in rollback mode, and the window ends at the
-  // release, the main's halt falling after its reset.
+  // S is D+2 of a mismatch in rollback mode, and the window ends in H.
   while (faults_seen_ < h_.faults.size() && h_.faults[faults_seen_].diverge_cycle) {
     if (h_.mode == MODE_ROLLBACK) pending_starts_.push_back(h_.faults[faults_seen_].diverge_cycle + 2);
     faults_seen_++;
   }
   while (!pending_starts_.empty() && pending_starts_.front() < cycle) pending_starts_.pop_front();
+  bool start_now = false;
   if (!pending_starts_.empty() && pending_starts_.front() == cycle) {
     pending_starts_.pop_front();
     if (!rolling_) {
       rolling_ = true;
+      start_now = true;
       start_ = cycle;
       starts.push_back(cycle);
-      epoch_++;
-      expected_r_.clear();
-      offered_in_rollback = 0;
     }
   }
   if (rolling_ && cycle > start_ + QUIESCE && out.main_rst_n && !out.main_ctrl.halt) {
     rolling_ = false;
-    releases.push_back(cycle);
+    halt_falls.push_back(cycle);
+    closed_until_ = cycle + 1;
   }
 
   // MAIN PORT
@@ -203,23 +246,39 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   main_r += r;
   main_b_stall += mr.b_valid && !m.b_ready;
   main_r_stall += mr.r_valid && !m.r_ready;
+  held_ar_cycles += m.ar_valid && !mr.ar_ready;
+  const bool settled = cycle > h_.release_cycle + 2;
+
+  // readies of a closed port, and the TCM ready from S+1 to H
+  if (cycle >= h_.release_cycle + 2 && lockstep && !open(cycle, out) && (mr.aw_ready || mr.w_ready || mr.ar_ready))
+    error(cycle, std::string("ready of a closed port at 1 (") + (mr.aw_ready ? "AW " : "") + (mr.w_ready ? "W " : "") +
+                     (mr.ar_ready ? "AR" : "") + ")" + (rolling_ ? ", S+" + num(cycle - start_) : ""));
+  if (rolling_ && cycle > start_ && out.main_tcm.ready) error(cycle, "TCM ready at 1 in S+" + num(cycle - start_));
+  if (!rolling_ && cycle == closed_until_ && settled && !out.main_tcm.ready && !out.rst_req)
+    error(cycle, "TCM ready still 0 in H+1");
+  if (h_.mode == MODE_ROLLBACK && out.main_ctrl.snap_req && mr.aw_ready) error(cycle, "aw_ready at 1 with snap_req");
+
+  // w_ready follows the beats still owed by AWs of earlier cycles
+  if (settled && lockstep && mr.w_ready != (open(cycle, out) && owed_beats_ > 0))
+    error(cycle, "w_ready " + num(mr.w_ready) + " with " + num(owed_beats_) + " beats owed by earlier AWs");
+  if (settled && !lockstep && mr.w_ready && owed_beats_ == 0) error(cycle, "w_ready with no AW accepted before");
+
+  // a read is decided in its first cycle at the port while SE_EN is set
+  if (settled && lockstep && h_.mode == MODE_ROLLBACK && o_.se_enabled && mr.ar_ready && !ar_waiting_)
+    error(cycle, "ar_ready at 1 with no AR waiting since the cycle before, while SE_EN is set");
+  ar_waiting_ = m.ar_valid && !mr.ar_ready;
+
+  // Handshakes in S are discarded, and the rest of the rollback window takes nothing
   if (rolling_) {
-    offered_in_rollback += m.aw_valid || m.w_valid || m.ar_valid;
-    std::string taken;
-    if (aw) taken += " AW";
-    if (w) taken += " W";
-    if (ar) taken += " AR";
-    if (tcm) taken += " TCM";
-    if (!taken.empty()) error(cycle, "accepted from the main in S+" + num(cycle - start_) + ":" + taken);
-    bool shown = mr.b_valid || mr.r_valid;
-    if (shown && !(cycle == start_ && RESPONSE_SHOWN_IN_START))
-      error(cycle, std::string(mr.b_valid ? "B" : "R") + " shown to the main in S+" + num(cycle - start_) +
-                       ", before the release");
+    if (cycle == start_) taken_in_start += aw || w || ar || tcm;
+    if (cycle > start_ && (aw || w || ar || tcm)) error(cycle, "request accepted from the main in S+" + num(cycle - start_));
+    if (cycle > start_ && (mr.b_valid || mr.r_valid))
+      error(cycle, std::string(mr.b_valid ? "B" : "R") + " shown to the main in S+" + num(cycle - start_));
   }
 
-  // Valid and payload hold until the handshake, except where a rollback withdraws them
-  const uint64_t withdraw = rolling_ ? start_ + (RESPONSE_SHOWN_IN_START ? 1 : 0) : ~0ull;
-  if (out.main_rst_n && cycle != withdraw) {
+  // Valid and payload hold until the handshake, except for the withdrawal in S+1
+  const bool withdraw = rolling_ && cycle == start_ + 1;
+  if (out.main_rst_n && !withdraw) {
     if (last_rsp_.b_valid && !last_req_.b_ready &&
         (!mr.b_valid || mr.b_id != last_rsp_.b_id || mr.b_resp != last_rsp_.b_resp))
       error(cycle, "B to the main withdrawn or changed before b_ready");
@@ -231,19 +290,32 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   last_rsp_ = out.main_rst_n ? mr : AxiRsp{};
   last_req_ = m;
 
-  if (o_.lockstep && b && mr.b_resp != 0) error(cycle, "B to the main is not OKAY (resp " + num(mr.b_resp) + ")");
-  if (aw) main_aws_.push_back(m.aw);
-  if (w) main_ws_.push_back({m.w_data, m.w_strb, m.w_last});
-  if (ar) main_ars_.push_back({epoch_, m.ar});
-
   // SYSTEM MASTER
   bus_aw_stall += bus.aw_valid && !br.aw_ready;
   bus_w_stall += bus.w_valid && !br.w_ready;
   bus_ar_stall += bus.ar_valid && !br.ar_ready;
   bus_b_wait += bus_aw > bus_b && !br.b_valid;
   bus_r_wait += bus_ar > bus_r_last && !br.r_valid;
-  if (o_.lockstep && !bus.b_ready && cycle > h_.release_cycle + 4)
-    error(cycle, "axi_req_o.b_ready is 0 out of reset in a lockstep mode");
+  if (lockstep && settled && !bus.b_ready) error(cycle, "axi_req_o.b_ready is 0 out of reset in a lockstep mode");
+
+  // The first W beat of a write is shown in the cycle after its AW at the earliest
+  if (bus.aw_valid && !bus_aw_waiting_) {
+    bus_aw_shown_.push_back(cycle);
+    bus_aw_len_.push_back(bus.aw.len);
+    bus_aw_page_.push_back(bus.aw.addr >> 12);
+  }
+  bus_aw_waiting_ = bus.aw_valid && !br.aw_ready;
+  if (bus.w_valid && !bus_w_waiting_) {
+    // index of the write whose beat this is
+    uint64_t beats = 0;
+    size_t k = 0;
+    while (k < bus_aw_len_.size() && beats + bus_aw_len_[k] + 1 <= bus_beats_shown_) beats += bus_aw_len_[k++] + 1;
+    if (k >= bus_aw_shown_.size()) error(cycle, "W beat on axi_req_o before its AW");
+    else if (beats == bus_beats_shown_ && bus_aw_shown_[k] >= cycle)
+      error(cycle, "first W beat on axi_req_o in the cycle of its AW");
+    bus_beats_shown_++;
+  }
+  bus_w_waiting_ = bus.w_valid && !br.w_ready;
 
   if (bus.aw_valid && br.aw_ready) {
     bus_aw++;
@@ -270,8 +342,11 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   }
   if (br.b_valid && bus.b_ready) {
     bus_b++;
-    if (o_.map_b) expected_b_.push_back({br.b_id, 0, br.b_resp, true});
+    if (!lockstep) expected_b_.push_back({br.b_id, 0, br.b_resp, true, cycle});
+    if (bus_b_index_ < bus_aw_page_.size()) page_b_[bus_aw_page_[bus_b_index_]].push_back(cycle);
+    bus_b_index_++;
   }
+  if (bus.ar_valid && bus_ar_shown_ == ~0ull) bus_ar_shown_ = cycle;
   if (bus.ar_valid && br.ar_ready) {
     bus_ar++;
     if (o_.map_reads) {
@@ -282,13 +357,17 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
         if (!same_ax(read.ar, bus.ar))
           error(cycle, "AR on axi_req_o differs from the main's (addr " + hex(bus.ar.addr) + ", expected " +
                            hex(read.ar.addr) + ")");
+        if (bus_ar_shown_ < read.cycle + 2)
+          error(cycle, "AR shown on axi_req_o " + num(bus_ar_shown_ - read.cycle) + " cycles after its acceptance");
         bus_reads_[bus.ar.id].push_back(read.epoch);
       }
     }
+    bus_ar_shown_ = ~0ull;
   }
   if (br.r_valid && bus.r_ready) {
     bus_r++;
     bus_r_last += br.r_last;
+    if (br.r_last && live_reads_ > 0) live_reads_--;
     if (o_.map_reads) {
       std::deque<uint64_t>& queue = bus_reads_[br.r_id];
       if (queue.empty()) {
@@ -296,88 +375,133 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
       } else {
         uint64_t epoch = queue.front();
         if (br.r_last) queue.pop_front();
-        if (epoch == epoch_ && !rolling_) expected_r_.push_back({br.r_id, br.r_data, br.r_resp, br.r_last});
+        if (epoch == epoch_ && !rolling_) expected_r_.push_back({br.r_id, br.r_data, br.r_resp, br.r_last, cycle});
         else discarded++;
       }
     }
   }
 
-  // RESPONSES TO THE MAIN
-  if (r && o_.map_reads) {
-    if (expected_r_.empty()) {
-      error(cycle, "R to the main (ID " + num(mr.r_id) + ", data " + hex(mr.r_data) +
-                       ") that no read accepted since the last rollback start was answered on the bus");
-    } else {
-      const Beat& e = expected_r_.front();
-      if (e.id != mr.r_id || e.data != mr.r_data || e.resp != mr.r_resp || e.last != mr.r_last)
-        error(cycle, "R to the main (ID " + num(mr.r_id) + ", data " + hex(mr.r_data) + ") is not the bus beat (ID " +
-                         num(e.id) + ", data " + hex(e.data) + ")");
-      expected_r_.pop_front();
-    }
+  // B to the main: the buffer's own OKAY, from the cycle after WLAST (lockstep)
+  if (b && lockstep) {
+    if (mr.b_resp != 0) error(cycle, "B to the main is not OKAY (resp " + num(mr.b_resp) + ")");
+    if (wlast_cycles_.empty()) error(cycle, "B to the main before any WLAST");
+    else if (wlast_cycles_.front() >= cycle) error(cycle, "B to the main in the cycle of its WLAST");
+    if (!wlast_cycles_.empty()) wlast_cycles_.pop_front();
   }
-  if (b && o_.map_b) {
+  if (b && !lockstep) {
     if (expected_b_.empty()) {
       error(cycle, "B to the main with no B from the bus");
     } else {
       const Beat& e = expected_b_.front();
       if (e.id != mr.b_id || e.resp != mr.b_resp) error(cycle, "B to the main is not the bus B");
+      if (e.cycle + 2 > cycle) error(cycle, "B to the main " + num(cycle - e.cycle) + " cycles after the bus B");
       expected_b_.pop_front();
     }
   }
+
+  // R to the main: a bus beat of a read accepted since the last rollback start,
+  // one cycle after the bus at the earliest
+  if (r && o_.map_reads) {
+    if (expected_r_.empty()) {
+      error(cycle, "R to the main (ID " + num(mr.r_id) + ", data " + hex(mr.r_data) +
+                       ") that no read accepted since the last rollback start was answered with on the bus");
+    } else {
+      const Beat& e = expected_r_.front();
+      if (e.id != mr.r_id || e.data != mr.r_data || e.resp != mr.r_resp || e.last != mr.r_last)
+        error(cycle, "R to the main (ID " + num(mr.r_id) + ", data " + hex(mr.r_data) + ") is not the bus beat (ID " +
+                         num(e.id) + ", data " + hex(e.data) + ")");
+      if (e.cycle >= cycle) error(cycle, "R to the main in the cycle of its bus beat");
+      expected_r_.pop_front();
+    }
+  }
+
+  // requests accepted outside S
+  if (!(rolling_ && cycle == start_)) {
+    if (aw) {
+      main_aws_.push_back(m.aw);
+      owed_beats_ += m.aw.len + 1;
+      page_writes_[m.aw.addr >> 12]++;
+    }
+    if (w) {
+      main_ws_.push_back({m.w_data, m.w_strb, m.w_last});
+      if (owed_beats_ > 0) owed_beats_--;
+      if (m.w_last) wlast_cycles_.push_back(cycle);
+    }
+    if (ar) {
+      main_ars_.push_back({epoch_, cycle, m.ar});
+      live_reads_++;
+      if (live_reads_ > uint64_t(MAX_READS)) error(cycle, num(live_reads_) + " reads outstanding");
+      // page rule, in runs whose bus B can be mapped to the main's writes
+      if (o_.map_writes && lockstep) {
+        uint64_t page = m.ar.addr >> 12;
+        auto it = page_writes_.find(page);
+        if (it != page_writes_.end()) {
+          page_hits++;
+          const std::vector<uint64_t>& bs = page_b_[page];
+          if (bs.size() < it->second)
+            error(cycle, "read of page " + hex(page) + " accepted while " + num(it->second - bs.size()) +
+                             " writes hold it");
+          else if (!bs.empty() && bs.back() + PAGE_AFTER_B > cycle)
+            error(cycle, "read of page " + hex(page) + " accepted " + num(cycle - bs.back()) +
+                             " cycles after the last bus B of the page");
+        }
+      }
+    }
+  }
+  if (start_now) clear_epoch();
+
 }
 
 // TCM PORT SCOREBOARD
-// Every load and store the main's port accepts, against the macro model. A store
-// accepted in t reads its doubleword in t and writes in t+1, and a load accepted
-// in t returns in t+1 the doubleword as every earlier store left it.
-class TcmBoard {
+// Every load and store the main's port accepts, against the macro model and the
+// macro port table. The read port carries exactly the accepted request. A store
+// accepted in t writes its own data and strobes in t+1, and a load accepted in t
+// returns in t+1 the doubleword as every earlier store left it. Outside those
+// writes only a replay writes, with every strobe set.
+class TcmBoard : public Board {
  public:
   explicit TcmBoard(Harness& h) : h_(h) {}
-  void sample(uint64_t cycle, const BlockIn& in, const BlockOut& out);
-  std::vector<std::string> errors;
-  uint64_t stores = 0, loads = 0;
+  void sample(uint64_t cycle, const BlockIn& in, const BlockOut& out, bool rolling);
+  uint64_t stores = 0, loads = 0, replay_writes = 0;
   // requests right after a store to the same doubleword: store or load, next cycle or one apart
   uint64_t store_store[2] = {0, 0}, store_load[2] = {0, 0};
   std::map<uint64_t, uint64_t> strobes;  // store strobe patterns seen
 
  private:
-  void error(uint64_t cycle, const std::string& text) {
-    if (errors.size() < 40) {
-      std::printf("  [cycle %" PRIu64 "] %s\n", cycle, text.c_str());
-      errors.push_back("cycle " + num(cycle) + ": " + text);
-    }
-  }
   struct Pending {
     bool store = false;
     uint64_t addr = 0, data = 0, strb = 0, before = 0;
     uint64_t cycle = 0;
   };
   Harness& h_;
-  std::deque<Pending> due_;  // accepted in the previous cycle
+  std::deque<Pending> due_;
   uint64_t last_store_addr_[2] = {~0ull, ~0ull};
   uint64_t last_store_cycle_[2] = {0, 0};
 };
 
-void TcmBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+void TcmBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out, bool rolling) {
   if (!in.rst_n) {
     due_.clear();
     return;
   }
-  const bool split = h_.mode == MODE_SPLIT;
   const TcmMemReq& mem = out.tcm_mem;
+  const TcmReq& q = in.main_tcm;
+  const bool accepted = q.valid && out.main_tcm.ready;
 
   // OUTCOMES OF THE PREVIOUS CYCLE'S REQUEST
+  bool store_write = false;
   while (!due_.empty()) {
     const Pending p = due_.front();
     due_.pop_front();
     if (p.cycle + 1 != cycle) continue;
     if (p.store) {
-      if (!mem.we || mem.waddr != p.addr) {
-        error(cycle, "store to " + hex(p.addr) + " accepted in the cycle before is not written in this cycle");
+      store_write = true;
+      if (!mem.we || mem.waddr != p.addr || mem.wdata != p.data || mem.wstrb != p.strb) {
+        error(cycle, "store to " + hex(p.addr) + " (data " + hex(p.data) + ", strobes " + hex(p.strb) +
+                         ") accepted in the cycle before is written as we " + num(mem.we) + " addr " + hex(mem.waddr) +
+                         " data " + hex(mem.wdata) + " strobes " + hex(mem.wstrb));
         continue;
       }
-      if (TCM_WRITE_OWN_BYTES && (mem.wstrb != p.strb || ((mem.wdata ^ p.data) & byte_mask(p.strb))))
-        error(cycle, "store write carries strobes " + hex(mem.wstrb) + ", the store's are " + hex(p.strb));
       uint64_t mask = byte_mask(p.strb);
       uint64_t want = (p.before & ~mask) | (p.data & mask);
       uint64_t got = h_.tcm.mem[p.addr & 0x7fff];
@@ -390,21 +514,26 @@ void TcmBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
                          hex(p.before));
     }
   }
+  if (mem.we && !store_write) {
+    replay_writes++;
+    if (!rolling || mem.wstrb != 0xff) error(cycle, "TCM write with no store in the cycle before, outside a replay");
+  }
+
+  // READ PORT
+  if (mem.re != accepted || (accepted && mem.raddr != q.addr))
+    error(cycle, "read port re " + num(mem.re) + " addr " + hex(mem.raddr) + ", the accepted request is " +
+                     (accepted ? hex(q.addr) : std::string("none")));
+  if (!accepted) return;
 
   // REQUEST OF THIS CYCLE
-  const TcmReq& q = in.main_tcm;
-  if (!(q.valid && out.main_tcm.ready)) return;
   Pending p;
   p.store = q.write;
   p.addr = q.addr;
   p.data = q.wdata;
   p.strb = q.strb;
   p.cycle = cycle;
-  // the macro already holds every write up to this cycle
+  // the macro model already holds every write up to this cycle
   p.before = h_.tcm.mem[q.addr & 0x7fff];
-  if ((!split || !q.write) && (!mem.re || mem.raddr != q.addr))
-    error(cycle, std::string(q.write ? "store" : "load") + " to " + hex(q.addr) +
-                     " accepted without a read of its doubleword in the same cycle");
   for (int k = 0; k < 2; k++) {
     uint64_t gap = cycle - last_store_cycle_[k];
     if (last_store_addr_[k] == q.addr && (gap == 1 || gap == 2)) {
@@ -442,9 +571,10 @@ void set_traffic(Harness& h, const Traffic& t) {
 }
 
 void hook(Harness& h, AxiBoard* axi, TcmBoard* tcm) {
+  h.tcm.undefined_collisions = true;
   h.cycle_hook = [axi, tcm](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     if (axi) axi->sample(cycle, in, out);
-    if (tcm) tcm->sample(cycle, in, out);
+    if (tcm) tcm->sample(cycle, in, out, axi && axi->after_start(cycle));
   };
 }
 
@@ -486,10 +616,7 @@ PortsResult ports_backpressure(const HarnessOptions& options, Mode mode) {
   traffic.b_low = 40;
   traffic.r_low = 40;
   set_traffic(h, traffic);
-  AxiBoard::Options board;
-  board.map_b = mode == MODE_SPLIT;
-  board.lockstep = mode != MODE_SPLIT;
-  AxiBoard axi(h, board);
+  AxiBoard axi(h, AxiBoard::Options{});
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
 
@@ -648,7 +775,7 @@ PortsResult ports_rollback_sweep(const HarnessOptions& options) {
       c.expect(offered_at_x || k < 0, run_name + ": the offer of the dry run is not repeated (stimulus)");
       c.expect(!h.faults.empty() && h.faults[0].diverge_cycle == d, run_name + ": mismatch not injected at D");
       size_t restores = h.restore_cycles.size();
-      bool released = h.run_until(5000, [&] { return !axi.releases.empty() && h.restore_cycles.size() > restores; });
+      bool released = h.run_until(5000, [&] { return !axi.halt_falls.empty() && h.restore_cycles.size() > restores; });
       c.expect(released, run_name + ": rollback not released");
       c.expect(axi.starts.size() == 1 && axi.starts[0] == d + 2, run_name + ": rollback start not at D+2");
       h.run(3000);
@@ -680,8 +807,9 @@ PortsResult ports_same_doubleword(const HarnessOptions& options) {
     c.expect(false, h.load_error());
     return c.result;
   }
+  AxiBoard axi(h, AxiBoard::Options{});
   TcmBoard tcm(h);
-  hook(h, nullptr, &tcm);
+  hook(h, &axi, &tcm);
   reset_block(h);
   h.write_reg(reg::CKPT_TIMER, 240);
   c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
@@ -720,6 +848,7 @@ PortsResult ports_same_doubleword(const HarnessOptions& options) {
   c.expect(inside > 0, "no restored snapshot inside a same-doubleword run (stimulus)");
   c.expect(h.main_restart_cycles.size() >= size_t(rollbacks), "main restarted after every rollback");
   c.expect(!h.rst_req(), "no escalation");
+  c.take(axi.errors);
   c.take(tcm.errors);
   c.take(h.errors);
   c.result.detail = num(uint64_t(rollbacks)) + " rollbacks, " + num(tcm.stores) + " stores";
@@ -750,9 +879,10 @@ PortsResult ports_stall(const HarnessOptions& options) {
     c.expect(false, split.load_error());
     return c.result;
   }
+  AxiBoard split_axi(split, AxiBoard::Options{}), rollback_axi(rollback, AxiBoard::Options{});
   TcmBoard split_tcm(split), rollback_tcm(rollback);
-  hook(split, nullptr, &split_tcm);
-  hook(rollback, nullptr, &rollback_tcm);
+  hook(split, &split_axi, &split_tcm);
+  hook(rollback, &rollback_axi, &rollback_tcm);
   size_t stores = 0, window = std::min<size_t>(split.main_log.insns.size(), 40000);
   for (size_t i = 0; i < window; i++) stores += split.main_log.insns[i].store && in_tcm(split.main_log.insns[i].addr);
   double share = 100.0 * double(stores) / double(window);
@@ -780,6 +910,8 @@ PortsResult ports_stall(const HarnessOptions& options) {
   c.expect(rollback_tcm.store_store[0] && rollback_tcm.store_load[0] && rollback_tcm.store_load[1],
            "loads and stores right after stores to one doubleword (stimulus)");
   c.expect(split.mode == MODE_SPLIT && rollback.mode == MODE_ROLLBACK, "modes entered");
+  c.take(split_axi.errors, "split: ");
+  c.take(rollback_axi.errors, "rollback: ");
   c.take(split_tcm.errors, "split: ");
   c.take(rollback_tcm.errors, "rollback: ");
   c.take(split.errors, "split: ");
