@@ -654,13 +654,13 @@ void Harness::watch_can() {
 
 // APB4
 bool Harness::apb(bool write, uint32_t addr, uint32_t wdata, uint32_t& rdata, bool& slverr,
-                  int max_cycles) {
+                  int max_cycles, uint32_t strb) {
   apb_req_ = ApbReq{};
   apb_req_.psel = true;
   apb_req_.pwrite = write;
   apb_req_.paddr = addr;
   apb_req_.pwdata = wdata;
-  apb_req_.pstrb = write ? 0xf : 0;
+  apb_req_.pstrb = write ? strb : 0;
   step();  // setup phase
   apb_req_.penable = true;
   for (int i = 0; i < max_cycles; i++) {

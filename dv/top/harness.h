@@ -86,7 +86,7 @@ class Harness {
 
   // APB4
   bool apb(bool write, uint32_t addr, uint32_t wdata, uint32_t& rdata, bool& slverr,
-           int max_cycles = 50);
+           int max_cycles = 50, uint32_t strb = 0xf);
   uint32_t read_reg(uint32_t addr, bool* slverr = nullptr);
   bool write_reg(uint32_t addr, uint32_t value);  // returns PSLVERR
   bool set_mode(Mode mode, uint64_t limit = 200000);

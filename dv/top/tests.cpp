@@ -1972,6 +1972,7 @@ int main(int argc, char** argv) {
       {"ports_rollback_sweep", [] { auto s = ports_rollback_sweep(options_for("ports")); return Result{s.failures, s.detail}; }},
       {"ports_same_doubleword", [] { auto s = ports_same_doubleword(options_for("samedw")); return Result{s.failures, s.detail}; }},
       {"ports_stall", [] { auto s = ports_stall(options_for("stall30")); return Result{s.failures, s.detail}; }},
+      {"ports_registers", [] { auto s = ports_registers(options_for("ports")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

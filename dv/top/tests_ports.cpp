@@ -918,3 +918,367 @@ PortsResult ports_stall(const HarnessOptions& options) {
   c.take(rollback.errors, "rollback: ");
   return c.result;
 }
+
+// REGISTERS
+// The expected value of every register comes from the specification's map and
+// the C header (offsets, masks and reset values), kept in a register model
+// that follows the writes and the events the test makes.
+namespace {
+
+struct RegisterField {
+  uint32_t addr;
+  std::string name;
+  uint32_t mask;   // bits that hold a value
+  uint32_t reset;
+  bool keyed;      // configuration, written only while open
+};
+
+std::vector<RegisterField> writable_registers() {
+  const uint32_t can_bt = FLM_CAN_BT_BRP_MASK | FLM_CAN_BT_PROP_MASK | FLM_CAN_BT_PHASE1_MASK |
+                          FLM_CAN_BT_PHASE2_MASK | FLM_CAN_BT_SJW_MASK;
+  std::vector<RegisterField> regs = {
+      {FLM_REG_CKPT_TIMER, "CKPT_TIMER", 0xffffffffu, 0, true},
+      {FLM_REG_FTTI, "FTTI", 0xffffffffu, FLM_FTTI_RESET, true},
+      {FLM_REG_RB_LIMIT, "RB_LIMIT", 0xffu, FLM_RB_LIMIT_RESET, true},
+      {FLM_REG_ENTRY_TIMEOUT, "ENTRY_TIMEOUT", 0xffffffffu, FLM_ENTRY_TIMEOUT_RESET, true},
+      {FLM_REG_SE_EN, "SE_EN", (1u << FLM_SE_WINDOWS) - 1, 0, true},
+      {FLM_REG_CAN_WIN, "CAN_WIN", FLM_CAN_WIN_BASE_MASK | FLM_CAN_WIN_EN, 0, true},
+      {FLM_REG_IRQ_ENABLE, "IRQ_ENABLE", FLM_IRQ_ALL, 0, false},
+  };
+  for (uint32_t w = 0; w < FLM_SE_WINDOWS; w++) {
+    regs.push_back({FLM_REG_SE_BASE(w), "SE_BASE" + std::to_string(w), 0xffffffffu, 0, true});
+    regs.push_back({FLM_REG_SE_MASK(w), "SE_MASK" + std::to_string(w), 0xffffffffu, 0, true});
+  }
+  for (uint32_t ch = 0; ch < FLM_CAN_CHANNELS; ch++)
+    regs.push_back({FLM_REG_CAN_BT(ch), "CAN_BT" + std::to_string(ch), can_bt, FLM_CAN_BT_RESET, true});
+  return regs;
+}
+
+// Registers that only the block changes, and the counters
+const uint32_t READ_ONLY[] = {FLM_REG_ID, FLM_REG_STATUS, FLM_REG_SLOT0_SEQ, FLM_REG_SLOT1_SEQ, FLM_REG_FAULT_CAUSE};
+const uint32_t COUNTERS[] = {FLM_REG_CNT_MISMATCH, FLM_REG_CNT_ROLLBACK, FLM_REG_CNT_TORN, FLM_REG_CNT_CORRECTED,
+                             FLM_REG_CNT_COMMIT};
+const uint32_t UNMAPPED[] = {0x048, 0x04C, 0x068, 0x06C, 0x094, 0x100, 0x7fc, 0xffc};
+
+class RegisterModel {
+ public:
+  RegisterModel() {
+    for (const RegisterField& f : writable_registers()) fields_[f.addr] = f;
+    reset();
+  }
+  void reset() {
+    for (auto& [addr, f] : fields_) value_[addr] = f.reset;
+    open_ = locked_ = false;
+  }
+  bool known(uint32_t addr) const { return fields_.count(addr) != 0; }
+  const RegisterField& field(uint32_t addr) const { return fields_.at(addr); }
+  uint32_t value(uint32_t addr) const { return value_.at(addr); }
+  // returns the PSLVERR the write must show
+  bool write(uint32_t addr, uint32_t data, uint32_t strb) {
+    uint32_t lanes = 0;
+    for (int b = 0; b < 4; b++)
+      if ((strb >> b) & 1) lanes |= 0xffu << (8 * b);
+    if (addr == FLM_REG_KEY) {
+      if (locked_) return true;
+      uint32_t key = data & lanes;
+      open_ = key == FLM_KEY_OPEN;
+      if (key == FLM_KEY_LOCK) {
+        locked_ = true;
+        open_ = false;
+      }
+      return false;
+    }
+    auto it = fields_.find(addr);
+    if (it == fields_.end()) return true;
+    if (it->second.keyed && (!open_ || locked_)) return true;
+    uint32_t& v = value_[addr];
+    v = (v & ~lanes) | (data & lanes & it->second.mask);
+    return false;
+  }
+  uint32_t key() const { return (locked_ ? FLM_KEY_IS_LOCKED : 0) | (open_ ? FLM_KEY_IS_OPEN : 0); }
+  bool open() const { return open_; }
+  bool locked() const { return locked_; }
+
+ private:
+  std::map<uint32_t, RegisterField> fields_;
+  std::map<uint32_t, uint32_t> value_;
+  bool open_ = false, locked_ = false;
+};
+
+struct Access {
+  uint32_t data = 0;
+  bool slverr = false;
+};
+
+Access apb_read(Harness& h, uint32_t addr) {
+  Access a;
+  h.apb(false, addr, 0, a.data, a.slverr);
+  return a;
+}
+
+bool apb_write(Harness& h, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
+  uint32_t rdata = 0;
+  bool slverr = false;
+  h.apb(true, addr, data, rdata, slverr, 50, strb);
+  return slverr;
+}
+
+}  // namespace
+
+PortsResult ports_registers(const HarnessOptions& options) {
+  Check c;
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return c.result;
+  }
+  AxiBoard axi(h, AxiBoard::Options{});
+  TcmBoard tcm(h);
+  hook(h, &axi, &tcm);
+  RegisterModel model;
+  reset_block(h);
+  h.run(200);  // past the slot check
+
+  // RESET VALUES
+  Access id = apb_read(h, FLM_REG_ID);
+  c.expect(id.data == FLM_ID_VALUE && FLM_ID_MAJOR(id.data) == 1 && FLM_ID_MINOR(id.data) == 0 && !id.slverr,
+           "ID reads " + hex(id.data));
+  for (const RegisterField& f : writable_registers()) {
+    Access a = apb_read(h, f.addr);
+    c.expect(a.data == f.reset && !a.slverr, f.name + " reset value " + hex(a.data) + ", expected " + hex(f.reset));
+  }
+  c.expect(apb_read(h, FLM_REG_KEY).data == 0, "KEY reads 0 after reset");
+  c.expect(apb_read(h, FLM_REG_MODE).data == FLM_MODE_FAIL_SILENT, "MODE reads fail-silent, no change pending");
+  c.expect(apb_read(h, FLM_REG_CKPT_REQ).data == 0, "CKPT_REQ reads 0");
+  c.expect(apb_read(h, FLM_REG_FAULT_CAUSE).data == FLM_CAUSE_NONE, "FAULT_CAUSE reads CAUSE_NONE");
+  uint32_t status = apb_read(h, FLM_REG_STATUS).data;
+  int valid = int((status & FLM_STATUS_SLOT0_VALID) != 0) + int((status & FLM_STATUS_SLOT1_VALID) != 0);
+  uint32_t torn = apb_read(h, FLM_REG_CNT_TORN).data;
+  c.expect((status & (FLM_STATUS_MODE_MASK | FLM_STATUS_RB_ACTIVE | FLM_STATUS_FATAL | FLM_STATUS_MODE_PENDING |
+                      FLM_STATUS_CONFIG_OPEN | FLM_STATUS_CONFIG_LOCKED)) == 0,
+           "STATUS after reset " + hex(status));
+  c.expect(torn == uint32_t(2 - valid), "CNT_TORN " + num(torn) + " with " + num(uint64_t(valid)) + " valid slots");
+  for (int s = 0; s < 2; s++) {
+    bool slot_valid = status & (s ? FLM_STATUS_SLOT1_VALID : FLM_STATUS_SLOT0_VALID);
+    uint32_t seq = apb_read(h, s ? FLM_REG_SLOT1_SEQ : FLM_REG_SLOT0_SEQ).data;
+    c.expect(slot_valid || seq == 0, "SLOT" + num(uint64_t(s)) + "_SEQ of an invalid slot reads " + hex(seq));
+  }
+  for (uint32_t addr : {FLM_REG_CNT_MISMATCH, FLM_REG_CNT_ROLLBACK, FLM_REG_CNT_COMMIT})
+    c.expect(apb_read(h, addr).data == 0, "counter " + hex(addr) + " is 0 after reset");
+  uint32_t irq_status = apb_read(h, FLM_REG_IRQ_STATUS).data;
+  c.expect((irq_status & ~(FLM_IRQ_TORN | FLM_IRQ_CORRECTED)) == 0 && ((irq_status & FLM_IRQ_TORN) != 0) == (torn != 0),
+           "IRQ_STATUS after reset " + hex(irq_status));
+  for (uint32_t addr : UNMAPPED) {
+    Access a = apb_read(h, addr);
+    c.expect(a.data == 0 && a.slverr, "unmapped offset " + hex(addr) + " reads " + hex(a.data) + " slverr " +
+                                          num(a.slverr));
+  }
+
+  // CLOSED CONFIGURATION
+  for (const RegisterField& f : writable_registers()) {
+    bool err = apb_write(h, f.addr, 0x12345678u);
+    c.expect(err == model.write(f.addr, 0x12345678u, 0xf), f.name + " write while closed: PSLVERR " + num(err));
+    c.expect(apb_read(h, f.addr).data == model.value(f.addr), f.name + " after a write while closed");
+  }
+  c.expect((apb_read(h, FLM_REG_IRQ_STATUS).data & FLM_IRQ_LOCKED_WR) != 0, "IRQ_LOCKED_WR after a refused write");
+
+  // EVERY REGISTER READ RIGHT AFTER A WRITE
+  c.expect(!apb_write(h, FLM_REG_KEY, FLM_KEY_OPEN) && !model.write(FLM_REG_KEY, FLM_KEY_OPEN, 0xf), "KEY_OPEN");
+  c.expect(apb_read(h, FLM_REG_KEY).data == model.key(), "KEY reads open");
+  c.expect((apb_read(h, FLM_REG_STATUS).data & (FLM_STATUS_CONFIG_OPEN | FLM_STATUS_CONFIG_LOCKED)) ==
+               FLM_STATUS_CONFIG_OPEN,
+           "STATUS shows configuration open");
+  const uint32_t patterns[] = {0xa5c35a3cu, 0x5a3ca5c3u, 0xffffffffu, 0u};
+  for (const RegisterField& f : writable_registers()) {
+    for (uint32_t pattern : patterns) {
+      uint32_t data = pattern ^ (f.addr * 0x01010101u);
+      bool err = apb_write(h, f.addr, data);
+      c.expect(err == model.write(f.addr, data, 0xf), f.name + " write of " + hex(data) + ": PSLVERR " + num(err));
+      Access a = apb_read(h, f.addr);
+      c.expect(a.data == model.value(f.addr) && !a.slverr,
+               f.name + " reads " + hex(a.data) + " after writing " + hex(data) + ", expected " + hex(model.value(f.addr)));
+    }
+    // one byte lane at a time
+    for (uint32_t strb = 1; strb < 16; strb <<= 1) {
+      bool err = apb_write(h, f.addr, 0xffffffffu, strb);
+      c.expect(err == model.write(f.addr, 0xffffffffu, strb), f.name + " byte write: PSLVERR " + num(err));
+      Access a = apb_read(h, f.addr);
+      c.expect(a.data == model.value(f.addr), f.name + " reads " + hex(a.data) + " after a write with strobes " +
+                                                   hex(strb) + ", expected " + hex(model.value(f.addr)));
+    }
+    bool err = apb_write(h, f.addr, f.reset);
+    model.write(f.addr, f.reset, 0xf);
+    c.expect(!err && apb_read(h, f.addr).data == f.reset, f.name + " back to its reset value");
+  }
+  c.expect(apb_write(h, FLM_REG_MODE, 3) && (apb_read(h, FLM_REG_MODE).data & FLM_MODE_MASK) == FLM_MODE_FAIL_SILENT,
+           "MODE write of 3 refused");
+  c.expect(!apb_write(h, FLM_REG_CKPT_REQ, 0) && apb_read(h, FLM_REG_CKPT_REQ).data == 0, "CKPT_REQ reads 0");
+  for (uint32_t addr : READ_ONLY) {
+    uint32_t before = apb_read(h, addr).data;
+    c.expect(apb_write(h, addr, ~before), "write to read-only " + hex(addr) + " gives PSLVERR");
+    c.expect(apb_read(h, addr).data == before, "read-only " + hex(addr) + " unchanged by a write");
+  }
+  for (uint32_t addr : UNMAPPED) c.expect(apb_write(h, addr, 1), "write to unmapped " + hex(addr) + " gives PSLVERR");
+  for (uint32_t addr : COUNTERS) {
+    c.expect(!apb_write(h, addr, 0xffffffffu), "counter write accepted");
+    c.expect(apb_read(h, addr).data == 0, "counter " + hex(addr) + " cleared by a write");
+  }
+  apb_write(h, FLM_REG_IRQ_STATUS, FLM_IRQ_ALL);
+  c.expect(apb_read(h, FLM_REG_IRQ_STATUS).data == 0, "IRQ_STATUS cleared by W1C");
+
+  // COUNTERS WHILE THEY MOVE
+  // Rollback mode, checkpoints on request only, so every commit is counted by
+  // the test.
+  size_t commits_before = h.commits.size();
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  model.write(FLM_REG_KEY, FLM_KEY_OPEN, 0xf);
+  c.expect(wait_running(h), "main half runs");
+  for (int i = 0; i < 3; i++) {
+    size_t n = h.commits.size();
+    apb_write(h, FLM_REG_CKPT_REQ, FLM_CKPT_REQ_SW);
+    c.expect(h.run_until(3000, [&] { return h.commits.size() > n; }), "software checkpoint " + num(uint64_t(i)));
+    h.run(20);
+  }
+  uint64_t commits = h.commits.size() - commits_before;
+  uint32_t count = apb_read(h, FLM_REG_CNT_COMMIT).data;
+  c.expect(count == commits, "CNT_COMMIT " + num(count) + " after " + num(commits) + " commits");
+  status = apb_read(h, FLM_REG_STATUS).data;
+  if (!h.commits.empty()) {
+    const CommitRecord& last = h.commits.back();
+    c.expect(((status & FLM_STATUS_NEWEST_SLOT) != 0) == (last.slot == 1), "STATUS newest slot");
+    c.expect((status & (last.slot ? FLM_STATUS_SLOT1_VALID : FLM_STATUS_SLOT0_VALID)) != 0, "STATUS newest slot valid");
+    uint32_t seq = apb_read(h, last.slot ? FLM_REG_SLOT1_SEQ : FLM_REG_SLOT0_SEQ).data;
+    c.expect(seq == last.seq, "SLOT" + num(uint64_t(last.slot)) + "_SEQ " + hex(seq) + ", committed " + hex(last.seq));
+  }
+  c.expect((status & FLM_STATUS_MODE_MASK) == FLM_MODE_ROLLBACK, "STATUS mode");
+  uint32_t irq = apb_read(h, FLM_REG_IRQ_STATUS).data;
+  c.expect((irq & (FLM_IRQ_COMMIT | FLM_IRQ_MODE_DONE)) == (FLM_IRQ_COMMIT | FLM_IRQ_MODE_DONE),
+           "IRQ_STATUS " + hex(irq) + " shows the commits and the mode change");
+  apb_write(h, FLM_REG_IRQ_STATUS, FLM_IRQ_ALL);
+  apb_write(h, FLM_REG_IRQ_ENABLE, FLM_IRQ_RECOVERABLE);
+  model.write(FLM_REG_IRQ_ENABLE, FLM_IRQ_RECOVERABLE, 0xf);
+
+  // Mismatches: reads of IRQ_STATUS with their setup phases from S-1 to S+4, in
+  // two rounds shifted by one cycle. An event seen in E = S is returned by a
+  // read whose setup phase is in E+1 or later, and irq_o rises in E+2. The
+  // counters count the event at the end of E+1 at the earliest, so reads set up
+  // in E or E+1 still return the old count.
+  uint32_t mismatches = 0, rollbacks = 0;
+  for (int round = 0; round < 2; round++) {
+    const std::string name = "round " + num(uint64_t(round));
+    h.run(400);
+    uint64_t p = h.cycle();
+    h.plan_fault({p, false, S_RETIRE});
+    const uint64_t s = p + 2;
+    h.run_until(10, [&] { return h.cycle() == s - 1 + uint64_t(round); });
+    for (int k = 0; k < 3; k++) {
+      uint64_t setup = h.cycle();
+      Access a = apb_read(h, FLM_REG_IRQ_STATUS);
+      bool want = setup >= s + 1;
+      c.expect(((a.data & FLM_IRQ_RECOVERABLE) != 0) == want,
+               name + ": IRQ_STATUS read with setup phase in S" + (setup >= s ? "+" + num(setup - s) : "-1") +
+                   " returned " + hex(a.data));
+    }
+    uint64_t cnt_setup = h.cycle();
+    Access cnt = apb_read(h, FLM_REG_CNT_MISMATCH);
+    if (cnt_setup <= s + 1)
+      c.expect(cnt.data == mismatches, name + ": CNT_MISMATCH read with setup phase in S+" + num(cnt_setup - s) +
+                                           " returned " + num(cnt.data) + ", the event is added after E+1");
+    bool irq_edge = false;
+    for (uint64_t rise : h.irq_rises) irq_edge |= rise == s + 2;
+    c.expect(irq_edge, name + ": irq_o does not rise in E+2");
+    h.run_until(100, [&] { return h.cycle() >= s + 20; });
+    c.expect((apb_read(h, FLM_REG_STATUS).data & FLM_STATUS_RB_ACTIVE) != 0, name + ": STATUS shows the rollback");
+    size_t restores = h.restore_cycles.size();
+    c.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores; }), name + ": rollback restored");
+    h.run(100);
+    mismatches++;
+    rollbacks++;
+    c.expect(apb_read(h, FLM_REG_CNT_MISMATCH).data == mismatches, name + ": CNT_MISMATCH after the rollback");
+    c.expect(apb_read(h, FLM_REG_CNT_ROLLBACK).data == rollbacks, name + ": CNT_ROLLBACK after the rollback");
+    irq = apb_read(h, FLM_REG_IRQ_STATUS).data;
+    c.expect((irq & (FLM_IRQ_RECOVERABLE | FLM_IRQ_RB_DONE)) == (FLM_IRQ_RECOVERABLE | FLM_IRQ_RB_DONE),
+             name + ": IRQ_STATUS " + hex(irq) + " after the rollback");
+    status = apb_read(h, FLM_REG_STATUS).data;
+    c.expect((status & (FLM_STATUS_RB_ACTIVE | FLM_STATUS_FATAL)) == 0, name + ": STATUS " + hex(status) + " after the release");
+
+    // W1C of IRQ_RECOVERABLE with its access phase in C: irq_o falls in C+2
+    c.expect(h.irq(), name + ": irq_o set before the clear");
+    apb_write(h, FLM_REG_IRQ_STATUS, FLM_IRQ_RECOVERABLE);
+    const uint64_t access = h.cycle() - 1;
+    h.step();
+    bool high_c1 = h.irq();
+    h.step();
+    bool high_c2 = h.irq();
+    c.expect(high_c1 && !high_c2, name + ": irq_o after a W1C in C is " + num(high_c1) + " in C+1 and " +
+                                      num(high_c2) + " in C+2, expected 1 and 0 (C = " + num(access) + ")");
+    // IRQ_ENABLE write with its access phase in C: irq_o rises in C+2
+    apb_write(h, FLM_REG_IRQ_ENABLE, FLM_IRQ_RECOVERABLE | FLM_IRQ_RB_DONE);
+    h.step();
+    high_c1 = h.irq();
+    h.step();
+    high_c2 = h.irq();
+    c.expect(!high_c1 && high_c2, name + ": irq_o after an IRQ_ENABLE write in C is " + num(high_c1) + " in C+1 and " +
+                                      num(high_c2) + " in C+2, expected 0 and 1");
+    apb_write(h, FLM_REG_IRQ_ENABLE, FLM_IRQ_RECOVERABLE);
+    apb_write(h, FLM_REG_IRQ_STATUS, FLM_IRQ_ALL);
+  }
+
+  // CORRECTED SLOT WORD
+  // One flipped bit in the committed slot is corrected by the slot check of the
+  // next rollback, which counts the slot once.
+  if (h.slots_attached() && !h.commits.empty()) {
+    h.run(300);
+    h.flip_slot_bit(h.commits.back().slot, 5, 17);
+    size_t restores = h.restore_cycles.size();
+    h.plan_fault({h.cycle(), false, S_RETIRE});
+    c.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores; }), "rollback with a corrected slot");
+    h.run(100);
+    mismatches++;
+    rollbacks++;
+    uint32_t corrected = apb_read(h, FLM_REG_CNT_CORRECTED).data;
+    c.expect(corrected == 1, "CNT_CORRECTED " + num(corrected) + " after a single-bit slot upset");
+    c.expect((apb_read(h, FLM_REG_IRQ_STATUS).data & FLM_IRQ_CORRECTED) != 0, "IRQ_CORRECTED set");
+    c.expect(apb_read(h, FLM_REG_CNT_TORN).data == 0, "no torn slot");
+  } else {
+    c.expect(false, "slot RAMs not reachable for the corrected-word case");
+  }
+
+  // LOCK
+  c.expect(!apb_write(h, FLM_REG_KEY, FLM_KEY_LOCK), "KEY_LOCK accepted");
+  model.write(FLM_REG_KEY, FLM_KEY_LOCK, 0xf);
+  c.expect(apb_read(h, FLM_REG_KEY).data == model.key(), "KEY reads locked");
+  c.expect((apb_read(h, FLM_REG_STATUS).data & (FLM_STATUS_CONFIG_OPEN | FLM_STATUS_CONFIG_LOCKED)) ==
+               FLM_STATUS_CONFIG_LOCKED,
+           "STATUS shows configuration locked");
+  c.expect(apb_write(h, FLM_REG_FTTI, 77) && apb_read(h, FLM_REG_FTTI).data == model.value(FLM_REG_FTTI),
+           "locked configuration write refused");
+  c.expect(apb_write(h, FLM_REG_KEY, FLM_KEY_OPEN) && apb_read(h, FLM_REG_KEY).data == model.key(),
+           "KEY_OPEN refused while locked");
+  c.expect(!apb_write(h, FLM_REG_IRQ_ENABLE, 0), "IRQ_ENABLE writable while locked");
+
+  // MISMATCH DURING A ROLLBACK, FATAL
+  h.run(500);
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  c.expect(h.run_until(2000, [&] { return h.main_in_reset(); }), "half reset of the rollback");
+  h.run_until(2000, [&] { return !h.main_in_reset(); });
+  h.run(4);
+  h.plan_fault({h.cycle(), false, S_READY});
+  h.run(60);
+  mismatches += 2;
+  rollbacks++;
+  c.expect(h.rst_req(), "reset request after the second mismatch");
+  c.expect(apb_read(h, FLM_REG_FAULT_CAUSE).data == FLM_CAUSE_RB_MISMATCH, "FAULT_CAUSE is CAUSE_RB_MISMATCH");
+  c.expect((apb_read(h, FLM_REG_STATUS).data & FLM_STATUS_FATAL) != 0, "STATUS shows the fatal fault");
+  c.expect((apb_read(h, FLM_REG_IRQ_STATUS).data & FLM_IRQ_FATAL) != 0, "IRQ_FATAL set");
+  uint32_t mismatch_count = apb_read(h, FLM_REG_CNT_MISMATCH).data;
+  uint32_t rollback_count = apb_read(h, FLM_REG_CNT_ROLLBACK).data;
+  c.expect(mismatch_count == mismatches, "CNT_MISMATCH " + num(mismatch_count) + ", expected " + num(mismatches));
+  c.expect(rollback_count == rollbacks, "CNT_ROLLBACK " + num(rollback_count) + ", expected " + num(rollbacks));
+
+  c.take(axi.errors);
+  c.take(tcm.errors);
+  c.take(h.errors);
+  c.result.detail = num(uint64_t(mismatches)) + " mismatches, " + num(commits) + " counted commits";
+  return c.result;
+}
