@@ -1282,3 +1282,351 @@ PortsResult ports_registers(const HarnessOptions& options) {
   c.result.detail = num(uint64_t(mismatches)) + " mismatches, " + num(commits) + " counted commits";
   return c.result;
 }
+
+// WRITE WAITING AT A SNAPSHOT BOUNDARY
+// In rollback mode aw_ready is 0 while snap_req is 1 (the scoreboard checks it
+// in every cycle), so a write presented at the boundary is accepted after the
+// snap_ack and belongs to the next interval. After the boundary's checkpoint
+// commits, a mismatch before the next commit drops that write, and the write
+// leaves exactly once, after the re-executed store.
+PortsResult ports_snap_ack_write(const HarnessOptions& options) {
+  Check c;
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return c.result;
+  }
+  set_traffic(h, Traffic{});
+  AxiBoard::Options board;
+  board.map_writes = false;
+  AxiBoard axi(h, board);
+  TcmBoard tcm(h);
+  hook(h, &axi, &tcm);
+  reset_block(h);
+  h.write_reg(reg::CKPT_TIMER, 150);
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  c.expect(wait_running(h), "main half runs");
+  h.run(1000);
+  int rounds = 0;
+  for (int round = 0; round < 4; round++) {
+    const std::string name = "round " + num(uint64_t(round));
+    // a write presented and waiting in the main's snap_ack cycle
+    bool found = h.run_until(20000, [&] {
+      const HalfOutputs& m = h.main->outputs();
+      return m.stat.snap_ack && m.axi.aw_valid;
+    });
+    c.expect(found, name + ": no write waiting at a snapshot boundary (stimulus)");
+    if (!found) break;
+    const uint64_t ack = h.cycle();
+    const size_t store = h.main->index();
+    const size_t position = h.model->writes_before(store).size();
+    uint64_t accepted = 0;
+    uint64_t aw_before = axi.main_aw;
+    h.run_until(200, [&] {
+      if (axi.main_aw > aw_before && !accepted) accepted = h.cycle() - 1;
+      return accepted != 0;
+    });
+    c.expect(accepted > ack, name + ": the waiting AW was accepted in " + num(accepted) + ", the snap_ack was in " +
+                                 num(ack));
+    // the boundary's checkpoint commits, then the mismatch comes before the next commit
+    size_t commits = h.commits.size();
+    c.expect(h.run_until(3000, [&] { return h.commits.size() > commits; }), name + ": boundary checkpoint committed");
+    size_t committed_index = h.commits.empty() ? 0 : h.commits.back().index;
+    c.expect(committed_index == store, name + ": committed snapshot at index " + num(committed_index) +
+                                           ", the waiting store is " + num(store));
+    h.run(3);
+    size_t released_at_start = h.device->writes.size();
+    size_t restores = h.restore_cycles.size();
+    h.plan_fault({h.cycle(), false, S_RETIRE});
+    c.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores; }), name + ": rollback restored");
+    c.expect(h.commits.size() == commits + 1 && h.commits.back().index == store,
+             name + ": rollback restored the boundary's checkpoint");
+    // leave enough time for the buffer to drain what the commit released
+    c.expect(released_at_start <= position || h.device->writes.size() <= position + 4,
+             name + ": the write of the next interval left with the closing interval's writes");
+    size_t due_before = h.device->writes.size();
+    h.run(2000);
+    c.expect(h.device->writes.size() > position, name + ": the re-executed write never left (" + num(due_before) + ")");
+    std::printf("  %s: write at store %zu waited at the snap_ack in %" PRIu64 ", accepted in %" PRIu64
+                ", released as beat %zu once\n",
+                name.c_str(), store, ack, accepted, position);
+    rounds++;
+  }
+  size_t due = drain(h, 4000);
+  c.expect(h.device->writes.size() >= due, "device saw " + num(h.device->writes.size()) + " writes, " + num(due) + " due");
+  std::string order = h.model->check_device_writes(h.device->writes, h.commits.empty() ? 0 : h.commits.back().index, true);
+  c.expect(order.empty(), order);
+  c.expect(!h.rst_req(), "no escalation");
+  c.take(axi.errors);
+  c.take(tcm.errors);
+  c.take(h.errors);
+  c.result.detail = num(uint64_t(rounds)) + " writes waiting at a boundary";
+  return c.result;
+}
+
+// READS HELD BY A PAGE OR A SIDE-EFFECTING WINDOW
+// With no checkpoint timer, only the held reads, the full buffer and the log
+// request checkpoints, so the run advances only if a held read waits at the
+// port and its checkpoint completes. Every read to a page must come after the
+// bus B of every earlier write to that page (accepted from b+3), and a
+// side-effecting read only after every earlier write's B, a checkpoint whose
+// snap_ack came while it was presented, and never while snap_req is 1.
+namespace {
+
+struct SeWatch {
+  std::vector<uint64_t> snap_acks;
+  bool presented = false;
+  uint64_t since = 0;
+  std::vector<std::string> errors;
+  uint64_t accepted = 0;
+};
+
+PortsResult held_reads_run(const HarnessOptions& options, Mode mode, const char* label) {
+  Check c;
+  HarnessOptions o = options;
+  o.axi_max_delay = 10;
+  o.axi_ready_percent = 50;
+  Harness h(o);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return c.result;
+  }
+  AxiBoard::Options board;
+  board.se_enabled = mode == MODE_ROLLBACK;
+  AxiBoard axi(h, board);
+  TcmBoard tcm(h);
+  SeWatch se;
+  h.tcm.undefined_collisions = true;
+  h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    axi.sample(cycle, in, out);
+    tcm.sample(cycle, in, out, axi.after_start(cycle));
+    if (in.main_stat.snap_ack) se.snap_acks.push_back(cycle);
+    const AxiReq& m = in.main_axi;
+    bool fifo = m.ar_valid && in_fifo(m.ar.addr) && h.mode == MODE_ROLLBACK;
+    if (fifo && !se.presented) se.since = cycle;
+    se.presented = fifo && !out.main_axi.ar_ready;
+    if (fifo && out.main_axi.ar_ready) {
+      se.accepted++;
+      auto text = [&](const std::string& t) {
+        if (se.errors.size() < 10) se.errors.push_back("cycle " + num(cycle) + ": side-effecting read " + t);
+      };
+      if (out.main_ctrl.snap_req) text("accepted with snap_req at 1");
+      if (axi.bus_b < axi.main_aw) text("accepted before the bus B of every earlier write");
+      size_t first = 0;
+      while (first < se.snap_acks.size() && se.snap_acks[first] < se.since) first++;
+      // the harness sees a commit in the cycle after the header write
+      bool committed = first < se.snap_acks.size() && first < h.commits.size() && h.commits[first].cycle <= cycle;
+      if (!committed) text("accepted without a committed checkpoint whose snap_ack came while it waited");
+    }
+  };
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 0);
+  if (mode != MODE_FAIL_SILENT) c.expect(h.set_mode(mode), std::string(mode_name(mode)) + " mode entered");
+  c.expect(wait_running(h), "main half runs");
+  uint64_t retired = h.main_retired;
+  size_t commits = h.commits.size();
+  h.run(25000);
+  size_t due = drain(h, 4000);
+  std::printf("  %s: %" PRIu64 " retired, %" PRIu64 " reads to pages written before, %" PRIu64
+              " side-effecting reads, %zu commits, %" PRIu64 " cycles with a held AR\n",
+              label, h.main_retired - retired, axi.page_hits, se.accepted, h.commits.size() - commits,
+              axi.held_ar_cycles);
+  c.expect(h.main_retired - retired > 2000, std::string(label) + ": the pair stopped advancing");
+  if (h.main_log.insns.size() && std::string(label).compare(0, 5, "basic") == 0)
+    c.expect(axi.page_hits > 20, std::string(label) + ": page hits " + num(axi.page_hits) + " (stimulus)");
+  if (mode == MODE_ROLLBACK) {
+    c.expect(se.accepted > 5, std::string(label) + ": side-effecting reads " + num(se.accepted) + " (stimulus)");
+    c.expect(h.commits.size() > commits + 5, std::string(label) + ": held reads force checkpoints");
+  }
+  c.expect(h.device->writes.size() >= due, std::string(label) + ": device saw " + num(h.device->writes.size()) +
+                                               " writes, " + num(due) + " due");
+  c.expect(h.err_edges.empty() && !h.rst_req(), std::string(label) + ": no fault");
+  std::string prefix = std::string(label) + ": ";
+  c.take(se.errors, prefix);
+  c.take(axi.errors, prefix);
+  c.take(tcm.errors, prefix);
+  c.take(h.errors, prefix);
+  c.result.detail = num(axi.page_hits) + " page hits, " + num(se.accepted) + " side-effecting reads";
+  return c.result;
+}
+
+}  // namespace
+
+PortsResult ports_held_reads(const HarnessOptions& basic, const HarnessOptions& sewrites) {
+  PortsResult all;
+  const struct {
+    const HarnessOptions* options;
+    Mode mode;
+    const char* label;
+  } runs[] = {{&basic, MODE_ROLLBACK, "basic, rollback"},
+              {&basic, MODE_FAIL_SILENT, "basic, fail-silent"},
+              {&sewrites, MODE_ROLLBACK, "sewrites, rollback"}};
+  for (const auto& run : runs) {
+    PortsResult r = held_reads_run(*run.options, run.mode, run.label);
+    all.failures.insert(all.failures.end(), r.failures.begin(), r.failures.end());
+    all.detail += (all.detail.empty() ? "" : "; ") + std::string(run.label) + " " + r.detail;
+  }
+  return all;
+}
+
+// RESET IN MID-TRAFFIC
+// rst_ni is asserted with a write waiting on the bus, with reads outstanding
+// and a response waiting for the main, with a store being written, in the
+// access phase of an APB read and in the middle of a rollback's replay. After
+// each reset a TCM store is presented in the first cycle of the main out of
+// reset (R0+1) and again to the checker STAGGER cycles later, an APB read is
+// set up in the first cycle with rst_ni at 1 or in R0, and the program's first
+// TCM store and bus write must be accepted in their first cycle.
+PortsResult ports_reset(const HarnessOptions& options) {
+  Check c;
+  HarnessOptions o = options;
+  o.axi_max_delay = 10;
+  o.axi_ready_percent = 40;
+  Harness h(o);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return c.result;
+  }
+  set_traffic(h, Traffic{4, 4, 20, 20});
+  AxiBoard::Options board;
+  board.map_writes = false;
+  AxiBoard axi(h, board);
+  TcmBoard tcm(h);
+  hook(h, &axi, &tcm);
+  h.check_reset_values = true;
+
+  // the injected store, the same on both halves STAGGER cycles apart
+  uint64_t inject_main = ~0ull;
+  bool injected_seen = false;
+  const uint64_t spare = 0x7fff;  // last doubleword, zero and never used by the program
+  h.port_hook = [&](bool is_main, BitVec&, BitVec& tcm_bits, BitVec&, BitVec&, BitVec&) {
+    uint64_t when = is_main ? inject_main : inject_main + STAGGER;
+    if (h.cycle() != when) return;
+    TcmReq q;
+    q.valid = true;
+    q.write = true;
+    q.addr = spare;
+    q.wdata = 0;
+    q.strb = 0xff;
+    tcm_bits = pack(q);
+  };
+  std::function<void(uint64_t, const BlockIn&, const BlockOut&)> boards = h.cycle_hook;
+  h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    boards(cycle, in, out);
+    if (cycle == inject_main) {
+      injected_seen = true;
+      if (!out.main_rst_n) c.expect(false, "main_rst_no is 0 in R0+1");
+      if (!out.main_tcm.ready) c.expect(false, "TCM store presented in R0+1 not accepted");
+    }
+  };
+
+  auto restart = [&](int low_cycles, bool setup_in_r0, const std::string& name) {
+    h.set_reset(true);
+    h.run(uint64_t(low_cycles));
+    h.set_reset(false);
+    const uint64_t first = h.cycle();  // first cycle with rst_ni at 1
+    inject_main = first + 3;           // R0 = first + 2, main_rst_no rises in R0+1
+    h.restart_program();
+    h.mode = MODE_FAIL_SILENT;
+    size_t requests = h.first_requests.size();
+    if (setup_in_r0) h.run(2);
+    uint64_t setup = h.cycle();
+    uint64_t waits = h.apb_waits;
+    Access a = apb_read(h, FLM_REG_ID);
+    uint64_t done = h.cycle() - 1;
+    c.expect(a.data == FLM_ID_VALUE && !a.slverr, name + ": ID read after the reset returned " + hex(a.data));
+    c.expect(done == first + 3, name + ": APB read set up in " + (setup_in_r0 ? std::string("R0") : "R0-2") +
+                                    " completed " + num(done - first) + " cycles after rst_ni rose, expected in R0+1");
+    c.expect(setup_in_r0 ? h.apb_waits == waits : h.apb_waits > waits, name + ": APB wait states");
+    h.run(300);
+    c.expect(h.main_rst_rise == first + 3 && h.chk_rst_rise == first + 3 + STAGGER,
+             name + ": half resets released in " + num(h.main_rst_rise - first) + " and " + num(h.chk_rst_rise - first) +
+                 " cycles after rst_ni rose, expected R0+1 and R0+1+STAGGER");
+    c.expect(injected_seen, name + ": TCM store in R0+1 not injected");
+    injected_seen = false;
+    int firsts = 0;
+    for (size_t i = requests; i < h.first_requests.size(); i++) {
+      const Harness::FirstRequest& q = h.first_requests[i];
+      if (q.kind == 'r') continue;
+      firsts++;
+      c.expect(q.accepted, name + ": the first " + (q.kind == 't' ? std::string("TCM request") : "write") +
+                               " after the reset waited");
+    }
+    c.expect(firsts == 2, name + ": first TCM store and write seen");
+    h.configure_windows();
+  };
+
+  reset_block(h);
+  h.run(100);
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 400);
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  c.expect(wait_running(h), "main half runs");
+  h.run(2000);
+
+  // in the middle of a rollback's replay
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  h.run_until(2000, [&] { return h.main_in_reset(); });
+  h.run(20);
+  c.expect(h.main_in_reset() || h.pins().main_ctrl.halt, "rollback under way");
+  restart(3, false, "during a rollback");
+  c.expect((apb_read(h, FLM_REG_MODE).data & FLM_MODE_MASK) == FLM_MODE_FAIL_SILENT, "fail-silent after the reset");
+
+  // a write waiting on the bus
+  h.run(500);
+  bool reached = h.run_until(20000, [&] { return h.pins().axi.aw_valid && !h.device->outputs().aw_ready; });
+  c.expect(reached, "a write waiting on the bus (stimulus)");
+  restart(2, true, "write on the bus");
+
+  // reads outstanding and an R waiting for the main
+  h.run(500);
+  reached = h.run_until(20000, [&] { return axi.reads_on_bus() > 0 && h.pins().main_axi.r_valid; });
+  c.expect(reached, "reads outstanding with an R waiting for the main (stimulus)");
+  restart(4, false, "reads outstanding");
+
+  // a store accepted in the cycle before, written in this one
+  h.run(500);
+  reached = h.run_until(20000, [&] { return h.pins().tcm_mem.we; });
+  c.expect(reached, "a TCM store being written (stimulus)");
+  restart(2, true, "store being written");
+
+  // the access phase of an APB read
+  h.run(500);
+  {
+    uint64_t asserted = 0, released = 0;
+    std::function<void(uint64_t, const BlockIn&, const BlockOut&)> before = h.cycle_hook;
+    h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      before(cycle, in, out);
+      if (in.apb.psel && !in.apb.penable && !asserted) {
+        asserted = cycle + 1;
+        h.set_reset(true);
+      }
+      if (asserted && cycle == asserted + 2) {
+        released = cycle + 1;
+        h.set_reset(false);
+        inject_main = released + 3;
+      }
+    };
+    Access a = apb_read(h, FLM_REG_ID);
+    uint64_t done = h.cycle() - 1;
+    h.cycle_hook = before;
+    h.restart_program();
+    c.expect(a.data == FLM_ID_VALUE && !a.slverr, "APB read across a reset returned " + hex(a.data));
+    c.expect(released && done == released + 3, "APB read whose access phase met a reset completed " +
+                                                   num(done - released) + " cycles after rst_ni rose, expected in R0+1");
+    h.mode = MODE_FAIL_SILENT;
+    h.run(300);
+    c.expect(injected_seen, "after the APB reset: TCM store in R0+1 not injected");
+  }
+
+  h.run(3000);
+  size_t due = drain(h, 4000);
+  c.expect(h.device->writes.size() >= due, "device saw " + num(h.device->writes.size()) + " writes, " + num(due) + " due");
+  c.expect(!h.rst_req(), "no reset request after the resets");
+  c.take(axi.errors);
+  c.take(tcm.errors);
+  c.take(h.errors);
+  c.result.detail = "6 resets";
+  return c.result;
+}

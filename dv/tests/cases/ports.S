@@ -5,6 +5,13 @@
   .section .text.start
   .globl _start
 _start:
+  # the first requests after a reset: a TCM store, a write and a read of another page
+  sd    zero, 0x7f8(t0)
+  lui   s5, 0x40004
+  sd    zero, 0(s5)
+  lui   s6, 0x40005
+  ld    a5, 0(s6)
+
   la    s0, buffer
   li    s1, WRITES
   li    s2, READS
