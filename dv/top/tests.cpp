@@ -295,10 +295,10 @@ static Result test_faults(Mode mode) {
       if (latency >= 0) latency_stats.add(latency);
       r.expect(latency == PIN_LATENCY,
                name + ": mismatch-to-pin latency " + std::to_string(latency) + " (expected 3)");
-      // the fault is seen in E = D+2, and its IRQ_STATUS bit and irq_o are set from E+1
+      // the fault is seen in E = D+2, its IRQ_STATUS bit is set in E+1 and irq_o follows in E+2
       bool irq_on_time = false;
-      for (uint64_t rise : h.irq_rises) irq_on_time |= rise == f.diverge_cycle + 3;
-      r.expect(irq_on_time, name + ": irq_o does not rise in D+3");
+      for (uint64_t rise : h.irq_rises) irq_on_time |= rise == f.diverge_cycle + 4;
+      r.expect(irq_on_time, name + ": irq_o does not rise in D+4");
 
       if (mode == MODE_FAIL_SILENT) {
         r.expect(h.rst_req(), name + ": fail-silent raises the reset request");

@@ -282,9 +282,10 @@ struct Bench {
     check.expect(log.rst_req_rises.size() == 1 && log.rst_req_rises.front() == pin,
                  "rst_req_o rises at " + (log.rst_req_rises.empty() ? std::string("no cycle") : num(log.rst_req_rises.front())) +
                      " " + when + ", expected " + (pin ? num(pin) : std::string("with err_o")));
-    check.expect(!log.irq_rises.empty() && log.irq_rises.front() == pin,
+    // irq_o is loaded from IRQ_STATUS, so it rises one cycle after the pin (E+2)
+    check.expect(!log.irq_rises.empty() && log.irq_rises.front() == pin + 1,
                  "irq_o (IRQ_FATAL) rises at " + (log.irq_rises.empty() ? std::string("no cycle") : num(log.irq_rises.front())) +
-                     " " + when + ", expected " + (pin ? num(pin) : std::string("with err_o")));
+                     " " + when + ", expected " + (pin ? num(pin + 1) : std::string("a cycle after err_o")));
     uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
     check.expect(cause == CAUSE_CB_UE, "FAULT_CAUSE is " + num(cause) + " " + when + ", expected CAUSE_CB_UE (10)");
     check.expect(h.read_reg(reg::IRQ_STATUS) & IRQ_FATAL, "IRQ_FATAL not set " + when);
@@ -366,7 +367,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
       uint64_t aw_seen = bench.log.bus_aw_shown.size() > first ? bench.log.bus_aw_shown[first].cycle : 0;
       check.expect(aw_seen == aw_due, "first AW presented " + num(aw_seen - r) + " cycles after R, expected " +
                                           num(aw_due - r) + " " + when);
-      uint64_t irq_due = HeldBeatModel::seen_cycle(r, single[round].front().beat) + 1;
+      uint64_t irq_due = HeldBeatModel::seen_cycle(r, single[round].front().beat) + 2;
       uint64_t irq_seen = 0;
       for (uint64_t c : bench.log.irq_rises)
         if (c >= r && !irq_seen) irq_seen = c;

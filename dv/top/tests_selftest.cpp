@@ -605,8 +605,8 @@ SelftestResult selftest_miss_rollback(const HarnessOptions& options) {
     uint64_t irq_rise = 0;
     for (uint64_t c : h.irq_rises)
       if (c > t && !irq_rise) irq_rise = c;
-    check.expect(irq_rise == t + 3, name + ": irq_o rose in T+" + std::to_string(int64_t(irq_rise - t)) +
-                                        ", expected T+3 (E+1)");
+    check.expect(irq_rise == t + 4, name + ": irq_o rose in T+" + std::to_string(int64_t(irq_rise - t)) +
+                                        ", expected T+4 (E+2)");
     uint32_t irq_status = h.read_reg(reg::IRQ_STATUS);
     check.expect((irq_status & (IRQ_RECOVERABLE | IRQ_RB_DONE)) == (IRQ_RECOVERABLE | IRQ_RB_DONE) &&
                      !(irq_status & IRQ_FATAL),
@@ -815,7 +815,7 @@ SelftestResult selftest_stuck_copy(const HarnessOptions& options, const std::str
   std::vector<uint64_t> rises;
   for (uint64_t c : h.irq_rises)
     if (c > t1) rises.push_back(c);
-  std::vector<uint64_t> want_rises = {first.pin};
+  std::vector<uint64_t> want_rises = {first.pin + 1};
   // IRQ_STATUS still holds IRQ_RECOVERABLE, so IRQ_FATAL does not raise irq_o again
   check.expect(rises == want_rises, slice + ": irq_o rose in " + cycles_text(rises) + ", expected " +
                                         cycles_text(want_rises));
@@ -919,8 +919,8 @@ SelftestResult selftest_failsilent_write(const HarnessOptions& options) {
     uint64_t irq_rise = 0;
     for (uint64_t c : h.irq_rises)
       if (c > t && !irq_rise) irq_rise = c;
-    check.expect(irq_rise == want.pin,
-                 kind + ": irq_o rose in t+" + std::to_string(int64_t(irq_rise - t)) + ", expected t+5 (E+1)");
+    check.expect(irq_rise == want.pin + 1,
+                 kind + ": irq_o rose in t+" + std::to_string(int64_t(irq_rise - t)) + ", expected t+6 (E+2)");
     uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
     check.expect(cause == want.cause, kind + ": FAULT_CAUSE " + std::to_string(cause) + ", expected 6");
     check.expect(counter(h, reg::CNT_MISMATCH) == mismatches, kind + ": the miss counted as a mismatch");

@@ -153,10 +153,6 @@ because its line in the commit buffer is gone.
 
 ## Known issues
 
-- `top/faults_rollback` and `top/faults_failsilent` fail on one check each of their faults.
-  Their harness expects `irq_o` to rise in D+3, while the interface specification now
-  loads `irq_o` from IRQ_STATUS and IRQ_ENABLE one cycle late, so it rises in D+4. The
-  mismatch-to-pin latency in both tests is exactly 3 cycles for all 36 faults.
 - The layout does not close. Two full-size runs of `make pnr` reached detailed routing and
   neither finished in the time we gave them. After global route the slow corner misses setup
   by 1.74 ns (the better run), and that run's detailed route still had 4 violations after 45
