@@ -25,7 +25,10 @@ struct Check {
     }
   }
   void take(const std::vector<std::string>& errors, const std::string& prefix = "") {
-    for (size_t i = 0; i < errors.size() && i < 10; i++) result.failures.push_back(prefix + errors[i]);
+    for (size_t i = 0; i < errors.size() && i < 10; i++) {
+      result.failures.push_back(prefix + errors[i]);
+      std::printf("  FAIL: %s%s\n", prefix.c_str(), errors[i].c_str());
+    }
     if (errors.size() > 10) result.failures.push_back(prefix + std::to_string(errors.size() - 10) + " further errors");
   }
 };
@@ -623,6 +626,7 @@ PortsResult ports_backpressure(const HarnessOptions& options, Mode mode) {
   reset_block(h);
   if (mode != MODE_SPLIT) h.write_reg(reg::CKPT_TIMER, 600);
   if (mode != MODE_FAIL_SILENT) c.expect(h.set_mode(mode), std::string(mode_name(mode)) + " mode entered");
+  size_t split_start = h.commits.empty() ? 0 : h.model->writes_before(h.commits.back().index).size();
   c.expect(wait_running(h), "main half runs");
   h.run(30000);
   size_t due = drain(h, 4000);
@@ -646,8 +650,20 @@ PortsResult ports_backpressure(const HarnessOptions& options, Mode mode) {
   c.expect(h.device->writes.size() >= due && due > 100,
            "device saw " + num(h.device->writes.size()) + " write beats, " + num(due) + " were due");
   if (mode == MODE_SPLIT) {
-    std::string chk_order = h.model->check_device_writes(h.chk_device->writes, 0, false);
-    c.expect(chk_order.empty(), "checker device writes: " + chk_order);
+    // the checker's own bus sees the program's writes from the mode-change snapshot on
+    std::vector<DeviceWrite> all = h.model->writes_before(h.main_log.insns.size());
+    size_t k = split_start;
+    int wrong = 0;
+    for (size_t i = 0; i < h.chk_device->writes.size() && wrong < 3; i++, k++) {
+      const DeviceWrite& a = h.chk_device->writes[i];
+      bool same = k < all.size() && a.addr == all[k].addr && a.strb == all[k].strb &&
+                  (a.data & byte_mask(a.strb)) == (all[k].data & byte_mask(a.strb));
+      if (!same) {
+        wrong++;
+        c.expect(false, "checker device write " + num(i) + " is " + hex(a.addr) + "/" + hex(a.strb) + "/" + hex(a.data) +
+                            ", expected program write " + num(k));
+      }
+    }
     c.expect(h.chk_device->writes.size() > 100, "checker device saw " + num(h.chk_device->writes.size()) + " writes");
   }
   uint64_t waiting = uint64_t(h.main->reads_outstanding());
@@ -1032,9 +1048,29 @@ PortsResult ports_registers(const HarnessOptions& options) {
     c.expect(false, h.load_error());
     return c.result;
   }
-  AxiBoard axi(h, AxiBoard::Options{});
+  AxiBoard::Options board;
+  board.map_writes = false;
+  AxiBoard axi(h, board);
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
+  // The slot that does not hold the newest commit is torn once a checkpoint has
+  // written a word into it, until a commit. Every slot check of a rollback counts it.
+  bool target_written = false;
+  uint32_t torn_expected = 0;
+  size_t commits_seen = 0, starts_seen = 0;
+  std::function<void(uint64_t, const BlockIn&, const BlockOut&)> boards = h.cycle_hook;
+  h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    boards(cycle, in, out);
+    if (in.main_stat.ckpt_valid && out.main_ctrl.ckpt_ready && h.mode != MODE_SPLIT) target_written = true;
+    if (h.commits.size() != commits_seen) {
+      commits_seen = h.commits.size();
+      target_written = false;
+    }
+    if (axi.starts.size() != starts_seen) {
+      starts_seen = axi.starts.size();
+      torn_expected += target_written;
+    }
+  };
   RegisterModel model;
   reset_block(h);
   h.run(200);  // past the slot check
@@ -1239,7 +1275,9 @@ PortsResult ports_registers(const HarnessOptions& options) {
     uint32_t corrected = apb_read(h, FLM_REG_CNT_CORRECTED).data;
     c.expect(corrected == 1, "CNT_CORRECTED " + num(corrected) + " after a single-bit slot upset");
     c.expect((apb_read(h, FLM_REG_IRQ_STATUS).data & FLM_IRQ_CORRECTED) != 0, "IRQ_CORRECTED set");
-    c.expect(apb_read(h, FLM_REG_CNT_TORN).data == 0, "no torn slot");
+    uint32_t torn_count = apb_read(h, FLM_REG_CNT_TORN).data;
+    c.expect(torn_count == torn_expected, "CNT_TORN " + num(torn_count) + ", " + num(torn_expected) +
+                                              " slot checks found the checkpoint in progress torn");
   } else {
     c.expect(false, "slot RAMs not reachable for the corrected-word case");
   }
@@ -1291,7 +1329,11 @@ PortsResult ports_registers(const HarnessOptions& options) {
 // leaves exactly once, after the re-executed store.
 PortsResult ports_snap_ack_write(const HarnessOptions& options) {
   Check c;
-  Harness h(options);
+  // a slow bus fills the buffer, so writes wait at the port when checkpoints start
+  HarnessOptions o = options;
+  o.axi_ready_percent = 15;
+  o.axi_max_delay = 20;
+  Harness h(o);
   if (!h.ok()) {
     c.expect(false, h.load_error());
     return c.result;
@@ -1311,7 +1353,7 @@ PortsResult ports_snap_ack_write(const HarnessOptions& options) {
   for (int round = 0; round < 4; round++) {
     const std::string name = "round " + num(uint64_t(round));
     // a write presented and waiting in the main's snap_ack cycle
-    bool found = h.run_until(20000, [&] {
+    bool found = h.run_until(60000, [&] {
       const HalfOutputs& m = h.main->outputs();
       return m.stat.snap_ack && m.axi.aw_valid;
     });
