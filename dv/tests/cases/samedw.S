@@ -94,6 +94,24 @@ loop:
   ld    a1, 8(s0)
   add   t3, t3, a1
 
+  # stores to neighbouring doublewords back to back, each with other strobes,
+  # then loads of them
+  sd    t1, 16(s0)
+  sw    t2, 28(s0)
+  sh    t0, 34(s0)
+  sb    t1, 47(s0)
+  sh    t2, 48(s0)
+  ld    a3, 16(s0)
+  ld    a4, 24(s0)
+  add   t3, t3, a3
+  ld    a3, 32(s0)
+  xor   t3, t3, a4
+  ld    a4, 40(s0)
+  add   t3, t3, a3
+  ld    a3, 48(s0)
+  xor   t3, t3, a4
+  add   t3, t3, a3
+
   # a store right after a load of the same doubleword
   ld    a2, 0(s0)
   sd    t3, 0(s0)
@@ -117,6 +135,7 @@ loop:
 buffer:
   .space 1024
 buffer_end:
+  .space 64
 
   .section .tohost, "aw"
   .align 6
