@@ -123,6 +123,9 @@ class Harness {
   std::vector<std::string> errors;  // scoreboard failures
   bool check_retire = true;
   bool check_reset_values = false;  // tests of reset behaviour turn it on
+  // writes of the interval before the last commit must have left at each commit
+  // (a bound of the tests, not of the specification), off for a slow bus
+  bool check_release_lag = true;
   bool fault_window = false;
   uint64_t main_retired = 0, main_tcm_stores = 0, main_tcm_stalls = 0;
   size_t main_max_index = 0;

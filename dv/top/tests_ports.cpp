@@ -1339,6 +1339,7 @@ PortsResult ports_snap_ack_write(const HarnessOptions& options) {
     return c.result;
   }
   set_traffic(h, Traffic{});
+  h.check_release_lag = false;
   AxiBoard::Options board;
   board.map_writes = false;
   AxiBoard axi(h, board);
@@ -1444,10 +1445,11 @@ PortsResult held_reads_run(const HarnessOptions& options, Mode mode, const char*
     tcm.sample(cycle, in, out, axi.after_start(cycle));
     if (in.main_stat.snap_ack) se.snap_acks.push_back(cycle);
     const AxiReq& m = in.main_axi;
-    bool fifo = m.ar_valid && in_fifo(m.ar.addr) && h.mode == MODE_ROLLBACK;
+    // presented from any mode, checked when accepted in rollback mode
+    bool fifo = m.ar_valid && in_fifo(m.ar.addr);
     if (fifo && !se.presented) se.since = cycle;
     se.presented = fifo && !out.main_axi.ar_ready;
-    if (fifo && out.main_axi.ar_ready) {
+    if (fifo && out.main_axi.ar_ready && h.mode == MODE_ROLLBACK) {
       se.accepted++;
       auto text = [&](const std::string& t) {
         if (se.errors.size() < 10) se.errors.push_back("cycle " + num(cycle) + ": side-effecting read " + t);
