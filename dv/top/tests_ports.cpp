@@ -731,6 +731,7 @@ SweepRun sweep_setup(const HarnessOptions& options) {
 PortsResult ports_rollback_sweep(const HarnessOptions& options) {
   Check c;
   int runs = 0, with_reads = 0;
+  uint64_t taken_in_start = 0;
   for (int kind = 0; kind < OFFERS; kind++) {
     const std::string name = OFFER_NAMES[kind];
     // DRY RUN
@@ -799,9 +800,10 @@ PortsResult ports_rollback_sweep(const HarnessOptions& options) {
       c.expect(h.device->writes.size() >= due,
                run_name + ": device saw " + num(h.device->writes.size()) + " writes, committed intervals hold " + num(due));
       std::printf("  %s: offered at S %d (AW %d W %d AR %d), %" PRIu64 " reads on the bus, %" PRIu64
-                  " responses discarded\n",
+                  " handshakes in S, %" PRIu64 " responses discarded\n",
                   run_name.c_str(), offered_at_s, at_s.aw_valid, at_s.w_valid, at_s.ar_valid, reads_at_s,
-                  axi.discarded);
+                  axi.taken_in_start, axi.discarded);
+      taken_in_start += axi.taken_in_start;
       c.expect(!h.rst_req(), run_name + ": no escalation");
       c.take(axi.errors, run_name + ": ");
       c.take(run.tcm->errors, run_name + ": ");
@@ -809,7 +811,8 @@ PortsResult ports_rollback_sweep(const HarnessOptions& options) {
     }
   }
   c.expect(with_reads >= 5, num(uint64_t(with_reads)) + " of the 9 AR runs had reads outstanding on the bus at S (stimulus)");
-  c.result.detail = num(uint64_t(runs)) + " rollback starts, " + num(uint64_t(with_reads)) + " with reads on the bus";
+  c.result.detail = num(uint64_t(runs)) + " rollback starts, " + num(uint64_t(with_reads)) + " with reads on the bus, " +
+                    num(taken_in_start) + " handshakes in S";
   return c.result;
 }
 
@@ -1672,5 +1675,75 @@ PortsResult ports_reset(const HarnessOptions& options) {
   c.take(tcm.errors);
   c.take(h.errors);
   c.result.detail = "6 resets";
+  return c.result;
+}
+
+// WRITE WAITING AT THE BOUNDARY OF A MODE CHANGE INTO ROLLBACK MODE
+// In fail-silent mode aw_ready does not depend on snap_req, and a write is
+// released once compared. A write waiting at the boundary of the mode-change
+// checkpoint is therefore accepted and released before that checkpoint
+// commits, while the snapshot is taken before its store. A mismatch after the
+// change, before the next commit, restores that snapshot, and the re-executed
+// store must not reach the bus a second time.
+PortsResult ports_mode_change_write(const HarnessOptions& options) {
+  Check c;
+  HarnessOptions o = options;
+  o.axi_ready_percent = 15;
+  o.axi_max_delay = 20;
+  Harness h(o);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return c.result;
+  }
+  set_traffic(h, Traffic{});
+  h.check_release_lag = false;
+  AxiBoard::Options board;
+  board.map_writes = false;
+  AxiBoard axi(h, board);
+  TcmBoard tcm(h);
+  hook(h, &axi, &tcm);
+  uint64_t ack = 0;
+  size_t store = 0;
+  std::function<void(uint64_t, const BlockIn&, const BlockOut&)> boards = h.cycle_hook;
+  h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    boards(cycle, in, out);
+    if (in.main_stat.snap_ack && in.main_axi.aw_valid && !out.main_axi.aw_ready && !ack) {
+      ack = cycle;
+      store = h.main->index();
+    }
+  };
+  reset_block(h);
+  h.write_reg(reg::CKPT_TIMER, 0);
+  c.expect(wait_running(h), "main half runs");
+  // a full buffer, so that the next write waits at the port
+  bool full = h.run_until(20000, [&] {
+    const HalfOutputs& m = h.main->outputs();
+    return m.axi.aw_valid && !h.pins().main_axi.aw_ready && axi.main_aw > 40;
+  });
+  c.expect(full, "write waiting at a full buffer in fail-silent mode (stimulus)");
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  c.expect(ack != 0, "no write waited at the mode-change boundary (stimulus)");
+  if (!ack) {
+    c.take(h.errors);
+    return c.result;
+  }
+  size_t restored = h.commits.empty() ? 0 : h.commits.back().index;
+  size_t position = h.model->writes_before(store).size();
+  std::printf("  write of store %zu waited at the mode-change snap_ack in %" PRIu64
+              ", snapshot index %zu, %zu write beats on the bus\n",
+              store, ack, restored, h.device->writes.size());
+  size_t restores = h.restore_cycles.size();
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  c.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores; }), "rollback restored");
+  c.expect(h.commits.back().index == restored, "rollback restored the mode-change checkpoint");
+  h.run(3000);
+  size_t due = drain(h, 6000);
+  c.expect(h.device->writes.size() >= due, "device saw " + num(h.device->writes.size()) + " writes, " + num(due) + " due");
+  c.expect(h.device->writes.size() > position, "the waiting write never left");
+  c.expect(!h.rst_req(), "no escalation");
+  c.take(axi.errors);
+  c.take(tcm.errors);
+  c.take(h.errors);
+  c.result.detail = "store " + num(store) + " waited at the boundary";
   return c.result;
 }

@@ -16,6 +16,8 @@ PortsResult ports_backpressure(const HarnessOptions& options, Mode mode);
 PortsResult ports_rollback_sweep(const HarnessOptions& options);
 // An AW accepted in the snap_ack cycle, then a mismatch before the next commit
 PortsResult ports_snap_ack_write(const HarnessOptions& options);
+// A write waiting at the boundary of a change from fail-silent to rollback mode, then a rollback
+PortsResult ports_mode_change_write(const HarnessOptions& options);
 // Page-hit and side-effecting reads after held writes (programs basic and sewrites)
 PortsResult ports_held_reads(const HarnessOptions& basic, const HarnessOptions& sewrites);
 // rst_ni in mid-traffic, then an access in the first cycle after it ends
