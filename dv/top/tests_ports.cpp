@@ -1704,12 +1704,18 @@ PortsResult ports_mode_change_write(const HarnessOptions& options) {
   hook(h, &axi, &tcm);
   uint64_t ack = 0;
   size_t store = 0;
+  bool taken_in_ack = false;
   std::function<void(uint64_t, const BlockIn&, const BlockOut&)> boards = h.cycle_hook;
   h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     boards(cycle, in, out);
-    if (in.main_stat.snap_ack && in.main_axi.aw_valid && !out.main_axi.aw_ready && !ack) {
-      ack = cycle;
-      store = h.main->index();
+    if (in.main_stat.snap_ack && !ack && h.mode == MODE_FAIL_SILENT) {
+      std::printf("  main snap_ack in %" PRIu64 " with aw_valid %d aw_ready %d w_valid %d\n", cycle, in.main_axi.aw_valid,
+                  out.main_axi.aw_ready, in.main_axi.w_valid);
+      if (in.main_axi.aw_valid) {
+        ack = cycle;
+        store = h.main->index();
+        taken_in_ack = out.main_axi.aw_ready;
+      }
     }
   };
   reset_block(h);
@@ -1730,8 +1736,8 @@ PortsResult ports_mode_change_write(const HarnessOptions& options) {
   size_t restored = h.commits.empty() ? 0 : h.commits.back().index;
   size_t position = h.model->writes_before(store).size();
   std::printf("  write of store %zu waited at the mode-change snap_ack in %" PRIu64
-              ", snapshot index %zu, %zu write beats on the bus\n",
-              store, ack, restored, h.device->writes.size());
+              " (AW accepted in that cycle %d), snapshot index %zu, %zu write beats on the bus\n",
+              store, ack, taken_in_ack, restored, h.device->writes.size());
   size_t restores = h.restore_cycles.size();
   h.plan_fault({h.cycle(), false, S_RETIRE});
   c.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores; }), "rollback restored");
