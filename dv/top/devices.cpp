@@ -120,7 +120,7 @@ void AxiPeripheral::clock(const AxiReq& req, bool rst_n) {
 
 void AxiPeripheral::drive() {
   AxiRsp o;
-  o.aw_ready = aw_ready_;
+  o.aw_ready = aw_ready_ && !hold_aw;
   o.w_ready = w_ready_ && !aw_q_.empty();
   o.ar_ready = ar_ready_ && !hold_ar;
   if (!b_q_.empty() && b_q_.front().due <= cycle_) {

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <memory>
@@ -1688,8 +1689,7 @@ PortsResult ports_reset(const HarnessOptions& options) {
 PortsResult ports_mode_change_write(const HarnessOptions& options) {
   Check c;
   HarnessOptions o = options;
-  o.axi_ready_percent = 15;
-  o.axi_max_delay = 20;
+  o.axi_ready_percent = 30;
   Harness h(o);
   if (!h.ok()) {
     c.expect(false, h.load_error());
@@ -1702,46 +1702,52 @@ PortsResult ports_mode_change_write(const HarnessOptions& options) {
   AxiBoard axi(h, board);
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
-  uint64_t ack = 0;
+  uint64_t ack = 0, accepted = 0;
   size_t store = 0;
-  bool taken_in_ack = false;
   std::function<void(uint64_t, const BlockIn&, const BlockOut&)> boards = h.cycle_hook;
   h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     boards(cycle, in, out);
-    if (in.main_stat.snap_ack && !ack && h.mode == MODE_FAIL_SILENT) {
-      std::printf("  main snap_ack in %" PRIu64 " with aw_valid %d aw_ready %d w_valid %d\n", cycle, in.main_axi.aw_valid,
-                  out.main_axi.aw_ready, in.main_axi.w_valid);
-      if (in.main_axi.aw_valid) {
-        ack = cycle;
-        store = h.main->index();
-        taken_in_ack = out.main_axi.aw_ready;
-      }
+    if (in.main_stat.snap_ack && in.main_axi.aw_valid && !ack) {
+      ack = cycle;
+      store = h.main->index();
     }
+    if (ack && !accepted && in.main_axi.aw_valid && out.main_axi.aw_ready) accepted = cycle;
   };
   reset_block(h);
   h.write_reg(reg::CKPT_TIMER, 0);
   c.expect(wait_running(h), "main half runs");
-  // a full buffer, so that the next write waits at the port
+  h.run(200);
+
+  // The bus stops taking AWs, so the buffer fills and the next write waits at
+  // the port. The mode change starts while it waits.
+  h.device->hold_aw = true;
+  uint64_t waiting = 0;
   bool full = h.run_until(20000, [&] {
-    const HalfOutputs& m = h.main->outputs();
-    return m.axi.aw_valid && !h.pins().main_axi.aw_ready && axi.main_aw > 40;
+    waiting = h.main->outputs().axi.aw_valid && !h.pins().main_axi.aw_ready ? waiting + 1 : 0;
+    return waiting > 20;
   });
   c.expect(full, "write waiting at a full buffer in fail-silent mode (stimulus)");
-  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
-  c.expect(ack != 0, "no write waited at the mode-change boundary (stimulus)");
+  h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
+  h.write_reg(reg::MODE, MODE_ROLLBACK);
+  c.expect(h.run_until(3000, [&] { return ack != 0; }), "no write waited at the mode-change boundary (stimulus)");
+  h.device->hold_aw = false;
+  bool changed = h.run_until(5000, [&] { return !h.pins().main_ctrl.halt && !h.main_in_reset(); });
+  c.expect(changed && (h.read_reg(reg::MODE) & 3) == MODE_ROLLBACK, "rollback mode entered");
+  h.mode = MODE_ROLLBACK;
   if (!ack) {
     c.take(h.errors);
     return c.result;
   }
   size_t restored = h.commits.empty() ? 0 : h.commits.back().index;
   size_t position = h.model->writes_before(store).size();
-  std::printf("  write of store %zu waited at the mode-change snap_ack in %" PRIu64
-              " (AW accepted in that cycle %d), snapshot index %zu, %zu write beats on the bus\n",
-              store, ack, taken_in_ack, restored, h.device->writes.size());
+  std::printf("  write of store %zu waited at the mode-change snap_ack in %" PRIu64 ", accepted in %" PRIu64
+              ", snapshot index %zu, %zu write beats on the bus\n",
+              store, ack, accepted, restored, h.device->writes.size());
+  c.expect(restored == store, "mode-change snapshot at index " + num(restored) + ", the waiting store is " + num(store));
   size_t restores = h.restore_cycles.size();
   h.plan_fault({h.cycle(), false, S_RETIRE});
   c.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores; }), "rollback restored");
-  c.expect(h.commits.back().index == restored, "rollback restored the mode-change checkpoint");
+  c.expect(!h.commits.empty() && h.commits.back().index == restored, "rollback restored the mode-change checkpoint");
   h.run(3000);
   size_t due = drain(h, 6000);
   c.expect(h.device->writes.size() >= due, "device saw " + num(h.device->writes.size()) + " writes, " + num(due) + " due");
