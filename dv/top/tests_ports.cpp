@@ -260,7 +260,8 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   if (rolling_ && cycle > start_ && out.main_tcm.ready) error(cycle, "TCM ready at 1 in S+" + num(cycle - start_));
   if (!rolling_ && cycle == closed_until_ && settled && !out.main_tcm.ready && !out.rst_req)
     error(cycle, "TCM ready still 0 in H+1");
-  if (h_.mode == MODE_ROLLBACK && out.main_ctrl.snap_req && mr.aw_ready) error(cycle, "aw_ready at 1 with snap_req");
+  if (lockstep && settled && out.main_ctrl.snap_req && (mr.aw_ready || mr.ar_ready))
+    error(cycle, std::string(mr.aw_ready ? "aw_ready" : "ar_ready") + " at 1 with snap_req");
 
   // w_ready follows the beats still owed by AWs of earlier cycles
   if (settled && lockstep && mr.w_ready != (open(cycle, out) && owed_beats_ > 0))
@@ -1326,8 +1327,8 @@ PortsResult ports_registers(const HarnessOptions& options) {
 }
 
 // WRITE WAITING AT A SNAPSHOT BOUNDARY
-// In rollback mode aw_ready is 0 while snap_req is 1 (the scoreboard checks it
-// in every cycle), so a write presented at the boundary is accepted after the
+// aw_ready and ar_ready are 0 while snap_req is 1 (the scoreboard checks it in
+// every cycle), so a write presented at the boundary is accepted after the
 // snap_ack and belongs to the next interval. After the boundary's checkpoint
 // commits, a mismatch before the next commit drops that write, and the write
 // leaves exactly once, after the re-executed store.
@@ -1680,12 +1681,12 @@ PortsResult ports_reset(const HarnessOptions& options) {
 }
 
 // WRITE WAITING AT THE BOUNDARY OF A MODE CHANGE INTO ROLLBACK MODE
-// In fail-silent mode aw_ready does not depend on snap_req, and a write is
-// released once compared. A write waiting at the boundary of the mode-change
-// checkpoint is therefore accepted and released before that checkpoint
-// commits, while the snapshot is taken before its store. A mismatch after the
-// change, before the next commit, restores that snapshot, and the re-executed
-// store must not reach the bus a second time.
+// In fail-silent mode a write is released once compared. A write waiting at
+// the boundary of the mode-change checkpoint belongs to the next interval, but
+// it can be accepted and released after the snap_ack and before that
+// checkpoint commits. A mismatch after the change, before the next commit,
+// restores the snapshot taken before its store, and the re-executed store must
+// not reach the bus a second time.
 PortsResult ports_mode_change_write(const HarnessOptions& options) {
   Check c;
   HarnessOptions o = options;
