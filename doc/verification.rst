@@ -330,6 +330,85 @@ A stuck guardian compare also raises a false disagreement, which puts every chan
 recovery. That is why the arm gate shows a single miss: the later checks of that channel
 use the compare register of a channel that is not Armed.
 
+Port timing tests
+-----------------
+
+The tests named ``top/ports_*`` check the cycle rules of the main's ports and the system
+master from the ports alone. Two scoreboards follow every cycle of these tests:
+
+- The AXI4 board checks the main's port against the handshake table of the specification:
+  no ready while the port is closed (R0, S+1 to H+1, after a fatal fault), ``w_ready``
+  exactly while an AW of an earlier cycle owes beats, no AW or AR taken while
+  ``snap_req`` is 1, B and R held until their ready except for the withdrawal in S+1,
+  and no request taken and no response shown from S+1 to the release. Each AR on
+  ``axi_req_o`` is matched to the main's AR in acceptance order, and each R beat to the
+  main to a bus beat of a read accepted since the last rollback start, one cycle later at
+  the earliest. Without a rollback, bus AW and W are matched to the main's as well, and a
+  read of a page is accepted no earlier than three cycles after the last bus B of that page.
+- The TCM board checks the macro port table: the read port carries exactly the accepted
+  request, a store accepted in t writes its own data and strobes in t+1, a load returns the
+  doubleword as every earlier store left it, and any other write is a replay write with
+  every strobe set. The TCM model of these tests returns a wrong value for a read of the
+  doubleword written in the same cycle, which the specification leaves undefined.
+
+The halves can hold ``b_ready`` and ``r_ready`` low from a pattern drawn from their own
+cycle count, so the checker repeats the main's pattern STAGGER cycles later. The released
+writes, the load data and the TCM after each rollback are checked against the reference
+model as in every other top-level test.
+
+.. list-table:: Port timing tests, seed 1
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``ports_backpressure_rollback``, ``_failsilent``, ``_split``
+     - Bus readies low in 65 % of cycles, B and R up to 12 cycles late, the halves'
+       ``b_ready`` and ``r_ready`` low in 40 %, four-beat bursts and four reads in flight
+   * - ``ports_rollback_sweep``
+     - The rollback start placed from 4 cycles before to 4 cycles after the first cycle
+       of an AR, an AW and a lone W beat on offer, 27 runs, reads outstanding on the bus
+       in 5 of the 9 AR runs and 16 handshakes in S
+   * - ``ports_snap_ack_write``
+     - A write waiting at a full-buffer boundary, accepted after its ``snap_ack``, then a
+       mismatch after that checkpoint's commit and before the next one, four times
+   * - ``ports_mode_change_write``
+     - A write waiting at the boundary of the change from fail-silent to rollback mode,
+       then a mismatch before the next commit
+   * - ``ports_held_reads``
+     - Page-hit and side-effecting reads with no checkpoint timer, so only the held reads,
+       the buffer and the log request checkpoints
+   * - ``ports_reset``
+     - ``rst_ni`` with a write waiting on the bus, with reads outstanding, with a store
+       being written, in an APB access phase and in a rollback's replay, then a TCM store
+       in R0+1, APB reads set up before R0 and in R0, and the program's first requests
+   * - ``ports_same_doubleword``
+     - Every store strobe pattern followed by a store or a load of the same doubleword,
+       back to back and one apart, stores to neighbouring doublewords, checkpoints every
+       240 cycles and eight rollbacks
+   * - ``ports_stall``
+     - The logging stall on a stream of 30 % TCM stores with loads and stores right after
+       stores to the same doubleword
+   * - ``ports_registers``
+     - Every register after reset, after writes of four patterns and of each byte lane,
+       closed and locked, and IRQ_STATUS, ``irq_o`` and the counters around mismatches,
+       rollbacks, commits, a corrected slot word and a fatal fault
+
+We ran these on the RTL with registered ports (the commit buffer, the tap and the
+registered shell outputs together). All pass except two, which stay in the suite and are
+listed in ``dv/known_failures.txt``:
+
+- ``ports_registers``: after power-up both slots are invalid, and SLOT0_SEQ and SLOT1_SEQ
+  read nonzero values, where the register map gives 0 for an invalid slot.
+- ``ports_mode_change_write``: the write that waited at the mode-change boundary is
+  accepted after the ``snap_ack`` and released in fail-silent mode, and the rollback to
+  that checkpoint issues it again, so the device sees its four beats twice. The 1.0 RTL
+  does the same.
+
+On the 1.0 RTL the tests fail on the old timing (W taken in its AW's cycle, the merged
+doubleword written under every strobe, a TCM request taken in S, ``irq_o`` one cycle
+early), which shows that the scoreboards see it.
+
 Gate-level checks
 -----------------
 

@@ -153,6 +153,13 @@ because its line in the commit buffer is gone.
 
 ## Known issues
 
+- `top/ports_registers` fails: after power-up with both slots invalid, SLOT0_SEQ and
+  SLOT1_SEQ read nonzero values instead of 0.
+- `top/ports_mode_change_write` fails, and this is data corruption: a write that waits at
+  the boundary of a change from fail-silent to rollback mode is accepted after the
+  `snap_ack` and released as a fail-silent write, but its store is after the snapshot. A
+  mismatch before the next commit restores that snapshot, and the device sees the write a
+  second time. The 1.0 RTL does the same.
 - The layout does not close. Two full-size runs of `make pnr` reached detailed routing and
   neither finished in the time we gave them. After global route the slow corner misses setup
   by 1.74 ns (the better run), and that run's detailed route still had 4 violations after 45
