@@ -11,6 +11,10 @@ void TcmMacro::clock(const TcmMemReq& req) {
   if (req.re) {
     rdata_ = mem[req.raddr & 0x7fff];
     reads++;
+    if (req.we && (req.waddr & 0x7fff) == (req.raddr & 0x7fff)) {
+      collisions++;
+      if (undefined_collisions) rdata_ = ~(rdata_ ^ req.wdata) ^ 0x5a5a5a5a5a5a5a5aull;
+    }
   }
   if (req.we) {
     uint64_t mask = 0;
@@ -116,7 +120,7 @@ void AxiPeripheral::clock(const AxiReq& req, bool rst_n) {
 
 void AxiPeripheral::drive() {
   AxiRsp o;
-  o.aw_ready = aw_ready_;
+  o.aw_ready = aw_ready_ && !hold_aw;
   o.w_ready = w_ready_ && !aw_q_.empty();
   o.ar_ready = ar_ready_ && !hold_ar;
   if (!b_q_.empty() && b_q_.front().due <= cycle_) {

@@ -19,6 +19,10 @@ class TcmMacro {
   void clock(const TcmMemReq& req);
   std::vector<uint64_t> mem;
   uint64_t reads = 0, writes = 0;
+  // A read of the address written in the same cycle returns a value that is
+  // neither the old nor the new content, which the macro leaves undefined.
+  bool undefined_collisions = false;
+  uint64_t collisions = 0;
 
  private:
   uint64_t rdata_ = 0;
@@ -49,6 +53,7 @@ class AxiPeripheral {
   std::vector<uint64_t> pops;       // values popped from the FIFO
   std::vector<uint64_t> reads;      // AR addresses in acceptance order
   bool hold_ar = false;             // keeps ar_ready at 0
+  bool hold_aw = false;             // keeps aw_ready at 0
   std::string protocol_error;
   static uint64_t fifo_value(uint64_t n) { return 0xf1f0000000000000ull | n; }
 

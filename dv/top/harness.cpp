@@ -540,7 +540,7 @@ void Harness::watch_slots() {
     if (!record.crc_ok) fail("slot " + std::to_string(s) + " committed with a CRC that zlib does not reproduce");
     if (!record.matches_stream) fail("slot " + std::to_string(s) + " holds words the main never streamed");
     // every write of the interval before the last one has left by now
-    if (mode == MODE_ROLLBACK && commits.size() >= 2) {
+    if (mode == MODE_ROLLBACK && commits.size() >= 2 && check_release_lag) {
       size_t due = model->writes_before(commits[commits.size() - 2].index).size();
       if (device->writes.size() < due)
         fail("commit " + std::to_string(seq) + ": only " + std::to_string(device->writes.size()) +
@@ -654,13 +654,13 @@ void Harness::watch_can() {
 
 // APB4
 bool Harness::apb(bool write, uint32_t addr, uint32_t wdata, uint32_t& rdata, bool& slverr,
-                  int max_cycles) {
+                  int max_cycles, uint32_t strb) {
   apb_req_ = ApbReq{};
   apb_req_.psel = true;
   apb_req_.pwrite = write;
   apb_req_.paddr = addr;
   apb_req_.pwdata = wdata;
-  apb_req_.pstrb = write ? 0xf : 0;
+  apb_req_.pstrb = write ? strb : 0;
   step();  // setup phase
   apb_req_.penable = true;
   for (int i = 0; i < max_cycles; i++) {

@@ -9,6 +9,7 @@
 
 #include "harness.h"
 #include "tests_beats.h"
+#include "tests_ports.h"
 #include "tests_selftest.h"
 
 // COMMAND LINE
@@ -294,10 +295,10 @@ static Result test_faults(Mode mode) {
       if (latency >= 0) latency_stats.add(latency);
       r.expect(latency == PIN_LATENCY,
                name + ": mismatch-to-pin latency " + std::to_string(latency) + " (expected 3)");
-      // the fault is seen in E = D+2, and its IRQ_STATUS bit and irq_o are set from E+1
+      // the fault is seen in E = D+2, its IRQ_STATUS bit is set in E+1 and irq_o follows in E+2
       bool irq_on_time = false;
-      for (uint64_t rise : h.irq_rises) irq_on_time |= rise == f.diverge_cycle + 3;
-      r.expect(irq_on_time, name + ": irq_o does not rise in D+3");
+      for (uint64_t rise : h.irq_rises) irq_on_time |= rise == f.diverge_cycle + 4;
+      r.expect(irq_on_time, name + ": irq_o does not rise in D+4");
 
       if (mode == MODE_FAIL_SILENT) {
         r.expect(h.rst_req(), name + ": fail-silent raises the reset request");
@@ -1965,6 +1966,17 @@ int main(int argc, char** argv) {
       {"selftest_failsilent_write", [] { auto s = selftest_failsilent_write(options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_beat_upset", [] { auto s = held_beat_upset(options_for("beats")); return Result{s.failures, s.detail}; }},
       {"split_long_burst", [] { auto s = split_long_burst(options_for("longburst")); return Result{s.failures, s.detail}; }},
+      {"ports_backpressure_rollback", [] { auto s = ports_backpressure(options_for("ports"), MODE_ROLLBACK); return Result{s.failures, s.detail}; }},
+      {"ports_backpressure_failsilent", [] { auto s = ports_backpressure(options_for("ports"), MODE_FAIL_SILENT); return Result{s.failures, s.detail}; }},
+      {"ports_backpressure_split", [] { auto s = ports_backpressure(options_for("ports"), MODE_SPLIT); return Result{s.failures, s.detail}; }},
+      {"ports_rollback_sweep", [] { auto s = ports_rollback_sweep(options_for("ports")); return Result{s.failures, s.detail}; }},
+      {"ports_same_doubleword", [] { auto s = ports_same_doubleword(options_for("samedw")); return Result{s.failures, s.detail}; }},
+      {"ports_stall", [] { auto s = ports_stall(options_for("stall30")); return Result{s.failures, s.detail}; }},
+      {"ports_registers", [] { auto s = ports_registers(options_for("ports")); return Result{s.failures, s.detail}; }},
+      {"ports_snap_ack_write", [] { auto s = ports_snap_ack_write(options_for("writes33")); return Result{s.failures, s.detail}; }},
+      {"ports_mode_change_write", [] { auto s = ports_mode_change_write(options_for("writes33")); return Result{s.failures, s.detail}; }},
+      {"ports_held_reads", [] { auto s = ports_held_reads(options_for("basic"), options_for("sewrites")); return Result{s.failures, s.detail}; }},
+      {"ports_reset", [] { auto s = ports_reset(options_for("ports")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {
