@@ -26,19 +26,41 @@ set tcm_in_min 2.6
 set tcm_out_max 2.5
 set tcm_out_min -0.45
 
+# CLOCK AT THE NEIGHBOURS
+# The neighbours hang on the same balanced clock tree as this block, so their
+# registers see the clock with the insertion delay of our own leaves. Every
+# port delay is therefore taken from the clock pin of the reset synchronizer's
+# first flop, which is one of those leaves. With an ideal clock that pin sees
+# the edge at time zero and the budgets read as before. Once the tree is
+# built and the clock is propagated, the port delays move with its insertion
+# delay, so an input does not have to be held for it and an output does not
+# lose it. A virtual clock would need a fixed latency, which does not follow
+# the tree.
+set clock_leaf {}
+foreach pin [all_registers -clock_pins] {
+  if {[regexp {(^|[./])u_rst_sync[./]sync_q.0.} [get_full_name $pin]]} {
+    set clock_leaf $pin
+    break
+  }
+}
+if {$clock_leaf eq {}} {
+  error "flm_top.sdc: no clock pin of the reset synchronizer found"
+}
+set at_leaf [list -clock clk_i -reference_pin $clock_leaf]
+
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk_i -max $io_in_max $data_inputs
-set_input_delay -clock clk_i -min $io_in_min $data_inputs
-set_output_delay -clock clk_i -max $io_out_max [all_outputs]
-set_output_delay -clock clk_i -min $io_out_min [all_outputs]
+set_input_delay {*}$at_leaf -max $io_in_max $data_inputs
+set_input_delay {*}$at_leaf -min $io_in_min $data_inputs
+set_output_delay {*}$at_leaf -max $io_out_max [all_outputs]
+set_output_delay {*}$at_leaf -min $io_out_min [all_outputs]
 
 set tcm_rsp [get_ports {tcm_mem_rsp_i* chk_tcm_mem_rsp_i*}]
 set tcm_req [get_ports {tcm_mem_req_o* chk_tcm_mem_req_o*}]
-set_input_delay -clock clk_i -max $tcm_in_max $tcm_rsp
-set_input_delay -clock clk_i -min $tcm_in_min $tcm_rsp
-set_output_delay -clock clk_i -max $tcm_out_max $tcm_req
-set_output_delay -clock clk_i -min $tcm_out_min $tcm_req
+set_input_delay {*}$at_leaf -max $tcm_in_max $tcm_rsp
+set_input_delay {*}$at_leaf -min $tcm_in_min $tcm_rsp
+set_output_delay {*}$at_leaf -max $tcm_out_max $tcm_req
+set_output_delay {*}$at_leaf -min $tcm_out_min $tcm_req
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
@@ -57,7 +79,10 @@ set_false_path -from [get_ports {can_rxd_i* irq_i*}]
 # TXD is a gate on the guardian flops and the checker copy TX, so a checker
 # bit reaches the pin in the cycle it is driven. The path through the block is
 # held to 2.5 ns on top of the two port budgets, which keeps the two-clock
-# transmit delay exact at the pin.
+# transmit delay exact at the pin. The limit is set as the output delay of
+# can_txd_o rather than as a maximum delay between the ports, because a
+# maximum delay adds the insertion delay at the input and not at the output.
+# The guardian flops then have the same 6.25 ns to reach the pin.
 set txd_through 2.5
-set_max_delay [expr {$io_in_max + $txd_through + $io_out_max}] \
-  -from [get_ports chk_can_tx_i*] -to [get_ports can_txd_o*]
+set_output_delay {*}$at_leaf -max [expr {$clk_period - $io_in_max - $txd_through}] \
+  [get_ports can_txd_o*]
