@@ -117,12 +117,20 @@ formal:
 
 # LAYOUT (outside CI)
 # The stock OpenROAD flow works in its own folder, and the checker reads the
-# final reports of that folder.
+# final reports of that folder. PNR_SIZE=reduced lays out flm_top_reduced in a
+# folder of its own.
+PNR_SIZE ?= full
+ifeq ($(PNR_SIZE),reduced)
+PNR_DESIGN := flm_top_reduced
+PNR_WORK ?= $(abspath $(BUILD))/pnr_reduced
+else
+PNR_DESIGN := flm_top
 PNR_WORK ?= $(abspath $(BUILD))/pnr
-PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/flm_top/base
-PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/flm_top/base
+endif
+PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/$(PNR_DESIGN)/base
+PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-  WORK_HOME=$(PNR_WORK)
+  WORK_HOME=$(PNR_WORK) PNR_SIZE=$(PNR_SIZE)
 
 .PHONY: pnr pnr-check pnr-clean
 

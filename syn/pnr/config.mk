@@ -1,14 +1,27 @@
 FLM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 FLM_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
+# SIZE
+# The reduced size lays out flm_top_reduced, which has the ports of flm_top
+# and a smaller commit buffer, so the pin placement and the SDC serve both.
+PNR_SIZE ?= full
+ifeq ($(PNR_SIZE),full)
 export DESIGN_NAME = flm_top
-export DESIGN_NICKNAME = flm_top
+FLM_TOP_FILES =
+else ifeq ($(PNR_SIZE),reduced)
+export DESIGN_NAME = flm_top_reduced
+FLM_TOP_FILES = syn/pnr/flm_top_reduced.sv
+else
+$(error PNR_SIZE must be full or reduced, not $(PNR_SIZE))
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = ihp-sg13g2
 
 # SOURCES
 # The file lists are the ones make synth reads, with the RAM wrappers mapped
 # to the SRAM macros.
-export VERILOG_FILES = $(addprefix $(FLM_ROOT)/,$(shell cat $(FLM_ROOT)/rtl/flm_top.f $(FLM_ROOT)/rtl/flm_macros.f))
+export VERILOG_FILES = $(addprefix $(FLM_ROOT)/,$(shell cat $(FLM_ROOT)/rtl/flm_top.f $(FLM_ROOT)/rtl/flm_macros.f) \
+  $(FLM_TOP_FILES))
 export VERILOG_DEFINES = -D SYNTHESIS -D FLM_SRAM_MACROS
 export SDC_FILE = $(FLM_ROOT)/syn/flm_top.sdc
 
@@ -21,6 +34,8 @@ export SYNTH_ARGS = -noabc
 export REMOVE_ABC_BUFFERS = 1
 
 # SRAM MACROS
+# Both sizes instantiate the same macros, because the reduced commit buffer
+# still needs the 256-deep two-port macros.
 FLM_MACROS = \
   RM_IHPSG13_1P_1024x64_c2_bm_bist \
   RM_IHPSG13_1P_1024x32_c2_bm_bist \
