@@ -82,13 +82,22 @@ model:
 	done
 
 # SYNTHESIS
-# Setup is timed at the slow corner and hold at the fast one, in parallel.
+# Setup is timed at the slow corner and hold at the fast one, in parallel
+# with the port-path check, which takes its allowed paths from the table in
+# the specification and fails the target last.
 synth:
 	@mkdir -p $(BUILD)/synth
-	@rm -f $(BUILD)/synth/flm_top.v $(BUILD)/synth/area_units.txt $(BUILD)/synth/sta_*
+	@rm -f $(BUILD)/synth/flm_top.v $(BUILD)/synth/area_units.txt $(BUILD)/synth/sta_* \
+	  $(BUILD)/synth/port_*
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
 	@cat $(BUILD)/synth/area_units.txt
-	@for corner in slow fast; do \
+	$(SLANG) -DSYNTHESIS -f $(TOP_F) --top $(TOP) --ast-json $(BUILD)/synth/flm_top_ast.json \
+	  > $(BUILD)/synth/slang.log
+	$(PYTHON) syn/port_paths.py doc/interface.rst $(BUILD)/synth/flm_top_ast.json \
+	  $(BUILD)/synth/port_allowed.txt
+	@BUILD=$(BUILD) sta -no_init -no_splash -exit syn/port_paths.tcl \
+	  > $(BUILD)/synth/port_paths.log 2>&1 & \
+	for corner in slow fast; do \
 	  STA_CORNER=$$corner BUILD=$(BUILD) sta -no_init -no_splash -exit syn/sta.tcl \
 	    > $(BUILD)/synth/sta_$$corner.log 2>&1 & \
 	done; wait
@@ -103,6 +112,8 @@ synth:
 	  exit 1; \
 	fi; \
 	echo "synth: setup WNS $$setup ns at slow corner, hold WNS $$hold ns at fast corner"
+	@cat $(BUILD)/synth/port_paths.log
+	@grep -q '^port paths: [0-9]* output bits checked, 0 violations$$' $(BUILD)/synth/port_paths.log
 
 # FORMAL
 # Every proof prints one result line. An undecided proof fails like a refuted one.

@@ -568,23 +568,80 @@ the port budgets below. An integrating system must meet them.
    * - Ports
      - Budget
    * - Every synchronous input
-     - Arrives at most 3.75 ns (30 % of the cycle) after the clock edge.
+     - Arrives at most 3.75 ns (30 % of the cycle) after the clock edge, and at the
+       earliest 0.10 ns after it.
    * - Every output
-     - Needs at most 3.75 ns (30 % of the cycle) to its receiving register.
+     - Needs at most 3.75 ns (30 % of the cycle) to its receiving register, whose hold
+       time is taken as 0.05 ns.
    * - ``tcm_mem_rsp_i``, ``chk_tcm_mem_rsp_i``
-     - Arrive at most 8.0 ns after the clock edge (macro clock to output and read mux).
+     - Arrive between 2.6 ns and 8.0 ns after the clock edge (macro clock to output and
+       read mux).
    * - ``tcm_mem_req_o``, ``chk_tcm_mem_req_o``
-     - Need at most 2.5 ns to the macro (setup and bank decode).
+     - Need at most 2.5 ns to the macro (setup and bank decode), and 0.45 ns of hold.
+   * - ``chk_can_tx_i`` to ``can_txd_o``
+     - At most 2.5 ns inside the block, on top of the input and output budgets, so
+       ``can_txd_o`` must be valid 6.25 ns after the clock edge.
    * - ``rst_ni``, ``can_rxd_i``, ``irq_i``
      - Asynchronous, not timed.
 
-The TCM read data passes through the block without a register. ``tcm_mem_rsp_i.rdata``
-reaches ``main_tcm_rsp_o.rdata`` through the tap's forwarding mux only, and in split mode
-``chk_tcm_mem_rsp_i.rdata`` reaches ``chk_tcm_rsp_o.rdata`` through one mux. The macro takes
-up to 8.0 ns, so each half must capture its load data within the output budget of 3.75 ns.
-This is the timing requirement of the TCM port on the integrating system. The checker copy's
-TX also reaches ``can_txd_o`` through one gate, with at most 2.5 ns inside the block, so
-that the transmit delay at the pin stays exactly 2 clocks.
+The halves, the CAN controller copies, the TCM and the interconnect hang on the same
+balanced clock tree as the block. Every clock edge in these budgets is therefore the edge
+as it arrives at the registers of the neighbours, not at the ``clk_i`` pin. The constraints
+reference every port delay to the clock pin of a register of the block (the first flop of
+the reset synchronizer). Before the clock tree is built this is the ideal edge. After it,
+the port delays move with the tree's insertion delay, so an input is not padded for hold
+by the whole insertion delay and an output does not lose it from its budget.
+
+Every output is driven by a flop, at most through one 2:1 mux whose select and data come
+from flops. A gate of two flops counts as such a mux with a constant input. Buffers and
+inverters are not counted. The table below lists the only paths from an input to an
+output, and with them the only outputs that may carry more logic after their last flop.
+The cells column gives the most logic cells on any path into the output. Every other input
+of those cells comes from a flop or from a listed input. ``make synth`` checks the
+synthesized netlist against this table.
+
+.. list-table:: Paths from an input to an output
+   :header-rows: 1
+   :widths: 30 30 8 32
+
+   * - Output
+     - Input
+     - Cells
+     - Logic
+   * - ``can_txd_o``
+     - ``chk_can_tx_i``
+     - 3
+     - Guardian TXD gate, which keeps the transmit delay exactly 2 clocks.
+   * - ``tcm_mem_req_o.re``, ``tcm_mem_req_o.raddr``
+     - ``main_tcm_req_i.valid``, ``main_tcm_req_i.addr``
+     - 1
+     - Read of the old doubleword, gated by a ready from flops.
+   * - ``main_tcm_rsp_o.rdata``
+     - ``tcm_mem_rsp_i.rdata``
+     - 1
+     - Forwarding mux of the TCM tap.
+   * - ``chk_tcm_rsp_o.rdata``
+     - ``chk_tcm_mem_rsp_i.rdata``
+     - 1
+     - Split-mode mux.
+   * - ``chk_axi_req_o``
+     - ``chk_axi_req_i``
+     - 1
+     - Split-mode gate on the registered mode.
+   * - ``chk_axi_rsp_o``
+     - ``chk_axi_rsp_i``
+     - 1
+     - Split-mode mux on the registered mode.
+   * - ``chk_tcm_mem_req_o``
+     - ``chk_tcm_req_i``
+     - 1
+     - Split-mode gate on the registered mode.
+
+The read data toward the halves is defined only while its valid is asserted. The TCM read
+data reaches ``main_tcm_rsp_o.rdata`` and ``chk_tcm_rsp_o.rdata`` in the cycle it leaves the
+macro. The macro takes up to 8.0 ns, so each half must capture its load data within the
+output budget of 3.75 ns. This is the timing requirement of the TCM port on the
+integrating system.
 
 Reset
 -----
