@@ -134,9 +134,11 @@ PNR_SIZE ?= full
 ifeq ($(PNR_SIZE),reduced)
 PNR_DESIGN := flm_top_reduced
 PNR_WORK ?= $(abspath $(BUILD))/pnr_reduced
-else
+else ifeq ($(PNR_SIZE),full)
 PNR_DESIGN := flm_top
 PNR_WORK ?= $(abspath $(BUILD))/pnr
+else
+$(error PNR_SIZE must be full or reduced, not $(PNR_SIZE))
 endif
 PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/$(PNR_DESIGN)/base

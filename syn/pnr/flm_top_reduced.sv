@@ -68,13 +68,14 @@ module flm_top_reduced
 );
 
   // REDUCED CONFIGURATION
-  // Only the commit buffer shrinks, and 32 beats keep the two-port macros of
-  // the full size. Everything that sets a port width stays at its default.
+  // Only the commit buffer shrinks, to 4 writes and two longest bursts of
+  // beats. The beats still map to the 256-deep two-port macros of the full
+  // size, and everything that sets a port width stays at its default.
   localparam flm_cfg_t ReducedCfg = '{
       log_depth: FLM_CFG_DEFAULT.log_depth,
       log_high_water: FLM_CFG_DEFAULT.log_high_water,
       ckpt_words: FLM_CFG_DEFAULT.ckpt_words,
-      cb_writes: 8,
+      cb_writes: 4,
       cb_beats: 32,
       cb_max_burst: FLM_CFG_DEFAULT.cb_max_burst,
       can_channels: FLM_CFG_DEFAULT.can_channels,
