@@ -113,7 +113,8 @@ synth:
 	fi; \
 	echo "synth: setup WNS $$setup ns at slow corner, hold WNS $$hold ns at fast corner"
 	@cat $(BUILD)/synth/port_paths.log
-	@grep -q '^port paths: [0-9]* output bits checked, 0 violations$$' $(BUILD)/synth/port_paths.log
+	@grep -q '^port paths: [0-9]* output bits, [0-9]* paths checked, 0 violations$$' \
+	  $(BUILD)/synth/port_paths.log
 
 # FORMAL
 # Every proof prints one result line. An undecided proof fails like a refuted one.

@@ -27,15 +27,10 @@ set tcm_out_max 2.5
 set tcm_out_min -0.45
 
 # CLOCK AT THE NEIGHBOURS
-# The neighbours hang on the same balanced clock tree as this block, so their
-# registers see the clock with the insertion delay of our own leaves. Every
-# port delay is therefore taken from the clock pin of the reset synchronizer's
-# first flop, which is one of those leaves. With an ideal clock that pin sees
-# the edge at time zero and the budgets read as before. Once the tree is
-# built and the clock is propagated, the port delays move with its insertion
-# delay, so an input does not have to be held for it and an output does not
-# lose it. A virtual clock would need a fixed latency, which does not follow
-# the tree.
+# The neighbours sit on the same balanced clock tree, so every port delay is
+# referenced to a leaf of it, the first flop of the reset synchronizer. The
+# delays read as before while the clock is ideal and move with the insertion
+# delay once it is propagated. The fixed latency of a virtual clock would not.
 set clock_leaf {}
 foreach pin [all_registers -clock_pins] {
   if {[regexp {(^|[./])u_rst_sync[./]sync_q.0.} [get_full_name $pin]]} {

@@ -138,6 +138,8 @@ proc read_path {args} {
   if {$start eq "" || [llength $steps] == 0} {
     fail "no path in the report of $args"
   }
+  global paths
+  incr paths
 
   # Class of the startpoint
   set first [lindex $steps 0]
@@ -185,13 +187,14 @@ proc logic_cells {after {stop ""}} {
 # input counts toward the limit.
 set violations {}
 set checked 0
+set paths 0
 
 proc violation {output message} {
   global violations
   lappend violations "$output: $message"
 }
 
-proc check_path {output path limit row} {
+proc check_path {port output path limit row} {
   lassign $path start class after
   if {$class eq "macro"} {
     violation $output "driven from the RAM macro $start"
@@ -220,7 +223,7 @@ proc check_path {output path limit row} {
       if {$name eq $entry} {
         continue
       }
-      set side [read_path -through $pin -to [get_ports $output]]
+      set side [read_path -through $pin -to $port]
       if {$side eq {}} {
         continue
       }
@@ -256,12 +259,14 @@ foreach port [all_outputs] {
   set limit [expr {$row eq {} ? 1 : [lindex $row 0]}]
 
   set sources {}
+  set source_ports {}
   set registers {}
   foreach start [get_fanin -to $port -startpoints_only -flat -trace_arcs enabled] {
     set start_name [get_full_name $start]
     if {[info exists input_names($start_name)]} {
       if {$start_name ne "rst_ni"} {
         lappend sources $start_name
+        lappend source_ports $start
       }
     } elseif {[info exists clock_pins($start_name)]} {
       lappend registers $start
@@ -294,22 +299,22 @@ foreach port [all_outputs] {
   if {$worst eq {}} {
     fail "no path to $name although its fan-in has startpoints"
   }
-  check_path $name $worst $limit $row
+  check_path $port $name $worst $limit $row
   if {[lindex $worst 1] eq "input" && [llength $registers] > 0} {
     set path [read_path -from $registers -to $port]
   } elseif {[lindex $worst 1] ne "input" && [llength $sources] > 0} {
-    set path [read_path -from [get_ports $sources] -to $port]
+    set path [read_path -from $source_ports -to $port]
   } else {
     set path {}
   }
   if {$path ne {}} {
-    check_path $name $path $limit $row
+    check_path $port $name $path $limit $row
   }
 }
 
 # SUMMARY
 set report [open $out/port_paths.rpt w]
-set summary "port paths: $checked output bits checked, [llength $violations] violations"
+set summary "port paths: $checked output bits, $paths paths checked, [llength $violations] violations"
 puts $report $summary
 foreach line $violations {
   puts $report "  $line"
