@@ -82,13 +82,22 @@ model:
 	done
 
 # SYNTHESIS
-# Setup is timed at the slow corner and hold at the fast one, in parallel.
+# Setup is timed at the slow corner and hold at the fast one, in parallel
+# with the port-path check, which takes its allowed paths from the table in
+# the specification and fails the target last.
 synth:
 	@mkdir -p $(BUILD)/synth
-	@rm -f $(BUILD)/synth/flm_top.v $(BUILD)/synth/area_units.txt $(BUILD)/synth/sta_*
+	@rm -f $(BUILD)/synth/flm_top.v $(BUILD)/synth/area_units.txt $(BUILD)/synth/sta_* \
+	  $(BUILD)/synth/port_*
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
 	@cat $(BUILD)/synth/area_units.txt
-	@for corner in slow fast; do \
+	$(SLANG) -DSYNTHESIS -f $(TOP_F) --top $(TOP) --ast-json $(BUILD)/synth/flm_top_ast.json \
+	  > $(BUILD)/synth/slang.log
+	$(PYTHON) syn/port_paths.py doc/interface.rst $(BUILD)/synth/flm_top_ast.json \
+	  $(BUILD)/synth/port_allowed.txt
+	@BUILD=$(BUILD) sta -no_init -no_splash -exit syn/port_paths.tcl \
+	  > $(BUILD)/synth/port_paths.log 2>&1 & \
+	for corner in slow fast; do \
 	  STA_CORNER=$$corner BUILD=$(BUILD) sta -no_init -no_splash -exit syn/sta.tcl \
 	    > $(BUILD)/synth/sta_$$corner.log 2>&1 & \
 	done; wait
@@ -103,6 +112,9 @@ synth:
 	  exit 1; \
 	fi; \
 	echo "synth: setup WNS $$setup ns at slow corner, hold WNS $$hold ns at fast corner"
+	@cat $(BUILD)/synth/port_paths.log
+	@grep -q '^port paths: [0-9]* output bits, [0-9]* paths checked, 0 violations$$' \
+	  $(BUILD)/synth/port_paths.log
 
 # FORMAL
 # Every proof prints one result line. An undecided proof fails like a refuted one.
@@ -117,12 +129,22 @@ formal:
 
 # LAYOUT (outside CI)
 # The stock OpenROAD flow works in its own folder, and the checker reads the
-# final reports of that folder.
+# final reports of that folder. PNR_SIZE=reduced lays out flm_top_reduced in a
+# folder of its own.
+PNR_SIZE ?= full
+ifeq ($(PNR_SIZE),reduced)
+PNR_DESIGN := flm_top_reduced
+PNR_WORK ?= $(abspath $(BUILD))/pnr_reduced
+else ifeq ($(PNR_SIZE),full)
+PNR_DESIGN := flm_top
 PNR_WORK ?= $(abspath $(BUILD))/pnr
-PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/flm_top/base
-PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/flm_top/base
+else
+$(error PNR_SIZE must be full or reduced, not $(PNR_SIZE))
+endif
+PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/$(PNR_DESIGN)/base
+PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-  WORK_HOME=$(PNR_WORK)
+  WORK_HOME=$(PNR_WORK) PNR_SIZE=$(PNR_SIZE)
 
 .PHONY: pnr pnr-check pnr-clean
 
