@@ -579,7 +579,8 @@ the port budgets below. An integrating system must meet them.
      - Asynchronous, not timed.
 
 The TCM read data passes through the block without a register. ``tcm_mem_rsp_i.rdata``
-reaches ``main_tcm_rsp_o.rdata`` through the tap's forwarding mux only, and in split mode
+reaches ``main_tcm_rsp_o.rdata`` through the tap's forward mux only, a 2:1 mux whose select
+is a flop, and in split mode
 ``chk_tcm_mem_rsp_i.rdata`` reaches ``chk_tcm_rsp_o.rdata`` through one mux. The macro takes
 up to 8.0 ns, so each half must capture its load data within the output budget of 3.75 ns.
 This is the timing requirement of the TCM port on the integrating system. The checker copy's
@@ -727,19 +728,35 @@ cycles later and its ``restore_ready`` is compared.
 TCM port
 ~~~~~~~~
 
-- ``ready`` depends on block state only, never on ``valid`` in the same cycle.
+The main's TCM port takes one load or store per cycle and never stalls for a request that
+follows a store, whatever its address and strobes.
+
+- ``ready`` is a flop. It depends on block state only, never on ``valid`` in the same
+  cycle.
 - A load accepted in cycle t returns ``rvalid`` = 1 with ``rdata`` in cycle t+1.
-  ``rvalid`` is 0 in every other cycle.
+  ``rvalid`` is a flop and is 0 in every other cycle. ``rdata`` is defined only while
+  ``rvalid`` is 1.
 - A store writes ``wdata`` under ``strb`` to doubleword ``addr``. A store has no response.
 - A load accepted in cycle t+1 or later sees every store accepted before it, including a
   store accepted in cycle t. A load accepted in t, followed by a store to the same
   doubleword in t+1, returns the data from before the store.
 - One request is accepted per cycle at most.
 
-``ready`` is 1 out of reset except while:
+``ready`` is 1 out of reset except in these cases:
 
-- the log holds 1,024 live entries (see `Undo log`_), which stops loads and stores alike,
-- a rollback, a lockstep entry or a fatal fault is in progress.
+- The log holds 1,024 live entries at the start of the cycle (see `Undo log`_), counting
+  a store accepted in the cycle before. This stops loads and stores alike.
+- A rollback is in progress. ``ready`` is 0 from S+1 (see `Rollback`_) and rises in the
+  cycle after the main's ``halt`` falls at the release, so the main's first request after
+  a release waits one cycle.
+- A lockstep entry is in progress, from the cycle after its restore starts to the cycle
+  after the main's ``halt`` falls.
+- A fatal fault has been seen, from the cycle after fault collection sees it until reset.
+
+``ready`` cannot fall in the cycle S of a rollback start, because it is a flop and S is
+decided within that cycle. A request accepted in S is carried out. A load is answered in
+S+1, and a store is written, logged and undone by the replay like every other store of the
+rolled-back interval.
 
 In split mode ``ready`` is 1 out of reset, and the checker's port works the same way on its
 own macro.
@@ -763,18 +780,46 @@ The TCM is a one-read, one-write synchronous RAM of 32,768 doublewords behind
   The block uses ``rdata`` only in the cycle after a read.
 - A write with ``we`` = 1 in cycle t updates the bytes selected by ``wstrb`` at the end
   of t.
-- A read and a write of the same address in one cycle return the data from before the
-  write.
+- A read and a write of the same address in one cycle may return any value. The block
+  never uses it.
 
-The block drives the main macro as follows:
+The main macro's read port carries the main's request straight through, gated by the
+registered ``ready``. Its write port is driven from flops only, and the block never writes
+data that it has read. For requests accepted in cycle t the ports carry the following:
 
-- A load accepted in cycle t reads ``addr`` in t.
-- A store accepted in cycle t reads ``addr`` in t (the old doubleword for the log) and
-  writes in t+1. After that write, the bytes selected by the store's ``strb`` hold its data
-  and the other bytes are unchanged. The block may write the merged doubleword with
-  ``wstrb`` = 8'hFF.
-- A replay write of the rollback writes one logged doubleword with ``wstrb`` = 8'hFF.
-- In split mode the read for a store may be omitted.
+.. list-table:: Main TCM macro port
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Request in t
+     - Cycle t
+     - Cycle t+1
+   * - Load
+     - ``re`` = 1, ``raddr`` = ``addr``
+     - No write for this load. ``rdata`` goes to the main.
+   * - Store
+     - ``re`` = 1, ``raddr`` = ``addr``, the old doubleword
+     - ``we`` = 1, ``waddr`` = ``addr``, ``wdata`` = the store's ``wdata``, ``wstrb`` = the
+       store's ``strb``. The old doubleword is on ``rdata``.
+   * - None
+     - ``re`` = 0
+     - No write for this cycle.
+
+After the write of a store, the bytes selected by its ``strb`` hold its data and the other
+bytes are unchanged, because the macro merges the bytes. The block forms the merged
+doubleword itself only for the log entry and the forwarding register.
+
+A request accepted in t+1 to the doubleword of a store accepted in t reads the macro in the
+cycle of that store's write, so the block ignores ``rdata`` in t+2. It takes the store's
+merged doubleword from the forwarding register instead, through a 2:1 mux whose select was
+registered in t+1. This holds for loads and stores, for every pair of strobes and for any
+run of back-to-back stores to one doubleword, and it needs no stall. A request two or more
+cycles after a store reads the written doubleword from the macro.
+
+During a rollback the read port is idle. A replay write writes one logged doubleword with
+``wstrb`` = 8'hFF from flops, one per cycle, and never in the same cycle as a store's
+write, because the replay starts only after the last accepted store has been written and
+logged. In split mode the main macro is driven in the same way and nothing is logged.
 
 The checker macro (``chk_tcm_mem_req_o``) is driven in split mode only. A checker load or
 store accepted in cycle t appears on the macro port in the same cycle, and load data
@@ -1037,13 +1082,17 @@ closing interval. At the commit, base moves to mark.
 
 - With 768 or more live entries the log requests a checkpoint. The pair keeps running, and
   the remaining 256 entries absorb the stores until the commit.
-- With 1,024 live entries ``ready`` is 0, so no store can make 1,025.
+- With 1,024 live entries at the start of a cycle ``ready`` is 0 in that cycle, so no store
+  can make 1,025. The ``ready`` flop is set from the count that includes the stores
+  accepted in the cycle before, so the store that makes 1,024 is followed by ``ready`` = 0
+  at once.
 - A rollback undoes every live entry with a number at or above the restored checkpoint's
   mark, newest first, writing the old doubleword back into the TCM. next is then set to
   that mark.
 - In split mode stores are not logged, and base follows next.
 
-Entries are protected by SECDED (see `SECDED`_). A corrected entry is counted. An
+The entry of a store accepted in cycle t is written into the log RAM in t+2, once the old
+doubleword has been registered in t+1. Entries are protected by SECDED (see `SECDED`_). A corrected entry is counted. An
 uncorrectable entry, or an entry whose sequence number is not the one expected, stops the
 replay and is fatal (CAUSE_LOG_UE).
 

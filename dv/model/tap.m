@@ -23,7 +23,7 @@ type
   event_t: enum { EV_NONE, EV_SNAP, EV_COMMIT, EV_ROLLBACK };
   mode_t: enum { MODE_RUN, MODE_DRAIN, MODE_REPLAY };
 
-  -- write stage: the request accepted in the previous cycle
+  -- write stage: the request accepted in the previous cycle, held in flops
   stage1_t: record
     valid: boolean;
     kind: kind_t;
@@ -31,8 +31,7 @@ type
     addr: addr_t;
     data: word_t;
     strb: strb_t;
-    fwd: boolean;           -- old data comes from the forwarding register
-    fwd_data: word_t;
+    fwd: boolean;           -- registered select of the forward mux
     expect: word_t;         -- memory content before this request, for the checks
   end;
 
@@ -59,9 +58,11 @@ type
 
 var
   mem: mem_t;               -- TCM macro
-  rdata_q: word_t;          -- macro read data register
+  rdata_q: word_t;          -- macro read data of the previous cycle's read
   arch: mem_t;              -- memory after every accepted store, in order
+  ready_q: boolean;         -- port ready, a flop
   s1: stage1_t;
+  fwd_q: word_t;            -- forwarding register, merged doubleword of the last store
   s2: stage2_t;
   log_ram: array [index_t] of entry_t;
   next_seq: seq_t;
@@ -73,7 +74,7 @@ var
   snap_image: mem_t;
   committed_image: mem_t;
   replay_ptr: count_t;                 -- entries still to read
-  rp: replay_t;
+  rp: replay_t;                        -- replay write register
   stores_left: 0..MAX_STORES;
   rollback_left: 0..1;
 
@@ -102,11 +103,6 @@ begin
   return (next_seq + SEQ_MOD - base_seq) % SEQ_MOD;
 end;
 
-function ready(): boolean;
-begin
-  return mode = MODE_RUN & live() < LOG_DEPTH;
-end;
-
 function is_live(s: seq_t; upto: seq_t): boolean;
 begin
   return (s + SEQ_MOD - base_seq) % SEQ_MOD < (upto + SEQ_MOD - base_seq) % SEQ_MOD;
@@ -116,7 +112,7 @@ procedure clear_s1();
 begin
   s1.valid := false;
   undefine s1.kind; undefine s1.seq; undefine s1.addr; undefine s1.data;
-  undefine s1.strb; undefine s1.fwd; undefine s1.fwd_data; undefine s1.expect;
+  undefine s1.strb; undefine s1.fwd; undefine s1.expect;
 end;
 
 procedure clear_s2();
@@ -138,7 +134,9 @@ begin
   for a: addr_t do mem[a] := 0; endfor;
   arch := mem;
   undefine rdata_q;
+  ready_q := true;
   clear_s1();
+  undefine fwd_q;
   clear_s2();
   undefine log_ram;
   next_seq := 0;
@@ -161,15 +159,18 @@ begin
 end;
 
 -- ONE CLOCK CYCLE
--- The ruleset chooses the request the main presents and the control event of the cycle.
-ruleset kind: kind_t; addr: addr_t; data: word_t; strb: strb_t; ev: event_t do
+-- The ruleset chooses the request the main presents, the control event of the cycle and
+-- the value the macro returns for a read of the doubleword written in the same cycle.
+ruleset kind: kind_t; addr: addr_t; data: word_t; strb: strb_t; ev: event_t;
+        junk: word_t do
 rule "cycle"
   (kind != REQ_NONE | (data = 0 & strb = WORD_MAX & addr = 0)) &
   (kind = REQ_STORE | (data = 0 & strb = WORD_MAX)) &
   (ev != EV_SNAP | (mode = MODE_RUN & !mark_valid)) &
   (ev != EV_COMMIT | (mode = MODE_RUN & mark_valid)) &
   (kind != REQ_STORE | stores_left > 0) &
-  (ev != EV_ROLLBACK | (mode = MODE_RUN & rollback_left > 0))
+  (ev != EV_ROLLBACK | (mode = MODE_RUN & rollback_left > 0)) &
+  (junk = 0 | (kind != REQ_NONE & ready_q & s1.valid & s1.kind = REQ_STORE & s1.addr = addr))
 ==>
 var old1: word_t;
 var merged1: word_t;
@@ -180,20 +181,29 @@ var e: entry_t;
 var rd_next: word_t;
 var mem_next: mem_t;
 var rd_valid: boolean;
+var wr_valid: boolean;
+var wr_addr: addr_t;
+var fwd_next: word_t;
 begin
   mem_next := mem;
   undefine rd_next;
+  undefine fwd_next;
+  undefine wr_addr;
   rd_valid := false;
+  wr_valid := false;
 
-  -- write stage
+  -- write stage: the store's own bytes from flops, the merge only into registers
   undefine n2;
   n2.valid := false;
   if s1.valid then
-    if s1.fwd then old1 := s1.fwd_data; else old1 := rdata_q; endif;
+    if s1.fwd then old1 := fwd_q; else old1 := rdata_q; endif;
     assert old1 = s1.expect "old data is not the memory content before the request";
     if s1.kind = REQ_STORE then
       merged1 := merge(old1, s1.data, s1.strb);
-      mem_next[s1.addr] := merged1;
+      fwd_next := merged1;
+      mem_next[s1.addr] := merge(mem[s1.addr], s1.data, s1.strb);
+      wr_valid := true;
+      wr_addr := s1.addr;
       n2.valid := true;
       n2.seq := s1.seq;
       n2.addr := s1.addr;
@@ -217,27 +227,29 @@ begin
     pending[s2.seq] := false;
   endif;
 
-  -- acceptance
-  accept := kind != REQ_NONE & ready() & ev != EV_ROLLBACK;
+  -- acceptance, decided by the ready flop alone
+  accept := kind != REQ_NONE & ready_q;
   undefine n1;
   n1.valid := false;
   if accept then
+    assert mode = MODE_RUN "request accepted during a rollback";
     n1.valid := true;
     n1.kind := kind;
     n1.addr := addr;
     n1.expect := arch[addr];
-    rd_next := mem[addr];
     rd_valid := true;
-    -- forward the merged value written in this cycle to the same doubleword
-    if s1.valid & s1.kind = REQ_STORE & s1.addr = addr then
+    -- a read of the doubleword written in this cycle returns any value
+    if wr_valid & wr_addr = addr then
+      rd_next := junk;
       n1.fwd := true;
-      n1.fwd_data := merged1;
     else
+      rd_next := mem[addr];
       n1.fwd := false;
     endif;
     if kind = REQ_STORE then
       stores_left := stores_left - 1;
       assert !pending[next_seq] "sequence number reused while in flight";
+      assert live() < LOG_DEPTH "store accepted into a full log";
       n1.seq := next_seq;
       n1.data := data;
       n1.strb := strb;
@@ -266,6 +278,7 @@ begin
     undefine mark_seq;
     undefine snap_image;
   case EV_ROLLBACK:
+    -- a request accepted in the start cycle is carried out and, if a store, undone
     rollback_left := 0;
     mode := MODE_DRAIN;
     mark_valid := false;
@@ -274,11 +287,12 @@ begin
   else
   endswitch;
 
-  -- replay, one entry per cycle: log read, output register, TCM write
+  -- replay: log read and output register, then the write register drives the macro
   if rp.valid then
     if rp.entry.seq != rp.expect_seq then
       error "out-of-sequence log entry during replay";
     endif;
+    assert !wr_valid "replay write and store write in one cycle";
     mem_next[rp.entry.addr] := rp.entry.old;
   endif;
   clear_rp();
@@ -308,7 +322,11 @@ begin
     replay_ptr := live();
   endif;
 
+  -- ready for the next cycle, from the state that cycle will start with
+  ready_q := mode = MODE_RUN & live() < LOG_DEPTH;
+
   if !rd_valid then undefine rdata_q; else rdata_q := rd_next; endif;
+  if n1.valid & n1.fwd then fwd_q := fwd_next; else undefine fwd_q; endif;
   mem := mem_next;
   s1 := n1;
   s2 := n2;
@@ -332,6 +350,9 @@ invariant "live entries never exceed the log"
 
 invariant "nothing is pending once the tap is empty"
   s1.valid | s2.valid | forall s: seq_t do !pending[s] end;
+
+invariant "ready is 0 while a rollback is in progress or the log is full"
+  !ready_q | (mode = MODE_RUN & live() < LOG_DEPTH);
 
 liveness "a rollback always completes"
   mode = MODE_RUN;
