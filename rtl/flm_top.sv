@@ -156,6 +156,7 @@ module flm_top
   logic log_enable;
   logic [SEQ_W-1:0] log_seq;
   logic log_full;
+  logic log_full_next;
   logic seq_take;
   logic append_valid;
   log_entry_t append_entry;
@@ -467,7 +468,9 @@ module flm_top
   );
 
   // TCM WRITE TAP AND UNDO LOG
-  assign tap_hold   = rb_active | fatal;
+  // The tap's ready is a flop, so the hold covers the next cycle and takes the rollback start
+  // and a fatal fault in the cycle they are seen.
+  assign tap_hold   = rb_start | fatal_seen | rb_active | fatal;
   assign log_enable = mode != MODE_SPLIT;
 
   flm_tcm_tap #(
@@ -484,6 +487,7 @@ module flm_top
     .tap_idle_o       (tap_idle),
     .log_seq_i        (log_seq),
     .log_full_i       (log_full),
+    .log_full_next_i  (log_full_next),
     .replay_busy_i    (replay_busy),
     .seq_take_o       (seq_take),
     .append_valid_o   (append_valid),
@@ -502,6 +506,7 @@ module flm_top
     .seq_take_i       (seq_take),
     .log_seq_o        (log_seq),
     .log_full_o       (log_full),
+    .log_full_next_o  (log_full_next),
     .append_valid_i   (append_valid),
     .append_entry_i   (append_entry),
     .tap_idle_i       (tap_idle),

@@ -12,6 +12,7 @@ module flm_undo_log
   input  logic                    seq_take_i,
   output logic       [ SEQ_W-1:0] log_seq_o,
   output logic                    log_full_o,
+  output logic                    log_full_next_o,
   input  logic                    append_valid_i,
   input  log_entry_t              append_entry_i,
   input  logic                    tap_idle_i,
@@ -46,6 +47,10 @@ module flm_undo_log
   logic       [      SEQ_W-1:0] base_d;
   logic       [      SEQ_W-1:0] mark_q;  // snapshot mark
   logic       [      SEQ_W-1:0] live;
+  logic                         full_q;
+  logic       [      SEQ_W-1:0] seq_kept;  // next sequence if no store is taken
+  logic                         full_kept;
+  logic                         full_taken;
 
   // REPLAY CONTROL
   logic                         pending_q;  // request waiting for the append pipeline to drain
@@ -92,7 +97,7 @@ module flm_undo_log
 
   // LIVE COUNT
   assign live = next_seq_q - base_q;
-  assign log_full_o = live >= DepthCount;
+  assign log_full_o = full_q;
   assign log_high_water_o = live >= HighWaterCount;
   assign log_seq_o = next_seq_q;
   assign log_mark_o = mark_q;
@@ -105,6 +110,13 @@ module flm_undo_log
       next_seq_d = next_seq_q + 1'b1;
     end
   end
+
+  // The tap's ready flop needs the full flag of the next cycle. The store taken in this
+  // cycle arrives late from the port, so it only selects between two precomputed flags.
+  assign seq_kept = r3_write ? r3_seq_q : next_seq_q;
+  assign full_kept = SEQ_W'(seq_kept - base_d) >= DepthCount;
+  assign full_taken = SEQ_W'(next_seq_q + 1'b1 - base_d) >= DepthCount;
+  assign log_full_next_o = (seq_take_i && !r3_write) ? full_taken : full_kept;
 
   // Base tracks the next sequence while logging is off, so logging always starts empty.
   always_comb begin
@@ -121,8 +133,10 @@ module flm_undo_log
       next_seq_q <= '0;
       base_q <= '0;
       mark_q <= '0;
+      full_q <= 1'b0;
     end else begin
       next_seq_q <= next_seq_d;
+      full_q <= log_full_next_o;
       base_q <= base_d;
       if (log_snap_i) begin
         mark_q <= next_seq_d;
@@ -170,7 +184,8 @@ module flm_undo_log
     end
   end
 
-  assign replay_busy_o = pending_q | busy_q;
+  // The request itself counts as busy so that the tap's ready is 0 from the next cycle.
+  assign replay_busy_o = replay_req_i | pending_q | busy_q;
   assign replay_done_o = done;
 
   // REPLAY PIPELINE
@@ -280,6 +295,9 @@ module flm_undo_log
 
   a_live_bounded :
   assert property (live <= DepthCount);
+
+  a_full_matches_live :
+  assert property (log_full_o == (live >= DepthCount));
 
   a_no_take_when_full :
   assert property (seq_take_i |-> !log_full_o);

@@ -54,6 +54,8 @@ module flm_sva_tcm_log
   input logic                    s1_write_i,
   input logic                    s1_logged_i,
   input logic                    s1_store_i,
+  input logic                    s1_forward_i,
+  input logic       [DATA_W-1:0] forward_data_i,
   input logic       [TCM_AW-1:0] s1_addr_i,
   input logic       [ SEQ_W-1:0] s1_seq_i,
   input logic       [DATA_W-1:0] s1_old_i,
@@ -107,8 +109,8 @@ module flm_sva_tcm_log
   logic       [ SEQ_W-1:0] replay_target_q;
   logic       [TimerW-1:0] replay_timer_q;
   logic                    log_enable_q;
-  logic       [TCM_AW-1:0] shadow_addr_q                                               [Depth];
-  logic       [DATA_W-1:0] shadow_data_q                                               [Depth];
+  logic       [TCM_AW-1:0] shadow_addr_q                                                [Depth];
+  logic       [DATA_W-1:0] shadow_data_q                                                [Depth];
   logic       [TCM_AW-1:0] replay_addr;  // entry that the replay writes next
   logic       [DATA_W-1:0] replay_data;
   logic                    load_q;
@@ -119,6 +121,9 @@ module flm_sva_tcm_log
   log_entry_t              append_exp2_q;
   logic       [ Depth-1:0] written_q;  // the append has written this RAM word
   logic                    restart;  // window restarts without a reset
+  logic                    replay_write_q;  // replay write on the macro port this cycle
+  logic       [TCM_AW-1:0] replay_write_addr_q;
+  logic       [DATA_W-1:0] replay_write_data_q;
 
   assign accept = main_tcm_req_i.valid & main_tcm_rsp_i.ready;
   assign store = accept & main_tcm_req_i.write;
@@ -149,6 +154,7 @@ module flm_sva_tcm_log
       replay_seen_q <= 1'b0;
       replay_timer_q <= '0;
       load_q <= 1'b0;
+      replay_write_q <= 1'b0;
       append_due1_q <= 1'b0;
       append_due2_q <= 1'b0;
     end else begin
@@ -177,6 +183,9 @@ module flm_sva_tcm_log
       if (replay_wr_valid_i) begin
         replay_seen_q <= 1'b1;
       end
+      replay_write_q <= replay_wr_valid_i;
+      replay_write_addr_q <= replay_addr;
+      replay_write_data_q <= replay_data;
       load_q <= load;
       append_due1_q <= seq_take_i;
       append_due2_q <= append_due1_q;
@@ -212,11 +221,12 @@ module flm_sva_tcm_log
       for (int unsigned i = 0; i < STRB_W; i++) begin
         merged[i*8+:8] = main_tcm_req_i.strb[i] ? main_tcm_req_i.wdata[i*8+:8] : old[i*8+:8];
       end
+      // The replay write reaches the macro from the tap's write register a cycle later.
       if (store) begin
         ref_mem[int'(main_tcm_req_i.addr)] = merged;
-      end else if (replay_wr_valid_i) begin
-        void'(ref_word(replay_addr));
-        ref_mem[int'(replay_addr)] = replay_data;
+      end else if (replay_write_q) begin
+        void'(ref_word(replay_write_addr_q));
+        ref_mem[int'(replay_write_addr_q)] = replay_write_data_q;
       end
       if (seq_take_i) begin
         shadow_addr_q[log_seq_i[IndexW-1:0]] <= main_tcm_req_i.addr;
@@ -333,7 +343,7 @@ module flm_sva_tcm_log
 
   assign env_ok = ram_ok
       && (!ckpt_commit_i || (snap_open_q && !log_snap_i))
-      && (!replay_req_i || (!ckpt_commit_i && !replay_busy_i && !replay_q
+      && (!replay_req_i || (!ckpt_commit_i && !pending_i && !busy_i && !replay_q
       && replay_mark_i - base_q <= live))
       && (!(replay_req_i || replay_q || replay_busy_i)
       || (log_enable_i && !log_snap_i && !ckpt_commit_i))
@@ -393,7 +403,8 @@ module flm_sva_tcm_log
       && load_q == (s1_valid_i && !s1_write_i);
   assign i_tap_old = !s1_valid_i
       || (s1_addr_i == append_exp1_q.addr && s1_seq_i == append_exp1_q.seq
-      && s1_old_i == append_exp1_q.data && load_data_q == append_exp1_q.data);
+      && s1_old_i == append_exp1_q.data && load_data_q == append_exp1_q.data
+      && (!s1_forward_i || forward_data_i == append_exp1_q.data));
   assign i_append_seq = (!append_due1_q || append_exp1_q.seq == next_q - 1'b1)
       && (!append_due2_q || append_exp2_q.seq == next_q - 1'b1 - SEQ_W'(append_due1_q))
       && (!s2_valid_i || s2_entry_i == append_exp2_q)
@@ -602,11 +613,13 @@ bind tb_tcm_log flm_sva_tcm_log u_sva (
   .ram_wdata_i      (u_log.ram_wdata),
   .ram_rdata_i      (u_log.ram_rdata),
   .ram_mem_i        (u_log.u_ram.mem),
-  .s1_valid_i       (u_tap.s1_valid_q),
-  .s1_write_i       (u_tap.s1_write_q),
+  .s1_valid_i       (u_tap.s1_load_q | u_tap.s1_store_q),
+  .s1_write_i       (u_tap.s1_store_q),
   .s1_logged_i      (u_tap.s1_logged_q),
-  .s1_store_i       (u_tap.s1_store),
-  .s1_addr_i        (u_tap.s1_addr_q),
+  .s1_store_i       (u_tap.s1_store_q),
+  .s1_forward_i     (u_tap.s1_forward_q),
+  .forward_data_i   (u_tap.forward_data_q),
+  .s1_addr_i        (u_tap.write_addr_q),
   .s1_seq_i         (u_tap.s1_seq_q),
   .s1_old_i         (u_tap.s1_old),
   .s1_merged_i      (u_tap.s1_merged),

@@ -34,6 +34,7 @@ module tb_tcm_log;
   logic                      tap_idle;
   logic         [ SEQ_W-1:0] log_seq;
   logic                      log_full;
+  logic                      log_full_next;
   logic                      replay_busy;
   logic                      seq_take;
   logic                      append_valid;
@@ -63,6 +64,7 @@ module tb_tcm_log;
     .tap_idle_o       (tap_idle),
     .log_seq_i        (log_seq),
     .log_full_i       (log_full),
+    .log_full_next_i  (log_full_next),
     .replay_busy_i    (replay_busy),
     .seq_take_o       (seq_take),
     .append_valid_o   (append_valid),
@@ -79,6 +81,7 @@ module tb_tcm_log;
     .seq_take_i       (seq_take),
     .log_seq_o        (log_seq),
     .log_full_o       (log_full),
+    .log_full_next_o  (log_full_next),
     .append_valid_i   (append_valid),
     .append_entry_i   (append_entry),
     .tap_idle_i       (tap_idle),
@@ -98,13 +101,18 @@ module tb_tcm_log;
   );
 
   // TCM MODEL
-  // One read and one write port, read data in the next cycle, old data on a collision.
-  logic [DATA_W-1:0] tcm[TcmDepth];
-  logic [DATA_W-1:0] tcm_rdata_q;
+  // One read and one write port, read data in the next cycle. A read of the doubleword
+  // written in the same cycle returns random data, which the design must never use.
+  logic        [DATA_W-1:0] tcm         [TcmDepth];
+  logic        [DATA_W-1:0] tcm_rdata_q;
+  int unsigned              collisions;
 
   always @(posedge clk) begin
     logic [DATA_W-1:0] word;
-    if (mem_req.re) begin
+    if (mem_req.re && mem_req.we && mem_req.raddr == mem_req.waddr) begin
+      tcm_rdata_q <= {$urandom, $urandom};
+      collisions++;
+    end else if (mem_req.re) begin
       tcm_rdata_q <= tcm[mem_req.raddr];
     end
     if (mem_req.we) begin
@@ -218,6 +226,7 @@ module tb_tcm_log;
   bit                           replay_window;
   bit                           first_after_reset;
   bit                           accepted;
+  bit                           held_before;  // hold or replay seen in the previous cycle
   longint unsigned              stall_cycles;
   longint unsigned              offered_cycles;
   longint unsigned              logged_stores;
@@ -281,16 +290,20 @@ module tb_tcm_log;
     replay_mark = ctl_mark;
 
     // ACCEPTANCE
-    // Ready follows tap_hold within the cycle, so let the inputs settle first.
+    // Ready is a flop that follows a hold or a replay request of the previous cycle.
     #1;
     accepted = req.valid && rsp.ready;
     if (accepted) begin
-      check(!tap_hold, "accepted while held");
-      check(!replay_window && !replay_busy, "accepted during replay");
+      check(!held_before, "accepted in the cycle after a hold");
+      check(!(replay_window && replay_busy), "accepted during replay");
       check(!(req.write && log_enable && ref_live() >= LogDepth), "store accepted while full");
       check(!in_reset, "accepted in reset");
     end
-    if (req.valid && !tap_hold && !replay_window && !replay_busy && !first_after_reset &&
+    if (!held_before && !first_after_reset && !in_reset) begin
+      check(rsp.ready === !(log_enable && ref_live() >= LogDepth), $sformatf(
+            "ready %b with %0d live entries", rsp.ready, ref_live()));
+    end
+    if (req.valid && !held_before && !first_after_reset &&
         !(log_enable && ref_live() >= LogDepth)) begin
       offered_cycles++;
       if (!rsp.ready) begin
@@ -298,6 +311,7 @@ module tb_tcm_log;
       end
     end
     first_after_reset = 1'b0;
+    held_before = tap_hold || replay_busy;
 
     // REFERENCE UPDATE
     last_store = accepted && req.write;
@@ -400,6 +414,13 @@ module tb_tcm_log;
       end
     end
     check(latency < ReplayTimeout, "replay finished");
+    // The last replay write is on the macro port in the cycle of done.
+    if (replay_done) begin
+      check(mem_req.we && mem_req.wstrb == '1, "last replay write in the done cycle");
+      replay_window = 1'b1;
+      cycle();
+      replay_window = 1'b0;
+    end
     if (!ue) begin
       check(latency <= entries + 7, $sformatf("replay latency %0d for %0d", latency, entries));
     end
@@ -755,6 +776,85 @@ module tb_tcm_log;
     return count;
   endfunction
 
+  // Present one request from the next cycle on until it is accepted
+  task automatic issue(bit write, logic [TCM_AW-1:0] addr, logic [STRB_W-1:0] strb);
+    forced_req.valid = 1'b1;
+    forced_req.write = write;
+    forced_req.addr  = addr;
+    forced_req.wdata = {$urandom, $urandom};
+    forced_req.strb  = strb;
+    do begin
+      force_req = 1'b1;
+      checkpoint_stimulus();
+      cycle();
+    end while (!accepted);
+  endtask
+
+  task automatic idle();
+    forced_req = '0;
+    force_req  = 1'b1;
+    checkpoint_stimulus();
+    cycle();
+  endtask
+
+  // Loads and stores right after a store to the same doubleword, for every pair of store
+  // strobes, back to back and one cycle apart, then a rollback over all of them
+  task automatic forward_cases();
+    logic [TCM_AW-1:0] addr;
+    logic [TCM_AW-1:0] other;
+    int unsigned collisions_before;
+    drain();
+    commit_now();
+    collisions_before = collisions;
+    traffic_on = 1'b0;
+    for (int first = 0; first < 2 ** STRB_W; first++) begin
+      for (int second = 0; second < 2 ** STRB_W; second++) begin
+        addr  = hot_addr[(first+second)%4];
+        other = hot_addr[(first+second+1)%4];
+        case ((first * 7 + second) % 4)
+          // store, store, load, back to back
+          0: begin
+            issue(1'b1, addr, STRB_W'(first));
+            issue(1'b1, addr, STRB_W'(second));
+            issue(1'b0, addr, '1);
+          end
+          // store, load, store, load, back to back
+          1: begin
+            issue(1'b1, addr, STRB_W'(first));
+            issue(1'b0, addr, '1);
+            issue(1'b1, addr, STRB_W'(second));
+            issue(1'b0, addr, '1);
+          end
+          // store, other store, store, load one apart
+          2: begin
+            issue(1'b1, addr, STRB_W'(first));
+            issue(1'b1, other, STRB_W'(second));
+            issue(1'b1, addr, STRB_W'(second));
+            idle();
+            issue(1'b0, addr, '1);
+          end
+          // store, idle, store, load
+          default: begin
+            issue(1'b1, addr, STRB_W'(first));
+            idle();
+            issue(1'b1, addr, STRB_W'(second));
+            issue(1'b0, addr, '1);
+          end
+        endcase
+      end
+      if (first % 64 == 63) begin
+        drain();
+        check(image_diff(ref_img) == 0, "image after forwarding cases");
+        rollback("rollback over forwarding cases");
+        commit_now();
+      end
+    end
+    drain();
+    $display("tcm_log: %0d same-cycle read and write collisions in the forwarding cases",
+             collisions - collisions_before);
+    check(collisions - collisions_before > 2 ** (2 * STRB_W), "forwarding cases collided");
+  endtask
+
   // Split mode passes stores unlogged and starts the log empty
   task automatic split_mode();
     drain();
@@ -834,6 +934,7 @@ module tb_tcm_log;
     check(logged_stores > longint'(SeqSpace) + longint'(LogDepth), "sequence number wrapped");
     valid_pct = 60;
     snapshot_offsets();
+    forward_cases();
     lower_mark();
     full_log();
     secded_errors();
