@@ -2241,9 +2241,12 @@ leave once and in order, that no write of an uncommitted interval leaves, that t
 sees the side-effecting read once and after every earlier write, that interrupts stay
 masked while a record waits for its re-executed read, and that every run can finish.
 
-The tap model runs the store pipeline cycle by cycle: acceptance with the read of the old
-doubleword, the merged write one cycle later with the single forwarding path, the log
-append from the registered old data, and the replay at one entry per cycle. Snapshot,
+The tap model runs the store pipeline cycle by cycle: acceptance by the ready flop with the
+read of the old doubleword, the write of the store's own bytes one cycle later, the merge
+into the forwarding register behind the one forward mux, the log append from the
+registered old data, and the replay at one entry per cycle through the write register. A
+read of the doubleword written in the same cycle returns a wrong value, so any use of it
+fails a check. Snapshot,
 commit and rollback can come in any cycle, and the log can fill. It checks that every
 logged old value is the memory content before its store, that loads see the newest data,
 that no store is lost or logged twice, that no append overwrites a live entry and that the
@@ -2262,6 +2265,13 @@ The models led to these rules, which are stated in the sections above:
   one port. Starting it one cycle earlier puts a replay read and an append in one cycle.
 - Every store takes its sequence number at acceptance, and the full check counts accepted
   stores. A mark or a full check taken from the append pointer fails both models.
+- A load or store in the cycle after a store to its doubleword reads the macro while that
+  store writes it, so it must take the forwarded merged value. Without the forward mux the
+  tap model fails with a store followed by a load of the same doubleword. A request two
+  cycles after the store needs no forwarding.
+- The ready flop must be set from the live count that includes the store accepted in its
+  own cycle. Set from the count at the start of the cycle, it lets back-to-back stores make
+  1,025 live entries.
 - Without slot upsets the rollback candidate is always the last committed checkpoint.
 
 We also had to decide the following, where the earlier descriptions of the design were
@@ -2278,3 +2288,13 @@ silent:
   allowed one escalates one cycle after its rollback start.
 - The torn and corrected counters count per slot check, so a torn slot seen by two
   rollbacks counts twice.
+- The TCM write port carries the store's own data and strobes from flops, and the macro
+  merges the bytes. The merged doubleword exists only in the forwarding register, and the
+  old doubleword only in the log entry register.
+- A request accepted in the rollback start cycle S is carried out, because ``ready`` is a
+  flop and cannot fall in S. A store accepted there is logged and undone by the replay.
+- A replay write passes through the same write register as a store, so it reaches the
+  macro one cycle after the log's output stage. The last one is written in the cycle in
+  which the replay reports done, before the release.
+- The read for a store is made in split mode too, because the forwarding register needs
+  the old doubleword there as well.

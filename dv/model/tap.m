@@ -159,18 +159,15 @@ begin
 end;
 
 -- ONE CLOCK CYCLE
--- The ruleset chooses the request the main presents, the control event of the cycle and
--- the value the macro returns for a read of the doubleword written in the same cycle.
-ruleset kind: kind_t; addr: addr_t; data: word_t; strb: strb_t; ev: event_t;
-        junk: word_t do
+-- The ruleset chooses the request the main presents and the control event of the cycle.
+ruleset kind: kind_t; addr: addr_t; data: word_t; strb: strb_t; ev: event_t do
 rule "cycle"
   (kind != REQ_NONE | (data = 0 & strb = WORD_MAX & addr = 0)) &
   (kind = REQ_STORE | (data = 0 & strb = WORD_MAX)) &
   (ev != EV_SNAP | (mode = MODE_RUN & !mark_valid)) &
   (ev != EV_COMMIT | (mode = MODE_RUN & mark_valid)) &
   (kind != REQ_STORE | stores_left > 0) &
-  (ev != EV_ROLLBACK | (mode = MODE_RUN & rollback_left > 0)) &
-  (junk = 0 | (kind != REQ_NONE & ready_q & s1.valid & s1.kind = REQ_STORE & s1.addr = addr))
+  (ev != EV_ROLLBACK | (mode = MODE_RUN & rollback_left > 0))
 ==>
 var old1: word_t;
 var merged1: word_t;
@@ -238,9 +235,10 @@ begin
     n1.addr := addr;
     n1.expect := arch[addr];
     rd_valid := true;
-    -- a read of the doubleword written in this cycle returns any value
+    -- A read of the doubleword written in this cycle is undefined. It returns a value that
+    -- differs from the right one, so that any use of it fails a check.
     if wr_valid & wr_addr = addr then
-      rd_next := junk;
+      rd_next := (arch[addr] + 1) % (WORD_MAX + 1);
       n1.fwd := true;
     else
       rd_next := mem[addr];
