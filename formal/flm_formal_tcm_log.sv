@@ -9,6 +9,7 @@ module flm_formal_tcm_log
 
   input tcm_req_t                            tcm_req_i,
   input logic     [  STRB_W-1:0]             wdata_bits_i,
+  input logic     [  STRB_W-1:0]             collision_bits_i,
   input logic                                tap_hold_i,
   input logic                                log_enable_i,
   input logic                                log_snap_i,
@@ -42,11 +43,13 @@ module flm_formal_tcm_log
   // and the state small.
   tcm_req_t                            main_tcm_req;
   logic     [TcmWords-1:0][DATA_W-1:0] tcm_init;
+  logic     [  DATA_W-1:0]             collision_data;
 
   always_comb begin
     main_tcm_req = tcm_req_i;
     for (int unsigned i = 0; i < STRB_W; i++) begin
       main_tcm_req.wdata[i*8+:8] = 8'(wdata_bits_i[i]);
+      collision_data[i*8+:8] = 8'(collision_bits_i[i]);
       for (int unsigned w = 0; w < TcmWords; w++) begin
         tcm_init[w][i*8+:8] = 8'(tcm_init_i[w][i]);
       end
@@ -54,14 +57,12 @@ module flm_formal_tcm_log
   end
 
   tcm_rsp_t                  main_tcm_rsp;
-  // The model TCM ignores the write strobes, which the tap always sets.
-  // verilator lint_off UNUSEDSIGNAL
   tcm_mem_req_t              tcm_mem_req;
-  // verilator lint_on UNUSEDSIGNAL
   tcm_mem_rsp_t              tcm_mem_rsp;
   logic                      tap_idle;
   logic         [ SEQ_W-1:0] log_seq;
   logic                      log_full;
+  logic                      log_full_next;
   logic                      replay_busy;
   logic                      seq_take;
   logic                      append_valid;
@@ -89,6 +90,7 @@ module flm_formal_tcm_log
     .tap_idle_o       (tap_idle),
     .log_seq_i        (log_seq),
     .log_full_i       (log_full),
+    .log_full_next_i  (log_full_next),
     .replay_busy_i    (replay_busy),
     .seq_take_o       (seq_take),
     .append_valid_o   (append_valid),
@@ -107,6 +109,7 @@ module flm_formal_tcm_log
     .seq_take_i       (seq_take),
     .log_seq_o        (log_seq),
     .log_full_o       (log_full),
+    .log_full_next_o  (log_full_next),
     .append_valid_i   (append_valid),
     .append_entry_i   (append_entry),
     .tap_idle_i       (tap_idle),
@@ -126,17 +129,25 @@ module flm_formal_tcm_log
   );
 
   // TCM MODEL
-  // One read and one write per cycle, and a read of the address written in the same cycle
-  // returns the old data, as the macro does.
+  // One read and one write per cycle with byte strobes. A read of the address written in
+  // the same cycle returns a free value.
   logic [TcmWords-1:0][DATA_W-1:0] tcm_q;
   logic [DATA_W-1:0] tcm_rdata_q;
+  logic collision;
+
+  assign collision = tcm_mem_req.re && tcm_mem_req.we
+      && TcmIdxW'(tcm_mem_req.raddr) == TcmIdxW'(tcm_mem_req.waddr);
 
   always_ff @(posedge clk_i) begin
     if (tcm_mem_req.re) begin
-      tcm_rdata_q <= tcm_q[TcmIdxW'(tcm_mem_req.raddr)];
+      tcm_rdata_q <= collision ? collision_data : tcm_q[TcmIdxW'(tcm_mem_req.raddr)];
     end
     if (tcm_mem_req.we) begin
-      tcm_q[TcmIdxW'(tcm_mem_req.waddr)] <= tcm_mem_req.wdata;
+      for (int unsigned i = 0; i < STRB_W; i++) begin
+        if (tcm_mem_req.wstrb[i]) begin
+          tcm_q[TcmIdxW'(tcm_mem_req.waddr)][i*8+:8] <= tcm_mem_req.wdata[i*8+:8];
+        end
+      end
     end
   end
 
@@ -176,6 +187,9 @@ module flm_formal_tcm_log
   // verilator lint_on UNUSEDSIGNAL
   logic [SEQ_W-1:0] replay_target_q;
   logic [TimerW-1:0] replay_timer_q;
+  logic replay_write_q;  // replay write in the tap's write register
+  logic [TCM_AW-1:0] replay_write_addr_q;
+  logic [DATA_W-1:0] replay_write_data_q;
 
   assign accept = main_tcm_req.valid & main_tcm_rsp.ready;
   assign store = accept & main_tcm_req.write;
@@ -213,7 +227,9 @@ module flm_formal_tcm_log
       replay_seen_q <= 1'b0;
       replay_full_q <= 1'b0;
       replay_timer_q <= '0;
+      replay_write_q <= 1'b0;
     end else begin
+      replay_write_q <= replay_wr_valid;
       next_q <= next_d;
       if (!log_enable_i) begin
         base_q <= next_d;
@@ -248,9 +264,11 @@ module flm_formal_tcm_log
       ref_q <= tcm_init;
     end else if (store) begin
       ref_q[req_idx] <= ref_merged;
-    end else if (replay_wr_valid) begin
-      ref_q[TcmIdxW'(shadow_addr_q[newest_idx])] <= shadow_data_q[newest_idx];
+    end else if (replay_write_q) begin
+      ref_q[TcmIdxW'(replay_write_addr_q)] <= replay_write_data_q;
     end
+    replay_write_addr_q <= shadow_addr_q[newest_idx];
+    replay_write_data_q <= shadow_data_q[newest_idx];
     if (seq_take) begin
       shadow_addr_q[log_seq[IndexW-1:0]] <= main_tcm_req.addr;
       shadow_data_q[log_seq[IndexW-1:0]] <= ref_old;
@@ -290,7 +308,7 @@ module flm_formal_tcm_log
       && (!init_q || tcm_q == tcm_init)
       && 32'(main_tcm_req.addr) < TcmWords
       && (!ckpt_commit_i || (snap_open_q && !log_snap_i))
-      && (!replay_req_i || (!ckpt_commit_i && !replay_busy && !replay_q && replay_mark_i - base_q <= live))
+      && (!replay_req_i || (!ckpt_commit_i && !u_log.pending_q && !u_log.busy_q && !replay_q && replay_mark_i - base_q <= live))
       && (!(replay_req_i || replay_q || replay_busy) || (log_enable_i && !log_snap_i && !ckpt_commit_i))
       && (!(replay_q || replay_busy || !tap_idle || snap_open_q) || log_enable_i == log_enable_q);
 
@@ -335,6 +353,7 @@ module flm_formal_tcm_log
   logic i_tap_stages;
   logic i_tap_old;
   logic i_tap_merged;
+  logic i_tap_write;
   logic i_tcm_pending;
   logic i_append_seq;
   logic i_replay_state;
@@ -354,14 +373,25 @@ module flm_formal_tcm_log
       && (log_enable_q || live == '0);
   assign i_tap_stages = u_tap.s1_logged_q == exp1_valid_q
       && u_tap.s2_valid_q == exp2_valid_q
-      && (!u_tap.s1_write_q || u_tap.s1_valid_q)
-      && (!u_tap.s1_logged_q || u_tap.s1_write_q)
-      && load_q == (u_tap.s1_valid_q && !u_tap.s1_write_q);
-  assign i_tap_old = !u_tap.s1_valid_q
-      || (32'(u_tap.s1_addr_q) < TcmWords && u_tap.s1_addr_q == exp1_q.addr
+      && !(u_tap.s1_load_q && u_tap.s1_store_q)
+      && (!u_tap.s1_logged_q || u_tap.s1_store_q)
+      && (!u_tap.s1_forward_q || u_tap.s1_load_q || u_tap.s1_store_q)
+      && load_q == u_tap.s1_load_q
+      && (!replay_q || !u_tap.ready_q)
+      && (!u_tap.ready_q || !log_full);
+  assign i_tap_old = !(u_tap.s1_load_q || u_tap.s1_store_q)
+      || (32'(u_tap.write_addr_q) < TcmWords && u_tap.write_addr_q == exp1_q.addr
       && u_tap.s1_seq_q == exp1_q.seq
       && u_tap.s1_old == exp1_q.data && load_data_q == exp1_q.data);
-  assign i_tap_merged = !u_tap.s1_store || ref_q[TcmIdxW'(u_tap.s1_addr_q)] == u_tap.s1_merged;
+  assign i_tap_merged = !u_tap.s1_store_q
+      || (ref_q[TcmIdxW'(u_tap.write_addr_q)] == u_tap.s1_merged
+      && tcm_q[TcmIdxW'(u_tap.write_addr_q)] == exp1_q.data);
+  // The write register holds the store of the last cycle or the replayed entry, never both.
+  assign i_tap_write = u_tap.write_q == (u_tap.s1_store_q || replay_write_q)
+      && !(u_tap.s1_store_q && replay_write_q)
+      && (!replay_write_q || (replay_q && !u_tap.ready_q && !u_tap.s1_load_q
+      && u_tap.write_addr_q == replay_write_addr_q
+      && u_tap.write_data_q == replay_write_data_q && u_tap.write_strb_q == '1));
   assign i_append_seq = (!exp1_valid_q || exp1_q.seq == next_q - 1'b1)
       && (!exp2_valid_q || exp2_q.seq == next_q - 1'b1 - SEQ_W'(exp1_valid_q))
       && (!u_tap.s2_valid_q || u_tap.s2_entry_q == exp2_q)
@@ -375,7 +405,7 @@ module flm_formal_tcm_log
       && (!u_log.pending_q || stages == '0)
       && !u_log.ue_q && !u_log.ce_q;
   assign i_replay_drained = !u_log.busy_q
-      || (!u_tap.s1_store && !u_tap.s2_valid_q && !exp1_valid_q && !exp2_valid_q);
+      || (!u_tap.s1_store_q && !u_tap.s2_valid_q && !exp1_valid_q && !exp2_valid_q);
   assign i_replay_range = !u_log.busy_q || (u_log.top_q + stages == next_q
       && u_log.top_q - u_log.target_q <= next_q - u_log.target_q);
   // Issues are back to back, so the valid stages have no hole, and below the last issue they
@@ -402,7 +432,7 @@ module flm_formal_tcm_log
   logic [SEQ_W-1:0] drain_left;
   logic [SEQ_W-1:0] replay_left;
 
-  assign drain_left = u_tap.s1_store ? SEQ_W'(2) : SEQ_W'(u_tap.s2_valid_q);
+  assign drain_left = u_tap.s1_store_q ? SEQ_W'(2) : SEQ_W'(u_tap.s2_valid_q);
   assign replay_left = u_log.top_q != u_log.target_q ? u_log.top_q - u_log.target_q + SEQ_W'(3)
       : u_log.r1_valid_q ? SEQ_W'(3) : u_log.r2_valid_q ? SEQ_W'(2) : SEQ_W'(u_log.r3_valid_q);
   assign i_replay_timer = (!u_log.pending_q || SEQ_W'(replay_timer_q) + drain_left <= SEQ_W'(2))
@@ -411,7 +441,7 @@ module flm_formal_tcm_log
   always_comb begin
     i_tcm_pending = 1'b1;
     for (int unsigned w = 0; w < TcmWords; w++) begin
-      if (tcm_q[w] != ref_q[w] && !(u_tap.s1_store && TcmIdxW'(u_tap.s1_addr_q) == TcmIdxW'(w))) begin
+      if (tcm_q[w] != ref_q[w] && !(u_tap.s1_store_q && TcmIdxW'(u_tap.write_addr_q) == TcmIdxW'(w))) begin
         i_tcm_pending = 1'b0;
       end
     end
@@ -492,6 +522,7 @@ module flm_formal_tcm_log
       assert (i_tap_stages);
       assert (i_tap_old);
       assert (i_tap_merged);
+      assert (i_tap_write);
       assert (i_tcm_pending);
       assert (i_append_seq);
       assert (i_replay_state);
@@ -575,6 +606,9 @@ module flm_formal_tcm_log
 
   a_inv_tap_merged :
   assert property (i_tap_merged);
+
+  a_inv_tap_write :
+  assert property (i_tap_write);
 
   a_inv_tcm_pending :
   assert property (i_tcm_pending);

@@ -56,6 +56,11 @@ module flm_sva_tcm_log
   input logic                    s1_store_i,
   input logic                    s1_forward_i,
   input logic       [DATA_W-1:0] forward_data_i,
+  input logic                    ready_q_i,
+  input logic                    s1_load_i,
+  input logic                    write_q_i,
+  input logic       [DATA_W-1:0] write_data_i,
+  input logic       [STRB_W-1:0] write_strb_i,
   input logic       [TCM_AW-1:0] s1_addr_i,
   input logic       [ SEQ_W-1:0] s1_seq_i,
   input logic       [DATA_W-1:0] s1_old_i,
@@ -385,6 +390,7 @@ module flm_sva_tcm_log
   logic i_snap_mark;
   logic i_tap_stages;
   logic i_tap_old;
+  logic i_tap_write;
   logic i_append_seq;
   logic i_replay_state;
   logic i_replay_drained;
@@ -405,6 +411,12 @@ module flm_sva_tcm_log
       || (s1_addr_i == append_exp1_q.addr && s1_seq_i == append_exp1_q.seq
       && s1_old_i == append_exp1_q.data && load_data_q == append_exp1_q.data
       && (!s1_forward_i || forward_data_i == append_exp1_q.data));
+  assign i_tap_write = write_q_i == (s1_store_i || replay_write_q)
+      && !(s1_store_i && replay_write_q)
+      && (!replay_write_q || (replay_q && !ready_q_i && !s1_load_i
+      && s1_addr_i == replay_write_addr_q && write_data_i == replay_write_data_q
+      && write_strb_i == '1))
+      && (!s1_store_i || tcm_i[s1_addr_i] == append_exp1_q.data);
   assign i_append_seq = (!append_due1_q || append_exp1_q.seq == next_q - 1'b1)
       && (!append_due2_q || append_exp2_q.seq == next_q - 1'b1 - SEQ_W'(append_due1_q))
       && (!s2_valid_i || s2_entry_i == append_exp2_q)
@@ -552,6 +564,9 @@ module flm_sva_tcm_log
   a_inv_tcm_pending :
   assert property (tcm_diff_settled == 0);
 
+  a_inv_tap_write :
+  assert property (i_tap_write);
+
   a_inv_append_seq :
   assert property (i_append_seq);
 
@@ -619,6 +634,11 @@ bind tb_tcm_log flm_sva_tcm_log u_sva (
   .s1_store_i       (u_tap.s1_store_q),
   .s1_forward_i     (u_tap.s1_forward_q),
   .forward_data_i   (u_tap.forward_data_q),
+  .ready_q_i        (u_tap.ready_q),
+  .s1_load_i        (u_tap.s1_load_q),
+  .write_q_i        (u_tap.write_q),
+  .write_data_i     (u_tap.write_data_q),
+  .write_strb_i     (u_tap.write_strb_q),
   .s1_addr_i        (u_tap.write_addr_q),
   .s1_seq_i         (u_tap.s1_seq_q),
   .s1_old_i         (u_tap.s1_old),
