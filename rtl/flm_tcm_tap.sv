@@ -93,18 +93,20 @@ module flm_tcm_tap
   end
 
   // WRITE REGISTER
-  // A store and a replay write never meet, because ready is 0 from the replay request on.
+  // The request is loaded whenever ready is 1, valid or not, so that valid only drives the
+  // read enable and the stage flags. A store and a replay write never meet, because ready is
+  // 0 from the replay request on.
   always_ff @(posedge clk_i) begin
     if (replay_wr_valid_i) begin
       write_addr_q <= replay_wr_addr_i;
       write_data_q <= replay_wr_data_i;
       write_strb_q <= '1;
-    end else if (accept) begin
+    end else if (ready_q) begin
       write_addr_q <= main_tcm_req_i.addr;
       write_data_q <= main_tcm_req_i.wdata;
       write_strb_q <= main_tcm_req_i.strb;
     end
-    if (accept) begin
+    if (ready_q) begin
       s1_seq_q <= log_seq_i;
     end
   end
