@@ -7,11 +7,15 @@ was fixed in the architecture before the RTL was written. A second review of the
 architecture added six cases, which were worked into the design and the specification while
 the RTL was being written. A later review took three faults found by reading the RTL, with
 the specification changes that fix them, and worked cases through the changed rules. It
-added the last eight rows, one for each of those faults and one for each case it found. The
-specification states the resulting rule of every row. The last column names the test or run
-that covers the case. A unit testbench is named by its folder, with the case in parentheses,
-a top-level test by its result name, and a protocol model by its file, which ``make model``
-runs.
+added eight rows, one for each of those faults and one for each case it found. The next six
+rows come from a review of the change that drives every port from a register, protects held
+write commands and changes the TCM write tap. The first form of that change put two-entry
+register slices on the main's request channels and held a load after a store to the same
+doubleword for one cycle. The last seven rows come from a review of the held command check
+and the release bound in the specification. The specification states the resulting rule of
+every row. The last column names the test or run that covers the case. A unit testbench is
+named by its folder, with the case in parentheses, a top-level test by its result name, and
+a protocol model by its file, which ``make model`` runs.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -218,3 +222,119 @@ runs.
      - The CAN slice check is chosen by the channel's mask in the injection cycle.
      - ``dv/unit/comparator`` (CAN slice injection in the cycle the mask is set and in the
        last masked cycle)
+   * - A register slice on the request channels accepted the AR of a status load in a page
+       with a held write. The buffer held the read and asked for a checkpoint, but the core
+       had an accepted load outstanding and never acknowledged the snapshot, so the write
+       waited for a commit that never came. A side-effecting read hung the same way.
+     - serious
+     - No slices on the request channels. The readies are registers fed by registered
+       checks, a held read waits at the port with ARREADY low, and AWREADY needs a free
+       entry and 16 free beats.
+     - ``dv/unit/commit_buf`` (held reads wait at the port, readies a cycle after valid),
+       ``top/page_read_after_writes``, ``top/se_read_after_writes``,
+       ``top/se_read_after_writes_rollback``
+   * - A slice passed an AW accepted at the port in the snapshot acknowledge cycle to the
+       buffer a cycle later, after the interval had switched. The commit left the write
+       out, and a rollback dropped a write that the restored state counts as done, so it
+       never left.
+     - serious
+     - A write belongs to the interval open when the main's port accepts its AW.
+     - ``dv/unit/commit_buf`` (AW accepted in the snapshot acknowledge cycle),
+       ``top/aw_at_snap_ack``
+   * - An AR taken by a slice in the rollback start cycle was issued after the release, and
+       its response went to the restarted main, which had never issued it. Both halves took
+       the same wrong data, so the comparator could not see it.
+     - serious
+     - No request of the main is accepted from the rollback start, and the per-ID discard
+       counts only reads issued on the system port. Responses waiting in the response
+       registers are dropped at the rollback start.
+     - ``dv/unit/commit_buf`` (no acceptance from the rollback start),
+       ``top/offers_around_rollback``
+   * - An upset set the error-burst flag of a committed write, so the release skipped it
+       before any check and it vanished without a fault. A flipped beat base or CAN target
+       bit misrouted beats before the command was checked.
+     - serious
+     - Every held command carries SECDED made at acceptance. The command at the head of
+       the release is decoded in a stage of its own, and only the corrected fields drive
+       the skip, the beat reads, the CAN routing and the AW. An uncorrectable command stops
+       the release in order and is fatal (CAUSE_CB_UE).
+     - ``dv/unit/commit_buf`` (command SECDED), ``top/held_cmd_upset`` (single and double
+       upsets in each field group, rollback and fail-silent), ``dv/model/interval.m``
+   * - Unoptimized code stores a loop variable and loads it in the next instruction on
+       every iteration, so holding a load after a store to the same doubleword cost more
+       than 3 % stall at 30 % stores. Writing the store in the cycle of its old-data read
+       was rejected as well, because the log would then rely on what the TCM returns for a
+       read of the address written in the same cycle, which SRAM macros leave undefined.
+     - serious
+     - The forwarding register stays, behind one 2:1 mux with a registered select on the
+       read data toward the main. The TCM write comes from registers, with the store's own
+       bytes under their strobes, in the cycle after the read.
+     - ``dv/unit/tcm_log`` (loads and stores after stores, every strobe pattern),
+       ``dv/model/tap.m``, ``top/stall_forward``, ``top/stall``
+   * - The list of allowed input-to-output paths lacked the TCM read request and the
+       checker's split-mode responses, and the TCM read data toward the halves had a reset
+       value that a path without a register cannot give.
+     - lesser
+     - Both paths are listed. Read data toward the halves is defined only while its valid
+       is asserted.
+     - ``make synth`` port-path check
+   * - A command was taken "at the earliest" in its R and after the command before it. With
+       w1 (AWLEN 15) and w2 (AWLEN 0) in one interval and two flips in w2's word, at C-20
+       and C+4, a design that took w2 in C+2 counted a correction, and one that took it in
+       C+17 raised a fatal fault in C+20. Both followed the text.
+     - serious
+     - The command of w is taken in the latest of R(w), the cycle after the command before
+       it was taken and, when the write before it has beats, the cycle before its last beat
+       is read. The decoded word is the stored word at the end of that cycle. Beat reads,
+       the room for checked beats and the cycle in which a write is presented are exact
+       too, and at most two commands are decoded ahead of their beat reads.
+     - ``top/held_cmd_upset`` (flips in, before and after the take cycle, behind heads of
+       AWLEN 0 and 15), ``dv/unit/commit_buf`` (command take cycle)
+   * - Entries were taken modulo 32 but freed at each write's own B. With B responses of
+       other IDs returning before that of write 0, write 32 took entry 0 and overwrote
+       write 0's stored page, so a status read to that page passed the write with no upset.
+     - serious
+     - Entries are taken and freed in acceptance order. An entry is free once its write and
+       every older write have finished (B absorbed, error burst passed, window accesses
+       answered, or dropped), so ``aw_ready`` counts every write from the oldest unfinished
+       one to the newest.
+     - ``dv/unit/commit_buf`` (B responses out of order across IDs, error bursts and window
+       writes ahead of a slow B), ``top/page_read_after_writes``
+   * - 31 error bursts and then w with AWLEN 0 committed in one cycle put w's AW in C+38,
+       while the bound without an earlier bus write gave C+9. It was also unclear whether
+       error bursts, which never leave, had to leave before the first limit applied.
+     - lesser
+     - Every error burst taken in or after R(w), or P(v) if that is earlier, adds one
+       cycle, and the first limit needs every older bus or window write to have left.
+     - ``top/release_bound`` (error bursts ahead of the first write after reset and between
+       two bus writes)
+   * - A window read with ARLEN 255 put 256 accesses on ``main_can_reg_o`` while a
+       committed window write waited behind it. The text gave neither the order of the
+       two nor a term in the bound for the wait.
+     - lesser
+     - Bursts on ``main_can_reg_o`` are never interleaved, and the write goes first when
+       both would start in one cycle. Every cycle in which a window read holds
+       ``main_can_reg_o`` adds one cycle to the bound of a window write.
+     - ``top/release_bound`` (window write behind a long window read with R backpressure),
+       ``dv/unit/commit_buf`` (window read and window write starting in one cycle)
+   * - An uncorrectable command in the E of a recoverable mismatch had no stated outcome,
+       so a test could not tell whether a rollback started.
+     - lesser
+     - The row for an uncorrectable held beat and a recoverable mismatch in one cycle
+       covers a beat or command. One fatal event with CAUSE_CB_UE, and no rollback.
+     - ``top/held_cmd_upset`` (command UE in the cycle of a recoverable mismatch)
+   * - Two changes of the commit buffer gave different beat read cycles for one paragraph.
+       One read beat i in R+i and presented the AW in R+AWLEN+4, the other read it in R+2+i
+       after the command decode, so ``err_o`` for a beat UE moved by two cycles.
+     - lesser
+     - Beat i is read in R+2+i with E = R+i+5, the AW follows in R+AWLEN+6 and the first W
+       beat in R+AWLEN+7. The W register holds one beat beyond the 20 checked beats.
+     - ``dv/unit/commit_buf`` (beat read cycles and E), ``top/held_beat_upset``,
+       ``top/release_bound``
+   * - The testbench was told to flip bits of the command words, but they are flops
+       inside the block with no named place to reach them.
+     - lesser
+     - The command words are flops of the commit buffer's write side, reached by a
+       hierarchical path that the testbench configuration names. The path is not part of
+       the port interface.
+     - ``top/held_cmd_upset``, ``dv/unit/commit_buf`` (command SECDED)
