@@ -797,16 +797,16 @@ follows a store, whatever its address and strobes.
 - The log holds 1,024 live entries at the start of the cycle (see `Undo log`_), counting
   a store accepted in the cycle before. This stops loads and stores alike.
 - A rollback is in progress. ``ready`` is 0 from S+1 (see `Rollback`_) and rises in the
-  cycle after the main's ``halt`` falls at the release, so the main's first request after
-  a release waits one cycle.
-- A lockstep entry is in progress, from the cycle after its restore starts to the cycle
-  after the main's ``halt`` falls.
+  cycle in which the main's ``halt`` falls at the release, so the main's first request
+  after a release is accepted at once when the log has room.
+- A lockstep entry is in progress. ``ready`` is 0 while the halves are reset and restored,
+  and rises in the cycle in which the main's ``halt`` falls.
 - A fatal fault has been seen, from the cycle after fault collection sees it until reset.
 
-``ready`` cannot fall in the cycle S of a rollback start, because it is a flop and S is
-decided within that cycle. A request accepted in S is carried out. A load is answered in
-S+1, and a store is written, logged and undone by the replay like every other store of the
-rolled-back interval.
+``ready`` is set from the same next-cycle rollback and fatal terms as the ``halt``
+register, so it cannot fall in the cycle S of a rollback start itself. A handshake in S is
+discarded, as on the main's other ports. The tap reads the macro for it, but nothing is
+written, logged or answered, and ``rvalid`` stays 0 in S+1.
 
 In split mode ``ready`` is 1 out of reset, and the checker's port works the same way on its
 own macro.
@@ -2743,8 +2743,9 @@ silent:
 - The TCM write port carries the store's own data and strobes from flops, and the macro
   merges the bytes. The merged doubleword exists only in the forwarding register, and the
   old doubleword only in the log entry register.
-- A request accepted in the rollback start cycle S is carried out, because ``ready`` is a
-  flop and cannot fall in S. A store accepted there is logged and undone by the replay.
+- A handshake in the rollback start cycle S is discarded, because ``ready`` is a flop and
+  cannot fall in S. A store there takes no sequence number and never reaches the write
+  port, and a load there is not answered.
 - A replay write passes through the same write register as a store, so it reaches the
   macro one cycle after the log's output stage. The last one is written in the cycle in
   which the replay reports done, before the release.

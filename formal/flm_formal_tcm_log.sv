@@ -11,6 +11,7 @@ module flm_formal_tcm_log
   input logic     [  STRB_W-1:0]             wdata_bits_i,
   input logic     [  STRB_W-1:0]             collision_bits_i,
   input logic                                tap_hold_i,
+  input logic                                tap_discard_i,
   input logic                                log_enable_i,
   input logic                                log_snap_i,
   input logic                                ckpt_commit_i,
@@ -86,6 +87,7 @@ module flm_formal_tcm_log
     .tcm_mem_req_o    (tcm_mem_req),
     .tcm_mem_rsp_i    (tcm_mem_rsp),
     .tap_hold_i       (tap_hold_i),
+    .tap_discard_i    (tap_discard_i),
     .log_enable_i     (log_enable_i),
     .tap_idle_o       (tap_idle),
     .log_seq_i        (log_seq),
@@ -191,7 +193,7 @@ module flm_formal_tcm_log
   logic [TCM_AW-1:0] replay_write_addr_q;
   logic [DATA_W-1:0] replay_write_data_q;
 
-  assign accept = main_tcm_req.valid & main_tcm_rsp.ready;
+  assign accept = main_tcm_req.valid & main_tcm_rsp.ready & ~tap_discard_i;
   assign store = accept & main_tcm_req.write;
   assign load = accept & ~main_tcm_req.write;
   assign req_idx = TcmIdxW'(main_tcm_req.addr);

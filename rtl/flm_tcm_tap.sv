@@ -23,8 +23,9 @@ module flm_tcm_tap
   input  tcm_mem_rsp_t tcm_mem_rsp_i,
 
   // CONTROL
-  input  logic tap_hold_i,    // accept nothing in the next cycle
-  input  logic log_enable_i,
+  input logic tap_hold_i,  // accept nothing in the next cycle
+  input logic tap_discard_i,  // drop the handshake of this cycle
+  input logic log_enable_i,
   output logic tap_idle_o,
 
   // UNDO LOG
@@ -44,6 +45,7 @@ module flm_tcm_tap
   logic                    ready_q;  // port ready, decided a cycle ahead
   logic                    ready_d;
   logic                    accept;
+  logic                    kept;  // accepted and not discarded
   logic                    store_accept;
   logic                    forward_d;
 
@@ -67,8 +69,11 @@ module flm_tcm_tap
   // Ready is a flop, so it is decided from the state the next cycle starts with. The full
   // flag of that state already counts a store accepted in this cycle.
   assign ready_d = ~tap_hold_i & ~replay_busy_i & ~log_full_next_i;
+  // A handshake in the rollback start cycle is discarded. Its read is harmless, but nothing
+  // is written, logged or answered.
   assign accept = main_tcm_req_i.valid & ready_q;
-  assign store_accept = accept & main_tcm_req_i.write;
+  assign kept = accept & ~tap_discard_i;
+  assign store_accept = kept & main_tcm_req_i.write;
   assign seq_take_o = store_accept & log_enable_i;
   assign forward_d = s1_store_q & (main_tcm_req_i.addr == write_addr_q);
 
@@ -83,10 +88,10 @@ module flm_tcm_tap
       s2_valid_q <= 1'b0;
     end else begin
       ready_q <= ready_d;
-      s1_load_q <= accept & ~main_tcm_req_i.write;
+      s1_load_q <= kept & ~main_tcm_req_i.write;
       s1_store_q <= store_accept;
       s1_logged_q <= seq_take_o;
-      s1_forward_q <= accept & forward_d;
+      s1_forward_q <= kept & forward_d;
       write_q <= store_accept | replay_wr_valid_i;
       s2_valid_q <= s1_store_q & s1_logged_q;
     end
@@ -180,7 +185,11 @@ module flm_tcm_tap
   assert property (seq_take_o |-> !log_full_i);
 
   a_load_answered :
-  assert property (accept && !main_tcm_req_i.write |=> main_tcm_rsp_o.rvalid);
+  assert property (kept && !main_tcm_req_i.write |=> main_tcm_rsp_o.rvalid);
+
+  a_discarded :
+  assert property (accept && tap_discard_i |-> !seq_take_o ##1 !main_tcm_rsp_o.rvalid
+      && !tcm_mem_req_o.we);
 
   a_store_written :
   assert property (store_accept |=> tcm_mem_req_o.we && tcm_mem_req_o.waddr == $past(

@@ -488,9 +488,9 @@ module flm_top
   );
 
   // TCM WRITE TAP AND UNDO LOG
-  // The tap's ready is a flop, so the hold covers the next cycle and takes the rollback start
-  // and a fatal fault in the cycle they are seen.
-  assign tap_hold   = rb_start | fatal_seen | rb_active | fatal;
+  // The tap's ready is a flop, so it is held by the rollback and fatal terms of the next
+  // cycle, the same terms that set the halt register.
+  assign tap_hold   = rb_halt_next | fatal_next;
   assign log_enable = mode != MODE_SPLIT;
 
   flm_tcm_tap #(
@@ -503,6 +503,7 @@ module flm_top
     .tcm_mem_req_o    (tcm_mem_req_o),
     .tcm_mem_rsp_i    (tcm_mem_rsp_i),
     .tap_hold_i       (tap_hold),
+    .tap_discard_i    (rb_start),
     .log_enable_i     (log_enable),
     .tap_idle_o       (tap_idle),
     .log_seq_i        (log_seq),

@@ -224,8 +224,8 @@ begin
     pending[s2.seq] := false;
   endif;
 
-  -- acceptance, decided by the ready flop alone
-  accept := kind != REQ_NONE & ready_q;
+  -- acceptance by the ready flop, and a handshake in the rollback start cycle is discarded
+  accept := kind != REQ_NONE & ready_q & ev != EV_ROLLBACK;
   undefine n1;
   n1.valid := false;
   if accept then
@@ -276,7 +276,6 @@ begin
     undefine mark_seq;
     undefine snap_image;
   case EV_ROLLBACK:
-    -- a request accepted in the start cycle is carried out and, if a store, undone
     rollback_left := 0;
     mode := MODE_DRAIN;
     mark_valid := false;

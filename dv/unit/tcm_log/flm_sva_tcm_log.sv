@@ -13,6 +13,7 @@ module flm_sva_tcm_log
   // TAP
   input tcm_req_t                  main_tcm_req_i,
   input tcm_rsp_t                  main_tcm_rsp_i,
+  input logic                      tap_discard_i,
   // Only the write enable and address of the TCM port are read.
   // verilator lint_off UNUSEDSIGNAL
   input tcm_mem_req_t              tcm_mem_req_i,
@@ -130,7 +131,7 @@ module flm_sva_tcm_log
   logic       [TCM_AW-1:0] replay_write_addr_q;
   logic       [DATA_W-1:0] replay_write_data_q;
 
-  assign accept = main_tcm_req_i.valid & main_tcm_rsp_i.ready;
+  assign accept = main_tcm_req_i.valid & main_tcm_rsp_i.ready & ~tap_discard_i;
   assign store = accept & main_tcm_req_i.write;
   assign load = accept & ~main_tcm_req_i.write;
   assign live = next_q - base_q;
@@ -600,6 +601,7 @@ bind tb_tcm_log flm_sva_tcm_log u_sva (
   .rst_ni           (rst_n),
   .main_tcm_req_i   (req),
   .main_tcm_rsp_i   (rsp),
+  .tap_discard_i    (discard),
   .tcm_mem_req_i    (mem_req),
   .tcm_i            (tcm),
   .log_enable_i     (log_enable),

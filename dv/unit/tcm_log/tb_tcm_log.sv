@@ -30,6 +30,7 @@ module tb_tcm_log;
   tcm_mem_req_t              mem_req;
   tcm_mem_rsp_t              mem_rsp;
   logic                      tap_hold;
+  logic                      discard;
   logic                      log_enable;
   logic                      tap_idle;
   logic         [ SEQ_W-1:0] log_seq;
@@ -60,6 +61,7 @@ module tb_tcm_log;
     .tcm_mem_req_o    (mem_req),
     .tcm_mem_rsp_i    (mem_rsp),
     .tap_hold_i       (tap_hold),
+    .tap_discard_i    (discard),
     .log_enable_i     (log_enable),
     .tap_idle_o       (tap_idle),
     .log_seq_i        (log_seq),
@@ -226,6 +228,9 @@ module tb_tcm_log;
   bit                           replay_window;
   bit                           first_after_reset;
   bit                           accepted;
+  bit                           kept;  // accepted and not discarded
+  int unsigned                  discard_pct;
+  int unsigned                  discarded;
   bit                           held_before;  // hold or replay seen in the previous cycle
   longint unsigned              stall_cycles;
   longint unsigned              offered_cycles;
@@ -284,6 +289,7 @@ module tb_tcm_log;
       end
     end
     tap_hold = ctl_hold || ($urandom_range(99) < hold_pct);
+    discard = $urandom_range(999) < discard_pct;
     log_snap = ctl_snap;
     ckpt_commit = ctl_commit;
     replay_req = ctl_replay;
@@ -293,6 +299,8 @@ module tb_tcm_log;
     // Ready is a flop that follows a hold or a replay request of the previous cycle.
     #1;
     accepted = req.valid && rsp.ready;
+    kept = accepted && !discard;
+    discarded += int'(accepted && discard);
     if (accepted) begin
       check(!held_before, "accepted in the cycle after a hold");
       check(!(replay_window && replay_busy), "accepted during replay");
@@ -314,8 +322,8 @@ module tb_tcm_log;
     held_before = tap_hold || replay_busy;
 
     // REFERENCE UPDATE
-    last_store = accepted && req.write;
-    if (accepted && req.write) begin
+    last_store = kept && req.write;
+    if (kept && req.write) begin
       last_store_addr = req.addr;
       last_store_old  = ref_img[req.addr];
       if (log_enable) begin
@@ -326,7 +334,7 @@ module tb_tcm_log;
       end
       ref_img[req.addr] = merge(ref_img[req.addr], req.wdata, req.strb);
     end
-    if (accepted && !req.write) begin
+    if (kept && !req.write) begin
       load_due  = 1'b1;
       load_data = ref_img[req.addr];
     end
@@ -910,6 +918,9 @@ module tb_tcm_log;
     hold_pct = 0;
     traffic_on = 1'b0;
     accepted = 1'b0;
+    discard = 1'b0;
+    discard_pct = 0;
+    discarded = 0;
     stall_cycles = 0;
     offered_cycles = 0;
     logged_stores = 0;
@@ -925,9 +936,12 @@ module tb_tcm_log;
 
     // Random traffic with holds and rollbacks
     valid_pct = 60;
-    hold_pct  = 5;
+    hold_pct = 5;
+    discard_pct = 20;
     random_phase(20000, 30, 1'b1);
     random_phase(20000, 100, 1'b1);
+    discard_pct = 0;
+    check(discarded > 100, "handshakes discarded");
     hold_pct  = 0;
     valid_pct = 100;
     random_phase(60000, 100, 1'b1);
