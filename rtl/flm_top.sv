@@ -159,6 +159,7 @@ module flm_top
   logic log_enable;
   logic [SEQ_W-1:0] log_seq;
   logic log_full;
+  logic log_full_next;
   logic seq_take;
   logic append_valid;
   log_entry_t append_entry;
@@ -487,7 +488,9 @@ module flm_top
   );
 
   // TCM WRITE TAP AND UNDO LOG
-  assign tap_hold   = rb_active | fatal;
+  // The tap's ready is a flop, so it is held by the rollback and fatal terms of the next
+  // cycle, the same terms that set the halt register.
+  assign tap_hold   = rb_halt_next | fatal_next;
   assign log_enable = mode != MODE_SPLIT;
 
   flm_tcm_tap #(
@@ -500,10 +503,12 @@ module flm_top
     .tcm_mem_req_o    (tcm_mem_req_o),
     .tcm_mem_rsp_i    (tcm_mem_rsp_i),
     .tap_hold_i       (tap_hold),
+    .tap_discard_i    (rb_start),
     .log_enable_i     (log_enable),
     .tap_idle_o       (tap_idle),
     .log_seq_i        (log_seq),
     .log_full_i       (log_full),
+    .log_full_next_i  (log_full_next),
     .replay_busy_i    (replay_busy),
     .seq_take_o       (seq_take),
     .append_valid_o   (append_valid),
@@ -522,6 +527,7 @@ module flm_top
     .seq_take_i       (seq_take),
     .log_seq_o        (log_seq),
     .log_full_o       (log_full),
+    .log_full_next_o  (log_full_next),
     .append_valid_i   (append_valid),
     .append_entry_i   (append_entry),
     .tap_idle_i       (tap_idle),
