@@ -594,8 +594,10 @@ by the whole insertion delay and an output does not lose it from its budget.
 
 Every output is driven by a flop, at most through one 2:1 mux whose select and data come
 from flops. A gate of two flops counts as such a mux with a constant input. Buffers and
-inverters are not counted. The table below lists the only paths from an input to an
-output, and with them the only outputs that may carry more logic after their last flop.
+inverters are not counted. Synthesis may map a 2:1 mux as two cells, so two logic cells
+are taken as such a mux while the output depends on at most three signals in all. The table
+below lists the only paths from an input to an output, and with them the only outputs that
+may carry more logic after their last flop.
 The cells column gives the most logic cells on any path into the output. Every other input
 of those cells comes from a flop or from a listed input. ``make synth`` checks the
 synthesized netlist against this table.
@@ -618,11 +620,11 @@ synthesized netlist against this table.
      - Read of the old doubleword, gated by a ready from flops.
    * - ``main_tcm_rsp_o.rdata``
      - ``tcm_mem_rsp_i.rdata``
-     - 1
+     - 2
      - Forwarding mux of the TCM tap.
    * - ``chk_tcm_rsp_o.rdata``
      - ``chk_tcm_mem_rsp_i.rdata``
-     - 1
+     - 2
      - Split-mode mux.
    * - ``chk_axi_req_o``
      - ``chk_axi_req_i``
@@ -634,8 +636,8 @@ synthesized netlist against this table.
      - Split-mode mux on the registered mode.
    * - ``chk_tcm_mem_req_o``
      - ``chk_tcm_req_i``
-     - 1
-     - Split-mode gate on the registered mode.
+     - 2
+     - Split-mode gate on the registered mode, and the read enable of a load.
 
 The read data toward the halves is defined only while its valid is asserted. The TCM read
 data reaches ``main_tcm_rsp_o.rdata`` and ``chk_tcm_rsp_o.rdata`` in the cycle it leaves the

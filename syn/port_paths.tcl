@@ -256,7 +256,7 @@ foreach port [all_outputs] {
   set name [get_full_name $port]
   incr checked
   set row [allowed_row $name]
-  set limit [expr {$row eq {} ? 1 : [lindex $row 0]}]
+  set limit [expr {$row eq {} ? 2 : [lindex $row 0]}]
 
   set sources {}
   set source_ports {}
@@ -288,6 +288,13 @@ foreach port [all_outputs] {
       set more [expr {[llength $refused] > 4 ? " and [expr {[llength $refused] - 4}] more" : ""}]
       violation $name "path from [join $shown {, }]$more"
     }
+  }
+
+  # A 2:1 mux may be mapped as two cells, so up to two cells are taken as a
+  # mux only while the whole fan-in is at most its select and two data bits.
+  set fanin [expr {[llength $sources] + [llength $registers]}]
+  if {$limit <= 2 && $fanin > 3} {
+    violation $name "fan-in of $fanin startpoints is wider than a 2:1 mux"
   }
 
   # Worst path of each startpoint class. The unfiltered report is the worst
