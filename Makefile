@@ -91,6 +91,8 @@ synth:
 	  $(BUILD)/synth/port_*
 	BUILD=$(BUILD) $(YOSYS) -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
 	@cat $(BUILD)/synth/area_units.txt
+	BUILD=$(BUILD) openroad -no_init -no_splash -exit syn/hold.tcl > $(BUILD)/synth/hold.log 2>&1
+	@grep -E '^(worst slack|\[INFO RSZ-00(32|33)\])' $(BUILD)/synth/hold.log
 	$(SLANG) -DSYNTHESIS -f $(TOP_F) --top $(TOP) --ast-json $(BUILD)/synth/flm_top_ast.json \
 	  > $(BUILD)/synth/slang.log
 	$(PYTHON) syn/port_paths.py doc/interface.rst $(BUILD)/synth/flm_top_ast.json \
@@ -111,7 +113,8 @@ synth:
 	  echo "synth: the timing could not be computed, see $(BUILD)/synth/sta_*.log"; \
 	  exit 1; \
 	fi; \
-	echo "synth: setup WNS $$setup ns at slow corner, hold WNS $$hold ns at fast corner"
+	echo "synth: setup WNS $$setup ns at slow corner, hold WNS $$hold ns at fast corner"; \
+	case "$$setup$$hold" in *-*) echo "synth: FAIL (negative slack)"; exit 1;; esac
 	@cat $(BUILD)/synth/port_paths.log
 	@grep -q '^port paths: [0-9]* output bits, [0-9]* paths checked, 0 violations$$' \
 	  $(BUILD)/synth/port_paths.log
