@@ -14,6 +14,7 @@ const
   MAX_FAULTS: 3;
   MAX_EXTRA_CKPT: 2;
   RB_LIMIT: 2;
+  MAX_UPSETS: 2;
 
 type
   addr_t: 0..NUM_ADDR-1;
@@ -33,6 +34,8 @@ type
   rb_state_t: enum { RB_IDLE, RB_DRAIN, RB_REPLAY, RB_RESTORE };
   rec_state_t: enum { REC_NONE, REC_ISSUED, REC_FILLED };
   phase_t: enum { PH_RUN, PH_FATAL, PH_RESET_DONE };
+  cmd_state_t: enum { CMD_EMPTY, CMD_TAKEN, CMD_DECODED };
+  cause_t: enum { CAUSE_NONE, CAUSE_OTHER, CAUSE_CB_UE };
 
   log_entry_t: record
     seq: seq_t;
@@ -49,6 +52,8 @@ type
   held_write_t: record
     pc: pc_t;        -- program position identifies the write
     interval: 0..MAX_CKPT;
+    cmd_bad: boolean;   -- two bits flipped in the stored command
+    beat_bad: boolean;  -- two bits flipped in one stored beat
   end;
 
   slot_rec_t: record
@@ -63,6 +68,7 @@ type
 
 var
   phase: phase_t;
+  cause: cause_t;
 
   -- memory and undo log
   tcm: tcm_t;
@@ -83,6 +89,13 @@ var
   -- commit buffer and bus
   held: array [0..CB_WRITES-1] of held_write_t;
   held_count: 0..CB_WRITES;
+  cmd: cmd_state_t;                      -- command taken from the store, then decoded
+  cmd_w: held_write_t;
+  beat_valid: boolean;                   -- beats of a decoded write being read and checked
+  beat_w: held_write_t;
+  stopped: boolean;                      -- the release stopped at an uncorrectable word
+  stop_pc: pc_t;
+  upsets: 0..MAX_UPSETS;
   bus_aw: held_write_t;                  -- released write on the bus, one at a time
   bus_aw_valid: boolean;
   bus_b_valid: boolean;
@@ -194,6 +207,20 @@ begin
          !se_snap_seen;
 end;
 
+function held_bad_uncommitted(): boolean;
+var found: boolean;
+begin
+  found := false;
+  for i: 0..CB_WRITES-1 do
+    if i < held_count then
+      if held[i].interval > committed_interval & (held[i].cmd_bad | held[i].beat_bad) then
+        found := true;
+      endif;
+    endif;
+  endfor;
+  return found;
+end;
+
 function work_left(): boolean;
 begin
   return live() != 0 | held_uncommitted();
@@ -201,7 +228,8 @@ end;
 
 function quiet(): boolean;
 begin
-  return !bus_aw_valid & !bus_b_valid & !bus_ar_valid & !bus_r_valid & writes_out = 0;
+  return !bus_aw_valid & !bus_b_valid & !bus_ar_valid & !bus_r_valid & writes_out = 0 &
+         cmd = CMD_EMPTY & !beat_valid;
 end;
 
 procedure clear_record();
@@ -234,25 +262,52 @@ begin
   held_count := kept;
 end;
 
-procedure go_fatal();
+procedure go_fatal(c: cause_t);
 begin
+  assert phase = PH_RUN "a second fatal event";
   phase := PH_FATAL;
+  cause := c;
   core := CORE_RESET;
   ck := CK_IDLE;
   rb := RB_IDLE;
   undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
   undefine ck_reg; undefine ck_image; undefine ck_interval;
   undefine rb_slot; undefine rb_mark;
-  -- drop every write not yet released
-  held_count := 0;
-  undefine held;
+  -- Writes of uncommitted intervals go at once. Whether committed writes not
+  -- yet taken by the release still leave is left open, see the rule below.
+  drop_held_uncommitted();
   core_r_valid := false;
   undefine core_r_data;
+end;
+
+procedure clear_release();
+begin
+  cmd := CMD_EMPTY;
+  undefine cmd_w;
+  beat_valid := false;
+  undefine beat_w;
+  stopped := false;
+  undefine stop_pc;
+  upsets := 0;
+end;
+
+-- The release stops at write p, and nothing from p on may leave.
+procedure stop_release(p: pc_t);
+begin
+  if !stopped | p < stop_pc then
+    stop_pc := p;
+  endif;
+  stopped := true;
+  if phase = PH_RUN then
+    go_fatal(CAUSE_CB_UE);
+  endif;
 end;
 
 procedure init_state();
 begin
   phase := PH_RUN;
+  cause := CAUSE_NONE;
+  clear_release();
   for a: addr_t do tcm[a] := 0; arch_tcm[a] := 0; endfor;
   tap_count := 0;
   undefine tap_queue;
@@ -366,6 +421,8 @@ rule "buffer accepts a write"
 begin
   held[held_count].pc := pc;
   held[held_count].interval := open_interval;
+  held[held_count].cmd_bad := false;
+  held[held_count].beat_bad := false;
   held_count := held_count + 1;
   pc := pc + 1;
 end;
@@ -373,7 +430,7 @@ end;
 rule "buffer accepts a side-effecting read"
   phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
   prog_kind(pc) = OP_SE_READ & !rec_pending & se_ready & held_count = 0 &
-  writes_out = 0 & !bus_aw_valid
+  cmd = CMD_EMPTY & !beat_valid & writes_out = 0 & !bus_aw_valid
 ==>
 begin
   assert rec = REC_NONE "second side-effecting read while a record lives";
@@ -426,19 +483,83 @@ end;
 
 -- BUS AND DEVICE
 
-rule "buffer releases a committed write"
-  phase != PH_RESET_DONE & held_count > 0 & held[0].interval <= committed_interval &
-  !bus_aw_valid & writes_out < CB_WRITES
+-- Release in three steps: the command is taken from the store once its write
+-- may leave, decoded in a stage of its own, and then the beats are read and
+-- checked before the AW is presented. Taking a command frees its entry.
+rule "buffer takes a committed command"
+  phase != PH_RESET_DONE & !stopped & held_count > 0 &
+  held[0].interval <= committed_interval & cmd = CMD_EMPTY
 ==>
 begin
-  bus_aw := held[0];
-  bus_aw_valid := true;
+  cmd_w := held[0];
+  cmd := CMD_TAKEN;
   for i: 0..CB_WRITES-1 do
     if i < CB_WRITES-1 then held[i] := held[i+1]; endif;
   endfor;
   undefine held[CB_WRITES-1];
   held_count := held_count - 1;
-  writes_out := writes_out + 1;
+end;
+
+rule "buffer decodes the command"
+  phase != PH_RESET_DONE & cmd = CMD_TAKEN
+==>
+begin
+  if cmd_w.cmd_bad then
+    cover "uncorrectable command while an older write's beats are checked" beat_valid;
+    cover "uncorrectable command during a rollback" phase = PH_RUN & rb != RB_IDLE;
+    cover "uncorrectable command after an earlier fatal fault" phase = PH_FATAL;
+    -- no beat of the write is read, and nothing after it leaves
+    stop_release(cmd_w.pc);
+    cmd := CMD_EMPTY;
+    undefine cmd_w;
+  else
+    cmd := CMD_DECODED;
+  endif;
+end;
+
+rule "buffer reads the beats of the decoded write"
+  phase != PH_RESET_DONE & cmd = CMD_DECODED & !beat_valid
+==>
+begin
+  beat_w := cmd_w;
+  beat_valid := true;
+  cmd := CMD_EMPTY;
+  undefine cmd_w;
+end;
+
+rule "buffer checks the beats and presents the AW"
+  phase != PH_RESET_DONE & beat_valid & !bus_aw_valid & writes_out < CB_WRITES
+==>
+begin
+  if beat_w.beat_bad then
+    cover "uncorrectable beat with the next command in the stage" cmd != CMD_EMPTY;
+    cover "uncorrectable beat after the release stopped at a later command" stopped;
+    cover "uncorrectable beat during a rollback" phase = PH_RUN & rb != RB_IDLE;
+    -- the younger write in the command stage never leaves either
+    stop_release(beat_w.pc);
+    if cmd != CMD_EMPTY then
+      assert cmd_w.pc > beat_w.pc "release order broken in the command stage";
+      cmd := CMD_EMPTY;
+      undefine cmd_w;
+    endif;
+  else
+    bus_aw := beat_w;
+    bus_aw_valid := true;
+    writes_out := writes_out + 1;
+  endif;
+  beat_valid := false;
+  undefine beat_w;
+end;
+
+-- The specification drops every write not yet released at a fatal fault. The
+-- model lets any suffix of the committed writes that no stage has taken go, so
+-- both readings of "released" are checked.
+rule "fatal fault drops the committed writes not yet taken"
+  phase = PH_FATAL & held_count > 0
+==>
+begin
+  held_count := 0;
+  undefine held;
 end;
 
 rule "device takes a write"
@@ -446,6 +567,8 @@ rule "device takes a write"
 ==>
 begin
   assert bus_aw.pc > dev_last_pc | dev_writes = 0 "write left twice or out of order";
+  assert !bus_aw.cmd_bad & !bus_aw.beat_bad "a write with an uncorrectable word left";
+  assert !stopped | bus_aw.pc < stop_pc "a write left after the release stopped";
   dev_last_pc := bus_aw.pc;
   dev_writes := dev_writes + 1;
   bus_aw_valid := false;
@@ -492,6 +615,40 @@ begin
   rec_forward := false;
   bus_r_valid := false;
   undefine bus_r_data;
+end;
+
+-- UPSETS IN HELD WRITES
+-- Two bits flip in the stored command or in a stored beat of a held write, or
+-- in a beat of the write whose command is in the stage. A command is not read
+-- again once it has been taken. Single flips are corrected without changing the
+-- release, so the model leaves them to the tests.
+ruleset i: 0..CB_WRITES-1 do
+  rule "uncorrectable upset in a held command"
+    phase = PH_RUN & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS & i < held_count &
+    !held[i].cmd_bad
+  ==>
+  begin
+    upsets := upsets + 1;
+    held[i].cmd_bad := true;
+  end;
+
+  rule "uncorrectable upset in a held beat"
+    phase = PH_RUN & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS & i < held_count &
+    !held[i].beat_bad
+  ==>
+  begin
+    upsets := upsets + 1;
+    held[i].beat_bad := true;
+  end;
+endruleset;
+
+rule "uncorrectable upset in a beat of the write in the command stage"
+  phase = PH_RUN & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS & cmd != CMD_EMPTY &
+  !cmd_w.beat_bad
+==>
+begin
+  upsets := upsets + 1;
+  cmd_w.beat_bad := true;
 end;
 
 -- CHECKPOINTS
@@ -590,7 +747,7 @@ rule "mismatch starts a rollback"
 begin
   faults := faults + 1;
   if RB_LIMIT != 0 & rb_count = RB_LIMIT then
-    go_fatal();
+    go_fatal(CAUSE_OTHER);
   else
     rb := RB_DRAIN;
     core := CORE_RESET;
@@ -601,6 +758,7 @@ begin
     undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
     undefine ck_reg; undefine ck_image; undefine ck_interval;
     undefine mark_seq;
+    cover "rollback drops a write with an uncorrectable word" held_bad_uncommitted();
     drop_held_uncommitted();
     se_snap_seen := false;
     undefine se_snap_seq;
@@ -667,7 +825,7 @@ rule "mismatch after the re-arm is fatal"
 ==>
 begin
   faults := faults + 1;
-  go_fatal();
+  go_fatal(CAUSE_OTHER);
 end;
 
 rule "halves are restored and released"
@@ -723,6 +881,7 @@ begin
     assert dev_writes = 2 & dev_last_pc = 2 "a committed write never left";
     assert dev_reads = 1 "the side-effecting read did not reach the device once";
     assert tcm[0] = 2 & tcm[1] = 1 "final TCM content is wrong";
+    assert !stopped & cause = CAUSE_NONE "the release stopped without a fatal fault";
   endif;
   init_state();
 end;
@@ -730,7 +889,12 @@ end;
 -- INVARIANTS
 
 invariant "no write of an uncommitted interval is released"
-  !bus_aw_valid | bus_aw.interval <= committed_interval;
+  (!bus_aw_valid | bus_aw.interval <= committed_interval) &
+  (cmd = CMD_EMPTY | cmd_w.interval <= committed_interval) &
+  (!beat_valid | beat_w.interval <= committed_interval);
+
+invariant "the release stops only in a fatal fault"
+  !stopped | (phase != PH_RUN & cause != CAUSE_NONE);
 
 invariant "live entries never exceed the log"
   next_seq - base_seq <= LOG_DEPTH;
