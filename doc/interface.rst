@@ -586,6 +586,45 @@ This is the timing requirement of the TCM port on the integrating system. The ch
 TX also reaches ``can_txd_o`` through one gate, with at most 2.5 ns inside the block, so
 that the transmit delay at the pin stays exactly 2 clocks.
 
+The safety, APB, core control and shell outputs below come from flops. Where a port is
+gated, the gate is a 2:1 choice whose select is itself a flop. The cycle numbers in the
+sections named in the table already include these registers.
+
+.. list-table:: Registered outputs
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Driven by
+   * - ``err_o``, ``rst_req_o``
+     - The pin register and the fatal latch of fault collection. Nothing lies between the
+       stage-2 compare flags and the pin register except the event OR (see `Error pin`_).
+   * - ``irq_o``
+     - A register loaded from IRQ_STATUS and IRQ_ENABLE of the cycle before (see
+       `Reset request and interrupt`_).
+   * - ``apb_rsp_o``
+     - ``prdata`` and ``pslverr`` registered in the setup phase, ``pready`` from a flop (see
+       `Registers`_).
+   * - ``main_ctrl_o``
+     - ``halt`` from one register loaded with the next halt decision, so it keeps its cycle.
+       ``snap_req`` and ``ckpt_ready`` from the checkpoint controller's registers. The
+       restore stream from an output register (see `Restore stream`_).
+   * - ``main_irq_o``
+     - The synchronizer's second flop, forced to 0 by the registered read record mask.
+   * - ``main_can_ctl_o``
+     - ``reset`` from the mode controller's register, which is 1 in reset. ``restart`` from
+       each guardian's register.
+   * - ``main_rst_no``, ``chk_rst_no``, ``main_can_rx_o``
+     - The half reset registers and the RXD synchronizer.
+   * - ``chk_ctrl_o``, ``chk_irq_o``, ``chk_can_rx_o``, ``chk_can_ctl_o``, ``chk_can_reg_o``
+     - The last stage of the STAGGER delay line.
+   * - ``chk_axi_rsp_o``, ``chk_tcm_rsp_o``
+     - The last stage of the delay line in lockstep. In split mode the checker's own
+       responses, chosen by a registered split flag of the mode controller. ``rvalid`` in
+       split mode is a register and ``ready`` a constant 1.
+   * - ``chk_axi_req_o``, ``chk_tcm_mem_req_o``
+     - The checker's requests, passed through only while the registered split flag is 1.
+
 Reset
 -----
 
@@ -596,17 +635,18 @@ While ``rst_ni`` is 0 every output has its reset value and no port accepts a tra
 block leaves reset at the second rising edge of ``clk_i`` at which ``rst_ni`` is 1. We call
 the cycle after that edge R0, the first cycle out of reset. Then:
 
-- ``apb_rsp_o.pready`` is 1 from R0 and 0 before (see `Registers`_). An APB access whose
-  access phase falls before R0 gets wait states and completes in R0 or later. An access
-  whose setup phase is in R0 completes normally.
+- ``apb_rsp_o.pready`` is 0 before R0+1 and 1 from R0+1 (see `Registers`_). The response
+  of an access is decided in the cycle before it completes, and R0 is the first cycle in
+  which the block can decide it. An APB access whose access phase falls in R0 or earlier
+  therefore gets wait states and completes in R0+1. An access whose setup phase is in R0
+  completes with no wait state in R0+1.
 - ``main_rst_no`` rises in R0+1 and ``chk_rst_no`` exactly STAGGER cycles later. ``halt``
   is 0 when each half leaves reset, so both halves fetch from their reset vector.
-- ``main_can_ctl_o.reset`` falls in R0, and ``chk_can_ctl_o.reset`` STAGGER cycles later.
-- The main's AXI4 and TCM ports accept requests from R0, so the first request of the main
-  half after its reset is accepted at once.
+- ``main_can_ctl_o.reset`` falls in R0+1, and ``chk_can_ctl_o.reset`` STAGGER cycles later.
+- The main's TCM port accepts requests from R0. Its AXI4 port accepts requests from R0+1,
+  the cycle in which ``main_rst_no`` rises (see `Handshakes at the main's port`_).
 - The system AXI4 master and the TCM macro ports are idle until the main half issues
-  requests. ``axi_req_o.b_ready`` is 1 from R0, and ``axi_req_o.r_ready`` follows the
-  main's ``r_ready`` (see `Reads`_).
+  requests. ``axi_req_o.b_ready`` and ``axi_req_o.r_ready`` are 1 from R0 (see `Reads`_).
 - The mode is fail-silent lockstep.
 - The slot check starts in R0 and ends within 128 cycles (see `Slot check`_).
 
@@ -632,8 +672,8 @@ While a half is in reset the block presents to it:
 - ``*_irq_o`` and ``*_can_rx_o`` as usual (the CAN copies are not reset with the halves).
 
 A half in reset must drive every output field to 0. From the cycle in which ``halt``
-falls, the half's ports accept requests, so its first request after a release is accepted
-at once when the buffer and the log have room. The comparator is never armed while
+falls, the half's TCM port accepts requests, and the main's AXI4 port accepts them from the
+second cycle after (see `Handshakes at the main's port`_). The comparator is never armed while
 the two sides of a compared pair differ only because one half is in reset (see
 `Rollback`_).
 
@@ -655,8 +695,10 @@ requests go only to the comparator.
 
 In split mode the checker's AXI4 port is wired straight through, without a register, to
 ``chk_axi_req_o`` and ``chk_axi_rsp_i``, and its TCM port to ``chk_tcm_mem_req_o`` and
-``chk_tcm_mem_rsp_i``.
-Its core control, interrupts and CAN signals are still the main's, delayed by STAGGER.
+``chk_tcm_mem_rsp_i``. The routing follows the effective mode of the same cycle, taken from
+a register of the mode controller. ``chk_tcm_rsp_o.ready`` is 1 in split mode, and
+``rvalid`` is 1 in the cycle after a checker load is presented to its macro. Its core
+control, interrupts and CAN signals are still the main's, delayed by STAGGER.
 
 The halves must be deterministic: given the same inputs in the same cycles, a checker half
 drives the same outputs as the main half, STAGGER cycles later, in every field, whether
@@ -674,11 +716,15 @@ not fetch and accepts a restore stream. A core that leaves reset with ``halt`` =
 from its reset vector. A halted core still completes a checkpoint stream that it has
 started.
 
+``halt`` is driven from one register, which is loaded with the halt decision of the next
+cycle. The register adds no cycle, so ``halt`` rises and falls in the cycles given under
+`Rollback`_, `Fault classes`_ and `Modes`_.
+
 Snapshot boundary
 ~~~~~~~~~~~~~~~~~
 
-``snap_req`` is raised by the block and stays 1 up to and including the cycle of the
-main's ``snap_ack``. It is 0 in the cycle after. At its next instruction boundary the core
+``snap_req`` is raised by the block from a register and stays 1 up to and including the
+cycle of the main's ``snap_ack``. It is 0 in the cycle after. At its next instruction boundary the core
 pulses ``snap_ack`` for one cycle. At the boundary:
 
 - every request of an older instruction has been accepted in full, every W beat included,
@@ -691,12 +737,9 @@ presents a new request in that cycle. The cycle of the main's ``snap_ack`` is th
 boundary for the whole block, and the undo log's snapshot mark and the commit buffer's
 interval tag both switch in it.
 
-An ordinary read of a younger instruction that was already waiting at the boundary
-(``ar_valid`` at 1, outside the side-effecting windows) may be accepted in the ``snap_ack``
-cycle. A read has no effect that a rollback must undo, so such a read is simply executed
-again after a rollback to that checkpoint, and it does not matter which interval it is
-counted in. In rollback mode a waiting write or side-effecting read cannot be accepted in
-the ``snap_ack`` cycle, because it waits for a commit.
+The commit buffer accepts no AW and no AR while ``snap_req`` is 1 (see
+`Handshakes at the main's port`_), so a peripheral request waiting at the boundary is
+never accepted in the ``snap_ack`` cycle and belongs to the next interval.
 
 The core copies into its shadow the architectural state that follows every older
 instruction, including the results of requests accepted in the ``snap_ack`` cycle. After
@@ -708,7 +751,8 @@ Checkpoint stream
 The stream is a valid/ready stream of N = 96 words from the core (``ckpt_valid``,
 ``ckpt_data``, ``ckpt_last``) with ``ckpt_ready`` from the block. Words go in order 0 to
 N-1, and ``ckpt_last`` is 1 on word N-1 only. The first word may be presented from the
-cycle after ``snap_ack``. ``ckpt_ready`` may be 0 in any cycle. A core must hold a
+cycle after ``snap_ack``. ``ckpt_ready`` comes from a register and may be 0 in any cycle.
+It never depends on ``ckpt_valid`` of the same cycle. A core must hold a
 presented word until it is accepted. The block reads the stream from the main only and
 compares the checker's stream in the checkpoint slice. If the checkpoint is abandoned by a
 rollback, the half is reset and its stream ends there.
@@ -723,6 +767,12 @@ and ``restore_ready`` are both 1. A new stream replaces the earlier one, whether
 partial or complete. After ``restore_last`` the state is complete, and the core restarts
 from the last complete stream at the release. The checker receives the same stream STAGGER
 cycles later and its ``restore_ready`` is compared.
+
+``restore_valid``, ``restore_data`` and ``restore_last`` come from an output register. A
+word is loaded into it when the register is empty or its word is taken in the same cycle,
+so a core that holds ``restore_ready`` at 1 takes one word per cycle. A word leaves the slot
+store one cycle before it is presented. The register is emptied when the rollback stops on
+a fatal fault, so ``restore_valid`` can fall without a handshake only then.
 
 TCM port
 ~~~~~~~~
@@ -749,7 +799,8 @@ Retire trace and interrupts
 
 ``retire_t`` has one ``valid`` per retired instruction and is only compared. The interrupt
 lines are levels. ``main_irq_o`` follows ``irq_i`` through the two-flop synchronizer, two
-cycles late, and is forced to 0 while the side-effecting read record masks interrupts
+cycles late, and is forced to 0 while the registered mask of the side-effecting read record
+is set
 (see `Side-effecting reads`_). ``chk_irq_o`` is ``main_irq_o`` delayed by STAGGER, so the
 checker never sees an interrupt that the main did not see.
 
@@ -787,33 +838,99 @@ The main's AXI4 port ends in the commit buffer, which owns the system master
 ``axi_req_o``. Its behaviour depends on the mode. Every AXI4 rule holds on both sides. The
 rules below apply in rollback mode unless a paragraph says otherwise.
 
+Every ready and response that the buffer drives toward the main comes from a register, and
+so does every valid, payload and ready on ``axi_req_o`` and every access on
+``main_can_reg_o``. A request is therefore decided from registered state. A ready is either
+1 already when its valid rises, or rises at the earliest in the cycle after.
+
+Handshakes at the main's port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer decides the readies of cycle c+1 at the end of cycle c, from its state after
+the transfers of c. A request that the buffer accepts never waits inside the block for a
+checkpoint, a commit or a page. A request that must wait stays presented at the port with
+its ready at 0.
+
+.. list-table:: Main port handshakes in the lockstep modes
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Signal
+     - Value in cycle c+1
+   * - ``aw_ready``
+     - 1 when the port is open and, at the end of c, the buffer holds at most 31 writes
+       and at most 112 beats, an AW accepted in c included. An entry and CB_MAX_BURST
+       beats are then free, whatever AWLEN the next AW carries. ``aw_ready`` is also 0 in
+       every cycle in which ``main_ctrl_o.snap_req`` is 1.
+   * - ``w_ready``
+     - 1 when the port is open and an AW accepted in c or earlier still has W beats to
+       come. The first beat of a write is accepted at the earliest in the cycle after its
+       AW, and its beats are never stalled after that.
+   * - ``ar_ready``
+     - Decided as `Reads`_ describes, and 0 in every cycle in which
+       ``main_ctrl_o.snap_req`` is 1.
+   * - ``b_valid``, ``b``
+     - The B register (see `Writes in rollback mode`_).
+   * - ``r_valid``, ``r``
+     - The head of the two-beat R register (see `Reads`_).
+
+Command entries are taken and freed in acceptance order (see `Held command check`_). A
+write has finished when its bus B has been absorbed, an error burst when the release has
+passed it, a write to the CAN window when its last access to the controller copies has been
+answered, and a dropped write when it is dropped. An entry becomes free only once its own
+write and every older write have finished, so the writes that the ``aw_ready`` rule counts
+are every write from the oldest unfinished one to the newest accepted one. Its beats occupy
+the beat RAM from its AW acceptance until they are read for the held beat check (see `Held
+beat check`_).
+
+The port is closed, with every ready at 0:
+
+- in R0, because the ready registers leave reset at 0. The first request of the main is
+  accepted at the earliest in R0+1, the cycle in which ``main_rst_no`` rises,
+- from S+1 up to and including H+1, where S is the rollback start and H is the cycle in
+  which the main's ``halt`` falls at the release,
+- from S+1 until ``rst_ni``, where S is the cycle in which fault collection first sees a
+  fatal fault (a mismatch in fail-silent mode included).
+
+No AW or AR is accepted while ``snap_req`` is 1, so none is accepted in a ``snap_ack``
+cycle, and a request waiting at the boundary belongs to the next interval.
+
+A ready is a register, so it can still be 1 in S. A handshake of the main in S has no
+effect. The AW, W beat or AR is discarded, and it is never held, issued or counted,
+because both halves are reset from S+8 and present the request again only from a restored
+state.
+
 Writes in rollback mode
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A write is held until the interval it was accepted in has committed.
 
-- ``aw_ready`` is 1 when the buffer has a free command entry and free beat space for the
-  whole burst (AWLEN+1 beats) of the presented AW, and 0 otherwise. The buffer holds at
-  most 32 writes and 128 beats. Accepting AW reserves both, so the W beats of an accepted
-  AW are never stalled.
-- ``w_ready`` is 1 while an accepted AW still has W beats to come, including an AW
-  accepted in the same cycle. The buffer does not take W beats ahead of their AW.
-- Every write is answered at once with OKAY, whatever the bus later answers. B follows
-  acceptance order, the earliest B of a write comes in the cycle after its WLAST is
-  accepted, and ``b_valid`` stays 1 until ``b_ready``.
-- A write belongs to the interval of its AW acceptance cycle. All W beats of a write of the
-  closing interval are accepted by the ``snap_ack`` cycle at the latest, because a core
-  reaches a boundary only with older requests accepted in full.
-- A full buffer stalls AW alone and requests a checkpoint. The stalled write is younger than
-  the next boundary, so that checkpoint can complete, and its commit frees room.
+- The buffer holds at most 32 writes and 128 beats. Accepting AW reserves the entry and
+  the beats of the whole burst, so the W beats of an accepted AW are never stalled. The
+  buffer does not take W beats ahead of their AW.
+- Every write is answered with OKAY, whatever the bus later answers. The B of a write is
+  loaded into the B register at the end of the cycle in which its WLAST is accepted at
+  the earliest, so ``b_valid`` rises at the earliest in the cycle after WLAST. B follows
+  acceptance order, and ``b_valid`` stays 1 until ``b_ready``.
+- A write belongs to the interval that is open when the main's port accepts its AW. An AW
+  accepted in a ``snap_ack`` cycle would belong to the closing interval, but ``aw_ready``
+  is 0 while ``snap_req`` is 1, so a write waiting at the boundary is always accepted after
+  it and belongs to the next interval. Every W beat of a write of the closing interval
+  is accepted by the ``snap_ack`` cycle, because a core reaches a boundary only with older
+  requests accepted in full.
+- The buffer is *full* when it holds 32 writes or more than 112 beats. A full buffer stalls
+  AW alone. While it holds a write of an uncommitted interval it also requests a
+  checkpoint. The stalled write is younger than the next boundary, so that checkpoint can
+  complete, and its commit frees room.
 
 Writes are *released* to ``axi_req_o`` in acceptance order once their interval has
 committed, each exactly once. The AW fields and the W beats (data, strobes, last) leave
 unchanged, in the same order. The first release of an interval's write is in the cycle
 after the commit at the earliest. Release order is also AW order on ``axi_req_o``, and W
-beats follow their AW order, as AXI4 requires. A released write is not waited for before
-the next one is released. B responses from the bus are absorbed (``axi_req_o.b_ready`` is
-1 out of reset). A B response other than OKAY raises the informational fault
+beats follow their AW order, as AXI4 requires. The first W beat of a write is presented at
+the earliest in the cycle after its AW. A released write is not waited for before the next
+one is released. B responses from the bus are absorbed (``axi_req_o.b_ready`` is 1 from R0
+in the lockstep modes). A B response other than OKAY raises the informational fault
 IRQ_BUS_ERR, which fault collection sees in the cycle after the bus B, and is not reported
 to the core.
 
@@ -833,24 +950,43 @@ Reads
 ~~~~~
 
 Reads pass to ``axi_req_o`` with every AR field unchanged, in acceptance order, and R beats
-return to the main unchanged, in arrival order. Latency and the number of outstanding reads
-are the buffer's choice, and ``ar_ready`` may be 0 while its limit is reached. There are two
-exceptions, a read to a page with a held write and a side-effecting read. A held read stays
-presented at the main's port with ``ar_ready`` = 0. Reads behind it wait too, because AXI4
-presents one AR at a time. While any write waits for its B response from the bus, a read
-is decided in its second cycle at the port, so ``ar_ready`` is 0 in the first cycle in which
-an AR is presented.
+return to the main unchanged, in arrival order. An accepted read enters a two-read queue
+and is presented on ``axi_req_o`` at the earliest two cycles after its acceptance. At most
+15 reads are outstanding, from acceptance until the last R beat has been taken from the
+bus or the CAN copies.
 
-``axi_req_o.r_ready`` is the main's ``r_ready`` passed through, except that it is 1 while a
-response is discarded (see `Reads after a rollback`_).
+``ar_ready`` in cycle c+1 is decided at the end of cycle c:
+
+- If an AR is presented in c and not accepted, ``ar_ready`` is 1 in c+1 exactly when that
+  read may be accepted with the state at the end of c. It must not be held by the page
+  rule or the side-effecting rule, the queue must have room and fewer than 15 reads may be
+  outstanding.
+- Otherwise ``ar_ready`` is 1 in c+1 only when any read would be accepted. That needs the
+  queue room and the outstanding limit above, no write holding a page for reads (see
+  `Page ordering`_), no pending read record, and, in rollback mode, SE_EN at 0.
+
+A read that can be held is therefore decided in its first cycle at the port and accepted
+at the earliest in its second. A held read stays presented at the main's port with
+``ar_ready`` = 0. Reads behind it wait too, because AXI4 presents one AR at a time. A core
+never has a held read accepted.
+
+Every R beat toward the main, from the bus, from the CAN copies or from the read record,
+passes the two-beat R register. A beat taken from ``axi_req_o`` in cycle r is presented to
+the main from r+1 at the earliest. An SLVERR burst (see `Error bursts`_) or an answer from
+the read record starts at the earliest two cycles after its AR is accepted. ``axi_req_o.r_ready`` is a register. It is 1 from R0,
+and in cycle c+1 it is 1 when the R register holds at most one beat at the end of c, or
+under a fatal hold. A response to be discarded (see `Reads after a rollback`_) is taken
+only while ``r_ready`` is 1, and it never enters the R register.
 
 Page ordering
 ~~~~~~~~~~~~~
 
-A write *holds its page* (AWADDR bits 31:12) from its AW acceptance until its B response
-from the bus, or until a rollback drops it. A write to the CAN window holds its page until
-its last access to the controller copies has been made. A read whose ARADDR lies in a held
-page is not accepted until no write holds that page. The read raises a checkpoint request
+A write *holds its page* (AWADDR bits 31:12) for reads from its AW acceptance cycle up to
+and including the cycle after its bus B is absorbed, or until a rollback drops it. A write
+to the CAN window holds its page in the same way, with its last access to the controller
+copies in place of the bus B. A read whose ARADDR lies in a held page is not
+accepted until no write holds that page, so a read that waits only for a write whose bus
+B comes in cycle b is accepted at the earliest in b+3. The read raises a checkpoint request
 while it waits, because in rollback mode the writes leave only after a commit. Reads to
 other pages may pass held writes, and their order against those writes is free. A driver
 that writes a control register and then reads its status in the same page sees its own
@@ -865,16 +1001,19 @@ reads in rollback mode only. In fail-silent and split mode a read in a window is
 ordinary read.
 
 A single-beat read that starts in a window is held at the port and raises a checkpoint
-request. It is accepted only when both hold:
+request. It is accepted in cycle c+1 only when at the end of c both hold:
 
 - a checkpoint whose ``snap_ack`` came while the read was presented has committed, and
-- every write accepted before the read has its B response from the bus.
+- every write accepted before the read has its B response from the bus,
+
+and ``snap_req`` is 0 in c+1.
 
 The accepted read is then presented on ``axi_req_o``. In the cycle of its acceptance the
 buffer allocates the *read record*, tagged with the last committed checkpoint. The bus
 response fills the record with RDATA and RRESP whenever it arrives, and is also passed to
 the main unless a rollback has started since the acceptance. The device sees the read
-exactly once, even when a rollback or a fatal fault follows at any point.
+exactly once, even when a rollback or a fatal fault follows at any point. The read is
+*answered* in the cycle in which the main takes its R beat.
 
 The record lives until a checkpoint commits whose snapshot came after the read was
 answered to the main. Any rollback while the record lives restores a checkpoint from before
@@ -883,9 +1022,9 @@ that answer, so the core will present the same read again, and the record become
 
 - the first single-beat read from the main to the recorded address is answered from it
   (RDATA and RRESP from the record, RID from the new AR, ``last`` = 1) and is not sent to
-  the bus. It needs no new checkpoint, and it waits until the record is filled if the bus
-  has not answered yet. A side-effecting read to another address drops the record and is
-  handled as a new side-effecting read,
+  the bus. It needs no new checkpoint, and it waits at the port until the record is filled
+  if the bus has not answered yet. A side-effecting read to another address drops the
+  record and is handled as a new side-effecting read,
 - ``main_irq_o`` is 0 from the cycle after the rollback start (S+1) up to and including the
   cycle in which the main accepts the answer from the record, so that no interrupt can
   divert the re-executed path before the read (the checker sees the same mask STAGGER
@@ -901,43 +1040,51 @@ Reads after a rollback
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Outstanding reads are not waited for at a rollback. Every read accepted from the main before
-the rollback start has its response discarded, whenever it arrives, and neither half ever
-sees it. The buffer counts such reads per ID and discards that many responses of each ID,
-which the AXI4 ordering within one ID makes safe. The only exception is a side-effecting
-read, whose response fills its record. From the rollback start until the release no
-response is presented to the main, and none to the checker from S+STAGGER. In the STAGGER
-cycles from S the checker still receives what the main was given in the STAGGER cycles
-before S, as its delay line gives. A B or R already presented to the main is withdrawn in cycle S. This is a deliberate exception to the AXI4 rule that a valid stays until it is
-accepted, taken because the halves are no longer trusted and are reset a few cycles
-later.
+the rollback start S has its response discarded, whenever it arrives, and neither half ever
+sees it. A read handshake in S is discarded with the request (see
+`Handshakes at the main's port`_), so it is never issued. The buffer counts the reads
+accepted before S per ID, queued ones included, and discards that many responses of each
+ID, which the AXI4 ordering within one ID makes safe. The only exception is a
+side-effecting read, whose response fills its record.
+
+The B register and the R register are emptied at the end of S. A B or R that the main sees
+in S stays presented in S, because its valid is a register, and is withdrawn from S+1. If
+the main takes it in S, nothing else changes, because the halves are reset from S+8. From
+S+1 until the release no response is presented to the main, and none to the checker from
+S+STAGGER+1. Up to S+STAGGER the checker still receives what the main was given up to S,
+as its delay line gives. The withdrawal is a deliberate exception to the AXI4 rule that a
+valid stays until it is accepted, taken because the halves are no longer trusted.
 
 The system master at a rollback or fatal fault
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An AR, AW or W beat already presented on ``axi_req_o`` stays presented with stable fields
-until the bus accepts it, through a rollback and through a fatal fault. A released write
-always completes all its beats. Responses to reads that belong to a rolled-back interval
-are discarded, and in a fatal fault every response is discarded.
+until the bus accepts it, through a rollback and through a fatal fault. So does a read in
+the queue, which is presented in its turn. A released write always completes all its
+beats. Responses to reads that belong to a rolled-back interval are discarded, and in a
+fatal fault every response is discarded.
 
 Fail-silent mode
 ~~~~~~~~~~~~~~~~
 
-Writes are accepted and answered as in rollback mode, with the same buffer limits, but a
-write is released once the comparator has cleared it. If the last handshake of a write
-(AW or its last W beat, whichever is later) is in cycle t, the write is released in cycle
-t+5 or later, and only if fault collection has seen no mismatch, self-test miss or other
-fatal fault up to and including t+4. Each of these is fatal in fail-silent mode and drops
-every write not yet released. Reads obey the page rule. There
-are no side-effecting windows.
+Writes are accepted and answered as in rollback mode, with the same buffer limits and the
+same handshake rules, but a write is released once the comparator has cleared it. The last handshake of a write is its WLAST,
+because W beats are accepted only after their AW. If that handshake is in cycle t, the
+write is released in cycle t+5 or later, and only if fault collection has seen no
+mismatch, self-test miss or other fatal fault up to and including t+4. Each of these is
+fatal in fail-silent mode and drops every write not yet released. Reads obey the page
+rule. There are no side-effecting windows.
 
 Split mode
 ~~~~~~~~~~
 
-The buffer is a pass-through in both directions, with latency of its choice and AXI4 order
-kept. Bus B responses, including errors, reach the main one cycle after the bus B. There is
-no write hold, no burst limit and no page rule. Writes do not wait in the beat RAM, and the
-held beat check does not apply (see `Held beat check`_). The CAN window stays decoded on the
-main's path.
+The buffer is a registered pass-through in both directions, with AXI4 order kept. There is
+no write hold, no burst limit and no page rule. ``aw_ready`` needs a free command entry
+only, and ``w_ready`` may also be 0 while the release stage toward ``axi_req_o`` is
+short of room. A read is accepted on the blind rule of `Reads`_. Writes do not wait in the
+beat RAM, and the held beat check does not apply (see `Held beat check`_). Bus B responses,
+including errors, reach the main at the earliest two cycles after the bus B, and R beats
+one cycle after the bus R. The CAN window stays decoded on the main's path.
 
 CAN register window
 ~~~~~~~~~~~~~~~~~~~
@@ -946,8 +1093,8 @@ The registers of the CAN controller copies are reached through a 64 KiB window o
 main's AXI4 path, behind the commit buffer, at CAN_WIN base (bits 31:16) when CAN_WIN bit 0
 is 1. Only address bits 11:0 reach the copies, so the window repeats every 4 KiB. A write
 goes to the CAN copies when its AWADDR lies in the window in its AW acceptance cycle, and a
-later change of CAN_WIN does not change the target of a held write. An AR presented on
-``axi_req_o`` keeps its target until it is accepted.
+read when its ARADDR lies in the window in its AR acceptance cycle. A later change of
+CAN_WIN does not change the target of a held write or a queued read.
 
 - A write to the window is held, accepted and answered like any other write. When it is
   released, it does not go to ``axi_req_o``. Instead ``main_can_reg_o`` carries one access
@@ -957,11 +1104,20 @@ later change of CAN_WIN does not change the target of a held write. An AR presen
 - A read of the window obeys the page and side-effecting rules, then ``main_can_reg_o``
   carries one read access per beat, and ``main_can_reg_i.rdata`` in the next cycle is
   returned to the main with OKAY.
-- ``chk_can_reg_o`` carries the same accesses exactly STAGGER cycles later, in every mode,
-  so the checker copies receive each committed write and each read. Only the main copies
-  answer.
+- ``main_can_reg_o`` comes from a register. ``chk_can_reg_o`` carries the same accesses
+  exactly STAGGER cycles later, in every mode, so the checker copies receive each committed
+  write and each read. Only the main copies answer.
 - Window accesses from the checker half in split mode are not decoded and go to
   ``chk_axi_req_o``.
+
+Bursts on ``main_can_reg_o`` are never interleaved. A read of the window makes ARLEN+1
+accesses and *holds* ``main_can_reg_o`` from its first access up to and including its last,
+also in cycles in which it waits for the main to take its R beats. A released window write
+waits until the cycle after the last access of a read that holds ``main_can_reg_o``, and a
+read waits until the cycle after the last access of a window write that has started. When
+the first access of a read and that of a released window write would fall in one cycle, the
+write goes first. The wait of a window write behind reads enters its release bound (see
+`Release bound`_).
 
 Held beat check
 ~~~~~~~~~~~~~~~
@@ -974,17 +1130,39 @@ writes pass through without waiting in the beat RAM, because split mode has no b
 and their beats are not checked. Error bursts store no beats and are not checked.
 
 The beats are checked as they are read for release, in release order and at most one per
-cycle. Reading starts in the cycle R in which the write may leave:
+cycle, once the write's command has been decoded (see `Held command check`_). A write may
+leave from cycle R:
 
 - in rollback mode, the cycle after the commit of its interval,
 - in fail-silent mode, cycle t+5, with t as defined in `Fail-silent mode`_.
 
-The AW of a write is presented on ``axi_req_o`` only after every beat of the write has
-been checked, so a write with an uncorrectable beat never starts. At most 20 checked beats
-wait to be taken by the bus or the CAN copies. When no older write is waiting to leave,
-beat i of a write (i from 0 to AWLEN) is read in cycle R+i, fault collection sees its
-result in E = R+i+3, and the AW is presented in cycle R+AWLEN+4. While the bus is ready,
-the beats of consecutive bus writes still leave at one per cycle.
+Beat 0 of a write is read at the earliest in the cycle after its command is decoded, and
+every later beat at the earliest in the cycle after the beat before it in release order. A
+beat is read in the first such cycle c in which, at the end of c-1, fewer than 20 beats
+have been read that have neither entered the W register of ``axi_req_o`` nor been carried
+on ``main_can_reg_o``. At most 20 checked beats therefore wait to be taken by the bus or
+the CAN copies, and one more waits in the W register. Fault collection sees the result of
+a beat read in cycle c in its E = c+3.
+
+A write is *presented* in cycle P, the cycle of its AW on ``axi_req_o`` or, for a write to
+the CAN register window, of its first access on ``main_can_reg_o``. P is the latest of:
+
+- the cycle after the E of its last beat,
+- the cycle after P of the bus or window write before it in release order,
+- for a bus write, the cycle after the AW before it on ``axi_req_o`` was accepted,
+- for a window write, the cycle after the last access of the burst before it on
+  ``main_can_reg_o`` (see `CAN register window`_).
+
+A write with an uncorrectable beat is therefore never presented. Each W beat is presented
+in the latest of the cycle after its AW was first presented and the cycle after the W beat
+before it on ``axi_req_o`` was accepted. A window write makes one access per beat in
+consecutive cycles from P.
+
+When every older write has left in full before R (an error burst counts as left once its
+command has been taken), beat i of a write (i from 0 to AWLEN) is read in cycle R+2+i and
+fault collection sees its result in E = R+i+5. The AW is then presented in R+AWLEN+6 and
+its first W beat in R+AWLEN+7. While the bus is ready, the beats of consecutive bus writes
+still leave at one per cycle.
 
 A beat with one flipped bit, check bits included, leaves corrected in its own place in the
 burst, with the data and strobes that the main wrote, and takes no longer than a clean
@@ -1016,6 +1194,226 @@ write of up to 16 beats takes AWLEN+1 consecutive words, modulo 128, in acceptan
 from word 0 after reset. When a rollback or a fatal fault drops writes, the next accepted
 write starts at the first word of the oldest dropped write that took words. If none of
 them took words, the next write starts where it would have without the drop.
+
+Held command check
+~~~~~~~~~~~~~~~~~~
+
+A held write's command waits in the commit buffer as long as its beats do, and the release
+acts on its fields, so it is protected in the same way. In both lockstep modes every
+accepted write, error bursts and writes to the CAN register window included, keeps its AW
+fields and its tags in one 80-bit command word. The word has 72 payload bits and 8 check
+bits of the (80,72) Hsiao code of the beats (see `SECDED`_). Payload bit j takes the place
+of bit j of a beat's {strb, data}, so the check-bit equations are the same. The word is
+formed from the AW fields and tags of the acceptance cycle and is written at the end of
+that cycle. In split mode writes pass through without being held, and the check does not
+apply.
+
+.. list-table:: Command word
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Content
+   * - 3:0
+     - ``qos``
+     - AWQOS
+   * - 6:4
+     - ``prot``
+     - AWPROT
+   * - 10:7
+     - ``cache``
+     - AWCACHE
+   * - 11
+     - ``lock``
+     - AWLOCK
+   * - 13:12
+     - ``burst``
+     - AWBURST
+   * - 16:14
+     - ``size``
+     - AWSIZE
+   * - 24:17
+     - ``len``
+     - AWLEN, all eight bits, also for an error burst
+   * - 56:25
+     - ``addr``
+     - AWADDR
+   * - 60:57
+     - ``id``
+     - AWID
+   * - 61
+     - interval
+     - The commit buffer's interval tag in the acceptance cycle. It is 0 when the block
+       leaves reset and switches in every ``snap_ack`` cycle of the main. A write accepted
+       in that cycle takes the value from before the switch.
+   * - 62
+     - CAN target
+     - 1 when the write goes to the CAN controller copies (see `CAN register window`_).
+   * - 63
+     - error burst
+     - 1 for a write of more than 16 beats (see `Error bursts`_).
+   * - 70:64
+     - beat base
+     - Beat RAM word of the write's first beat. An error burst stores the word at which a
+       write with beats accepted in its place would have started.
+   * - 71
+     - reserved
+     - 0
+   * - 79:72
+     - check
+     - SECDED check bits over bits 71:0.
+
+Bits 60:0 are the AW as a packed ``axi_ax_t``. The command store holds 32 such words, one
+per entry, in flops of the commit buffer's write side. The testbench flips bits in them
+through a hierarchical path that its configuration names. That path is not part of the
+port interface. A bit flipped before the end of the acceptance cycle is overwritten by the
+new word, and a bit flipped at any later time is an upset of the stored word.
+
+Entries are taken and freed in acceptance order, from entry 0 after reset, modulo 32. A
+write has *finished* when one of these holds:
+
+- a bus write, its bus B has been absorbed,
+- an error burst, its command has been decoded and the release has passed it,
+- a write to the CAN window, its last access to the controller copies has been answered,
+- any write, a rollback or a fatal fault has dropped it.
+
+An entry becomes free only once its own write and every older write have finished. The
+writes that ``aw_ready`` counts against the limit of 32 are therefore every write from the
+oldest unfinished one to the newest accepted one, finished or not. A write that finishes
+early keeps its entry, and the stored page of every write stays in place at least until its
+B. When a rollback or a fatal fault drops writes, the next accepted write takes the entry of
+the oldest dropped write.
+
+The command of a write is decoded in a stage of its own before any of its fields is used,
+for every kind of entry (bus write, CAN window write, error burst). Commands are taken from
+the store in release order, at most one per cycle. The command of a write w is taken in
+cycle T(w), the latest of:
+
+- R(w), the cycle from which w may leave (see `Held beat check`_),
+- the cycle after the command before it in release order was taken,
+- when the write before it has beats, the cycle before the last of them is read.
+
+The word that is decoded is the stored word as it is at the end of T(w). A bit flipped in
+T(w) or earlier is seen by the check, and a bit flipped later is not. The command is
+decoded in T(w)+1, and fault collection sees the result in E = T(w)+2. The decode thus
+overlaps the read of the last beat of the write before it, and the beat reads go on
+without a bubble. At most two commands are decoded ahead of their beat reads, the one
+whose beats are being read and the next one. When every older write has left in full
+before R, the command is taken in R, its E is R+2 and its beat 0 is read in R+2.
+
+For example, in rollback mode an interval that commits in C holds w1 (AWLEN 15) and then w2
+(AWLEN 0), so R = C+1 for both. The command of w1 is taken in C+1 and its beats are read
+from C+3 to C+18. The command of w2 is taken in C+17, its E is C+19 and its beat is read in
+C+19. Bits of w2's word flipped in C-20 and in C+4 are both seen, so the command is
+uncorrectable and ``err_o`` starts the fatal pattern in C+20.
+
+The corrected fields alone decide:
+
+- whether the entry is skipped as an error burst,
+- which beat words are read,
+- whether the beats go to the bus or to the CAN copies, and at which addresses,
+- the AW presented on ``axi_req_o`` and the accesses on ``main_can_reg_o`` and
+  ``chk_can_reg_o``.
+
+A command with one flipped bit, check bits included, leaves exactly as a clean one would,
+with the fields and target that the main wrote, and takes no longer. A bus write whose
+error-burst flag was flipped still leaves, and an error burst whose flag was flipped is
+still skipped. The correction is an informational event in its E that raises
+IRQ_CORRECTED. It counts once in CNT_CORRECTED, however long the write then waits for the
+bus. Corrections of a command and of a beat, or of a log entry or slot, in one cycle are
+added one per cycle as `Registers`_ describes.
+
+A command with two flipped bits is uncorrectable. It is a fatal fault with cause
+CAUSE_CB_UE, seen by fault collection in its E, so ``err_o`` starts the fatal pattern in
+E+1. ``rst_req_o`` and IRQ_FATAL follow as for an uncorrectable beat (see
+`Reset request and interrupt`_). The release stops at that write, as it does at an
+uncorrectable beat:
+
+- no beat of the write is read, checked or counted,
+- neither the write nor any later write in release order ever appears on ``axi_req_o``,
+  ``main_can_reg_o`` or ``chk_can_reg_o``,
+- every write before it in release order leaves in full, with its beats checked as
+  `Held beat check`_ describes,
+- the write and every later one stay held until ``rst_ni``.
+
+An error burst with an uncorrectable command is handled the same way. It would not have
+left, but nothing after it leaves either. This holds in both lockstep modes, also while
+committed writes drain during a rollback, and then the halves are not released.
+
+The command after an uncorrectable command is never taken, and no command is taken in or
+after the E of an uncorrectable beat. Every command that was taken is decoded, and its
+result reaches fault collection in its own E, also when that E comes after the E of an
+uncorrectable beat or command of an older write. A correction is then counted. The first
+uncorrectable result to reach fault collection is the fatal event, and a later one makes
+no new event.
+
+A write whose command and one of its beats are both uncorrectable makes one fatal event, at
+the command's E, because its beats are never read. The command of a later write can be
+decoded while the last beat of an older write is read, so its E can come before the E of
+that beat. The older write then still leaves in full unless one of its own beats is
+uncorrectable, and then it stops at that beat. In every case the release stops at the
+first uncorrectable command or beat in release order. If another fatal fault came first,
+the commands of the writes that still leave are checked in the same way. A correction is
+then still counted, and an uncorrectable command stops the release there without a new
+event.
+
+A command is taken only once its write may leave. A write that a rollback or a fatal fault
+drops is never decoded, so an upset in its command is neither counted nor reported.
+
+The check has these limits:
+
+- The word is formed in the acceptance cycle. An upset in that cycle, in the AW fields on
+  their way to the store or in the logic that forms the tags, is stored with a matching
+  code and is not detected.
+- Once decoded, the corrected fields wait in registers until the write has left, and the
+  check does not cover that wait. The stored word is not read again, so an upset in it
+  after T(w) is not counted.
+- The commit buffer's pointers and counters (entry and beat pointers, the boundary of the
+  committed writes, the beats received per write, the writes waiting for a B response and
+  the read record) are control state without a code. An upset there can drop, repeat or
+  reorder writes and is not detected by this check.
+- The page rule (see `Page ordering`_) compares a read with the held writes' pages as
+  stored, without a decode. An upset in a held page may let a read pass a write to its
+  page, or hold a read to another page until that write has its B response.
+
+Release bound
+~~~~~~~~~~~~~
+
+A write that may leave is presented within a fixed number of cycles. For a write w, R(w)
+is the cycle from which it may leave and P(w) the cycle in which it is presented (see
+`Held beat check`_). A *stall cycle* is a cycle in which ``axi_req_o`` presents an AW or a
+W beat that the bus does not accept in that cycle. These limits hold in both lockstep
+modes:
+
+- When every older bus or window write has left in full, P(w) is at most R(w)+AWLEN+8. In
+  rollback mode that is at most AWLEN+9 cycles after the commit, and in fail-silent mode at
+  most cycle t+AWLEN+13.
+- Behind the bus or window write v that comes before w in release order, with a bus that
+  accepts every AW and W beat in the cycle it is presented, P(w) is at most
+  P(v)+max(AWLEN(v), AWLEN(w))+2.
+- Every error burst before w in release order that is taken in or after R(w), or in or
+  after P(v) if that is earlier, adds one cycle.
+- Every stall cycle after R(w), or after P(v) if that is earlier, adds one cycle, so with
+  backpressure the bound counts only the cycles in which the bus takes what it is
+  offered.
+- For a window write, every cycle from R(w), or from P(v) if that is earlier, in which a
+  read of the window holds ``main_can_reg_o`` (see `CAN register window`_) adds one cycle.
+
+Put together, P(w) <= max(R(w)+AWLEN(w)+8, P(v)+max(AWLEN(v), AWLEN(w))+2) + e + s + r,
+where e counts the error bursts, s the stall cycles and r the window read cycles above.
+Without an earlier bus or window write since reset, the second term is left out and e, s
+and r are counted from R(w). For example, 31 error bursts and then w with AWLEN 0, all in
+one interval that commits in C, give T(w) = C+32 and P(w) = C+38, within the limit of
+C+1+8+31. A window write makes its accesses in consecutive cycles from P(w), one per beat.
+The bound holds during a rollback and after an earlier fatal fault for every write that
+still leaves, and it does not wait for B responses.
+
+On an idle bus the rules of `Held command check`_ and `Held beat check`_ present a write
+whose older writes have all left before R in R+AWLEN+6: two cycles for the command,
+AWLEN+1 beat reads, three cycles to the result of the last beat and one for the AW
+register. That is two cycles inside the first limit. Behind v they present w at most in
+P(v)+max(AWLEN(v), AWLEN(w))+1, one cycle inside the second.
 
 Undo log
 --------
@@ -1062,7 +1460,7 @@ A checkpoint is requested by any of:
 - a read held by the page rule while a write of an uncommitted interval holds its page,
 - a side-effecting read waiting at the main's port, until a checkpoint whose ``snap_ack``
   came while it waited has been taken,
-- a full commit buffer (32 writes, or too little beat space for the presented AW) while it
+- a full commit buffer (32 writes, or more than 112 beats) while it
   holds a write of an uncommitted interval,
 - a write of 1 to CKPT_REQ bit 0,
 - a mode change.
@@ -1163,16 +1561,18 @@ when (A - B) mod 2^32 lies in 1 to 2^31-1.
 SECDED
 ~~~~~~
 
-Log entries, slot words and held write beats carry 8 check bits of a Hsiao code: (103,95)
-for a log entry {seq, addr, old data}, (72,64) for a slot word and (80,72) for a beat
-{strb, data}. The check-bit equations are the design's constant table. Verification needs
-only their effect:
+Log entries, slot words, held write beats and held write commands carry 8 check bits of
+a Hsiao code: (103,95) for a log entry {seq, addr, old data}, (72,64) for a slot word and
+(80,72) for a beat {strb, data} and for a command (see `Held command check`_). The
+check-bit equations are the design's constant table. Verification needs only their
+effect:
 
 - any single flipped bit of a stored word, check bits included, is corrected and counted,
 - any two flipped bits are detected as uncorrectable,
 - words written by the block always decode without error.
 
-The testbench flips stored bits through the RAM models' ``mem`` arrays.
+The testbench flips stored bits through the RAM models' ``mem`` arrays, and in the command
+words of the commit buffer as `Held command check`_ describes.
 
 Slot check
 ~~~~~~~~~~
@@ -1289,11 +1689,12 @@ Fault classes
    * - Rollback count to one checkpoint reaches RB_LIMIT
      - fatal
      - CAUSE_RB_REPEAT.
-   * - Uncorrectable held write beat
+   * - Uncorrectable held write beat or command
      - fatal
-     - CAUSE_CB_UE. The write and every later one never leave (see `Held beat check`_).
-   * - Corrected log entry, slot or held write beat, torn slot, error B on a released
-       write, refused register write
+     - CAUSE_CB_UE. The write and every later one never leave (see `Held beat check`_
+       and `Held command check`_).
+   * - Corrected log entry, slot, held write beat or held write command, torn slot, error
+       B on a released write, refused register write
      - informational
      - Counter and interrupt only.
 
@@ -1336,7 +1737,8 @@ for a mismatch) inverts ``err_o`` in E+1 and starts a pattern there:
 
 Every new event, an escalation included, inverts the pin in its own E+1 and restarts the
 pattern there, so each event shows an edge at its exact latency. Two events in one cycle
-make one edge, with the pattern of the more severe. The recoverable pattern ends once the
+make one edge, with the pattern of the more severe. ``err_o`` is the pin register itself,
+so the latency stays exactly D+3. The recoverable pattern ends once the
 rollback has released the main and at least 16 cycles have passed since the last pattern
 start. It then stops at its next inversion that takes ``err_o`` to 0, or at once if
 ``err_o`` is already 0, and ``err_o`` stays 0.
@@ -1346,10 +1748,11 @@ Reset request and interrupt
 
 ``rst_req_o`` is 1 from E+1 of the first fatal event until ``rst_ni``.
 
-``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE, from a register. An event in cycle E
-sets its IRQ_STATUS bit so that APB reads it as 1 from E+1, and ``irq_o`` is 1 from E+1
-when the bit is enabled. A W1C write or an IRQ_ENABLE write in cycle C takes effect on
-``irq_o`` in C+1.
+``irq_o`` is a register loaded every cycle with the OR of IRQ_STATUS AND IRQ_ENABLE, so it
+follows the two registers one cycle late. An event in cycle E sets its IRQ_STATUS bit in
+E+1, where a read whose setup phase is in E+1 or later returns it as 1, and ``irq_o`` is 1
+from E+2 when the bit is enabled. A W1C write or an IRQ_ENABLE write whose access phase is
+in cycle C changes the registers in C+1 and ``irq_o`` in C+2.
 
 .. list-table:: Interrupt status bits
    :header-rows: 1
@@ -1369,7 +1772,8 @@ when the bit is enabled. A W1C write or an IRQ_ENABLE write in cycle C takes eff
      - a rollback release, or the release of a lockstep entry
    * - 3
      - IRQ_CORRECTED
-     - every corrected log entry, slot check with a corrected word, or corrected held beat
+     - every corrected log entry, slot check with a corrected word, corrected held beat or
+       corrected held command
    * - 4
      - IRQ_TORN
      - every CNT_TORN increment
@@ -1414,8 +1818,8 @@ injection in cycle T). The sequence is:
    * - S
      - The rollback starts. A checkpoint in progress is abandoned. The tap and the commit
        buffer accept nothing from the halves. Writes of uncommitted intervals are dropped.
-       No response goes to either half, and a B or R already presented to the main is
-       withdrawn.
+       A handshake of the main in S is discarded. No response goes to either half from
+       S+1, and a B or R presented to the main in S is withdrawn from S+1.
    * - S+1
      - ``err_o`` inverts (D+3). ``main_irq_o`` goes to 0 if a read record lives.
    * - S+8
@@ -1817,9 +2221,19 @@ is under way.
 Registers
 ---------
 
-The registers are on APB4 with zero wait states. Every access completes in its first access
-cycle. ``prdata`` and ``pslverr`` are combinational in the access phase and 0 outside it.
-While the block is in reset ``pready``, ``prdata`` and ``pslverr`` are 0. ``pstrb`` selects
+The registers are on APB4 with zero wait states. Out of reset every access completes in its
+first access cycle. The response comes from registers. ``prdata`` and ``pslverr`` are
+decided in the setup phase (``psel`` = 1, ``penable`` = 0) and shown in the access phase,
+and they are 0 in every other cycle. ``pready`` comes from a flop. While the block is in
+reset ``pready``, ``prdata`` and ``pslverr`` are 0, and in R0 ``pready`` is still 0 (see
+`Reset of the block`_). An access phase with ``pready`` at 0 decides the response again,
+and the access completes in the next cycle.
+
+A read returns the register as it was in its setup phase. A value that changes in the setup
+cycle or later (a counter increment, an IRQ_STATUS event, STATUS or FAULT_CAUSE) is
+returned by the next read. A write still takes effect at the end of its access phase, and
+the refusal that ``pslverr`` shows is exactly the one applied, because the state it depends
+on (KEY, the lock and the offset) only changes at the end of an access phase. ``pstrb`` selects
 the bytes written, and a KEY or MODE write is decoded from the data after masking with
 ``pstrb``. ``pprot`` is ignored. ``pslverr`` is 1, and a write has no effect, for an
 unmapped offset, for a write to a read-only register, for a configuration write while
@@ -1958,19 +2372,28 @@ IRQ_LOCKED_WR.
      - counter
      - 0
      - Corrected log entries replayed, slot checks that corrected a word, and corrected
-       held write beats.
+       held write beats and commands.
    * - 0x090
      - CNT_COMMIT
      - counter
      - 0
      - Committed checkpoints.
 
-Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. Any write clears a counter. A
-hardware increment in the same cycle as the write is applied after the clear, so the
-counter then reads 1. CNT_CORRECTED counts every correction once, but it rises by at most
-one per cycle. Corrections that come in the same cycle (a log entry, a slot check and a
-held beat) are added in consecutive cycles, and none is lost. Increments that still wait
-when a write clears CNT_CORRECTED are added after the clear. An IRQ_STATUS bit whose event
+Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. A counter counts events by the
+cycle in which fault collection sees them: E of a mismatch or fatal fault, S of a rollback,
+the commit cycle, the cycle of a torn slot report and the cycle of each correction. An
+event of cycle t is added at the end of t+1 at the earliest.
+
+Any write clears a counter. A write whose access phase is in cycle C sets the counter to
+the number of its events in cycles C and later. Every event of cycle C-1 or earlier is
+removed, even when it has not been added yet. An event of cycle C is added after the clear,
+so a single event in C makes the counter read 1 from C+2.
+
+CNT_CORRECTED counts every correction once, but it rises by at most one per cycle.
+Corrections that come in the same cycle (a log entry, a slot check and a held beat) are
+added in consecutive cycles, and none is lost. A clear in cycle C discards the corrections
+that still wait to be added, because they are from C-1 or earlier. The corrections of cycle
+C itself are kept and added from C+1, one per cycle. An IRQ_STATUS bit whose event
 comes in the cycle of a W1C write that clears it stays set. STATUS, SLOTn_SEQ and the slot
 valid bits change at the slot check after reset, one cycle after every ``snap_ack`` (the
 target's valid bit clears), at every commit and at every slot check of a rollback. The
@@ -2015,7 +2438,7 @@ FAULT_CAUSE codes are:
      - CAN disagreement in fail-silent mode
    * - 10
      - CAUSE_CB_UE
-     - uncorrectable held write beat
+     - uncorrectable held write beat or command
 
 Requests that meet
 ------------------
@@ -2046,12 +2469,11 @@ order is stated to be free.
        boundary, so the checkpoint completes.
    * - Stores accepted before a rollback start, still in the tap
      - They are written and logged, then undone by the replay.
-   * - AW accepted in the ``snap_ack`` cycle
-     - It belongs to the closing interval, and its beats were all accepted by then.
+   * - AW or AR presented in the ``snap_ack`` cycle
+     - Not accepted, because ``aw_ready`` and ``ar_ready`` are 0 while ``snap_req`` is 1.
+       It belongs to the next interval.
    * - AW waiting unaccepted at ``snap_ack`` (full buffer)
      - It belongs to the next interval and is accepted once the commit frees room.
-   * - Ordinary read waiting at the boundary, accepted in the ``snap_ack`` cycle
-     - Allowed. After a rollback to that checkpoint the read is executed again.
    * - Commit and mismatch detected in one cycle
      - The commit stands. A rollback restores the new checkpoint.
    * - Mismatch detected before the commit cycle
@@ -2085,7 +2507,10 @@ order is stated to be free.
    * - Bus response and rollback start in one cycle
      - The response is discarded (or fills the record).
    * - B or R presented to the main at the rollback start
-     - Withdrawn in cycle S, before the main accepts it.
+     - Stays presented in S and is withdrawn from S+1. A handshake in S changes nothing
+       in the block.
+   * - AW, W or AR handshake of the main in the rollback start cycle
+     - Discarded. The request is never held, issued or counted.
    * - Side-effecting read to another address while a record is pending
      - The record is dropped, and the read is handled as a new side-effecting read.
    * - Two writes to one address in one interval
@@ -2100,16 +2525,43 @@ order is stated to be free.
        ``chk_can_reg_o``.
    * - Upset in a held beat of a write that a rollback drops
      - The beat is never read. Nothing is counted or reported.
-   * - Uncorrectable held beat during a rollback
+   * - Uncorrectable held beat or command during a rollback
      - Fatal (CAUSE_CB_UE). The writes before it leave in full, and the halves are not
        released.
-   * - Uncorrectable held beat and a recoverable mismatch seen in one cycle
+   * - Uncorrectable held beat or command and a recoverable mismatch seen in one cycle
      - One fatal event with CAUSE_CB_UE. No rollback starts, and neither CNT_MISMATCH nor
        CNT_ROLLBACK counts.
-   * - Uncorrectable held beat after an earlier fatal fault
-     - The release stops at that beat. There is no new event, and FAULT_CAUSE keeps the
+   * - Uncorrectable held beat or command after an earlier fatal fault
+     - The release stops there. There is no new event, and FAULT_CAUSE keeps the
        first cause.
    * - Corrected held beat and a corrected log entry or slot check in one cycle
+     - Each counts once in CNT_CORRECTED, in consecutive cycles.
+   * - Uncorrectable held command while older writes wait for the bus
+     - The older writes leave in full. No beat of that write is read, and neither it nor
+       any later write leaves.
+   * - Uncorrectable held command and an uncorrectable beat of the same write
+     - One fatal event at the command's E. The beats are never read or counted.
+   * - Uncorrectable held command of a later write while an older write's last beat is
+       read
+     - One fatal event at the first of the two E. The older write leaves in full, unless
+       one of its own beats is uncorrectable, in which case the release stops at that beat.
+   * - Uncorrectable held beat and a later write's command taken before the beat's E
+     - The command is decoded, and a correction of it counts. No command is taken from
+       the beat's E on.
+   * - Upset in a held command in or before its take cycle T, and after it
+     - A flip in T or earlier is seen by the check. A flip after T is neither corrected,
+       counted nor reported.
+   * - Upset in a held command of a write that a rollback drops
+     - The command is never decoded. Nothing is counted or reported.
+   * - Bus B of a younger write before the B of an older one (other ID)
+     - The younger write has finished but keeps its entry until every older write has
+       finished. ``aw_ready`` counts it.
+   * - Read of the CAN window and a released window write on ``main_can_reg_o``
+     - Never interleaved. The write waits for a read that has started, a read waits for a
+       write that has started, and the write goes first when both would start in one cycle.
+   * - Flipped error-burst flag in a held command
+     - Corrected. An error burst is still skipped, and a bus or window write still leaves.
+   * - Corrected held command and a corrected beat in one cycle
      - Each counts once in CNT_CORRECTED, in consecutive cycles.
    * - APB write to a counter and its hardware increment in one cycle
      - The counter reads 1.
