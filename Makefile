@@ -58,7 +58,7 @@ test:
 	@if [ -f dv/top/top.mk ]; then \
 	  if $(MAKE) --no-print-directory top-build > $(TEST_DIR)/top-build.log 2>&1; then \
 	    $(MAKE) --no-print-directory top-test 2>&1 | tee $(TEST_DIR)/top.log \
-	      | grep -v '^top: ' | grep -E '^(top/[^:]+: |mismatch-to-pin|rollback with|undo-logging)'; \
+	      | grep -v '^top: ' | grep -E '^(top/[^:]+: |mismatch-to-pin|rollback with|undo-logging|release bound)'; \
 	    grep -E '^top/[^:]+: ' $(TEST_DIR)/top.log >> $(TEST_DIR)/results.txt; \
 	  else \
 	    echo "top/build: FAIL (build error, $(TEST_DIR)/top-build.log)" \
@@ -139,7 +139,7 @@ pnr-clean:
 
 # COVERAGE
 coverage:
-	TOP_TESTS="$(TOP_TESTS)" TOP_SEED=$(TOP_SEED) TOP_SLOT0='$(TOP_SLOT0)' TOP_SLOT1='$(TOP_SLOT1)' \
+	TOP_TESTS="$(TOP_TESTS)" TOP_SEED=$(TOP_SEED) TOP_SLOT0='$(TOP_SLOT0)' TOP_SLOT1='$(TOP_SLOT1)' TOP_CMD='$(TOP_CMD)' \
 	  SEED=$(SEED) COVERAGE_BUILD=$(BUILD)/coverage scripts/coverage.sh
 
 # MUTANTS

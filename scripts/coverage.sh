@@ -75,11 +75,13 @@ else
   mkdir -p "$dat/top"
   slot0=${TOP_SLOT0:+"+slot0=$TOP_SLOT0"}
   slot1=${TOP_SLOT1:+"+slot1=$TOP_SLOT1"}
+  command_store=${TOP_CMD:+"+cmd=$TOP_CMD"}
 
   # Two tests at a time, each writing its own data files
   printf '%s\n' ${TOP_TESTS:?TOP_TESTS is not set} | COVERAGE_DAT=$dat/top xargs -P 2 -I{} \
-    sh -c 'timeout "$1" "$2" +test="$0" +progs="$3/progs" +out="$3" +seed="$4" "$5" "$6" \
-      > "$3/$0.txt" 2>&1' {} "$limit" "./$top_bin" "$top_build" "${TOP_SEED:-$seed}" "$slot0" "$slot1"
+    sh -c 'timeout "$1" "$2" +test="$0" +progs="$3/progs" +out="$3" +seed="$4" "$5" "$6" "$7" \
+      > "$3/$0.txt" 2>&1' {} "$limit" "./$top_bin" "$top_build" "${TOP_SEED:-$seed}" "$slot0" "$slot1" \
+      "$command_store"
   for t in $TOP_TESTS; do
     line=$(grep "^top/$t:" "$top_build/$t.txt" | tail -1)
     echo "${line:-top/$t: FAIL no result line}" >> "$build/tests.txt"

@@ -9,6 +9,7 @@
 
 #include "harness.h"
 #include "tests_beats.h"
+#include "tests_held.h"
 #include "tests_selftest.h"
 
 // COMMAND LINE
@@ -22,6 +23,7 @@ struct Args {
   uint64_t probe_cycles = 200;
   int probe_mode = -1;
   std::string slot[2];
+  std::string command_store;  // command words of the held writes, below flm_top
 };
 
 static Args args;
@@ -180,6 +182,7 @@ static Result test_lockstep_clean() {
     r.expect(false, h.load_error());
     return r;
   }
+  ReleaseMonitor release(h);
   reset_block(h);
   h.configure_windows();
   h.write_reg(reg::CKPT_TIMER, 1500);
@@ -195,11 +198,15 @@ static Result test_lockstep_clean() {
   r.expect(!h.commits.empty(), "checkpoints committed");
   size_t committed = h.commits.empty() ? 0 : h.commits.back().index;
   size_t expected = h.model->writes_before(committed).size();
-  // The last commit can fall in the final cycles of the run, so its writes are given time to leave.
-  h.run_until(500, [&] { return h.device->writes.size() >= expected; });
+  // The last commit can fall in the final cycles of the run, so its writes get the release bound.
+  uint64_t deadline = 0;
+  h.run_until(20000, [&] {
+    deadline = release.drain_deadline();
+    return h.device->writes.size() >= expected || !deadline || h.cycle() > deadline;
+  });
   r.expect(h.device->writes.size() >= expected,
-           "device saw " + std::to_string(h.device->writes.size()) +
-               " writes, committed intervals hold " + std::to_string(expected));
+           "device saw " + std::to_string(h.device->writes.size()) + " writes, committed intervals hold " +
+               std::to_string(expected) + " (release bound passed in cycle " + std::to_string(deadline) + ")");
   r.expect(h.main_retired > 2000, "main retired " + std::to_string(h.main_retired));
   r.detail = std::to_string(h.main_retired) + " retired, " + std::to_string(h.commits.size()) +
              " commits, " + std::to_string(h.device->writes.size()) + " device writes, " +
@@ -1918,6 +1925,7 @@ int main(int argc, char** argv) {
     if (const char* v = value("+mode=")) args.probe_mode = std::atoi(v);
     if (const char* v = value("+slot0=")) args.slot[0] = v;
     if (const char* v = value("+slot1=")) args.slot[1] = v;
+    if (const char* v = value("+cmd=")) args.command_store = v;
   }
   if (args.out.empty()) args.out = args.progs;
 
@@ -1965,6 +1973,8 @@ int main(int argc, char** argv) {
       {"selftest_failsilent_write", [] { auto s = selftest_failsilent_write(options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_beat_upset", [] { auto s = held_beat_upset(options_for("beats")); return Result{s.failures, s.detail}; }},
       {"split_long_burst", [] { auto s = split_long_burst(options_for("longburst")); return Result{s.failures, s.detail}; }},
+      {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
+      {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

@@ -8,13 +8,15 @@ TOP_INSNS ?= 100000
 # 128 x 72 arrays with "slot" in their path are used.
 TOP_SLOT0 ?= u_slots.gen_slot[0].u_ram.mem
 TOP_SLOT1 ?= u_slots.gen_slot[1].u_ram.mem
+# Command words of the held writes (32 x 80), as a path below flm_top, for top/held_cmd_upset
+TOP_CMD ?=
 TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent rollback_full stall \
   reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent can_checker_only \
   split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \
   slot_upset_double reset_traffic irq_rollback can_window ar_held_rollback rb_repeat entry_timeout \
   log_ue reset_each se_read_after_writes se_read_after_writes_rollback split_programs_to_lockstep \
   quiesce_slow_reads selftest_checkpoints selftest_miss_rollback selftest_stuck_bit selftest_failsilent_write \
-  held_beat_upset split_long_burst
+  held_beat_upset split_long_burst release_bound held_cmd_upset
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
@@ -79,8 +81,8 @@ top-test: top-build
 	@pass=0; fail=0; \
 	for t in $(TOP_TESTS); do \
 	  ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$(TOP_SEED) \
-	    $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") > $(TOP_BUILD)/$$t.txt 2>&1; \
-	  grep -E '^(mismatch-to-pin|rollback with|undo-logging|guardian flag)' $(TOP_BUILD)/$$t.txt; \
+	    $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") > $(TOP_BUILD)/$$t.txt 2>&1; \
+	  grep -E '^(mismatch-to-pin|rollback with|undo-logging|guardian flag|release bound)' $(TOP_BUILD)/$$t.txt; \
 	  line=$$(grep "^top/$$t:" $(TOP_BUILD)/$$t.txt | tail -1); \
 	  if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
 	  echo "$$line"; \
@@ -95,7 +97,7 @@ top-seeds: top-build
 	  for t in $(TOP_SEED_TESTS); do \
 	    log=$(TOP_BUILD)/$$t.seed$$s.txt; \
 	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s \
-	      $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") > $$log 2>&1; \
+	      $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") > $$log 2>&1; \
 	    line=$$(grep "^top/$$t:" $$log | tail -1); \
 	    if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
 	    echo "seed $$s $$line"; \
