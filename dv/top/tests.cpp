@@ -1973,6 +1973,9 @@ int main(int argc, char** argv) {
       {"selftest_failsilent_write", [] { auto s = selftest_failsilent_write(options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_beat_upset", [] { auto s = held_beat_upset(options_for("beats")); return Result{s.failures, s.detail}; }},
       {"split_long_burst", [] { auto s = split_long_burst(options_for("longburst")); return Result{s.failures, s.detail}; }},
+      // seeds at which a test once failed
+      {"entry_timeout_seed2", [] { args.seed = 2; return test_entry_timeout(); }},
+      {"selftest_checkpoints_seed2", [] { args.seed = 2; auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
   };

@@ -512,9 +512,13 @@ SelftestResult selftest_checkpoints(const HarnessOptions& options) {
   check.expect(counter(h, reg::CNT_MISMATCH) == 1, "CNT_MISMATCH is not 1");
   check.expect(counter(h, reg::CNT_ROLLBACK) == 1, "CNT_ROLLBACK is not 1");
   check.expect((h.read_reg(reg::FAULT_CAUSE) & 0xf) == 0, "FAULT_CAUSE is not 0");
+  // A commit in the read's setup cycle or later is returned by the next read.
+  uint64_t setup = h.cycle();
   uint32_t commits = counter(h, reg::CNT_COMMIT);
-  check.expect(commits == h.commits.size(), "CNT_COMMIT " + std::to_string(commits) + ", slot headers show " +
-                                                std::to_string(h.commits.size()) + " commits");
+  size_t before = 0;
+  for (const CommitRecord& c : h.commits) before += c.cycle <= setup ? 1 : 0;
+  check.expect(commits == before, "CNT_COMMIT " + std::to_string(commits) + ", slot headers show " +
+                                      std::to_string(before) + " commits before the read");
 
   // CORES
   check.expect(h.slots_attached(), "slot RAMs reachable for the CRC check");

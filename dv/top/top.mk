@@ -16,7 +16,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   slot_upset_double reset_traffic irq_rollback can_window ar_held_rollback rb_repeat entry_timeout \
   log_ue reset_each se_read_after_writes se_read_after_writes_rollback split_programs_to_lockstep \
   quiesce_slow_reads selftest_checkpoints selftest_miss_rollback selftest_stuck_bit selftest_failsilent_write \
-  held_beat_upset split_long_burst release_bound held_cmd_upset
+  held_beat_upset split_long_burst release_bound held_cmd_upset entry_timeout_seed2 selftest_checkpoints_seed2
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
