@@ -23,6 +23,46 @@ better one still had 4 router violations after 45 passes. No
 routed netlist exists, so the gate-level checks have not run on one. The README lists the
 failing paths of those runs.
 
+Top-level tests at further seeds
+--------------------------------
+
+CI runs the top-level tests at seed 1. The seed also sets the random initial state of the
+design, the bus latencies and the cycles of the injected faults. We ran every test of
+``TOP_TESTS`` once at seeds 2, 3, 4 and 5, outside CI, with the command line of
+``make top-seeds`` and two tests at a time, on two versions of the RTL.
+
+.. list-table:: Runs at seeds 2 to 5
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - RTL
+     - Runs
+     - Failed
+   * - Release 1.0
+     - 160 (40 tests)
+     - none
+   * - Release 1.0 with the commit buffer's readies, responses and system master, the APB
+       response and ``irq_o`` taken from registers
+     - 160 (40 tests)
+     - 26, of which 2 only at seed 2
+
+Of the 26 failures on the second RTL, 24 come from six tests that fail at seed 1 as well:
+``top/faults_rollback``, ``top/faults_failsilent``, ``top/held_beat_upset``,
+``top/selftest_miss_rollback``, ``top/selftest_stuck_bit`` and
+``top/selftest_failsilent_write``. Each expects ``irq_o`` one cycle earlier than the
+specification now gives it. Two failed only at seed 2:
+
+- ``top/entry_timeout``. In split mode the main presented a write in the cycle in which
+  ``snap_req`` of the mode-change checkpoint rose. The write waited at the port through the
+  ``snap_ack``, so it belongs to the next interval, and it was accepted in the cycle after
+  and passed to the bus. The lockstep entry then restored the main to the snapshot, the
+  main presented the write again, and the device saw it twice. ``top/entry_timeout_seed2``
+  runs the test at seed 2 and fails until this is resolved.
+- ``top/selftest_checkpoints``. The test read CNT_COMMIT while a commit fell in the read's
+  setup cycle and counted that commit, which the specification returns only with the next
+  read. The test now counts the commits before the setup cycle. It passes at seeds 1 and 2,
+  and ``top/selftest_checkpoints_seed2`` keeps the seed.
+
 Protocol models
 ---------------
 
@@ -41,29 +81,57 @@ minutes with two threads.
    * - ``interval.m``
      - 2 doublewords, data values 0 to 2, 2 log entries (high water 1), 1 held write,
        2 stream words, 6 program operations, up to 3 mismatches, RB_LIMIT 2, up to 2
-       voluntary checkpoints, one reset per run
-     - 2,049,618
-     - 13 s
+       voluntary checkpoints, up to 2 uncorrectable upsets of held commands or beats with
+       at most 3 mismatches and upsets together, one reset per run
+     - 9,801,339
+     - 76 s
    * - ``tap.m``
      - 2 doublewords of two one-bit byte lanes, every strobe pattern, 2 log entries,
        sequence numbers modulo 4, up to 4 stores and one rollback per run
      - 519,384
      - 54 s
 
+The interval model time is from one run with two threads next to a layout run on an
+8-core machine. The ``tap.m`` figures are from the release 1.0 run, and that model has not
+changed since.
+
 The interval model fires its rules one at a time, so two requests in one cycle appear in
 both orders. The cycle-level collisions of the store path are left to the tap model.
+
+The release of a held write runs in three steps, as the specification describes it. The
+command is taken once the write may leave, it is decoded in a stage of its own, and then
+the beats are read and checked before the AW is presented. A later command can be taken
+and decoded while the beats of the write before it are checked. An upset makes a stored
+command or beat uncorrectable at any time while the write is held, and a beat also while
+its command waits in the stage. The model checks that a write with an uncorrectable word
+never reaches the bus, that nothing after the first uncorrectable word in release order
+leaves, that every write taken before it leaves, that the release stops only in a fatal
+state with a cause. Cover statements show that each of these meets a rollback, an earlier
+fatal fault and an older write whose beats are still checked, and that a rollback drops
+writes with an uncorrectable word before they are read.
+
+We had to decide two things the model needs and the specification leaves open:
+
+- A fatal fault drops every write not yet released. The model drops uncommitted writes at
+  once and lets the committed writes whose command has not been taken either go or leave,
+  so both readings of "released" are checked.
+- The model frees a held write's place when its command is taken, earlier than the
+  specification's entry rule, so a younger write can be accepted while an older one is
+  still in the release stages.
 
 The models leave out the following, which the tests cover instead:
 
 - fail-silent and split mode, and every mode change,
 - ordinary reads, the per-ID discard of late responses and the page rule for reads that are
   not side-effecting,
-- bursts, the beat space of the buffer and the SLVERR cases,
+- bursts, the beat space of the buffer, the entry rule of the command store, the
+  20-beat read limit and the SLVERR cases,
 - the CAN guardians, the CAN window and the self-test,
 - slot and log upsets, CRC and SECDED (a slot is modelled as valid or torn),
+- single upsets of held commands and beats, which change only a count,
 - the replay's SECDED stage, which lengthens the replay pipeline without adding a
   forwarding path,
-- the timing of the error pin, the interrupt and the registers.
+- the timing of the error pin, the interrupt, the registers and the release stages.
 
 Directed tests from the models
 ------------------------------
@@ -116,6 +184,20 @@ table says so, and "none yet" marks a case that no test covers.
        when the rollback starts.
      - tap
      - ``dv/unit/tcm_log`` random rollbacks under traffic
+   * - Uncorrectable beat of a write while the command of the next write waits in the
+       stage, on a copy that lets that command go on. The next write leaves after the stop.
+     - interval
+     - ``top/held_cmd_upset`` (command of write 5 and last beat of write 4)
+   * - Uncorrectable command, on a copy that keeps taking later commands. A later write
+       leaves after the stop.
+     - interval
+     - ``top/held_cmd_upset`` (double upsets in the youngest write, fail-silent oldest of
+       round 1)
+   * - Side-effecting read accepted while a committed write is still in the release stages,
+       on a copy whose read rule looks only at the bus. The read reaches the device before
+       that write.
+     - interval
+     - ``top/se_read_after_writes``, ``top/se_read_after_writes_rollback``
 
 Formal proofs
 -------------

@@ -157,6 +157,14 @@ because its line in the commit buffer is gone.
   Their harness expects `irq_o` to rise in D+3, while the interface specification now
   loads `irq_o` from IRQ_STATUS and IRQ_ENABLE one cycle late, so it rises in D+4. The
   mismatch-to-pin latency in both tests is exactly 3 cycles for all 36 faults.
+- `top/release_bound` fails. The RTL presents the first write after an idle port in
+  R+AWLEN+4, two cycles before the R+AWLEN+6 of the interface specification, because the
+  command stage of the held command check is not in the RTL yet. Window writes break the
+  release bound, up to 9 cycles late behind a bus write and one cycle late behind another
+  window write. Bus writes meet the bound in both lockstep modes, with a ready bus and with
+  backpressure.
+- `top/held_cmd_upset` fails without a run, because the command words of the held writes
+  are not named in `dv/top/top.mk` (`TOP_CMD`), so the test cannot flip them.
 - The layout does not close. Two full-size runs of `make pnr` reached detailed routing and
   neither finished in the time we gave them. After global route the slow corner misses setup
   by 1.74 ns (the better run), and that run's detailed route still had 4 violations after 45
@@ -194,10 +202,13 @@ because its line in the commit buffer is gone.
   as their antecedent, so a reset that spans exactly one clock edge would fire them on a
   correct design. No test makes such a reset.
 - A write that clears CNT_CORRECTED while corrections wait to be added has no direct test.
-- The specification gives no bound on how long a committed write takes to leave, so
-  `top/lockstep` waits up to 500 cycles of its own choosing for the last commit's writes.
-- The top-level tests run at seed 1 in CI. `make top-seeds` ran four of them at seeds 2 to 5.
-- The Rumur models were written alongside the RTL of the memory path, not ahead of it, and
-  the interval model has no event for an uncorrectable held beat.
+- `top/entry_timeout_seed2` fails. A write that waits at the main's port through the
+  `snap_ack` of a split-to-lockstep mode-change checkpoint is accepted in split mode after
+  the boundary and reaches the bus, and the main restored at the entry presents it again,
+  so the device sees it twice. The interface specification does not yet say that the
+  port stays closed from that boundary to the entry.
+- The top-level tests run at seed 1 in CI. Each of them ran once at seeds 2 to 5 outside CI
+  (see the verification notes).
+- The Rumur models were written alongside the RTL of the memory path, not ahead of it.
 - The RTL holds about 8,000 lines, against the 15,000 to 20,000 lines the requirements give
   as a guide.
