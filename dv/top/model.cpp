@@ -311,3 +311,59 @@ HeldBeatModel::Release HeldBeatModel::release(size_t first, size_t last) const {
   }
   return out;
 }
+
+void HeldCommandModel::toggle(Flips& flips, int bit) {
+  if (bit < 64) flips.first ^= 1ull << bit;
+  else flips.second ^= 1ull << (bit - 64);
+}
+
+int HeldCommandModel::count(const Flips& flips) {
+  return __builtin_popcountll(flips.first) + __builtin_popcountll(flips.second);
+}
+
+void HeldCommandModel::flip_command(size_t write, int bit) { toggle(commands_[write], bit); }
+
+void HeldCommandModel::flip_beat(size_t write, int beat, int bit) { toggle(beats_[{write, beat}], bit); }
+
+HeldCommandModel::Release HeldCommandModel::release(const std::vector<int>& beats, size_t first, size_t last) const {
+  Release out;
+  auto command_bits = [this](size_t write) {
+    auto it = commands_.find(write);
+    return it == commands_.end() ? 0 : count(it->second);
+  };
+  for (size_t k = first; k < last && k < beats.size(); k++) {
+    int flipped = command_bits(k);
+    if (flipped > 2) {
+      out.unspecified = "more than two flipped bits in command " + std::to_string(k);
+      return out;
+    }
+    if (flipped == 2) {
+      // no beat of the write is read, and no later command is taken
+      out.uncorrectable = true;
+      out.bad_write = k;
+      out.bad_command = true;
+      return out;
+    }
+    out.corrected += flipped;
+    for (int beat = 0; beat < beats[k]; beat++) {
+      auto it = beats_.find({k, beat});
+      int bits = it == beats_.end() ? 0 : count(it->second);
+      if (bits > 2) {
+        out.unspecified = "more than two flipped bits in write " + std::to_string(k) + " beat " + std::to_string(beat);
+        return out;
+      }
+      if (bits == 2) {
+        out.uncorrectable = true;
+        out.bad_write = k;
+        // The next command can be decoded before this beat's result, and its
+        // correction is then counted.
+        if (k + 1 < last && command_bits(k + 1) == 1 && beat + 4 >= beats[k])
+          out.unspecified = "a corrected command right behind an uncorrectable beat";
+        return out;
+      }
+      out.corrected += bits;
+    }
+    out.leave++;
+  }
+  return out;
+}

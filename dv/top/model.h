@@ -189,3 +189,39 @@ class HeldBeatModel {
   std::vector<ProgramWrite> writes_;
   std::map<std::pair<size_t, int>, std::pair<uint64_t, uint64_t>> flips_;  // low and high bits
 };
+
+// HELD WRITE COMMANDS
+// Upsets in the command words and beats of held writes, and the release that
+// follows. Writes are numbered in acceptance order from reset, error bursts
+// included, with no drop.
+class HeldCommandModel {
+ public:
+  static constexpr int ENTRIES = 32;
+  static constexpr int WORD_BITS = 80;
+
+  static int entry(size_t write) { return int(write % ENTRIES); }
+  void flip_command(size_t write, int bit);
+  void flip_beat(size_t write, int beat, int bit);
+  void clear() {
+    commands_.clear();
+    beats_.clear();
+  }
+
+  // Release of writes first to last - 1, with beats[k] beats for write k
+  struct Release {
+    size_t leave = 0;  // writes that leave in full, from first
+    int corrected = 0;  // CNT_CORRECTED increments
+    bool uncorrectable = false;
+    size_t bad_write = 0;
+    bool bad_command = false;  // the release stops at a command, not at a beat
+    std::string unspecified;   // upsets whose outcome depends on timing the model leaves out
+  };
+  Release release(const std::vector<int>& beats, size_t first, size_t last) const;
+
+ private:
+  using Flips = std::pair<uint64_t, uint64_t>;  // low and high bits
+  static void toggle(Flips& flips, int bit);
+  static int count(const Flips& flips);
+  std::map<size_t, Flips> commands_;
+  std::map<std::pair<size_t, int>, Flips> beats_;
+};

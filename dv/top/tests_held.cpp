@@ -21,8 +21,6 @@ constexpr uint64_t LIMIT_BEHIND = 2;  // P <= P(v) + max(AWLEN) + 2
 constexpr uint64_t COMMAND_SEEN = 2;  // E of a command taken in T is T+2
 
 // COMMAND WORD
-constexpr int CMD_ENTRIES = 32;
-constexpr int CMD_BITS = 80;
 constexpr int CMD_LEN = 17;
 constexpr int CMD_ADDR = 25;
 constexpr int CMD_INTERVAL = 61;
@@ -127,6 +125,10 @@ void ReleaseMonitor::clear() {
   rst_req_rises_.clear();
 }
 
+void ReleaseMonitor::drop(size_t first, size_t last) {
+  for (size_t k = first; k < last && k < writes_.size(); k++) writes_[k].dropped = true;
+}
+
 void ReleaseMonitor::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   if (out.rst_req && !rst_req_) rst_req_rises_.push_back(cycle);
   rst_req_ = out.rst_req;
@@ -160,7 +162,9 @@ void ReleaseMonitor::sample(uint64_t cycle, const BlockIn& in, const BlockOut& o
   // SYSTEM MASTER
   const AxiReq& bus = out.axi;
   auto next_of = [this](size_t& index, bool window) {
-    while (index < writes_.size() && (writes_[index].error || writes_[index].window != window)) index++;
+    while (index < writes_.size() &&
+           (writes_[index].error || writes_[index].dropped || writes_[index].window != window))
+      index++;
     return index < writes_.size();
   };
   if (bus.aw_valid && !aw_waiting_) {
@@ -250,7 +254,7 @@ ReleaseMonitor::Bound ReleaseMonitor::bound(size_t index) const {
   Bound b;
   const Write& w = writes_[index];
   b.release = release_cycle(index);
-  if (!b.release || w.error) return b;
+  if (!b.release || w.error || w.dropped) return b;
   uint64_t len = w.ax.len;
   uint64_t first = b.release + len + LIMIT_FIRST;
   uint64_t from = b.release;
@@ -260,10 +264,11 @@ ReleaseMonitor::Bound ReleaseMonitor::bound(size_t index) const {
   size_t v = index;
   while (v > 0) {
     v--;
+    if (writes_[v].dropped) continue;
     if (!writes_[v].error) break;
     b.errors++;
   }
-  if (v < index && !writes_[v].error) {
+  if (v < index && !writes_[v].error && !writes_[v].dropped) {
     uint64_t before = writes_[v].presented;
     if (!before) before = bound(v).limit;
     if (!before) return Bound();
@@ -293,7 +298,7 @@ ReleaseMonitor::Stats ReleaseMonitor::check(std::vector<std::string>& failures) 
   Stats stats;
   for (size_t i = 0; i < writes_.size(); i++) {
     const Write& w = writes_[i];
-    if (!w.measured || w.error) continue;
+    if (!w.measured || w.error || w.dropped) continue;
     Bound b = bound(i);
     std::string name = std::string(w.window ? "window" : "bus") + " write " + num(i) + " (AWLEN " + num(w.ax.len) +
                        ", accepted in " + num(w.accepted) + ")";
@@ -325,7 +330,8 @@ ReleaseMonitor::Stats ReleaseMonitor::check(std::vector<std::string>& failures) 
     // every older write gone before R: the stages give R+AWLEN+6 exactly
     bool idle = !w.window || holds_between(b.release, b.release + w.ax.len + IDLE_AW + 1) == 0;
     for (size_t k = 0; k < i && idle; k++)
-      idle = writes_[k].error ? release_cycle(k) && release_cycle(k) < b.release
+      idle = writes_[k].dropped ? true
+             : writes_[k].error ? release_cycle(k) && release_cycle(k) < b.release
                               : writes_[k].done && writes_[k].done < b.release;
     if (idle) {
       stats.idle++;
@@ -344,7 +350,7 @@ uint64_t ReleaseMonitor::drain_deadline() const {
   uint64_t first_release = 0;
   for (size_t i = 0; i < writes_.size(); i++) {
     const Write& w = writes_[i];
-    if (w.error || w.done) continue;
+    if (w.error || w.dropped || w.done) continue;
     Bound b = bound(i);
     if (!b.release) continue;
     if (!first_release) first_release = b.release;
@@ -462,84 +468,12 @@ HeldResult release_bound(const HarnessOptions& beats, const HarnessOptions& wind
 
 namespace {
 
-// Expected release of writes with upsets in their commands and beats, from the
-// specification's rules. Writes are numbered in acceptance order from reset.
-class CommandModel {
- public:
-  void clear() {
-    commands_.clear();
-    beats_.clear();
-  }
-  void flip_command(size_t write, int bit) { commands_[write] ^= FlipMask(bit); }
-  void flip_beat(size_t write, int beat, int bit) { beats_[{write, beat}] ^= FlipMask(bit); }
-
-  struct Outcome {
-    size_t leave = 0;  // writes from first that leave in full
-    int corrected = 0;
-    bool fatal = false;
-    size_t bad_write = 0;
-    bool bad_command = false;
-    std::string unspecified;
-  };
-
-  Outcome release(const std::vector<int>& beats, size_t first, size_t last) const {
-    Outcome out;
-    for (size_t k = first; k < last && k < beats.size(); k++) {
-      int flipped = count(commands_, k);
-      if (flipped >= 2) {
-        out.fatal = true;
-        out.bad_write = k;
-        out.bad_command = true;
-        return out;
-      }
-      out.corrected += flipped;
-      for (int beat = 0; beat < beats[k]; beat++) {
-        int bits = count(beats_, {k, beat});
-        if (bits >= 2) {
-          out.fatal = true;
-          out.bad_write = k;
-          // The next command may already be decoded and its correction counted.
-          if (k + 1 < last && count(commands_, k + 1) == 1 && beat + 4 >= beats[k])
-            out.unspecified = "a corrected command right behind an uncorrectable beat";
-          return out;
-        }
-        out.corrected += bits;
-      }
-      out.leave++;
-    }
-    return out;
-  }
-
- private:
-  struct FlipMask {
-    uint64_t low = 0, high = 0;
-    FlipMask() = default;
-    explicit FlipMask(int bit) {
-      if (bit < 64) low = 1ull << bit;
-      else high = 1ull << (bit - 64);
-    }
-    FlipMask& operator^=(const FlipMask& other) {
-      low ^= other.low;
-      high ^= other.high;
-      return *this;
-    }
-    int bits() const { return __builtin_popcountll(low) + __builtin_popcountll(high); }
-  };
-  template <typename Key>
-  static int count(const std::map<Key, FlipMask>& flips, const Key& key) {
-    auto it = flips.find(key);
-    return it == flips.end() ? 0 : it->second.bits();
-  }
-  std::map<size_t, FlipMask> commands_;
-  std::map<std::pair<size_t, int>, FlipMask> beats_;
-};
-
 // One harness for every case of a program, reset between cases
 struct Bench {
   Harness& h;
   Check& check;
   ReleaseMonitor monitor;
-  CommandModel model;
+  HeldCommandModel model;
   HeldBeatModel beat_words;
   RamView store, beat_ram;
   uint64_t start_cycle = 0;
@@ -559,8 +493,8 @@ struct Bench {
       return false;
     }
     uint64_t low = 0, high = 0;
-    bool readable = store.read(CMD_ENTRIES - 1, low, high);
-    check.expect(readable, "command store " + path + " has no entry " + num(CMD_ENTRIES - 1));
+    bool readable = store.read(HeldCommandModel::ENTRIES - 1, low, high);
+    check.expect(readable, "command store " + path + " has no entry " + num(HeldCommandModel::ENTRIES - 1));
     std::printf("  command store %s\n", store.path().c_str());
     return readable;
   }
@@ -579,8 +513,8 @@ struct Bench {
     for (const ProgramWrite& w : writes()) counts.push_back(w.beats);
     return counts;
   }
-  CommandModel::Outcome predict(const std::vector<int>& counts, size_t first, size_t last) {
-    CommandModel::Outcome outcome = model.release(counts, first, last);
+  HeldCommandModel::Release predict(const std::vector<int>& counts, size_t first, size_t last) {
+    HeldCommandModel::Release outcome = model.release(counts, first, last);
     check.expect(outcome.unspecified.empty(), "model: " + outcome.unspecified + " " + when);
     return outcome;
   }
@@ -630,7 +564,7 @@ struct Bench {
   }
 
   // entry of a write numbered from reset, with no drop since
-  static int entry(size_t write) { return int(write % CMD_ENTRIES); }
+  static int entry(size_t write) { return HeldCommandModel::entry(write); }
 
   void flip_command(size_t write, int bit) {
     check.expect(store.flip(entry(write), bit), "command entry " + num(entry(write)) + " not flipped " + when);
@@ -836,8 +770,8 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
                      "round held before its commit " + bench.when);
         for (const Upset& u : single[round]) bench.flip_group(first + size_t(u.write), u.group, u.twice);
         uint64_t r = bench.commit();
-        CommandModel::Outcome outcome = bench.predict(counts, first, last);
-        check.expect(!outcome.fatal && outcome.leave == size_t(ROUND_WRITES), "model: round does not leave " + bench.when);
+        HeldCommandModel::Release outcome = bench.predict(counts, first, last);
+        check.expect(!outcome.uncorrectable && outcome.leave == size_t(ROUND_WRITES), "model: round does not leave " + bench.when);
         bench.drain(last);
         bench.expect_release(first, last, false);
         const ReleaseMonitor::Write& oldest = bench.monitor.writes()[first];
@@ -875,8 +809,8 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       bench.flip_beat(0, 2, BEAT_DATA + 17);
       bench.flip_command(1, CMD_ADDR + 9);
       uint64_t r = bench.commit();
-      CommandModel::Outcome outcome = bench.predict(counts, 0, ROUND_WRITES);
-      check.expect(outcome.fatal && outcome.bad_command && outcome.leave == 0, "model: nothing leaves " + bench.when);
+      HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
+      check.expect(outcome.uncorrectable && outcome.bad_command && outcome.leave == 0, "model: nothing leaves " + bench.when);
       bench.drain(0);
       bench.expect_release(0, outcome.leave, true);
       bench.expect_fatal(r ? r + COMMAND_SEEN : 0);
@@ -893,8 +827,8 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       bench.flip_command(3, CMD_ADDR + 1);
       h.device->set_latency(8, 30);
       bench.commit();
-      CommandModel::Outcome outcome = bench.predict(counts, 0, ROUND_WRITES);
-      check.expect(outcome.fatal && outcome.bad_write == 5 && outcome.corrected == 2, "model: write 5 stays " + bench.when);
+      HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
+      check.expect(outcome.uncorrectable && outcome.bad_write == 5 && outcome.corrected == 2, "model: write 5 stays " + bench.when);
       bench.drain(outcome.leave);
       bench.expect_release(0, outcome.leave, true);
       bench.expect_fatal(0);
@@ -933,7 +867,7 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       check.expect(flipped_late, "write 3 never accepted " + bench.when);
       if (!posted) continue;
       if (mode == MODE_ROLLBACK) bench.commit();
-      CommandModel::Outcome outcome = bench.predict(counts, 0, ROUND_WRITES);
+      HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
       bench.drain(ROUND_WRITES);
       bench.expect_release(0, ROUND_WRITES, false);
       bench.expect_corrected(outcome.corrected);
@@ -959,6 +893,7 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       h.fault_window = false;
       size_t posted = bench.monitor.writes().size();
       check.expect(posted == ROUND_WRITES, num(posted) + " writes posted before the rollback " + bench.when);
+      bench.monitor.drop(0, posted);
       if (restored && posted == ROUND_WRITES && bench.wait_round(1)) {
         bench.commit();
         bench.drain(2 * ROUND_WRITES);
@@ -985,8 +920,8 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       bench.flip_beat(2, 1, BEAT_DATA + 3);
       bench.flip_beat(2, 1, BEAT_CHECK + 2);
       bench.commit();
-      CommandModel::Outcome outcome = bench.predict(counts, 0, ROUND_WRITES);
-      check.expect(outcome.fatal && outcome.bad_command && outcome.bad_write == 2, "model: stops at command 2 " + bench.when);
+      HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
+      check.expect(outcome.uncorrectable && outcome.bad_command && outcome.bad_write == 2, "model: stops at command 2 " + bench.when);
       bench.drain(outcome.leave);
       bench.expect_release(0, outcome.leave, true);
       bench.expect_fatal(0);
@@ -999,8 +934,8 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       bench.flip_beat(4, 15, BEAT_DATA + 40);
       bench.flip_beat(4, 15, BEAT_DATA + 41);
       bench.commit();
-      CommandModel::Outcome outcome = bench.predict(counts, 0, ROUND_WRITES);
-      check.expect(outcome.fatal && !outcome.bad_command && outcome.bad_write == 4, "model: stops at beat of write 4 " + bench.when);
+      HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
+      check.expect(outcome.uncorrectable && !outcome.bad_command && outcome.bad_write == 4, "model: stops at beat of write 4 " + bench.when);
       bench.drain(outcome.leave);
       bench.expect_release(0, outcome.leave, true);
       bench.expect_fatal(0);
@@ -1033,10 +968,10 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       bench.flip_group(c.write, c.group, c.twice);
       if (!c.twice) bench.flip_group(ROUND_WRITES + 2, group_index("interval"), false);
       h.device->set_latency(8, 70);
-      CommandModel::Outcome outcome = bench.predict(counts, 0, 2 * ROUND_WRITES);
-      check.expect(outcome.fatal == c.twice, "model: outcome " + bench.when);
+      HeldCommandModel::Release outcome = bench.predict(counts, 0, 2 * ROUND_WRITES);
+      check.expect(outcome.uncorrectable == c.twice, "model: outcome " + bench.when);
       bench.drain(c.twice ? outcome.leave : 2 * ROUND_WRITES);
-      bench.expect_release(0, outcome.fatal ? outcome.leave : 2 * ROUND_WRITES, outcome.fatal);
+      bench.expect_release(0, outcome.uncorrectable ? outcome.leave : 2 * ROUND_WRITES, outcome.uncorrectable);
       if (c.twice) bench.expect_fatal(0);
       else bench.expect_quiet();
       bench.expect_corrected(outcome.corrected);
@@ -1101,8 +1036,8 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       std::vector<int> counts;
       for (const ReleaseMonitor::Write& w : bench.monitor.writes()) counts.push_back(w.beats());
       size_t accepted = counts.size();
-      CommandModel::Outcome outcome = bench.predict(counts, 0, accepted);
-      check.expect(outcome.fatal == c.twice && (!c.twice || outcome.bad_write == target), "model: outcome " + bench.when);
+      HeldCommandModel::Release outcome = bench.predict(counts, 0, accepted);
+      check.expect(outcome.uncorrectable == c.twice && (!c.twice || outcome.bad_write == target), "model: outcome " + bench.when);
       size_t leave = c.twice ? target : bench.monitor.writes().size();
       // without an upset every committed write has left by now
       size_t committed = 0;

@@ -29,6 +29,7 @@ class ReleaseMonitor {
     Mode mode = MODE_FAIL_SILENT;
     bool window = false;
     bool error = false;  // more than 16 beats, never presented
+    bool dropped = false;  // by a rollback, never presented
     bool measured = false;
     uint64_t wlast = 0;  // WLAST handshake at the main's port
     uint64_t presented = 0;
@@ -67,6 +68,8 @@ class ReleaseMonitor {
   // writes accepted from now on are measured
   void measure() { measuring_ = true; }
   void pause() { measuring_ = false; }
+  // writes first to last - 1 were dropped by a rollback
+  void drop(size_t first, size_t last);
   // called at the end of every sampled cycle
   std::function<void(uint64_t cycle, const BlockIn& in, const BlockOut& out)> before_sample;
 
