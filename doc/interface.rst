@@ -568,23 +568,82 @@ the port budgets below. An integrating system must meet them.
    * - Ports
      - Budget
    * - Every synchronous input
-     - Arrives at most 3.75 ns (30 % of the cycle) after the clock edge.
+     - Arrives at most 3.75 ns (30 % of the cycle) after the clock edge, and at the
+       earliest 0.10 ns after it.
    * - Every output
-     - Needs at most 3.75 ns (30 % of the cycle) to its receiving register.
+     - Needs at most 3.75 ns (30 % of the cycle) to its receiving register, whose hold
+       time is taken as 0.05 ns.
    * - ``tcm_mem_rsp_i``, ``chk_tcm_mem_rsp_i``
-     - Arrive at most 8.0 ns after the clock edge (macro clock to output and read mux).
+     - Arrive between 2.6 ns and 8.0 ns after the clock edge (macro clock to output and
+       read mux).
    * - ``tcm_mem_req_o``, ``chk_tcm_mem_req_o``
-     - Need at most 2.5 ns to the macro (setup and bank decode).
+     - Need at most 2.5 ns to the macro (setup and bank decode), and 0.45 ns of hold.
+   * - ``chk_can_tx_i`` to ``can_txd_o``
+     - At most 2.5 ns inside the block, on top of the input and output budgets, so
+       ``can_txd_o`` must be valid 6.25 ns after the clock edge.
    * - ``rst_ni``, ``can_rxd_i``, ``irq_i``
      - Asynchronous, not timed.
 
-The TCM read data passes through the block without a register. ``tcm_mem_rsp_i.rdata``
-reaches ``main_tcm_rsp_o.rdata`` through the tap's forwarding mux only, and in split mode
-``chk_tcm_mem_rsp_i.rdata`` reaches ``chk_tcm_rsp_o.rdata`` through one mux. The macro takes
-up to 8.0 ns, so each half must capture its load data within the output budget of 3.75 ns.
-This is the timing requirement of the TCM port on the integrating system. The checker copy's
-TX also reaches ``can_txd_o`` through one gate, with at most 2.5 ns inside the block, so
-that the transmit delay at the pin stays exactly 2 clocks.
+The halves, the CAN controller copies, the TCM and the interconnect hang on the same
+balanced clock tree as the block. Every clock edge in these budgets is therefore the edge
+as it arrives at the registers of the neighbours, not at the ``clk_i`` pin. The constraints
+reference every port delay to the clock pin of a register of the block (the first flop of
+the reset synchronizer). Before the clock tree is built this is the ideal edge. After it,
+the port delays move with the tree's insertion delay, so an input is not padded for hold
+by the whole insertion delay and an output does not lose it from its budget.
+
+Every output is driven by a flop, at most through one 2:1 mux whose select and data come
+from flops. A gate of two flops counts as such a mux with a constant input. Buffers and
+inverters are not counted. Synthesis may map a 2:1 mux as two cells, so two logic cells
+are taken as such a mux while the output depends on at most three signals in all. The table
+below lists the only paths from an input to an output, and with them the only outputs that
+may carry more logic after their last flop.
+The cells column gives the most logic cells on any path into the output. Every other input
+of those cells comes from a flop or from a listed input. ``make synth`` checks the
+synthesized netlist against this table.
+
+.. list-table:: Paths from an input to an output
+   :header-rows: 1
+   :widths: 30 30 8 32
+
+   * - Output
+     - Input
+     - Cells
+     - Logic
+   * - ``can_txd_o``
+     - ``chk_can_tx_i``
+     - 3
+     - Guardian TXD gate, which keeps the transmit delay exactly 2 clocks.
+   * - ``tcm_mem_req_o.re``, ``tcm_mem_req_o.raddr``
+     - ``main_tcm_req_i.valid``, ``main_tcm_req_i.addr``
+     - 1
+     - Read of the old doubleword, gated by a ready from flops.
+   * - ``main_tcm_rsp_o.rdata``
+     - ``tcm_mem_rsp_i.rdata``
+     - 2
+     - Forwarding mux of the TCM tap.
+   * - ``chk_tcm_rsp_o.rdata``
+     - ``chk_tcm_mem_rsp_i.rdata``
+     - 2
+     - Split-mode mux.
+   * - ``chk_axi_req_o``
+     - ``chk_axi_req_i``
+     - 1
+     - Split-mode gate on the registered mode.
+   * - ``chk_axi_rsp_o``
+     - ``chk_axi_rsp_i``
+     - 1
+     - Split-mode mux on the registered mode.
+   * - ``chk_tcm_mem_req_o``
+     - ``chk_tcm_req_i``
+     - 2
+     - Split-mode gate on the registered mode, and the read enable of a load.
+
+The read data toward the halves is defined only while its valid is asserted. The TCM read
+data reaches ``main_tcm_rsp_o.rdata`` and ``chk_tcm_rsp_o.rdata`` in the cycle it leaves the
+macro. The macro takes up to 8.0 ns, so each half must capture its load data within the
+output budget of 3.75 ns. This is the timing requirement of the TCM port on the
+integrating system.
 
 The safety, APB, core control and shell outputs below come from flops. Where a port is
 gated, the gate is a 2:1 choice whose select is itself a flop. The cycle numbers in the
@@ -777,19 +836,35 @@ a fatal fault, so ``restore_valid`` can fall without a handshake only then.
 TCM port
 ~~~~~~~~
 
-- ``ready`` depends on block state only, never on ``valid`` in the same cycle.
+The main's TCM port takes one load or store per cycle and never stalls for a request that
+follows a store, whatever its address and strobes.
+
+- ``ready`` is a flop. It depends on block state only, never on ``valid`` in the same
+  cycle.
 - A load accepted in cycle t returns ``rvalid`` = 1 with ``rdata`` in cycle t+1.
-  ``rvalid`` is 0 in every other cycle.
+  ``rvalid`` is a flop and is 0 in every other cycle. ``rdata`` is defined only while
+  ``rvalid`` is 1.
 - A store writes ``wdata`` under ``strb`` to doubleword ``addr``. A store has no response.
 - A load accepted in cycle t+1 or later sees every store accepted before it, including a
   store accepted in cycle t. A load accepted in t, followed by a store to the same
   doubleword in t+1, returns the data from before the store.
 - One request is accepted per cycle at most.
 
-``ready`` is 1 out of reset except while:
+``ready`` is 1 out of reset except in these cases:
 
-- the log holds 1,024 live entries (see `Undo log`_), which stops loads and stores alike,
-- a rollback, a lockstep entry or a fatal fault is in progress.
+- The log holds 1,024 live entries at the start of the cycle (see `Undo log`_), counting
+  a store accepted in the cycle before. This stops loads and stores alike.
+- A rollback is in progress. ``ready`` is 0 from S+1 (see `Rollback`_) and rises in the
+  cycle in which the main's ``halt`` falls at the release, so the main's first request
+  after a release is accepted at once when the log has room.
+- A lockstep entry is in progress. ``ready`` is 0 while the halves are reset and restored,
+  and rises in the cycle in which the main's ``halt`` falls.
+- A fatal fault has been seen, from the cycle after fault collection sees it until reset.
+
+``ready`` is set from the same next-cycle rollback and fatal terms as the ``halt``
+register, so it cannot fall in the cycle S of a rollback start itself. A handshake in S is
+discarded, as on the main's other ports. The tap reads the macro for it, but nothing is
+written, logged or answered, and ``rvalid`` stays 0 in S+1.
 
 In split mode ``ready`` is 1 out of reset, and the checker's port works the same way on its
 own macro.
@@ -814,18 +889,46 @@ The TCM is a one-read, one-write synchronous RAM of 32,768 doublewords behind
   The block uses ``rdata`` only in the cycle after a read.
 - A write with ``we`` = 1 in cycle t updates the bytes selected by ``wstrb`` at the end
   of t.
-- A read and a write of the same address in one cycle return the data from before the
-  write.
+- A read and a write of the same address in one cycle may return any value. The block
+  never uses it.
 
-The block drives the main macro as follows:
+The main macro's read port carries the main's request straight through, gated by the
+registered ``ready``. Its write port is driven from flops only, and the block never writes
+data that it has read. For requests accepted in cycle t the ports carry the following:
 
-- A load accepted in cycle t reads ``addr`` in t.
-- A store accepted in cycle t reads ``addr`` in t (the old doubleword for the log) and
-  writes in t+1. After that write, the bytes selected by the store's ``strb`` hold its data
-  and the other bytes are unchanged. The block may write the merged doubleword with
-  ``wstrb`` = 8'hFF.
-- A replay write of the rollback writes one logged doubleword with ``wstrb`` = 8'hFF.
-- In split mode the read for a store may be omitted.
+.. list-table:: Main TCM macro port
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Request in t
+     - Cycle t
+     - Cycle t+1
+   * - Load
+     - ``re`` = 1, ``raddr`` = ``addr``
+     - No write for this load. ``rdata`` goes to the main.
+   * - Store
+     - ``re`` = 1, ``raddr`` = ``addr``, the old doubleword
+     - ``we`` = 1, ``waddr`` = ``addr``, ``wdata`` = the store's ``wdata``, ``wstrb`` = the
+       store's ``strb``. The old doubleword is on ``rdata``.
+   * - None
+     - ``re`` = 0
+     - No write for this cycle.
+
+After the write of a store, the bytes selected by its ``strb`` hold its data and the other
+bytes are unchanged, because the macro merges the bytes. The block forms the merged
+doubleword itself only for the log entry and the forwarding register.
+
+A request accepted in t+1 to the doubleword of a store accepted in t reads the macro in the
+cycle of that store's write, so the block ignores ``rdata`` in t+2. It takes the store's
+merged doubleword from the forwarding register instead, through a 2:1 mux whose select was
+registered in t+1. This holds for loads and stores, for every pair of strobes and for any
+run of back-to-back stores to one doubleword, and it needs no stall. A request two or more
+cycles after a store reads the written doubleword from the macro.
+
+During a rollback the read port is idle. A replay write writes one logged doubleword with
+``wstrb`` = 8'hFF from flops, one per cycle, and never in the same cycle as a store's
+write, because the replay starts only after the last accepted store has been written and
+logged. In split mode the main macro is driven in the same way and nothing is logged.
 
 The checker macro (``chk_tcm_mem_req_o``) is driven in split mode only. A checker load or
 store accepted in cycle t appears on the macro port in the same cycle, and load data
@@ -1435,13 +1538,17 @@ closing interval. At the commit, base moves to mark.
 
 - With 768 or more live entries the log requests a checkpoint. The pair keeps running, and
   the remaining 256 entries absorb the stores until the commit.
-- With 1,024 live entries ``ready`` is 0, so no store can make 1,025.
+- With 1,024 live entries at the start of a cycle ``ready`` is 0 in that cycle, so no store
+  can make 1,025. The ``ready`` flop is set from the count that includes the stores
+  accepted in the cycle before, so the store that makes 1,024 is followed by ``ready`` = 0
+  at once.
 - A rollback undoes every live entry with a number at or above the restored checkpoint's
   mark, newest first, writing the old doubleword back into the TCM. next is then set to
   that mark.
 - In split mode stores are not logged, and base follows next.
 
-Entries are protected by SECDED (see `SECDED`_). A corrected entry is counted. An
+The entry of a store accepted in cycle t is written into the log RAM in t+2, once the old
+doubleword has been registered in t+1. Entries are protected by SECDED (see `SECDED`_). A corrected entry is counted. An
 uncorrectable entry, or an entry whose sequence number is not the one expected, stops the
 replay and is fatal (CAUSE_LOG_UE).
 
@@ -2644,9 +2751,12 @@ leave once and in order, that no write of an uncommitted interval leaves, that t
 sees the side-effecting read once and after every earlier write, that interrupts stay
 masked while a record waits for its re-executed read, and that every run can finish.
 
-The tap model runs the store pipeline cycle by cycle: acceptance with the read of the old
-doubleword, the merged write one cycle later with the single forwarding path, the log
-append from the registered old data, and the replay at one entry per cycle. Snapshot,
+The tap model runs the store pipeline cycle by cycle: acceptance by the ready flop with the
+read of the old doubleword, the write of the store's own bytes one cycle later, the merge
+into the forwarding register behind the one forward mux, the log append from the
+registered old data, and the replay at one entry per cycle through the write register. A
+read of the doubleword written in the same cycle returns a wrong value, so any use of it
+fails a check. Snapshot,
 commit and rollback can come in any cycle, and the log can fill. It checks that every
 logged old value is the memory content before its store, that loads see the newest data,
 that no store is lost or logged twice, that no append overwrites a live entry and that the
@@ -2665,6 +2775,13 @@ The models led to these rules, which are stated in the sections above:
   one port. Starting it one cycle earlier puts a replay read and an append in one cycle.
 - Every store takes its sequence number at acceptance, and the full check counts accepted
   stores. A mark or a full check taken from the append pointer fails both models.
+- A load or store in the cycle after a store to its doubleword reads the macro while that
+  store writes it, so it must take the forwarded merged value. Without the forward mux the
+  tap model fails with a store followed by a load of the same doubleword. A request two
+  cycles after the store needs no forwarding.
+- The ready flop must be set from the live count that includes the store accepted in its
+  own cycle. Set from the count at the start of the cycle, it lets back-to-back stores make
+  1,025 live entries.
 - Without slot upsets the rollback candidate is always the last committed checkpoint.
 
 We also had to decide the following, where the earlier descriptions of the design were
@@ -2681,3 +2798,14 @@ silent:
   allowed one escalates one cycle after its rollback start.
 - The torn and corrected counters count per slot check, so a torn slot seen by two
   rollbacks counts twice.
+- The TCM write port carries the store's own data and strobes from flops, and the macro
+  merges the bytes. The merged doubleword exists only in the forwarding register, and the
+  old doubleword only in the log entry register.
+- A handshake in the rollback start cycle S is discarded, because ``ready`` is a flop and
+  cannot fall in S. A store there takes no sequence number and never reaches the write
+  port, and a load there is not answered.
+- A replay write passes through the same write register as a store, so it reaches the
+  macro one cycle after the log's output stage. The last one is written in the cycle in
+  which the replay reports done, before the release.
+- The read for a store is made in split mode too, because the forwarding register needs
+  the old doubleword there as well.
