@@ -29,7 +29,7 @@ Top-level tests at further seeds
 CI runs the top-level tests at seed 1. The seed also sets the random initial state of the
 design, the bus latencies and the cycles of the injected faults. We ran every test of
 ``TOP_TESTS`` once at seeds 2, 3, 4 and 5, outside CI, with the command line of
-``make top-seeds`` and two tests at a time, on two versions of the RTL.
+``make top-seeds`` and two tests at a time, on three versions of the RTL.
 
 .. list-table:: Runs at seeds 2 to 5
    :header-rows: 1
@@ -45,6 +45,10 @@ design, the bus latencies and the cycles of the injected faults. We ran every te
        response and ``irq_o`` taken from registers
      - 160 (40 tests)
      - 26, of which 2 only at seed 2
+   * - The above with the TCM write tap from registers, and the tests of the port timing
+       and of the held writes
+     - 220 (55 tests)
+     - 23, of which 1 only at seed 2
 
 Of the 26 failures on the second RTL, 24 come from six tests that fail at seed 1 as well:
 ``top/faults_rollback``, ``top/faults_failsilent``, ``top/held_beat_upset``,
@@ -62,6 +66,14 @@ specification now gives it. Two failed only at seed 2:
   setup cycle and counted that commit, which the specification returns only with the next
   read. The test now counts the commits before the setup cycle. It passes at seeds 1 and 2,
   and ``top/selftest_checkpoints_seed2`` keeps the seed.
+
+On the third RTL the tests that expected ``irq_o`` one cycle early had been corrected. Of
+the 23 failures, 22 come from tests that fail at seed 1 as well:
+``top/ports_same_doubleword``, ``top/ports_mode_change_write``, ``top/held_cmd_upset``,
+``top/release_bound`` and ``top/entry_timeout_seed2`` at every seed,
+``top/ports_rollback_sweep`` at seed 4 and ``top/ports_registers`` at seed 3. The one
+failure that is seen only at a seed other than 1 is ``top/entry_timeout`` at seed 2, the
+duplicated write above.
 
 Protocol models
 ---------------
@@ -105,16 +117,16 @@ and decoded while the beats of the write before it are checked. An upset makes a
 command or beat uncorrectable at any time while the write is held, and a beat also while
 its command waits in the stage. The model checks that a write with an uncorrectable word
 never reaches the bus, that nothing after the first uncorrectable word in release order
-leaves, that every write taken before it leaves, that the release stops only in a fatal
-state with a cause. Cover statements show that each of these meets a rollback, an earlier
+leaves, that every write taken before it leaves, and that the release stops only in a
+fatal state with a cause. Cover statements show that each of these meets a rollback, an earlier
 fatal fault and an older write whose beats are still checked, and that a rollback drops
 writes with an uncorrectable word before they are read.
 
 We had to decide two things the model needs and the specification leaves open:
 
 - A fatal fault drops every write not yet released. The model drops uncommitted writes at
-  once and lets the committed writes whose command has not been taken either go or leave,
-  so both readings of "released" are checked.
+  once, and it lets the committed writes whose command has not been taken either be
+  dropped or leave, so both readings of "released" are checked.
 - The model frees a held write's place when its command is taken, earlier than the
   specification's entry rule, so a younger write can be accepted while an older one is
   still in the release stages.
