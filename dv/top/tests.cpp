@@ -9,6 +9,7 @@
 
 #include "harness.h"
 #include "tests_beats.h"
+#include "tests_held.h"
 #include "tests_ports.h"
 #include "tests_selftest.h"
 
@@ -23,6 +24,7 @@ struct Args {
   uint64_t probe_cycles = 200;
   int probe_mode = -1;
   std::string slot[2];
+  std::string command_store;  // command words of the held writes, below flm_top
 };
 
 static Args args;
@@ -181,6 +183,7 @@ static Result test_lockstep_clean() {
     r.expect(false, h.load_error());
     return r;
   }
+  ReleaseMonitor release(h);
   reset_block(h);
   h.configure_windows();
   h.write_reg(reg::CKPT_TIMER, 1500);
@@ -196,11 +199,15 @@ static Result test_lockstep_clean() {
   r.expect(!h.commits.empty(), "checkpoints committed");
   size_t committed = h.commits.empty() ? 0 : h.commits.back().index;
   size_t expected = h.model->writes_before(committed).size();
-  // The last commit can fall in the final cycles of the run, so its writes are given time to leave.
-  h.run_until(500, [&] { return h.device->writes.size() >= expected; });
+  // The last commit can fall in the final cycles of the run, so its writes get the release bound.
+  uint64_t deadline = 0;
+  h.run_until(20000, [&] {
+    deadline = release.drain_deadline();
+    return h.device->writes.size() >= expected || !deadline || h.cycle() > deadline;
+  });
   r.expect(h.device->writes.size() >= expected,
-           "device saw " + std::to_string(h.device->writes.size()) +
-               " writes, committed intervals hold " + std::to_string(expected));
+           "device saw " + std::to_string(h.device->writes.size()) + " writes, committed intervals hold " +
+               std::to_string(expected) + " (release bound passed in cycle " + std::to_string(deadline) + ")");
   r.expect(h.main_retired > 2000, "main retired " + std::to_string(h.main_retired));
   r.detail = std::to_string(h.main_retired) + " retired, " + std::to_string(h.commits.size()) +
              " commits, " + std::to_string(h.device->writes.size()) + " device writes, " +
@@ -1919,6 +1926,7 @@ int main(int argc, char** argv) {
     if (const char* v = value("+mode=")) args.probe_mode = std::atoi(v);
     if (const char* v = value("+slot0=")) args.slot[0] = v;
     if (const char* v = value("+slot1=")) args.slot[1] = v;
+    if (const char* v = value("+cmd=")) args.command_store = v;
   }
   if (args.out.empty()) args.out = args.progs;
 
@@ -1977,6 +1985,11 @@ int main(int argc, char** argv) {
       {"ports_mode_change_write", [] { auto s = ports_mode_change_write(options_for("writes33")); return Result{s.failures, s.detail}; }},
       {"ports_held_reads", [] { auto s = ports_held_reads(options_for("basic"), options_for("sewrites")); return Result{s.failures, s.detail}; }},
       {"ports_reset", [] { auto s = ports_reset(options_for("ports")); return Result{s.failures, s.detail}; }},
+      // seeds at which a test once failed
+      {"entry_timeout_seed2", [] { args.seed = 2; return test_entry_timeout(); }},
+      {"selftest_checkpoints_seed2", [] { args.seed = 2; auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
+      {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {
