@@ -117,6 +117,7 @@ module flm_formal_detect
     .st_miss_i        (1'b0),
     .st_miss_repeat_i (1'b0),
     .cb_ce_i          (1'b0),
+    .cb_cmd_ce_i      (1'b0),
     .cb_ue_i          (1'b0),
     .cb_bus_err_i     (1'b0),
     .reg_locked_wr_i  (1'b0),

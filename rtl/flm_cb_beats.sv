@@ -9,18 +9,20 @@ module flm_cb_beats
   input  logic              rst_ni,
   input  logic [DATA_W-1:0] w_data_i,
   input  logic [STRB_W-1:0] w_strb_i,
-  input  logic              store_i,        // write the beat into the RAM
+  input  logic              store_i,           // write the beat into the RAM
   input  logic [ BeatW-1:0] store_addr_i,
-  input  logic              bypass_i,       // split beat, stored without a check
+  input  logic              bypass_i,          // split beat, stored without a check
   input  logic              bypass_last_i,
   input  logic              read_i,
   input  logic [ BeatW-1:0] read_addr_i,
-  input  logic              read_last_i,    // last beat of its write
-  input  logic              skip_i,         // error burst token, no beat
+  input  logic              read_last_i,       // last beat of its write
+  input  logic              skip_i,            // error burst token, no beat
   output logic              read_room_o,
-  output logic              bypass_room_o,  // a split beat may be taken next cycle
-  output logic              stop_o,         // an uncorrectable beat froze the release
-  output logic              check_end_o,    // every beat of the write checked
+  output logic              read_room_next_o,  // read_room_o of the next cycle
+  output logic              bypass_room_o,     // a split beat may be taken next cycle
+  output logic              stop_o,            // an uncorrectable beat froze the release
+  output logic              stop_next_o,       // stop_o of the next cycle
+  output logic              check_end_o,       // every beat of the write checked
   output logic              ce_o,
   output logic              ue_o,
   output logic              stage_valid_o,
@@ -172,8 +174,16 @@ module flm_cb_beats
   end
 
   assign stop_o = ue_stop_q;
-  assign ce_o   = ce_q;
-  assign ue_o   = ue_q;
+  assign stop_next_o = ue_stop_q || ue_now;
+
+  // The room of the next cycle lets the write side take the next command one cycle ahead.
+  logic [StageCountW-1:0] stage_count_d;
+
+  assign stage_count_d = stage_count_q + StageCountW'(stage_push) - StageCountW'(stage_pop_i);
+  assign read_room_next_o = 32'(stage_count_d) + 32'(read_i && !ue_now)
+      + 32'((read1_q && !ue_now) || bypass_i) < StageDepth;
+  assign ce_o = ce_q;
+  assign ue_o = ue_q;
 
   // STAGED BEATS
   w_beat_t [StageDepth-1:0] stage_q;
@@ -193,7 +203,7 @@ module flm_cb_beats
       if (stage_pop_i) begin
         stage_rd_q <= 32'(stage_rd_q) == StageDepth - 1 ? '0 : stage_rd_q + 1'b1;
       end
-      stage_count_q <= stage_count_q + StageCountW'(stage_push) - StageCountW'(stage_pop_i);
+      stage_count_q <= stage_count_d;
     end
   end
 

@@ -36,8 +36,10 @@ module flm_cb_write
   output logic                       writes_held_o,  // a write holds a page next cycle
   output logic                       ckpt_req_o,
   output logic                       bus_err_o,
-  output logic                       cb_ce_o,
-  output logic                       cb_ue_o
+  output logic                       cb_ce_o,        // corrected beat
+  output logic                       cb_ue_o,        // uncorrectable beat
+  output logic                       cmd_ce_o,       // corrected command
+  output logic                       cmd_ue_o        // uncorrectable command
 );
 
   localparam int unsigned Writes = Cfg.cb_writes;
@@ -48,21 +50,39 @@ module flm_cb_write
   localparam int unsigned BeatW = $clog2(Beats);
   localparam int unsigned BeatPtrW = BeatW + 1;
   localparam int unsigned LenW = 8;
-  localparam int unsigned PageLsb = 12;
+  localparam int unsigned RemW = $clog2(MaxBurst + 1);
+  localparam int unsigned PageW = AXI_ADDR_W - 12;
   localparam int unsigned FsDelay = 3;  // fill to commit stages in fail-silent mode
+  // Decoded commands wait here for their AW. Each one waiting behind a checked write holds at
+  // least one of the 20 checked beats, and one more is being read.
+  localparam int unsigned AwDepth = Writes < MaxBurst + 6 ? Writes : MaxBurst + 6;
+  localparam int unsigned AwPtrW = $clog2(AwDepth);
+  localparam int unsigned AwCountW = $clog2(AwDepth + 1);
 
   typedef logic [EntryPtrW-1:0] entry_ptr_t;
   typedef logic [EntryW-1:0] entry_idx_t;
   typedef logic [BeatPtrW-1:0] beat_ptr_t;
+  typedef logic [AwPtrW-1:0] aw_idx_t;
 
-  // One held command: the AW fields and the tags decided at acceptance
+  // Fields the main's port needs before the release: beats to take and the B to give
   typedef struct packed {
-    axi_ax_t   aw;
-    logic      bad;   // burst too long, answered SLVERR
-    logic      fwd;   // accepted in split mode, bus B goes to the main
-    logic      can;   // target is the CAN window
-    beat_ptr_t base;  // first beat RAM word
-  } cmd_t;
+    logic [AXI_ID_W-1:0] id;
+    logic [LenW-1:0]     len;
+    logic                bad;  // burst too long, answered SLVERR
+    logic                fwd;  // accepted in split mode, bus B goes to the main
+  } port_t;
+
+  // A position in the entry order together with the beat RAM word that belongs to it
+  typedef struct packed {
+    entry_ptr_t entry;
+    beat_ptr_t  beat;
+  } mark_t;
+
+  // A decoded command waiting for its AW
+  typedef struct packed {
+    axi_ax_t aw;
+    logic    can;
+  } rel_aw_t;
 
   // Entries from one pointer up to, not including, another
   function automatic logic [Writes-1:0] entry_range(entry_ptr_t from, entry_ptr_t to);
@@ -78,29 +98,38 @@ module flm_cb_write
   endfunction
 
   // ENTRY STATE
-  cmd_t [Writes-1:0] cmd_q;
+  port_t port_q[Writes];
+  logic [Writes-1:0] rel_bad_q;  // decoded error burst
+  logic [Writes-1:0] rel_bad_d;
   logic [Writes-1:0] bdone_q;
   logic [Writes-1:0] bdone_d;
+  logic [Writes-1:0] b_wait_q;  // AW left, B not yet back
+  logic [Writes-1:0] b_wait_d;
+  logic [AXI_ID_W-1:0] b_id_q[Writes];
 
   // Queue order: head <= w_ptr <= aw_ptr <= chk_ptr <= commit <= tail,
-  // w_ptr <= rd_ptr <= commit and fill, head <= b_ptr <= fill <= tail
+  // w_ptr <= rd_ptr <= take_ptr <= commit and fill, head <= b_ptr <= fill <= tail
   entry_ptr_t head_q, head_d;
   entry_ptr_t w_ptr_q, w_ptr_d;
   entry_ptr_t aw_ptr_q, aw_ptr_d;
   entry_ptr_t chk_ptr_q, chk_ptr_d;
   entry_ptr_t rd_ptr_q, rd_ptr_d;
+  entry_ptr_t take_ptr_q, take_ptr_d;
   entry_ptr_t commit_q, commit_d;
   entry_ptr_t snap_q, snap_d;
   entry_ptr_t b_ptr_q, b_ptr_d;
   entry_ptr_t fill_q, fill_d;
   entry_ptr_t tail_q, tail_d;
-  entry_ptr_t [FsDelay-1:0] fs_pipe_q;
-  entry_ptr_t [FsDelay-1:0] fs_pipe_d;
+  mark_t [FsDelay-1:0] fs_pipe_q;
+  mark_t [FsDelay-1:0] fs_pipe_d;
   logic [LenW-1:0] fill_count_q, fill_count_d;
-  logic [LenW-1:0] read_count_q, read_count_d;
   beat_ptr_t beat_alloc_q, beat_alloc_d;
   beat_ptr_t beat_wr_q, beat_wr_d;
   beat_ptr_t beat_rd_q, beat_rd_d;
+  beat_ptr_t fill_base_q, fill_base_d;  // first word of the write at fill_q
+  beat_ptr_t snap_beat_q, snap_beat_d;
+  beat_ptr_t commit_beat_q, commit_beat_d;
+  logic interval_q;
 
   // PORT READIES
   logic aw_ready_q;
@@ -118,6 +147,7 @@ module flm_cb_write
   logic aw_takes_beats;
   entry_idx_t tail_idx;
   entry_ptr_t tail_alloc;
+  cb_cmd_t store_cmd;
 
   assign entries_used = tail_q - head_q;
   assign beats_used = beat_alloc_q - beat_rd_q;
@@ -132,15 +162,32 @@ module flm_cb_write
   assign aw_takes_beats = aw_accept && !error_burst && !split;
   assign tail_alloc = tail_q + entry_ptr_t'(aw_accept);
 
+  always_comb begin
+    store_cmd = '0;
+    store_cmd.aw = slv_req_i.aw;
+    store_cmd.interval = interval_q;
+    store_cmd.can = aw_can_i;
+    store_cmd.error_burst = error_burst;
+    store_cmd.base = CB_BASE_W'(beat_alloc_q[BeatW-1:0]);
+  end
+
   always_ff @(posedge clk_i) begin
     if (aw_accept) begin
-      cmd_q[tail_idx] <= '{
-          aw: slv_req_i.aw,
+      port_q[tail_idx] <= '{
+          id: slv_req_i.aw.id,
+          len: slv_req_i.aw.len,
           bad: error_burst,
-          fwd: split,
-          can: aw_can_i,
-          base: beat_alloc_q
+          fwd: split
       };
+    end
+  end
+
+  // The tag of a write accepted in the snap_ack cycle is the one from before the switch.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_q <= 1'b0;
+    end else if (log_snap_i) begin
+      interval_q <= !interval_q;
     end
   end
 
@@ -158,19 +205,81 @@ module flm_cb_write
 
   assign fill_idx = fill_q[EntryW-1:0];
   assign fill_open = fill_q != tail_q;
-  assign target_bad = cmd_q[fill_idx].bad;
-  assign target_fwd = cmd_q[fill_idx].fwd;
+  assign target_bad = port_q[fill_idx].bad;
+  assign target_fwd = port_q[fill_idx].fwd;
   assign w_accept = slv_req_i.w_valid && w_ready_q && w_en_i;
   assign w_store = w_accept && !target_bad && !target_fwd;
   assign w_bypass = w_accept && target_fwd;
-  assign w_done = w_accept && fill_count_q == cmd_q[fill_idx].aw.len;
+  assign w_done = w_accept && fill_count_q == port_q[fill_idx].len;
+
+  // COMMAND STORE
+  entry_idx_t take_idx;
+  entry_idx_t aw_idx;
+  logic take;
+  logic dec_valid;
+  entry_idx_t dec_idx;
+  // The interval tag is covered by the check and has no use after it.
+  // verilator lint_off UNUSEDSIGNAL
+  cb_cmd_t dec_cmd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic dec_ce;
+  logic dec_ue;
+  axi_ax_t raw_aw;
+  logic raw_can;
+  logic [Writes-1:0][PageW-1:0] page;
+
+  flm_cb_cmd #(
+    .Cfg(Cfg)
+  ) u_cmd (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .store_i    (aw_accept),
+    .store_idx_i(tail_idx),
+    .store_cmd_i(store_cmd),
+    .raw_idx_i  (aw_idx),
+    .raw_aw_o   (raw_aw),
+    .raw_can_o  (raw_can),
+    .page_o     (page),
+    .take_i     (take),
+    .take_idx_i (take_idx),
+    .dec_valid_o(dec_valid),
+    .dec_idx_o  (dec_idx),
+    .dec_cmd_o  (dec_cmd),
+    .dec_ce_o   (dec_ce),
+    .dec_ue_o   (dec_ue)
+  );
+
+  // TAKE
+  // Commands of committed, filled writes are taken in release order. The next one is taken
+  // in the cycle before the last beat of the one ahead is read, so the beat reads go on
+  // without a bubble. That needs the room of the next cycle and the decode of this one.
+  logic ue_stop;  // an uncorrectable beat froze the release
+  logic cmd_stop_q;  // an uncorrectable command froze the release
+  logic take_avail;
+  logic take_pass;
+  logic dec_load;
+  logic [RemW-1:0] dec_rem;
+  logic [RemW-1:0] rem_after;
+  logic [RemW-1:0] rem_next;
+  logic room_next;
+  logic stop_next;
+  logic read_next;
+
+  assign take_idx = take_ptr_q[EntryW-1:0];
+  assign take_avail = take_ptr_q != commit_q && take_ptr_q != fill_q;
+  assign dec_load = dec_valid && !dec_ue;
+  assign dec_rem = dec_cmd.error_burst ? '0 : RemW'(dec_cmd.aw.len) + 1'b1;
+  assign rem_next = dec_load ? dec_rem : rem_after;
+  assign read_next = rem_next != '0 && room_next && !stop_next;
+  assign take = take_avail && !port_q[take_idx].fwd && !ue_stop && !cmd_stop_q && !dec_ue
+      && (rem_next == '0 || (rem_next == RemW'(1) && read_next));
 
   // CHECK READ
-  // Beats of committed, filled writes are read in release order. An error burst sends a
-  // token without a beat, so the check pointer passes every entry in order.
-  entry_idx_t rd_idx;
-  logic ue_stop;  // an uncorrectable beat froze the release
-  logic rd_avail;
+  // The read command holds the decoded base and the beats still to read. An error burst
+  // sends a token without a beat, so the check pointer passes every entry in order.
+  logic [RemW-1:0] rc_rem_q;
+  logic [BeatW-1:0] rc_addr_q;
+  logic rc_skip_q;
   logic rd_room;
   logic rd_issue;
   logic rd_skip;
@@ -178,11 +287,33 @@ module flm_cb_write
   logic bypass_room;
   logic check_end;
 
-  assign rd_idx   = rd_ptr_q[EntryW-1:0];
-  assign rd_avail = rd_ptr_q != commit_q && rd_ptr_q != fill_q && !ue_stop;
-  assign rd_issue = rd_avail && !cmd_q[rd_idx].bad && rd_room;
-  assign rd_skip  = rd_avail && cmd_q[rd_idx].bad;
-  assign rd_last  = read_count_q == cmd_q[rd_idx].aw.len;
+  assign rd_issue  = rc_rem_q != '0 && rd_room && !ue_stop;
+  assign rd_skip   = rc_skip_q && !ue_stop;
+  assign rd_last   = rc_rem_q == RemW'(1);
+  assign rem_after = rc_rem_q - RemW'(rd_issue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rc_rem_q   <= '0;
+      rc_addr_q  <= '0;
+      rc_skip_q  <= 1'b0;
+      cmd_stop_q <= 1'b0;
+    end else begin
+      if (dec_load) begin
+        rc_rem_q  <= dec_rem;
+        rc_addr_q <= dec_cmd.base[BeatW-1:0];
+        rc_skip_q <= dec_cmd.error_burst;
+      end else begin
+        rc_rem_q  <= rem_after;
+        rc_addr_q <= rc_addr_q + BeatW'(rd_issue);
+        rc_skip_q <= rc_skip_q && !rd_skip;
+      end
+      cmd_stop_q <= cmd_stop_q || dec_ue;
+    end
+  end
+
+  // A split write passes the take pointer together with the read pointer.
+  assign take_pass = w_bypass && w_done && take_ptr_q == rd_ptr_q;
 
   // CHECK POINTER
   // A split write has no check, so its AW may follow the older ones at once.
@@ -190,21 +321,62 @@ module flm_cb_write
   logic chk_pass;
 
   assign chk_idx  = chk_ptr_q[EntryW-1:0];
-  assign chk_pass = chk_ptr_q != commit_q && cmd_q[chk_idx].fwd;
+  assign chk_pass = chk_ptr_q != commit_q && port_q[chk_idx].fwd;
+
+  // DECODED AW QUEUE
+  rel_aw_t aw_queue_q[AwDepth];
+  aw_idx_t aw_queue_wr_q;
+  aw_idx_t aw_queue_rd_q;
+  logic [AwCountW-1:0] aw_queue_count_q;
+  logic aw_queue_push;
+  logic aw_queue_pop;
+  rel_aw_t aw_queue_head;
+
+  assign aw_queue_push = dec_load && !dec_cmd.error_burst;
+  assign aw_queue_head = aw_queue_q[aw_queue_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_queue_wr_q <= '0;
+      aw_queue_rd_q <= '0;
+      aw_queue_count_q <= '0;
+    end else begin
+      if (aw_queue_push) begin
+        aw_queue_wr_q <= 32'(aw_queue_wr_q) == AwDepth - 1 ? '0 : aw_queue_wr_q + 1'b1;
+      end
+      if (aw_queue_pop) begin
+        aw_queue_rd_q <= 32'(aw_queue_rd_q) == AwDepth - 1 ? '0 : aw_queue_rd_q + 1'b1;
+      end
+      aw_queue_count_q <= aw_queue_count_q + AwCountW'(aw_queue_push) - AwCountW'(aw_queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_queue_push) begin
+      aw_queue_q[aw_queue_wr_q] <= '{aw: dec_cmd.aw, can: dec_cmd.can};
+    end
+  end
 
   // RELEASE AW
-  // The head command is offered to the bridge, which registers it for the bus.
-  entry_idx_t aw_idx;
+  // The AW at the pointer is offered to the bridge, which registers it for the bus. A held
+  // write offers its decoded fields, a split write its stored ones.
   logic aw_avail;
+  logic aw_fwd;
   logic aw_offer;
   logic aw_take;
   logic aw_skip;
+  axi_ax_t aw_out;
+  logic aw_out_can;
 
-  assign aw_idx   = aw_ptr_q[EntryW-1:0];
+  assign aw_idx = aw_ptr_q[EntryW-1:0];
   assign aw_avail = aw_ptr_q != chk_ptr_q;
-  assign aw_offer = aw_avail && !cmd_q[aw_idx].bad;
-  assign aw_take  = aw_offer && mst_rsp_i.aw_ready;
-  assign aw_skip  = aw_avail && cmd_q[aw_idx].bad;
+  assign aw_fwd = port_q[aw_idx].fwd;
+  assign aw_offer = aw_avail && !rel_bad_q[aw_idx];
+  assign aw_take = aw_offer && mst_rsp_i.aw_ready;
+  assign aw_skip = aw_avail && rel_bad_q[aw_idx];
+  assign aw_queue_pop = aw_take && !aw_fwd;
+  assign aw_out = aw_fwd ? raw_aw : aw_queue_head.aw;
+  assign aw_out_can = aw_fwd ? raw_can : aw_queue_head.can;
 
   // RELEASE W
   // W beats leave only for an entry whose AW has been taken, so the bridge can
@@ -221,38 +393,57 @@ module flm_cb_write
 
   assign w_idx = w_ptr_q[EntryW-1:0];
   assign w_avail = w_ptr_q != aw_ptr_q;
-  assign w_skip = w_avail && cmd_q[w_idx].bad;
-  assign w_out_valid = w_avail && !cmd_q[w_idx].bad && stage_valid;
+  assign w_skip = w_avail && rel_bad_q[w_idx];
+  assign w_out_valid = w_avail && !rel_bad_q[w_idx] && stage_valid;
   assign w_out_accept = w_out_valid && mst_rsp_i.w_ready;
 
   // BEAT STORE
   flm_cb_beats #(
     .Cfg(Cfg)
   ) u_beats (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .w_data_i     (slv_req_i.w.data),
-    .w_strb_i     (slv_req_i.w.strb),
-    .store_i      (w_store),
-    .store_addr_i (beat_wr_q[BeatW-1:0]),
-    .bypass_i     (w_bypass),
-    .bypass_last_i(w_done),
-    .read_i       (rd_issue),
-    .read_addr_i  (beat_rd_q[BeatW-1:0]),
-    .read_last_i  (rd_last),
-    .skip_i       (rd_skip),
-    .read_room_o  (rd_room),
-    .bypass_room_o(bypass_room),
-    .stop_o       (ue_stop),
-    .check_end_o  (check_end),
-    .ce_o         (cb_ce_o),
-    .ue_o         (cb_ue_o),
-    .stage_valid_o(stage_valid),
-    .stage_data_o (stage_data),
-    .stage_strb_o (stage_strb),
-    .stage_last_o (stage_last),
-    .stage_pop_i  (w_out_accept)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .w_data_i        (slv_req_i.w.data),
+    .w_strb_i        (slv_req_i.w.strb),
+    .store_i         (w_store),
+    .store_addr_i    (beat_wr_q[BeatW-1:0]),
+    .bypass_i        (w_bypass),
+    .bypass_last_i   (w_done),
+    .read_i          (rd_issue),
+    .read_addr_i     (rc_addr_q),
+    .read_last_i     (rd_last),
+    .skip_i          (rd_skip),
+    .read_room_o     (rd_room),
+    .read_room_next_o(room_next),
+    .bypass_room_o   (bypass_room),
+    .stop_o          (ue_stop),
+    .stop_next_o     (stop_next),
+    .check_end_o     (check_end),
+    .ce_o            (cb_ce_o),
+    .ue_o            (cb_ue_o),
+    .stage_valid_o   (stage_valid),
+    .stage_data_o    (stage_data),
+    .stage_strb_o    (stage_strb),
+    .stage_last_o    (stage_last),
+    .stage_pop_i     (w_out_accept)
   );
+
+  // COMMAND CHECK RESULT
+  logic cmd_ce_q;
+  logic cmd_ue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ce_q <= 1'b0;
+      cmd_ue_q <= 1'b0;
+    end else begin
+      cmd_ce_q <= dec_ce;
+      cmd_ue_q <= dec_ue;
+    end
+  end
+
+  assign cmd_ce_o = cmd_ce_q;
+  assign cmd_ue_o = cmd_ue_q;
 
   // BUS B
   // Bus responses are registered before the ID lookup. The two places keep one response
@@ -296,18 +487,21 @@ module flm_cb_write
   end
 
   // A bus response belongs to the oldest entry of its ID whose AW has left and
-  // whose response has not come back.
-  logic [Writes-1:0] issued;
+  // whose response has not come back. The ID is the one that left, kept at the AW.
   logic [Writes-1:0] b_cand;
   logic b_hit;
   entry_idx_t b_hit_idx;
   logic b_fwd;
 
-  assign issued = entry_range(head_q, aw_ptr_q);
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      b_id_q[aw_idx] <= aw_out.id;
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
-      b_cand[i] = issued[i] && !cmd_q[i].bad && !bdone_q[i] && cmd_q[i].aw.id == bq_q[0].id;
+      b_cand[i] = b_wait_q[i] && b_id_q[i] == bq_q[0].id;
     end
   end
 
@@ -339,7 +533,7 @@ module flm_cb_write
 
   assign b_idx = b_ptr_q[EntryW-1:0];
   assign b_pend = b_ptr_q != fill_q;
-  assign b_skip = b_pend && cmd_q[b_idx].fwd && !cmd_q[b_idx].bad;
+  assign b_skip = b_pend && port_q[b_idx].fwd && !port_q[b_idx].bad;
   assign b_now = (b_pend && !b_skip) || (!b_pend && w_done && !target_fwd);
   assign b_slot_free = !b_valid_q || slv_req_i.b_ready;
   assign early_load = b_now && b_slot_free && !ignore_i;
@@ -347,7 +541,7 @@ module flm_cb_write
   // Only split mode forwards bus responses. Early responses are older than forwarded
   // ones and go first. In the lockstep modes every response is absorbed in the cycle
   // after it arrives, so b_ready stays 1 there.
-  assign b_fwd = bq_valid && cmd_q[b_hit_idx].fwd && split && !ignore_i;
+  assign b_fwd = bq_valid && port_q[b_hit_idx].fwd && split && !ignore_i;
   assign fwd_load = b_fwd && !b_now && b_slot_free;
   assign bq_pop = bq_valid && (!b_fwd || fwd_load);
 
@@ -361,8 +555,8 @@ module flm_cb_write
       b_valid_q <= 1'b0;
     end else if (early_load) begin
       b_valid_q <= 1'b1;
-      b_q.id <= cmd_q[b_idx].aw.id;
-      b_q.resp <= cmd_q[b_idx].bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      b_q.id <= port_q[b_idx].id;
+      b_q.resp <= port_q[b_idx].bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end else if (fwd_load) begin
       b_valid_q <= 1'b1;
       b_q <= bq_q[0];
@@ -393,22 +587,28 @@ module flm_cb_write
 
   // A candidate pointer is taken only when it lies between commit and tail, so a
   // stale value can never move commit backward.
-  assign fs_ok = fs_pipe_q[FsDelay-1] - commit_q <= tail_q - commit_q;
+  assign fs_ok = fs_pipe_q[FsDelay-1].entry - commit_q <= tail_q - commit_q;
   assign snap_ok = snap_q - commit_q <= tail_q - commit_q;
   assign drop = mode_i != MODE_SPLIT && (rb_done_i || fatal_i);
 
   always_comb begin
     commit_d = commit_q;
+    commit_beat_d = commit_beat_q;
     unique case (mode_i)
-      MODE_SPLIT: commit_d = tail_alloc;
+      MODE_SPLIT: begin
+        commit_d = tail_alloc;
+        commit_beat_d = beat_alloc_q;
+      end
       MODE_FAIL_SILENT: begin
         if (!fs_halt && !fs_stop_q && !fatal_i && fs_ok) begin
-          commit_d = fs_pipe_q[FsDelay-1];
+          commit_d = fs_pipe_q[FsDelay-1].entry;
+          commit_beat_d = fs_pipe_q[FsDelay-1].beat;
         end
       end
       default: begin
         if (ckpt_commit_i && snap_ok) begin
           commit_d = snap_q;
+          commit_beat_d = snap_beat_q;
         end
       end
     endcase
@@ -419,27 +619,16 @@ module flm_cb_write
   entry_idx_t head_idx;
 
   assign head_idx = head_q[EntryW-1:0];
-  assign pop = head_q != b_ptr_q && head_q != w_ptr_q && (cmd_q[head_idx].bad || bdone_q[head_idx]);
+  assign pop = head_q != b_ptr_q && head_q != w_ptr_q && (rel_bad_q[head_idx] || bdone_q[head_idx]);
 
   always_comb begin
     head_d = head_q + entry_ptr_t'(pop);
     aw_ptr_d = aw_ptr_q + entry_ptr_t'(aw_take || aw_skip);
     chk_ptr_d = chk_ptr_q + entry_ptr_t'(check_end || chk_pass);
     w_ptr_d = w_ptr_q + entry_ptr_t'(w_skip || (w_out_accept && stage_last));
-    rd_ptr_d = rd_ptr_q;
-    read_count_d = read_count_q;
-    beat_rd_d = beat_rd_q;
-    if (rd_skip || (w_bypass && w_done)) begin
-      rd_ptr_d = rd_ptr_q + 1'b1;
-    end else if (rd_issue) begin
-      beat_rd_d = beat_rd_q + 1'b1;
-      if (rd_last) begin
-        rd_ptr_d = rd_ptr_q + 1'b1;
-        read_count_d = '0;
-      end else begin
-        read_count_d = read_count_q + 1'b1;
-      end
-    end
+    take_ptr_d = take_ptr_q + entry_ptr_t'(take || take_pass);
+    rd_ptr_d = rd_ptr_q + entry_ptr_t'(rd_skip || (rd_issue && rd_last) || (w_bypass && w_done));
+    beat_rd_d = beat_rd_q + beat_ptr_t'(rd_issue);
 
     tail_d = tail_alloc;
     beat_alloc_d = beat_alloc_q;
@@ -449,15 +638,18 @@ module flm_cb_write
     fill_d = fill_q;
     fill_count_d = fill_count_q;
     beat_wr_d = beat_wr_q + beat_ptr_t'(w_store);
+    fill_base_d = fill_base_q;
     if (w_done) begin
       fill_d = fill_q + 1'b1;
       fill_count_d = '0;
+      fill_base_d = beat_wr_d;
     end else if (w_accept) begin
       fill_count_d = fill_count_q + 1'b1;
     end
 
     snap_d = log_snap_i ? tail_alloc : snap_q;
-    fs_pipe_d[0] = fill_q;
+    snap_beat_d = log_snap_i ? beat_alloc_d : snap_beat_q;
+    fs_pipe_d[0] = '{entry: fill_q, beat: fill_base_q};
     for (int unsigned s = 1; s < FsDelay; s++) begin
       fs_pipe_d[s] = fs_pipe_q[s-1];
     end
@@ -468,12 +660,23 @@ module flm_cb_write
       b_ptr_d = b_ptr_q + entry_ptr_t'(b_skip || early_load);
     end
 
-    bdone_d = bdone_q;
+    bdone_d  = bdone_q;
+    b_wait_d = b_wait_q;
     if (bq_pop && b_hit) begin
-      bdone_d[b_hit_idx] = 1'b1;
+      bdone_d[b_hit_idx]  = 1'b1;
+      b_wait_d[b_hit_idx] = 1'b0;
+    end
+    if (aw_take) begin
+      b_wait_d[aw_idx] = 1'b1;
+    end
+    rel_bad_d = rel_bad_q;
+    if (dec_load) begin
+      rel_bad_d[dec_idx] = dec_cmd.error_burst;
     end
     if (aw_accept) begin
-      bdone_d[tail_idx] = 1'b0;
+      bdone_d[tail_idx]   = 1'b0;
+      b_wait_d[tail_idx]  = 1'b0;
+      rel_bad_d[tail_idx] = 1'b0;
     end
 
     // Uncommitted writes, with their beat space, are dropped.
@@ -482,13 +685,13 @@ module flm_cb_write
       fill_d = commit_d;
       snap_d = commit_d;
       fill_count_d = '0;
+      beat_alloc_d = commit_beat_d;
+      beat_wr_d = commit_beat_d;
+      fill_base_d = commit_beat_d;
+      snap_beat_d = commit_beat_d;
       for (int unsigned s = 0; s < FsDelay; s++) begin
-        fs_pipe_d[s] = commit_d;
+        fs_pipe_d[s] = '{entry: commit_d, beat: commit_beat_d};
       end
-      if (commit_d != tail_q) begin
-        beat_alloc_d = cmd_q[commit_d[EntryW-1:0]].base;
-      end
-      beat_wr_d = beat_alloc_d;
       if (b_ptr_d - head_q > commit_d - head_q) begin
         b_ptr_d = commit_d;
       end
@@ -502,26 +705,30 @@ module flm_cb_write
       aw_ptr_q <= '0;
       chk_ptr_q <= '0;
       rd_ptr_q <= '0;
+      take_ptr_q <= '0;
       commit_q <= '0;
       snap_q <= '0;
       b_ptr_q <= '0;
       fill_q <= '0;
       tail_q <= '0;
-      for (int unsigned s = 0; s < FsDelay; s++) begin
-        fs_pipe_q[s] <= '0;
-      end
+      fs_pipe_q <= '0;
       fill_count_q <= '0;
-      read_count_q <= '0;
       beat_alloc_q <= '0;
       beat_wr_q <= '0;
       beat_rd_q <= '0;
+      fill_base_q <= '0;
+      snap_beat_q <= '0;
+      commit_beat_q <= '0;
       bdone_q <= '0;
+      b_wait_q <= '0;
+      rel_bad_q <= '0;
     end else begin
       head_q <= head_d;
       w_ptr_q <= w_ptr_d;
       aw_ptr_q <= aw_ptr_d;
       chk_ptr_q <= chk_ptr_d;
       rd_ptr_q <= rd_ptr_d;
+      take_ptr_q <= take_ptr_d;
       commit_q <= commit_d;
       snap_q <= snap_d;
       b_ptr_q <= b_ptr_d;
@@ -529,11 +736,15 @@ module flm_cb_write
       tail_q <= tail_d;
       fs_pipe_q <= fs_pipe_d;
       fill_count_q <= fill_count_d;
-      read_count_q <= read_count_d;
       beat_alloc_q <= beat_alloc_d;
       beat_wr_q <= beat_wr_d;
       beat_rd_q <= beat_rd_d;
+      fill_base_q <= fill_base_d;
+      snap_beat_q <= snap_beat_d;
+      commit_beat_q <= commit_beat_d;
       bdone_q <= bdone_d;
+      b_wait_q <= b_wait_d;
+      rel_bad_q <= rel_bad_d;
     end
   end
 
@@ -545,12 +756,13 @@ module flm_cb_write
   beat_ptr_t beats_next;
   entry_ptr_t open_writes;
   entry_ptr_t open_next;
-  logic room_next;
+  logic room_ok_next;
 
   assign entries_next = entries_used + entry_ptr_t'(aw_accept) - entry_ptr_t'(pop);
   assign beats_next = beats_used + (aw_takes_beats ? beat_ptr_t'(beats_need) : '0)
       - beat_ptr_t'(rd_issue);
-  assign room_next = 32'(entries_next) < Writes && (split || 32'(beats_next) <= Beats - MaxBurst);
+  assign room_ok_next = 32'(entries_next) < Writes
+      && (split || 32'(beats_next) <= Beats - MaxBurst);
   assign open_writes = tail_q - fill_q;
   assign open_next = open_writes + entry_ptr_t'(aw_accept) - entry_ptr_t'(w_done);
 
@@ -560,9 +772,9 @@ module flm_cb_write
       w_ready_q  <= 1'b0;
       full_q     <= 1'b0;
     end else begin
-      aw_ready_q <= open_i && room_next;
+      aw_ready_q <= open_i && room_ok_next;
       w_ready_q  <= open_i && open_next != '0 && (!split || (rd_ptr_q == fill_q && bypass_room));
-      full_q     <= !room_next;
+      full_q     <= !room_ok_next;
     end
   end
 
@@ -578,12 +790,12 @@ module flm_cb_write
   assign live = entry_range(head_q, tail_q);
   assign open = entry_range(commit_q, tail_q);
   assign aw_page_match = aw_accept && !error_burst
-      && slv_req_i.aw.addr[AXI_ADDR_W-1:PageLsb] == page_addr_i[AXI_ADDR_W-1:PageLsb];
+      && slv_req_i.aw.addr[AXI_ADDR_W-1:AXI_ADDR_W-PageW] == page_addr_i[AXI_ADDR_W-1:AXI_ADDR_W-PageW];
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
-      busy[i] = live[i] && !cmd_q[i].bad && !bdone_q[i];
-      page_match[i] = cmd_q[i].aw.addr[AXI_ADDR_W-1:PageLsb] == page_addr_i[AXI_ADDR_W-1:PageLsb];
+      busy[i] = live[i] && !port_q[i].bad && !bdone_q[i];
+      page_match[i] = page[i] == page_addr_i[AXI_ADDR_W-1:AXI_ADDR_W-PageW];
     end
   end
 
@@ -596,7 +808,7 @@ module flm_cb_write
   // interval. Committed writes leave without one, and a request then would only start
   // checkpoint after checkpoint while they drain.
   assign ckpt_req_o = mode_i == MODE_ROLLBACK && commit_q != tail_q && full_q;
-  assign bus_err_o = bq_pop && b_hit && !cmd_q[b_hit_idx].fwd && bq_q[0].resp[1];
+  assign bus_err_o = bq_pop && b_hit && !port_q[b_hit_idx].fwd && bq_q[0].resp[1];
 
   // OUTPUTS
   always_comb begin
@@ -608,7 +820,7 @@ module flm_cb_write
 
     mst_req_o = '0;
     mst_req_o.aw_valid = aw_offer;
-    mst_req_o.aw = cmd_q[aw_idx].aw;
+    mst_req_o.aw = aw_out;
     mst_req_o.w_valid = w_out_valid;
     mst_req_o.w.data = stage_data;
     mst_req_o.w.strb = stage_strb;
@@ -616,7 +828,7 @@ module flm_cb_write
     mst_req_o.b_ready = mst_b_ready;
   end
 
-  assign mst_aw_can_o = cmd_q[aw_idx].can;
+  assign mst_aw_can_o = aw_out_can;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -645,8 +857,8 @@ module flm_cb_write
   assert property (w_ptr_q - head_q <= aw_ptr_q - head_q && aw_ptr_q - head_q <= chk_ptr_q - head_q
       && chk_ptr_q - head_q <= commit_q - head_q && commit_q - head_q <= tail_q - head_q);
   a_read_order :
-  assert property (w_ptr_q - head_q <= rd_ptr_q - head_q && rd_ptr_q - head_q <= commit_q - head_q
-      && rd_ptr_q - head_q <= fill_q - head_q);
+  assert property (w_ptr_q - head_q <= rd_ptr_q - head_q && rd_ptr_q - head_q <= take_ptr_q - head_q
+      && take_ptr_q - head_q <= commit_q - head_q && take_ptr_q - head_q <= fill_q - head_q);
   a_b_ptr_order :
   assert property (b_ptr_q - head_q <= fill_q - head_q && fill_q - head_q <= tail_q - head_q);
   a_release_committed :
@@ -662,7 +874,7 @@ module flm_cb_write
   a_b_ready_lockstep :
   assert property (mode_i != MODE_SPLIT && $past(mode_i != MODE_SPLIT) |-> mst_b_ready);
   a_pop_released :
-  assert property (pop |-> cmd_q[head_idx].bad || head_q != aw_ptr_q);
+  assert property (pop |-> head_q != aw_ptr_q);
 
   // Readies from registered state
   a_aw_ready_room :
@@ -689,20 +901,45 @@ module flm_cb_write
   a_closed_no_ready :
   assert property (!$past(rst_ni && open_i) |-> !aw_ready_q && !w_ready_q);
 
+  // Held command check
+  a_take_committed :
+  assert property (take |-> take_ptr_q - head_q < commit_q - head_q
+      && take_ptr_q - head_q < fill_q - head_q);
+  a_take_ahead :
+  assert property (take_ptr_q - rd_ptr_q <= entry_ptr_t'(2));
+  a_pass_split :
+  assert property (take_pass |-> port_q[take_idx].fwd);
+  a_load_after_reads :
+  assert property (dec_load |-> rem_after == '0 && (!rc_skip_q || rd_skip || ue_stop));
+  a_aw_queue_bound :
+  assert property (32'(aw_queue_count_q) <= AwDepth);
+  a_aw_queue_room :
+  assert property (aw_queue_push |-> 32'(aw_queue_count_q) < AwDepth || aw_queue_pop);
+  a_aw_decoded :
+  assert property (aw_offer && !aw_fwd |-> aw_queue_count_q != '0);
+  a_no_take_after_ue :
+  assert property (cmd_stop_q || ue_stop |-> !take);
+  a_cmd_ue_once :
+  assert property (cmd_stop_q |-> !dec_ue);
+
   // Held beat check
   a_check_committed :
-  assert property (rd_issue |-> !cmd_q[rd_idx].fwd && rd_ptr_q - head_q < commit_q - head_q
-      && rd_ptr_q - head_q < fill_q - head_q);
+  assert property (rd_issue |-> !port_q[rd_ptr_q[EntryW-1:0]].fwd
+      && rd_ptr_q - head_q < commit_q - head_q && rd_ptr_q - head_q < fill_q - head_q);
+  a_read_decoded :
+  assert property (rd_issue |-> rd_ptr_q - head_q < take_ptr_q - head_q);
+  a_read_address :
+  assert property (rd_issue |-> rc_addr_q == beat_rd_q[BeatW-1:0]);
   a_check_in_order :
-  assert property (check_end |-> !cmd_q[chk_idx].fwd && chk_ptr_q - head_q < rd_ptr_q - head_q);
+  assert property (check_end |-> !port_q[chk_idx].fwd && chk_ptr_q - head_q < rd_ptr_q - head_q);
   a_aw_after_check :
-  assert property (aw_take && !cmd_q[aw_idx].fwd |-> aw_ptr_q - head_q < rd_ptr_q - head_q);
+  assert property (aw_take && !aw_fwd |-> aw_ptr_q - head_q < rd_ptr_q - head_q);
   a_staged_before_w :
-  assert property (w_avail && !cmd_q[w_idx].bad && !cmd_q[w_idx].fwd |-> stage_valid);
+  assert property (w_avail && !rel_bad_q[w_idx] && !port_q[w_idx].fwd |-> stage_valid);
   a_w_after_aw :
   assert property (mst_req_o.w_valid |-> w_ptr_q != aw_ptr_q);
   a_bypass_split :
-  assert property (w_bypass |-> cmd_q[fill_idx].fwd && rd_ptr_q == fill_q);
+  assert property (w_bypass |-> port_q[fill_idx].fwd && rd_ptr_q == fill_q);
   a_ue_holds_check :
   assert property (ue_stop |=> chk_ptr_q == $past(chk_ptr_q));
 `endif

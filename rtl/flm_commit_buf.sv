@@ -28,8 +28,9 @@ module flm_commit_buf
   input  can_reg_rsp_t                  main_can_reg_i,
   output logic                          cb_ckpt_req_o,
   output logic                          cb_bus_err_o,
-  output logic                          cb_ce_o,
-  output logic                          cb_ue_o,
+  output logic                          cb_ce_o,            // corrected held beat
+  output logic                          cb_cmd_ce_o,        // corrected held command
+  output logic                          cb_ue_o,            // uncorrectable held beat or command
   output logic                          irq_mask_o
 );
 
@@ -81,6 +82,8 @@ module flm_commit_buf
   logic aw_can;
   logic mst_aw_can;
   logic mst_ar_can;
+  logic beat_ue;
+  logic cmd_ue;
 
   // A write keeps the target that the window had when its AW was accepted.
   assign aw_can = cfg_i.can_win_en && main_axi_req_i.aw.addr[AXI_ADDR_W-1:WindowLsb]
@@ -120,8 +123,12 @@ module flm_commit_buf
     .ckpt_req_o   (wr_ckpt_req),
     .bus_err_o    (cb_bus_err_o),
     .cb_ce_o      (cb_ce_o),
-    .cb_ue_o      (cb_ue_o)
+    .cb_ue_o      (beat_ue),
+    .cmd_ce_o     (cb_cmd_ce_o),
+    .cmd_ue_o     (cmd_ue)
   );
+
+  assign cb_ue_o = beat_ue || cmd_ue;
 
   flm_cb_read #(
     .Cfg      (Cfg),

@@ -23,6 +23,7 @@ module flm_fault
   input  logic                               st_miss_i,
   input  logic                               st_miss_repeat_i,
   input  logic                               cb_ce_i,
+  input  logic                               cb_cmd_ce_i,
   input  logic                               cb_ue_i,
   input  logic                               cb_bus_err_i,
   input  logic                               reg_locked_wr_i,
@@ -258,10 +259,11 @@ module flm_fault
   logic cnt_corrected_q;
   logic cnt_commit_q;
 
-  // Log, slot and beat corrections can arrive in one cycle, while the counter takes one
-  // increment per cycle, so the others wait in a backlog. Only the replay and the beat release
-  // correct more than once in a row, so the backlog grows by at most the 128 beats of the beat
-  // RAM. A counter clear drops the backlog, which holds only corrections of earlier cycles.
+  // Log, slot, beat and command corrections can arrive in one cycle, while the counter takes
+  // one increment per cycle, so the others wait in a backlog. Only the replay and the release
+  // correct more than once in a row, so the backlog grows by at most the 128 beats and 32
+  // commands of the commit buffer. A counter clear drops the backlog, which holds only
+  // corrections of earlier cycles.
   localparam int unsigned BacklogW = 8;
   localparam int unsigned TotalW = BacklogW + 1;
 
@@ -269,14 +271,14 @@ module flm_fault
   logic [  TotalW-1:0] corrected_total;
 
   assign corrected_total = (cnt_corrected_clear_i ? '0 : TotalW'(corrected_pending_q)) +
-      TotalW'(log_ce_i) + TotalW'(slot_ce_i) + TotalW'(cb_ce_i);
+      TotalW'(log_ce_i) + TotalW'(slot_ce_i) + TotalW'(cb_ce_i) + TotalW'(cb_cmd_ce_i);
 
   always_comb begin
     irq_d = '0;
     irq_d[IRQ_RECOVERABLE] = rb_start_o;
     irq_d[IRQ_FATAL] = fatal_event;
     irq_d[IRQ_RB_DONE] = rb_done_i || entry_done_i;
-    irq_d[IRQ_CORRECTED] = log_ce_i || slot_ce_i || cb_ce_i;
+    irq_d[IRQ_CORRECTED] = log_ce_i || slot_ce_i || cb_ce_i || cb_cmd_ce_i;
     irq_d[IRQ_TORN] = slot_torn_i;
     irq_d[IRQ_BUS_ERR] = cb_bus_err_i;
     irq_d[IRQ_LOCKED_WR] = reg_locked_wr_i;
@@ -370,7 +372,7 @@ module flm_fault
   assert property (corrected_total <= TotalW'(1 << BacklogW));
 
   a_clear_drops_backlog :
-  assert property (cnt_corrected_clear_i |=> corrected_pending_q <= BacklogW'(2));
+  assert property (cnt_corrected_clear_i |=> corrected_pending_q <= BacklogW'(3));
 `endif
 
 endmodule

@@ -62,6 +62,7 @@ package flm_pkg;
   localparam int unsigned CB_BEAT_W = DATA_W + STRB_W;  // 72
   localparam int unsigned CB_CHECK_W = 8;
   localparam int unsigned CB_WORD_W = CB_BEAT_W + CB_CHECK_W;  // 80
+  localparam int unsigned CB_BASE_W = 7;  // beat RAM word of a held command
 
   // MODES
   typedef enum logic [1:0] {
@@ -98,7 +99,7 @@ package flm_pkg;
     CAUSE_CAN_REPEAT     = 4'd7,  // second CAN disagreement within the FTTI
     CAUSE_RB_REPEAT      = 4'd8,  // rollback limit to one checkpoint reached
     CAUSE_CAN_FAILSILENT = 4'd9,  // CAN disagreement in fail-silent mode
-    CAUSE_CB_UE          = 4'd10  // uncorrectable held write beat
+    CAUSE_CB_UE          = 4'd10  // uncorrectable held write beat or command
   } flm_cause_e;
 
   // INTERRUPT STATUS BITS
@@ -126,6 +127,16 @@ package flm_pkg;
     logic [2:0]            prot;
     logic [3:0]            qos;
   } axi_ax_t;
+
+  // Held write command, the payload of an (80,72) word like a beat's
+  typedef struct packed {
+    logic                 reserved;
+    logic [CB_BASE_W-1:0] base;         // beat RAM word of the first beat
+    logic                 error_burst;  // answered SLVERR, no beats kept
+    logic                 can;          // target is the CAN register window
+    logic                 interval;     // interval tag at acceptance
+    axi_ax_t              aw;
+  } cb_cmd_t;
 
   typedef struct packed {
     logic [DATA_W-1:0] data;

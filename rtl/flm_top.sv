@@ -227,6 +227,7 @@ module flm_top
   logic cb_ckpt_req;
   logic cb_bus_err;
   logic cb_ce;
+  logic cb_cmd_ce;
   logic cb_ue;
   logic irq_mask;
 
@@ -435,6 +436,7 @@ module flm_top
     .st_miss_i            (st_miss),
     .st_miss_repeat_i     (st_miss_repeat),
     .cb_ce_i              (cb_ce),
+    .cb_cmd_ce_i          (cb_cmd_ce),
     .cb_ue_i              (cb_ue),
     .cb_bus_err_i         (cb_bus_err),
     .reg_locked_wr_i      (reg_locked_wr),
@@ -691,6 +693,7 @@ module flm_top
     .cb_ckpt_req_o    (cb_ckpt_req),
     .cb_bus_err_o     (cb_bus_err),
     .cb_ce_o          (cb_ce),
+    .cb_cmd_ce_o      (cb_cmd_ce),
     .cb_ue_o          (cb_ue),
     .irq_mask_o       (irq_mask)
   );

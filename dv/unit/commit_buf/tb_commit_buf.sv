@@ -46,6 +46,7 @@ module tb_commit_buf;
   logic cb_bus_err;
   logic irq_mask;
   logic cb_ce;
+  logic cb_cmd_ce;
   logic cb_ue;
 
   flm_commit_buf u_dut (
@@ -72,6 +73,7 @@ module tb_commit_buf;
     .cb_ckpt_req_o    (cb_ckpt_req),
     .cb_bus_err_o     (cb_bus_err),
     .cb_ce_o          (cb_ce),
+    .cb_cmd_ce_o      (cb_cmd_ce),
     .cb_ue_o          (cb_ue),
     .irq_mask_o       (irq_mask)
   );
@@ -102,6 +104,13 @@ module tb_commit_buf;
     int flips[];  // bits flipped in each stored beat
     bit [BeatWordW-1:0] flip_mask[];
     int ue_beat;  // first beat with two flips, -1 if none
+    bit [3:0] qos;
+    bit [2:0] prot;
+    bit [3:0] cache;
+    int seq;  // acceptance order
+    int entry;  // command entry
+    int cmd_seen;  // flipped command bits that the check sees
+    bit page_flip;  // the stored page differs from the written one
   endclass
 
   class Rd;
@@ -171,6 +180,15 @@ module tb_commit_buf;
   longint ce_cycles[$];
   longint ue_cycles[$];
 
+  // Held command check: corrections seen and owed, and the command entries in release order
+  int cmd_ce_seen = 0;
+  int cmd_ce_expected = 0;
+  longint cmd_ce_cycles[$];
+  bit ue_second_ok = 1'b0;  // a directed test expects a second uncorrectable result
+  Wr cmd_list[$];  // accepted writes, error bursts included, until they leave or are dropped
+  int entry_alloc = 0;
+  int seq_next = 0;
+
   function automatic bit [63:0] mem_read(ref bit [63:0] mem[bit [31:0]], input bit [31:0] addr);
     bit [31:0] key = {addr[31:3], 3'b0};
     return mem.exists(key) ? mem[key] : init_word(key);
@@ -225,6 +243,7 @@ module tb_commit_buf;
   bit hold_aw_ready = 1'b0;
   bit hold_r = 1'b0;
   int p_flip = 0;  // share of beats stored with one flipped bit
+  int p_cmd_flip = 0;  // share of commands with one flipped bit before and after the take
   bit w_ready_free = 1'b0;  // bus W ready in every cycle
 
   // MAIN MASTER
@@ -255,6 +274,12 @@ module tb_commit_buf;
       foreach (w.data[i]) if (chance(p_flip)) set_flip(w, i, 1);
     end
     w.can = in_can(addr);
+    w.qos = 4'($urandom());
+    w.prot = 3'($urandom());
+    w.cache = 4'($urandom());
+    w.entry = -1;
+    w.cmd_seen = 0;
+    w.page_flip = 1'b0;
     w.aw_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
     return w;
   endfunction
@@ -282,6 +307,22 @@ module tb_commit_buf;
     w.flips[beat] = nbits;
     w.flip_mask[beat] = mask;
     if (nbits == 2 && (w.ue_beat < 0 || beat < w.ue_beat)) w.ue_beat = beat;
+  endfunction
+
+  // Flips bit b of a write's stored command word in cycle at, between the clock edges. Bits
+  // 37 to 56 hold the page that the page rule compares without a decode.
+  localparam int unsigned PageLowBit = 37;
+  localparam int unsigned PageHighBit = 56;
+  int cflip_entry[$];
+  int cflip_bit[$];
+  longint unsigned cflip_at[$];
+
+  function automatic void flip_cmd(Wr w, int b, longint unsigned at, bit seen);
+    cflip_entry.push_back(w.entry);
+    cflip_bit.push_back(b);
+    cflip_at.push_back(at);
+    if (seen) w.cmd_seen++;
+    if (b >= PageLowBit && b <= PageHighBit) w.page_flip = 1'b1;
   endfunction
 
   // Beats with one flipped bit below beat upto
@@ -344,9 +385,9 @@ module tb_commit_buf;
           main_req.aw.size <= 3'd3;
           main_req.aw.burst <= AXI_BURST_INCR;
           main_req.aw.lock <= 1'b0;
-          main_req.aw.cache <= 4'd2;
-          main_req.aw.prot <= 3'd0;
-          main_req.aw.qos <= 4'd0;
+          main_req.aw.cache <= aw_todo[0].cache;
+          main_req.aw.prot <= aw_todo[0].prot;
+          main_req.aw.qos <= aw_todo[0].qos;
         end
       end
     end
@@ -414,8 +455,11 @@ module tb_commit_buf;
   // A write holds its page from its AW acceptance until its bus B, or until its last
   // access to the CAN copies.
   function automatic bit page_held(bit [31:0] addr);
-    foreach (exp_release[i]) if (exp_release[i].addr[31:12] == addr[31:12]) return 1'b1;
-    foreach (bus_b_wait[i]) if (bus_b_wait[i].addr[31:12] == addr[31:12]) return 1'b1;
+    // The page rule compares the stored pages, so a flipped page bit may let a read pass.
+    foreach (exp_release[i])
+    if (!exp_release[i].page_flip && exp_release[i].addr[31:12] == addr[31:12]) return 1'b1;
+    foreach (bus_b_wait[i])
+    if (!bus_b_wait[i].page_flip && bus_b_wait[i].addr[31:12] == addr[31:12]) return 1'b1;
     return can_cur != null && can_cur.addr[31:12] == addr[31:12];
   endfunction
 
@@ -450,8 +494,15 @@ module tb_commit_buf;
       w.interval = cur_interval;
       w.aw_cycle = longint'(cycle);
       if (log_snap) stat_snap_accept++;
-      w.committed  = mode == MODE_SPLIT;
+      w.committed = mode == MODE_SPLIT;
       w.done_cycle = -1;
+      w.seq = seq_next++;
+      w.entry = entry_alloc;
+      entry_alloc = (entry_alloc + 1) % Writes;
+      cmd_list.push_back(w);
+      // A flip in the cycle after acceptance is in the stored word and lies before the take.
+      if (mode != MODE_SPLIT && chance(p_cmd_flip))
+        flip_cmd(w, pick(0, BeatWordW - 1), cycle + 1, 1'b1);
       if (!w.long_burst) exp_release.push_back(w);
       if (!w.long_burst && mode != MODE_SPLIT) begin
         w.base_word = word_alloc;
@@ -773,6 +824,18 @@ module tb_commit_buf;
     end
   endfunction
 
+  // A write that leaves passes every error burst ahead of it. Each command with one flip
+  // seen by the check was corrected once.
+  function automatic void retire_cmds(Wr w);
+    while (cmd_list.size() != 0) begin
+      Wr x = cmd_list.pop_front();
+      if (x.cmd_seen == 1) cmd_ce_expected++;
+      if (x == w) return;
+      if (!x.long_burst) fail($sformatf("write %0d passed by the release", x.uid));
+    end
+    fail($sformatf("write %0d left but was never accepted", w.uid));
+  endfunction
+
   function automatic void bus_aw_seen();
     Wr w;
     BusOp op = new();
@@ -782,7 +845,14 @@ module tb_commit_buf;
       return;
     end
     w = exp_release.pop_front();
+    retire_cmds(w);
     if (!w.committed) fail($sformatf("uncommitted write %0d released", w.uid));
+    if (bus_req.aw.size != 3'd3 || bus_req.aw.burst != AXI_BURST_INCR || bus_req.aw.lock
+        || bus_req.aw.cache != w.cache || bus_req.aw.prot != w.prot || bus_req.aw.qos != w.qos)
+      fail($sformatf("released write %0d has other AW attributes", w.uid));
+    // A flip after the take is never seen and changes nothing.
+    if (mode != MODE_SPLIT && chance(p_cmd_flip))
+      flip_cmd(w, pick(0, BeatWordW - 1), cycle + 1, 1'b0);
     if (w.ue_beat >= 0) fail($sformatf("write %0d with an uncorrectable beat released", w.uid));
     ce_expected += singles(w, w.len + 1);
     if (w.can) fail("expected a CAN window write next");
@@ -867,6 +937,7 @@ module tb_commit_buf;
       end
       can_cur  = exp_release.pop_front();
       can_beat = 0;
+      retire_cmds(can_cur);
       if (!can_cur.committed) fail("uncommitted CAN window write");
       if (can_cur.ue_beat >= 0) fail("CAN window write with an uncorrectable beat released");
       ce_expected += singles(can_cur, can_cur.len + 1);
@@ -889,27 +960,42 @@ module tb_commit_buf;
 
   function automatic void secded_monitor();
     int idx = -1;
-    if (cb_ce && cb_ue) fail("corrected and uncorrectable beat reported in one cycle");
+    Wr  stop;
+    if (cb_cmd_ce) begin
+      cmd_ce_seen++;
+      cmd_ce_cycles.push_back(longint'(cycle));
+    end
     if (cb_ce) begin
       ce_seen++;
       ce_cycles.push_back(longint'(cycle));
-      if (ue_since_reset) fail("beat checked after an uncorrectable beat");
+      if (ue_since_reset && !ue_second_ok) fail("beat checked after an uncorrectable result");
     end
     if (!cb_ue) return;
     ue_seen++;
     ue_cycles.push_back(longint'(cycle));
-    if (ue_since_reset) fail("second uncorrectable beat reported");
-    ue_since_reset = 1'b1;
-    // The release stops at the oldest write with two flips in one beat.
-    foreach (exp_release[i]) if (idx < 0 && exp_release[i].ue_beat >= 0) idx = i;
-    if (idx < 0) begin
-      fail("uncorrectable beat reported with none stored");
+    if (ue_since_reset) begin
+      if (!ue_second_ok) fail("second uncorrectable result reported");
       return;
     end
-    if (!exp_release[idx].committed) fail("uncorrectable beat of a write that may not leave");
+    ue_since_reset = 1'b1;
+    // The release stops at the oldest write with an uncorrectable command or beat.
+    foreach (cmd_list[i])
+    if (idx < 0 && (cmd_list[i].cmd_seen >= 2 || cmd_list[i].ue_beat >= 0)) idx = i;
+    if (idx < 0) begin
+      fail("uncorrectable result reported with none stored");
+      return;
+    end
+    stop = cmd_list[idx];
+    if (!stop.committed) fail("uncorrectable result of a write that may not leave");
     ue_expected++;
-    ce_expected += singles(exp_release[idx], exp_release[idx].ue_beat);
-    while (exp_release.size() > idx) ue_held.push_front(exp_release.pop_back());
+    // A stop at a beat follows a decoded command, which may have been corrected.
+    if (stop.cmd_seen < 2) begin
+      ce_expected += singles(stop, stop.ue_beat);
+      if (stop.cmd_seen == 1) cmd_ce_expected++;
+    end
+    while (exp_release.size() != 0 && exp_release[exp_release.size()-1].seq >= stop.seq)
+    ue_held.push_front(exp_release.pop_back());
+    while (cmd_list.size() > idx) void'(cmd_list.pop_back());
   endfunction
 
   // Upsets are applied between clock edges, after the beat has been written.
@@ -919,6 +1005,14 @@ module tb_commit_buf;
     while (flip_word_q.size() != 0) begin
       flip_word = flip_word_q.pop_front();
       u_dut.u_write.u_beats.u_beat_ram.mem[flip_word] ^= flip_mask_q.pop_front();
+    end
+    for (int i = cflip_at.size() - 1; i >= 0; i--) begin
+      if (cflip_at[i] == cycle) begin
+        u_dut.u_write.u_cmd.cmd_word_q[cflip_entry[i]][cflip_bit[i]] ^= 1'b1;
+        cflip_at.delete(i);
+        cflip_bit.delete(i);
+        cflip_entry.delete(i);
+      end
     end
   end
 
@@ -957,11 +1051,11 @@ module tb_commit_buf;
     end
     if (ckpt_commit) begin
       committed_interval = snapped_interval;
-      foreach (exp_release[i]) begin
-        if (exp_release[i].interval <= committed_interval) exp_release[i].committed = 1'b1;
+      foreach (cmd_list[i]) begin
+        if (cmd_list[i].interval <= committed_interval) cmd_list[i].committed = 1'b1;
       end
     end
-    if (mode == MODE_SPLIT) foreach (exp_release[i]) exp_release[i].committed = 1'b1;
+    if (mode == MODE_SPLIT) foreach (cmd_list[i]) cmd_list[i].committed = 1'b1;
     ckpt_commit <= 1'b0;
     if (rb_start || master_reset) begin
       ck_state = CK_IDLE;
@@ -1003,15 +1097,18 @@ module tb_commit_buf;
   function automatic void fail_silent_model();
     Wr keep[$];
     if (mode != MODE_FAIL_SILENT) return;
-    foreach (exp_release[i]) begin
-      if (!fs_halted && exp_release[i].done_cycle >= 0
-          && longint'(cycle) >= exp_release[i].done_cycle + 5)
-        exp_release[i].committed = 1'b1;
+    foreach (cmd_list[i]) begin
+      if (!fs_halted && cmd_list[i].done_cycle >= 0
+          && longint'(cycle) >= cmd_list[i].done_cycle + 5)
+        cmd_list[i].committed = 1'b1;
     end
     if (!mismatch && !fatal_seen) return;
     fs_halted = 1'b1;
     foreach (exp_release[i]) if (exp_release[i].committed) keep.push_back(exp_release[i]);
     exp_release = keep;
+    keep.delete();
+    foreach (cmd_list[i]) if (cmd_list[i].committed) keep.push_back(cmd_list[i]);
+    cmd_list = keep;
   endfunction
 
   // One ordered update per clock edge, sampling the values before the edge
@@ -1097,6 +1194,18 @@ module tb_commit_buf;
         end
       end
       exp_release = keep;
+      keep.delete();
+      dropped = 1'b0;
+      foreach (cmd_list[i]) begin
+        if (cmd_list[i].committed) begin
+          keep.push_back(cmd_list[i]);
+        end else if (!dropped) begin
+          // the next write takes the entry of the oldest dropped write
+          dropped = 1'b1;
+          entry_alloc = cmd_list[i].entry;
+        end
+      end
+      cmd_list = keep;
     end
     rebuild_arch();
     master_reset = 1'b0;
@@ -1195,6 +1304,13 @@ module tb_commit_buf;
     ue_held.delete();
     ce_cycles.delete();
     ue_cycles.delete();
+    cmd_list.delete();
+    entry_alloc = 0;
+    cflip_entry.delete();
+    cflip_bit.delete();
+    cflip_at.delete();
+    cmd_ce_cycles.delete();
+    ue_second_ok = 1'b0;
     w_ready_free = 1'b0;
     rst_n = 1'b1;
     master_reset = 1'b0;
@@ -1220,9 +1336,25 @@ module tb_commit_buf;
     stream_min = 4;
     stream_max = 30;
     p_flip = 0;
+    p_cmd_flip = 0;
   endtask
 
   task automatic finish_test(string name);
+    // Committed error bursts at the head have been passed once the release has had time.
+    tick(8);
+    if (!ue_since_reset) begin
+      while (cmd_list.size() != 0 && cmd_list[0].long_burst && cmd_list[0].committed) begin
+        Wr x = cmd_list.pop_front();
+        if (x.cmd_seen == 1) cmd_ce_expected++;
+      end
+    end
+    if (cmd_ce_expected != 0 || cmd_ce_seen != 0)
+      $display("  held commands: %0d corrected (%0d expected)", cmd_ce_seen, cmd_ce_expected);
+    if (cmd_ce_seen != cmd_ce_expected)
+      fail($sformatf("%0d corrected commands reported, %0d expected", cmd_ce_seen, cmd_ce_expected
+           ));
+    cmd_ce_seen = 0;
+    cmd_ce_expected = 0;
     $display("  %0d writes released, %0d main B, %0d of %0d read beats checked, %0d bus errors",
              stat_released, stat_main_b, stat_read_beats, stat_read_all, stat_bus_err);
     if (ce_expected != 0 || ue_expected != 0 || ce_seen != 0 || ue_seen != 0)
@@ -1273,12 +1405,13 @@ module tb_commit_buf;
   endtask
 
   task automatic t_random(flm_mode_e m, int cycles, int errs, int rollbacks, string name,
-                          int flip = 0);
+                          int flip = 0, int cmd_flip = 0);
     do_reset();
     mode = m;
     set_defaults();
     p_bresp_err = errs;
     p_flip = flip;
+    p_cmd_flip = cmd_flip;
     gen_enable = 1;
     for (int i = 0; i < cycles / 100; i++) begin
       p_awready  = $urandom_range(20, 100);
@@ -1468,9 +1601,9 @@ module tb_commit_buf;
       while (w.rel_cycle == 0) tick();
       $display("  fail-silent release: AW on the bus %0d cycles after the last W beat",
                w.rel_cycle - w.done_cycle);
-      // Reading starts in R = t+5 and the AW follows in R+AWLEN+4.
+      // R is t+5, the command is decoded in R+1 and the AW follows in R+AWLEN+6.
       if (w.rel_cycle < w.done_cycle + 5) fail("fail-silent write released before t+5");
-      if (w.rel_cycle != w.done_cycle + 9) fail("fail-silent AW not presented in t+9");
+      if (w.rel_cycle != w.done_cycle + 11) fail("fail-silent AW not presented in t+11");
     end
     set_defaults();
     gen_enable = 1;
@@ -1797,8 +1930,8 @@ module tb_commit_buf;
     if (n >= limit) fail($sformatf("older writes did not leave: %0d waiting", exp_release.size()));
   endtask
 
-  // One write on an idle buffer. Beat i is read in R+i, its result is reported in R+i+3
-  // and the AW is presented in R+AWLEN+4.
+  // One write on an idle buffer. Its command is taken in R and decoded in R+1, beat i is read
+  // in R+2+i, its result is reported in R+i+5 and the AW is presented in R+AWLEN+6.
   task automatic t_held_timing(flm_mode_e m, string name);
     int lens[2] = '{0, MaxBurst - 1};
     for (int l = 0; l < 2; l++) begin
@@ -1845,25 +1978,25 @@ module tb_commit_buf;
           r = w.done_cycle + (m == MODE_SPLIT ? 1 : 5);
         end
         for (int b = 0; b <= len && (w.ue_beat < 0 || b < w.ue_beat); b++) begin
-          if (w.flips[b] == 1) exp_ce.push_back(r + longint'(b) + 3);
+          if (w.flips[b] == 1) exp_ce.push_back(r + longint'(b) + 5);
         end
         if (w.ue_beat >= 0) begin
           wait_ue(200);
           tick(60);
-          if (ue_cycles.size() != 1 || ue_cycles[0] != r + longint'(w.ue_beat) + 3)
+          if (ue_cycles.size() != 1 || ue_cycles[0] != r + longint'(w.ue_beat) + 5)
             fail(
                 $sformatf(
-                "uncorrectable beat %0d of %0d not reported in R+%0d", w.ue_beat, len, w.ue_beat + 3
+                "uncorrectable beat %0d of %0d not reported in R+%0d", w.ue_beat, len, w.ue_beat + 5
                 ));
           if (w.rel_cycle != 0) fail("write with an uncorrectable beat presented");
         end else begin
           drain();
-          if (w.rel_cycle != r + longint'(len) + 4)
+          if (w.rel_cycle != r + longint'(len) + 6)
             fail($sformatf(
                  "AW of a %0d-beat write presented in R+%0d, expected R+%0d",
                  len + 1,
                  w.rel_cycle - r,
-                 len + 4
+                 len + 6
                  ));
         end
         if (ce_cycles.size() != exp_ce.size()) begin
@@ -2330,6 +2463,10 @@ module tb_commit_buf;
     t_can_win_change();
     t_random(MODE_FAIL_SILENT, 2000, 0, 0, "random fail-silent traffic with corrected beats", 10);
     t_random(MODE_ROLLBACK, 3000, 5, 20, "random rollback traffic with corrected beats", 10);
+    t_random(MODE_FAIL_SILENT, 3000, 5, 0,
+             "random fail-silent traffic with corrected beats and commands", 10, 30);
+    t_random(MODE_ROLLBACK, 4000, 5, 20,
+             "random rollback traffic with corrected beats and commands", 10, 30);
     t_random(MODE_SPLIT, 2000, 10, 0, "random split traffic with corrected beats", 10);
 
     $display("commit_buf: %0d passed, %0d failed", passed, failed);

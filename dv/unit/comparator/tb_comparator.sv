@@ -318,6 +318,7 @@ module tb_comparator;
     .st_miss_i        (st_miss),
     .st_miss_repeat_i (st_miss_repeat),
     .cb_ce_i          (cb_ce),
+    .cb_cmd_ce_i      (1'b0),
     .cb_ue_i          (cb_ue),
     .cb_bus_err_i     (1'b0),
     .reg_locked_wr_i  (1'b0),
