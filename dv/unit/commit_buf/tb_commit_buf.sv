@@ -111,6 +111,8 @@ module tb_commit_buf;
     int entry;  // command entry
     int cmd_seen;  // flipped command bits that the check sees
     bit page_flip;  // the stored page differs from the written one
+    int plan_bits[$];  // command bits flipped in the cycle after acceptance
+    int load_bit;  // command bit flipped in the acceptance cycle, -1 if none
   endclass
 
   class Rd;
@@ -280,6 +282,7 @@ module tb_commit_buf;
     w.entry = -1;
     w.cmd_seen = 0;
     w.page_flip = 1'b0;
+    w.load_bit = -1;
     w.aw_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
     return w;
   endfunction
@@ -503,6 +506,7 @@ module tb_commit_buf;
       // A flip in the cycle after acceptance is in the stored word and lies before the take.
       if (mode != MODE_SPLIT && chance(p_cmd_flip))
         flip_cmd(w, pick(0, BeatWordW - 1), cycle + 1, 1'b1);
+      foreach (w.plan_bits[i]) flip_cmd(w, w.plan_bits[i], cycle + 1, 1'b1);
       if (!w.long_burst) exp_release.push_back(w);
       if (!w.long_burst && mode != MODE_SPLIT) begin
         w.base_word = word_alloc;
@@ -1005,6 +1009,12 @@ module tb_commit_buf;
     while (flip_word_q.size() != 0) begin
       flip_word = flip_word_q.pop_front();
       u_dut.u_write.u_beats.u_beat_ram.mem[flip_word] ^= flip_mask_q.pop_front();
+    end
+    // A flip in the acceptance cycle itself is overwritten by the word being stored.
+    if (rst_n && !master_reset && main_req.aw_valid && main_rsp.aw_ready && aw_todo.size() != 0
+        && aw_todo[0].load_bit >= 0) begin
+      u_dut.u_write.u_cmd.cmd_word_q[entry_alloc][aw_todo[0].load_bit] ^= 1'b1;
+      aw_todo[0].load_bit = -1;
     end
     for (int i = cflip_at.size() - 1; i >= 0; i--) begin
       if (cflip_at[i] == cycle) begin
@@ -2402,6 +2412,327 @@ module tb_commit_buf;
     finish_test("reset under traffic");
   endtask
 
+
+  // HELD COMMAND CHECK
+  // Take cycles of writes that may leave from R[k] on an idle, ready bus: the latest of R, the
+  // cycle after the take before and the cycle before the last beat of the write before.
+  function automatic void predict_takes(Wr ws[$], longint r[$], ref longint t[$]);
+    t.delete();
+    foreach (ws[k]) begin
+      longint take = r[k];
+      if (k > 0) begin
+        if (t[k-1] + 1 > take) take = t[k-1] + 1;
+        if (!ws[k-1].long_burst && t[k-1] + 1 + longint'(ws[k-1].len) > take)
+          take = t[k-1] + 1 + longint'(ws[k-1].len);
+      end
+      t.push_back(take);
+    end
+  endfunction
+
+  function automatic void expect_cycles(string what, longint seen[$], longint want[$], longint r);
+    if (seen.size() != want.size()) begin
+      fail($sformatf("%0d %s reported, %0d expected", seen.size(), what, want.size()));
+    end else begin
+      foreach (want[i])
+      if (seen[i] != want[i])
+        fail($sformatf("%s reported in R+%0d, expected R+%0d", what, seen[i] - r, want[i] - r));
+    end
+  endfunction
+
+  task automatic cmd_setup(flm_mode_e m);
+    do_reset();
+    mode = m;
+    set_defaults();
+    cfg.can_win_en = 1'b1;
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    p_awready = 100;
+    w_ready_free = 1'b1;
+  endtask
+
+  // Waits for every write to be accepted and, in rollback mode, commits them. R of each
+  // write follows.
+  task automatic cmd_release(Wr ws[$], ref longint r[$]);
+    foreach (ws[i]) begin
+      ws[i].aw_delay = 0;
+      push_write(ws[i]);
+    end
+    wait_accepted();
+    if (mode == MODE_ROLLBACK) commit_now();
+    r.delete();
+    foreach (ws[i]) r.push_back(mode == MODE_ROLLBACK ? commit_cycle + 1 : ws[i].done_cycle + 5);
+  endtask
+
+  // Single and double flips in each field group of the command of every write in a sequence
+  // of a bus write, an error burst, a window write and a bus write.
+  task automatic t_cmd_matrix(flm_mode_e m, string name);
+    string groups[8] = '{
+        "address",
+        "length",
+        "other AW fields",
+        "interval tag",
+        "CAN target",
+        "error-burst flag",
+        "beat base",
+        "check bits"
+    };
+    int low[8] = '{25, 17, 0, 61, 62, 63, 64, 72};
+    int high[8] = '{56, 24, 16, 61, 62, 63, 70, 79};
+    for (int g = 0; g < 8; g++) begin
+      for (int pos = 0; pos < 4; pos++) begin
+        for (int n = 1; n <= 2; n++) begin
+          Wr ws[$];
+          longint r[$];
+          longint t[$];
+          longint want_ce[$];
+          longint want_ue[$];
+          int b1;
+          int b2;
+          int errors_before = errors;
+          cmd_setup(m);
+          ws.push_back(new_write(MemBase + 32'h100, 1, 4'd1));
+          ws.push_back(new_write(MemBase + 32'h2000, MaxBurst + 1, 4'd2));
+          ws.push_back(new_write(CanBase + 32'h040, 0, 4'd3));
+          ws.push_back(new_write(MemBase + 32'h4000, 3, 4'd0));
+          b1 = pick(low[g], high[g]);
+          ws[pos].plan_bits.push_back(b1);
+          if (n == 2) begin
+            do
+            b2 = pick(low[g] == high[g] ? 0 : low[g], low[g] == high[g] ? BeatWordW - 1 : high[g]);
+            while (b2 == b1);
+            ws[pos].plan_bits.push_back(b2);
+          end
+          cmd_release(ws, r);
+          predict_takes(ws, r, t);
+          if (n == 1) begin
+            want_ce.push_back(t[pos] + 2);
+            drain();
+            foreach (ws[i]) begin
+              if (!ws[i].long_burst && !ws[i].can && ws[i].rel_cycle == 0)
+                fail($sformatf("write %0d did not leave", i));
+              if (ws[i].can && !ws[i].can_done) fail("window write did not leave");
+            end
+          end else begin
+            int held = 0;
+            want_ue.push_back(t[pos] + 2);
+            for (int i = pos; i < 4; i++) if (!ws[i].long_burst) held++;
+            wait_ue(200);
+            wait_older_left();
+            tick(60);
+            if (ue_held.size() != held || (held != 0 && ue_held[0].seq < ws[pos].seq))
+              fail("release did not stop at the write with the uncorrectable command");
+          end
+          expect_cycles("corrected commands", cmd_ce_cycles, want_ce, r[0]);
+          expect_cycles("uncorrectable results", ue_cycles, want_ue, r[0]);
+          if (errors != errors_before)
+            $display(
+                "  case: %s, write %0d, %0d flips, bits %0d %0d",
+                groups[g],
+                pos,
+                n,
+                b1,
+                n == 2 ? b2 : -1
+            );
+          cfg.can_win_en = 1'b0;
+        end
+      end
+    end
+    finish_test(name);
+  endtask
+
+  // The check sees the stored word at the end of the take cycle T. Heads of 16 beats, one beat
+  // and an error burst put T of the write behind them in C+17, C+2 and C+2.
+  task automatic t_cmd_take_edge();
+    int head_lens[3] = '{MaxBurst - 1, 0, MaxBurst + 1};
+    for (int h = 0; h < 3; h++) begin
+      for (int c = 0; c < 4; c++) begin
+        Wr ws[$];
+        longint r[$];
+        longint t[$];
+        longint want_ce[$];
+        longint want_ue[$];
+        bit seen_second;
+        longint at;
+        cmd_setup(MODE_ROLLBACK);
+        ws.push_back(new_write(MemBase + 32'h000, head_lens[h], 4'd0));
+        ws.push_back(new_write(MemBase + 32'h1000, 0, 4'd1));
+        if (c != 2) ws[1].plan_bits.push_back(30);
+        cmd_release(ws, r);
+        predict_takes(ws, r, t);
+        if (h == 0 && t[1] != commit_cycle + 17) fail("take cycle model differs from the example");
+        // flips in T, in T+1, in T+1 alone, and well before T
+        case (c)
+          0: at = t[1];
+          1, 2: at = t[1] + 1;
+          default: at = h == 0 ? commit_cycle + 4 : t[1] - 1;
+        endcase
+        seen_second = at <= t[1];
+        flip_cmd(ws[1], 45, longint'(at), seen_second);
+        if (ws[1].cmd_seen == 2) begin
+          want_ue.push_back(t[1] + 2);
+          wait_ue(200);
+          wait_older_left();
+          tick(40);
+          if (ws[1].rel_cycle != 0) fail("write with an uncorrectable command presented");
+        end else begin
+          if (ws[1].cmd_seen == 1) want_ce.push_back(t[1] + 2);
+          drain();
+          if (ws[1].rel_cycle == 0) fail("write behind the head did not leave");
+        end
+        expect_cycles("corrected commands", cmd_ce_cycles, want_ce, r[0]);
+        expect_cycles("uncorrectable results", ue_cycles, want_ue, r[0]);
+        cfg.can_win_en = 1'b0;
+      end
+    end
+    finish_test("command flips in, before and after the take cycle");
+  endtask
+
+  // A flip in the acceptance cycle is overwritten by the stored word, and one in the next
+  // cycle is in it.
+  task automatic t_cmd_load_cycle(flm_mode_e m, string name);
+    Wr ws[$];
+    longint r[$];
+    longint t[$];
+    longint want_ce[$];
+    cmd_setup(m);
+    ws.push_back(new_write(MemBase + 32'h000, 2, 4'd0));
+    ws.push_back(new_write(MemBase + 32'h1000, 0, 4'd1));
+    ws.push_back(new_write(CanBase + 32'h080, 1, 4'd2));
+    ws[0].load_bit = 40;
+    ws[1].load_bit = 20;
+    ws[1].plan_bits.push_back(70);
+    ws[2].load_bit = 62;
+    ws[2].plan_bits.push_back(62);
+    cmd_release(ws, r);
+    predict_takes(ws, r, t);
+    want_ce.push_back(t[1] + 2);
+    want_ce.push_back(t[2] + 2);
+    drain();
+    for (int n = 0; n < 20 && can_cur != null; n++) tick();
+    foreach (ws[i])
+      if (ws[i].rel_cycle == 0 && !ws[i].can_done) fail($sformatf("write %0d did not leave", i));
+    expect_cycles("corrected commands", cmd_ce_cycles, want_ce, r[0]);
+    if (ue_cycles.size() != 0) fail("uncorrectable result from a flip in the acceptance cycle");
+    cfg.can_win_en = 1'b0;
+    finish_test(name);
+  endtask
+
+  // An uncorrectable command and an uncorrectable beat in one write make one result, at the
+  // command's E, and no beat of the write is read.
+  task automatic t_cmd_beat_same_write(flm_mode_e m, string name);
+    Wr ws[$];
+    longint r[$];
+    longint t[$];
+    longint want_ue[$];
+    cmd_setup(m);
+    // the older write's corrected beat comes after the uncorrectable command
+    ue_second_ok = 1'b1;
+    ws.push_back(new_write(MemBase + 32'h000, 1, 4'd0));
+    ws.push_back(new_write(MemBase + 32'h1000, 3, 4'd1));
+    set_flip(ws[0], 1, 1);
+    set_flip(ws[1], 1, 1);
+    set_flip(ws[1], 2, 2);
+    ws[1].plan_bits.push_back(3);
+    ws[1].plan_bits.push_back(66);
+    cmd_release(ws, r);
+    predict_takes(ws, r, t);
+    want_ue.push_back(t[1] + 2);
+    wait_ue(200);
+    wait_older_left();
+    tick(40);
+    expect_cycles("uncorrectable results", ue_cycles, want_ue, r[0]);
+    if (ce_cycles.size() != 1) fail("a beat of the write with the uncorrectable command was read");
+    if (ws[0].rel_cycle == 0 || ws[1].rel_cycle != 0) fail("release did not stop at the command");
+    finish_test(name);
+  endtask
+
+  // The command of w2 is decoded while the last beats of w1 are checked, so its result comes
+  // first. With an uncorrectable last beat w1 stays held and both results are reported.
+  // With a corrected one w1 leaves in full.
+  task automatic t_cmd_ue_behind_check(flm_mode_e m, string name);
+    for (int v = 0; v < 2; v++) begin
+      Wr ws[$];
+      longint r[$];
+      longint t[$];
+      longint want_ue[$];
+      longint want_ce[$];
+      cmd_setup(m);
+      ue_second_ok = 1'b1;
+      ws.push_back(new_write(MemBase + 32'h000, 3, 4'd0));
+      ws.push_back(new_write(MemBase + 32'h1000, 0, 4'd1));
+      set_flip(ws[0], 3, v == 0 ? 2 : 1);
+      ws[1].plan_bits.push_back(10);
+      ws[1].plan_bits.push_back(50);
+      cmd_release(ws, r);
+      predict_takes(ws, r, t);
+      want_ue.push_back(t[1] + 2);
+      if (v == 0) begin
+        want_ue.push_back(t[0] + 2 + 3 + 3);
+        ue_expected++;
+      end else begin
+        want_ce.push_back(t[0] + 2 + 3 + 3);
+      end
+      wait_ue(200);
+      wait_older_left();
+      tick(40);
+      expect_cycles("uncorrectable results", ue_cycles, want_ue, r[0]);
+      expect_cycles("corrected beats", ce_cycles, want_ce, r[0]);
+      if (v == 0 && ws[0].rel_cycle != 0) fail("write with an uncorrectable beat presented");
+      if (v == 1 && ws[0].w_seen != ws[0].len + 1) fail("older write did not leave in full");
+      if (ws[1].rel_cycle != 0) fail("write with an uncorrectable command presented");
+    end
+    finish_test(name);
+  endtask
+
+  // A rollback that starts in the decode cycle of a committed write leaves the committed
+  // writes and their corrections alone and drops the open one.
+  task automatic t_cmd_rollback_decode();
+    for (int which = 0; which < 2; which++) begin
+      Wr ws[$];
+      Wr open_write;
+      longint r[$];
+      longint t[$];
+      longint want_ce[$];
+      longint start;
+      cmd_setup(MODE_ROLLBACK);
+      stream_min = 8;
+      stream_max = 8;
+      ws.push_back(new_write(MemBase + 32'h000, 3, 4'd0));
+      ws.push_back(new_write(MemBase + 32'h1000, 0, 4'd1));
+      ws[0].plan_bits.push_back(33);
+      ws[1].plan_bits.push_back(77);
+      open_write = new_write(MemBase + 32'h2000, 1, 4'd2);
+      open_write.plan_bits.push_back(5);
+      foreach (ws[i]) begin
+        ws[i].aw_delay = 0;
+        push_write(ws[i]);
+      end
+      wait_accepted();
+      start = longint'(cycle);
+      ck_force = 1'b1;
+      while (ck_state != CK_STREAM) tick();
+      open_write.aw_delay = 0;
+      push_write(open_write);
+      while (commit_cycle < start) tick();
+      r.delete();
+      r.push_back(commit_cycle + 1);
+      r.push_back(commit_cycle + 1);
+      predict_takes(ws, r, t);
+      want_ce.push_back(t[0] + 2);
+      want_ce.push_back(t[1] + 2);
+      // the rollback starts in the decode cycle T+1
+      wait_cycle(t[which]);
+      rollback(5);
+      drain();
+      if (ws[0].rel_cycle == 0 || ws[1].rel_cycle == 0) fail("committed write did not leave");
+      if (open_write.rel_cycle != 0) fail("open write left after the rollback");
+      expect_cycles("corrected commands", cmd_ce_cycles, want_ce, r[0]);
+      cfg.can_win_en = 1'b0;
+    end
+    finish_test("rollback in the decode cycle of a committed write");
+  endtask
+
   // MAIN
   int seed = 1;
   initial begin
@@ -2463,6 +2794,20 @@ module tb_commit_buf;
     t_can_win_change();
     t_random(MODE_FAIL_SILENT, 2000, 0, 0, "random fail-silent traffic with corrected beats", 10);
     t_random(MODE_ROLLBACK, 3000, 5, 20, "random rollback traffic with corrected beats", 10);
+    t_cmd_matrix(MODE_ROLLBACK, "command flips in every field group, rollback mode");
+    t_cmd_matrix(MODE_FAIL_SILENT, "command flips in every field group, fail-silent mode");
+    t_cmd_take_edge();
+    t_cmd_load_cycle(MODE_ROLLBACK, "command flips in and after the acceptance cycle, rollback");
+    t_cmd_load_cycle(MODE_FAIL_SILENT,
+                     "command flips in and after the acceptance cycle, fail-silent");
+    t_cmd_beat_same_write(MODE_ROLLBACK, "uncorrectable command and beat in one write, rollback");
+    t_cmd_beat_same_write(MODE_FAIL_SILENT,
+                          "uncorrectable command and beat in one write, fail-silent");
+    t_cmd_ue_behind_check(MODE_ROLLBACK,
+                          "uncorrectable command behind a write still checked, rollback");
+    t_cmd_ue_behind_check(MODE_FAIL_SILENT,
+                          "uncorrectable command behind a write still checked, fail-silent");
+    t_cmd_rollback_decode();
     t_random(MODE_FAIL_SILENT, 3000, 5, 0,
              "random fail-silent traffic with corrected beats and commands", 10, 30);
     t_random(MODE_ROLLBACK, 4000, 5, 20,
