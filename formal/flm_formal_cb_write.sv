@@ -63,6 +63,8 @@ module flm_formal_cb_write
   // verilator lint_on UNUSEDSIGNAL
   logic     beat_ce;
   logic     beat_ue;
+  logic     cmd_ce;
+  logic     cmd_ue;
 
   flm_cb_write #(
     .Cfg(Cfg)
@@ -94,7 +96,9 @@ module flm_formal_cb_write
     .ckpt_req_o   (ckpt_req),
     .bus_err_o    (bus_err),
     .cb_ce_o      (beat_ce),
-    .cb_ue_o      (beat_ue)
+    .cb_ue_o      (beat_ue),
+    .cmd_ce_o     (cmd_ce),
+    .cmd_ue_o     (cmd_ue)
   );
 
   // CORE SIDE
@@ -337,7 +341,9 @@ module flm_formal_cb_write
   logic decoder_ideal;
 
   assign decoder_ideal = u_dut.u_beats.beat_fixed == u_dut.u_beats.word2_q[CB_BEAT_W-1:0]
-      && !u_dut.u_beats.dec_ce && !u_dut.u_beats.dec_ue;
+      && !u_dut.u_beats.dec_ce && !u_dut.u_beats.dec_ue
+      && u_dut.u_cmd.fixed == u_dut.u_cmd.take_word_q[CB_BEAT_W-1:0]
+      && !u_dut.u_cmd.word_ce && !u_dut.u_cmd.word_ue;
 `endif
 
   logic p_aw_order;
@@ -362,7 +368,7 @@ module flm_formal_cb_write
   assign p_w_stable = !w_hold_q || (mst_req.w_valid && mst_req.w == w_prev_q);
   assign p_w_not_stalled = !(open_prev_q && w_tag_q != aw_tag_q) || slv_rsp.w_ready;
   assign p_b_taken = !mst_b_valid_i || mst_req.b_ready || b_hold_q;
-  assign p_no_beat_error = !beat_ce && !beat_ue;
+  assign p_no_beat_error = !beat_ce && !beat_ue && !cmd_ce && !cmd_ue;
 
   always @(posedge clk_i) begin
     assume (env_ok);
@@ -416,7 +422,7 @@ module flm_formal_cb_write
   assert property (mst_b_valid_i && !b_hold_q |-> mst_req.b_ready);
 
   a_no_beat_error :
-  assert property (!beat_ce && !beat_ue);
+  assert property (!beat_ce && !beat_ue && !cmd_ce && !cmd_ue);
 `endif
 
 endmodule

@@ -5,7 +5,10 @@ module flm_sva_cb_write
   parameter  flm_cfg_t    Cfg       = FLM_CFG_DEFAULT,
   parameter  type         axi_req_t = flm_pkg::axi_req_t,
   parameter  type         axi_rsp_t = flm_pkg::axi_rsp_t,
-  localparam int unsigned BeatW     = $clog2(Cfg.cb_beats)
+  localparam int unsigned BeatW     = $clog2(Cfg.cb_beats),
+  localparam int unsigned Writes    = Cfg.cb_writes,
+  localparam int unsigned EntryW    = $clog2(Writes),
+  localparam int unsigned EntryPtrW = EntryW + 1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -32,6 +35,28 @@ module flm_sva_cb_write
   input logic      cb_ce_i,
   input logic      cb_ue_i,
   // verilator lint_on UNUSEDSIGNAL
+
+  // COMMAND STORE AND RELEASE
+  input logic                    store_i,
+  input logic    [   EntryW-1:0] store_idx_i,
+  input cb_cmd_t                 store_cmd_i,
+  input logic                    take_i,
+  input logic    [EntryPtrW-1:0] take_ptr_i,
+  input logic                    dec_valid_i,
+  input logic    [   EntryW-1:0] dec_idx_i,
+  input logic                    dec_ce_i,
+  input logic                    dec_ue_i,
+  input logic    [EntryPtrW-1:0] head_i,
+  input logic    [EntryPtrW-1:0] aw_ptr_i,
+  input logic    [EntryPtrW-1:0] w_ptr_i,
+  input logic    [EntryPtrW-1:0] rd_ptr_i,
+  input logic    [EntryPtrW-1:0] chk_ptr_i,
+  input logic                    aw_fwd_i,      // the entry at the AW pointer is a split write
+  input logic                    aw_skip_i,
+  input logic                    w_skip_i,
+  input logic                    rd_issue_i,
+  input logic                    mst_aw_can_i,
+  input logic                    beat_ue_now_i, // the beat in the decoder is uncorrectable
 
   // BEAT RAM
   input logic                 ram_re_i,
@@ -255,7 +280,7 @@ module flm_sva_cb_write
   bit   env_held_q;  // environment held since reset
   logic window;
 
-  assign env_ok = ram_ok && mode_i == MODE_ROLLBACK && !fatal_i && !fatal_seen_i && !aw_can_i
+  assign env_ok = ram_ok && !(dec_valid_i && (dec_ce_i || dec_ue_i)) && mode_i == MODE_ROLLBACK && !fatal_i && !fatal_seen_i && !aw_can_i
       && (!slv_req_i.aw_valid || 32'(slv_req_i.aw.len) < Cfg.cb_max_burst)
       && (!core_aw_hold_q || (slv_req_i.aw_valid && slv_req_i.aw.len == aw_len_prev_q))
       && (!core_w_hold_q || (slv_req_i.w_valid && slv_req_i.w.strb == w_strb_prev_q))
@@ -360,6 +385,123 @@ module flm_sva_cb_write
 
   // verilator lint_on BLKSEQ
 
+  // HELD COMMAND CHECK
+  // These properties hold with upsets in the stored commands, so they check in every cycle
+  // outside reset. The reference keeps the command of every entry as it was accepted, and
+  // which entries have been decoded since.
+  cb_cmd_t accepted_q[Writes];
+  logic [Writes-1:0] decoded_q;
+  logic [EntryPtrW-1:0] take_at_q;  // entry of the command in the decoder
+  logic stop_valid_q;  // an uncorrectable command or beat stopped the release
+  logic [EntryPtrW-1:0] stop_q;
+  logic [EntryPtrW-1:0] stop_d;
+  logic stop_d_valid;
+  logic [EntryW-1:0] aw_idx;
+  logic [EntryW-1:0] w_idx;
+  logic [EntryW-1:0] rd_idx;
+
+  assign aw_idx = aw_ptr_i[EntryW-1:0];
+  assign w_idx  = w_ptr_i[EntryW-1:0];
+  assign rd_idx = rd_ptr_i[EntryW-1:0];
+
+  // The release stops at the older of an uncorrectable command and an uncorrectable beat,
+  // whose write is the one at the check pointer.
+  always_comb begin
+    stop_d_valid = stop_valid_q;
+    stop_d = stop_q;
+    if (dec_ue_i && (!stop_d_valid || take_at_q - head_i < stop_d - head_i)) begin
+      stop_d_valid = 1'b1;
+      stop_d = take_at_q;
+    end
+    if (beat_ue_now_i && (!stop_d_valid || chk_ptr_i - head_i < stop_d - head_i)) begin
+      stop_d_valid = 1'b1;
+      stop_d = chk_ptr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decoded_q <= '0;
+      take_at_q <= '0;
+      stop_valid_q <= 1'b0;
+      stop_q <= '0;
+    end else begin
+      if (dec_valid_i) begin
+        decoded_q[dec_idx_i] <= 1'b1;
+      end
+      if (store_i) begin
+        decoded_q[store_idx_i] <= 1'b0;
+      end
+      if (take_i) begin
+        take_at_q <= take_ptr_i;
+      end
+      stop_valid_q <= stop_d_valid;
+      stop_q <= stop_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_i) begin
+      accepted_q[store_idx_i] <= store_cmd_i;
+    end
+  end
+
+  // Statistics
+  longint unsigned cmd_decodes;
+  longint unsigned cmd_stops;
+
+  initial begin
+    cmd_decodes = 0;
+    cmd_stops   = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cmd_decodes <= cmd_decodes + longint'(dec_valid_i);
+      cmd_stops   <= cmd_stops + longint'(stop_d_valid && !stop_valid_q);
+    end
+  end
+
+  final begin
+    $display("commit_buf: command properties checked on %0d decodes, %0d release stops",
+             cmd_decodes, cmd_stops);
+    if (cmd_decodes == 0 || cmd_stops == 0) begin
+      $error("commit_buf: command properties not exercised");
+    end
+  end
+
+  // No field of an entry is used before its command has been decoded.
+  a_aw_decoded :
+  assert property (disable iff (!rst_ni)
+      mst_req_i.aw_valid && !aw_fwd_i |-> decoded_q[aw_idx]);
+
+  a_read_decoded :
+  assert property (disable iff (!rst_ni) rd_issue_i |-> decoded_q[rd_idx]);
+
+  a_skip_decoded :
+  assert property (disable iff (!rst_ni)
+      aw_skip_i || w_skip_i |-> decoded_q[aw_skip_i ? aw_idx : w_idx]);
+
+  // Only the corrected fields leave, and only a real error burst is skipped.
+  a_aw_corrected :
+  assert property (disable iff (!rst_ni)
+      mst_req_i.aw_valid && !aw_fwd_i |-> mst_req_i.aw == accepted_q[aw_idx].aw
+      && mst_aw_can_i == accepted_q[aw_idx].can);
+
+  a_skip_error_burst :
+  assert property (disable iff (!rst_ni) aw_skip_i |-> accepted_q[aw_idx].error_burst);
+
+  // The release never passes an uncorrectable command or beat.
+  a_aw_before_stop :
+  assert property (disable iff (!rst_ni)
+      mst_req_i.aw_valid && mst_rsp_i.aw_ready && stop_valid_q
+      |-> aw_ptr_i - head_i < stop_q - head_i);
+
+  a_w_before_stop :
+  assert property (disable iff (!rst_ni)
+      mst_req_i.w_valid && mst_rsp_i.w_ready && stop_valid_q
+      |-> w_ptr_i - head_i < stop_q - head_i);
+
 endmodule
 
 bind flm_cb_write flm_sva_cb_write #(
@@ -387,6 +529,26 @@ bind flm_cb_write flm_sva_cb_write #(
   .writes_busy_i(writes_held_o),
   .cb_ce_i      (cb_ce_o),
   .cb_ue_i      (cb_ue_o),
+  .store_i      (aw_accept),
+  .store_idx_i  (tail_idx),
+  .store_cmd_i  (store_cmd),
+  .take_i       (take),
+  .take_ptr_i   (take_ptr_q),
+  .dec_valid_i  (dec_valid),
+  .dec_idx_i    (dec_idx),
+  .dec_ce_i     (dec_ce),
+  .dec_ue_i     (dec_ue),
+  .head_i       (head_q),
+  .aw_ptr_i     (aw_ptr_q),
+  .w_ptr_i      (w_ptr_q),
+  .rd_ptr_i     (rd_ptr_q),
+  .chk_ptr_i    (chk_ptr_q),
+  .aw_fwd_i     (aw_fwd),
+  .aw_skip_i    (aw_skip),
+  .w_skip_i     (w_skip),
+  .rd_issue_i   (rd_issue),
+  .mst_aw_can_i (mst_aw_can_o),
+  .beat_ue_now_i(u_beats.ue_now),
   .ram_re_i     (u_beats.u_beat_ram.re_i),
   .ram_raddr_i  (u_beats.u_beat_ram.raddr_i),
   .ram_rdata_i  (u_beats.u_beat_ram.rdata_o),
