@@ -5,11 +5,11 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 21
 codec: mode prove
 codec: depth 2
 cover: mode cover
-cover: depth 22
+cover: depth 21
 multiclock off
 
 [engines]

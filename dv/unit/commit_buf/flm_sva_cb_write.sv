@@ -472,8 +472,7 @@ module flm_sva_cb_write
 
   // No field of an entry is used before its command has been decoded.
   a_aw_decoded :
-  assert property (disable iff (!rst_ni)
-      mst_req_i.aw_valid && !aw_fwd_i |-> decoded_q[aw_idx]);
+  assert property (disable iff (!rst_ni) mst_req_i.aw_valid && !aw_fwd_i |-> decoded_q[aw_idx]);
 
   a_read_decoded :
   assert property (disable iff (!rst_ni) rd_issue_i |-> decoded_q[rd_idx]);
