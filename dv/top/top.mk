@@ -9,7 +9,7 @@ TOP_INSNS ?= 100000
 TOP_SLOT0 ?= u_slots.gen_slot[0].u_ram.mem
 TOP_SLOT1 ?= u_slots.gen_slot[1].u_ram.mem
 # Command words of the held writes (32 x 80), as a path below flm_top, for top/held_cmd_upset
-TOP_CMD ?=
+TOP_CMD ?= u_commit_buf.u_write.u_cmd.cmd_word_q
 TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent rollback_full stall \
   reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent can_checker_only \
   split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \

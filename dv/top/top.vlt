@@ -1,7 +1,8 @@
 `verilator_config
-// The harness reads and flips RAM words through VPI.
+// The harness reads and flips RAM words and the held command words through VPI.
 public_flat_rw -module "flm_ram_1p" -var "mem"
 public_flat_rw -module "flm_ram_1r1w" -var "mem"
+public_flat_rw -module "flm_cb_cmd" -var "cmd_word_q"
 // The self-test tests read the stage-2 slice flags and the guardian disagreement registers.
 public_flat_rd -module "flm_comparator" -var "raw_q"
 public_flat_rd -module "flm_can_guardian" -var "disagree_q"
