@@ -146,8 +146,8 @@ module tb_regs;
       h_irq_status: return m_irq_status;
       h_irq_enable: return m_irq_enable;
       h_status: return status_word();
-      h_slot0: return stat.slot0_seq;
-      h_slot1: return stat.slot1_seq;
+      h_slot0: return stat.slot_valid[0] ? stat.slot0_seq : 0;
+      h_slot1: return stat.slot_valid[1] ? stat.slot1_seq : 0;
       h_cause: return 32'(stat.cause);
       default: return 0;
     endcase
@@ -445,8 +445,8 @@ module tb_regs;
   task automatic test_status_reads();
     randomize_status();
     expect_read(h_status, status_word(), "STATUS");
-    expect_read(h_slot0, stat.slot0_seq, "SLOT0_SEQ");
-    expect_read(h_slot1, stat.slot1_seq, "SLOT1_SEQ");
+    expect_read(h_slot0, stat.slot_valid[0] ? stat.slot0_seq : 0, "SLOT0_SEQ");
+    expect_read(h_slot1, stat.slot_valid[1] ? stat.slot1_seq : 0, "SLOT1_SEQ");
     expect_read(h_cause, 32'(stat.cause), "FAULT_CAUSE");
     expect_read(h_mode, (stat.mode_pending ? 32'h10 : 0) | 32'(stat.mode), "MODE read");
   endtask
