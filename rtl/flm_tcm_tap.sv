@@ -60,7 +60,7 @@ module flm_tcm_tap
   logic       [ SEQ_W-1:0] s1_seq_q;
   logic       [DATA_W-1:0] s1_old;
   logic       [DATA_W-1:0] s1_merged;
-  logic       [DATA_W-1:0] forward_data_q;  // merged doubleword of the last store
+  logic       [DATA_W-1:0] forward_data_q;  // merged doubleword to forward, else 0
 
   logic                    s2_valid_q;
   log_entry_t              s2_entry_q;
@@ -118,8 +118,10 @@ module flm_tcm_tap
 
   // MERGE
   // A request right after a store to its doubleword read the macro in the cycle of that
-  // store's write, so its read data is undefined and the forwarding register stands in.
-  assign s1_old = s1_forward_q ? forward_data_q : tcm_mem_rsp_i.rdata;
+  // store's write, so its read data is undefined and the forwarding register stands in. The
+  // register holds 0 unless it forwards, so the mux is one AND-OR gate behind the macro's
+  // late read data.
+  assign s1_old = (tcm_mem_rsp_i.rdata & {DATA_W{~s1_forward_q}}) | forward_data_q;
 
   always_comb begin
     for (int unsigned i = 0; i < STRB_W; i++) begin
@@ -127,10 +129,15 @@ module flm_tcm_tap
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s1_store_q) begin
-      forward_data_q <= s1_merged;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_data_q <= '0;
+    end else begin
+      forward_data_q <= kept && forward_d ? s1_merged : '0;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (s1_store_q && s1_logged_q) begin
       s2_entry_q.seq  <= s1_seq_q;
       s2_entry_q.addr <= write_addr_q;
@@ -211,6 +218,9 @@ module flm_tcm_tap
 
   a_forward_from_store :
   assert property (s1_forward_q |-> $past(s1_store_q));
+
+  a_forward_zero :
+  assert property (!s1_forward_q |-> forward_data_q == '0);
 `endif
 
 endmodule
