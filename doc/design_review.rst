@@ -231,7 +231,7 @@ a protocol model by its file, which ``make model`` runs.
        checks, a held read waits at the port with ARREADY low, and AWREADY needs a free
        entry and 16 free beats.
      - ``dv/unit/commit_buf`` (held reads wait at the port, readies a cycle after valid),
-       ``top/page_read_after_writes``, ``top/se_read_after_writes``,
+       ``top/ports_held_reads``, ``top/se_read_after_writes``,
        ``top/se_read_after_writes_rollback``
    * - A slice passed an AW accepted at the port in the snapshot acknowledge cycle to the
        buffer a cycle later, after the interval had switched. The commit left the write
@@ -240,7 +240,7 @@ a protocol model by its file, which ``make model`` runs.
      - serious
      - A write belongs to the interval open when the main's port accepts its AW.
      - ``dv/unit/commit_buf`` (AW accepted in the snapshot acknowledge cycle),
-       ``top/aw_at_snap_ack``
+       ``top/ports_snap_ack_write``
    * - An AR taken by a slice in the rollback start cycle was issued after the release, and
        its response went to the restarted main, which had never issued it. Both halves took
        the same wrong data, so the comparator could not see it.
@@ -249,7 +249,7 @@ a protocol model by its file, which ``make model`` runs.
        counts only reads issued on the system port. Responses waiting in the response
        registers are dropped at the rollback start.
      - ``dv/unit/commit_buf`` (no acceptance from the rollback start),
-       ``top/offers_around_rollback``
+       ``top/ports_rollback_sweep``
    * - An upset set the error-burst flag of a committed write, so the release skipped it
        before any check and it vanished without a fault. A flipped beat base or CAN target
        bit misrouted beats before the command was checked.
@@ -270,7 +270,7 @@ a protocol model by its file, which ``make model`` runs.
        read data toward the main. The TCM write comes from registers, with the store's own
        bytes under their strobes, in the cycle after the read.
      - ``dv/unit/tcm_log`` (loads and stores after stores, every strobe pattern),
-       ``dv/model/tap.m``, ``top/stall_forward``, ``top/stall``
+       ``dv/model/tap.m``, ``top/ports_stall``, ``top/ports_same_doubleword``, ``top/stall``
    * - The list of allowed input-to-output paths lacked the TCM read request and the
        checker's split-mode responses, and the TCM read data toward the halves had a reset
        value that a path without a register cannot give.
@@ -299,7 +299,7 @@ a protocol model by its file, which ``make model`` runs.
        answered, or dropped), so ``aw_ready`` counts every write from the oldest unfinished
        one to the newest.
      - ``dv/unit/commit_buf`` (B responses out of order across IDs, error bursts and window
-       writes ahead of a slow B), ``top/page_read_after_writes``
+       writes ahead of a slow B), ``top/ports_held_reads``
    * - 31 error bursts and then w with AWLEN 0 committed in one cycle put w's AW in C+38,
        while the bound without an earlier bus write gave C+9. It was also unclear whether
        error bursts, which never leave, had to leave before the first limit applied.

@@ -57,15 +57,19 @@ export CORNERS = slow fast
 # The utilization is taken from the synthesized area, which still holds the
 # buffers of abc, so the placed design fills less of the core than this.
 # The core ring sits in the margin, so the core keeps 20 um from the die edge.
-export CORE_UTILIZATION = 70
+# At 70 % the global route overflowed next to the pins of the east edge.
+export CORE_UTILIZATION = 55
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export MACRO_PLACE_HALO = 25 25
 export PDN_TCL = $(FLM_ROOT)/syn/pnr/pdn.tcl
 export IO_CONSTRAINTS = $(FLM_ROOT)/syn/pnr/io.tcl
+# The block has about 2,600 signal pins. Four tracks between pins spread them
+# along the edges instead of packing them where their logic sits.
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 
 # PLACEMENT AND TIMING REPAIR
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.55
 export HOLD_SLACK_MARGIN = 0.2
 export PRE_GLOBAL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/global_route.tcl
 
