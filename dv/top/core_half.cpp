@@ -205,7 +205,13 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
       }
       break;
     case Op::TCM_WAIT:
-      if (!in.tcm.rvalid) ev.protocol_error = name_ + ": no rvalid the cycle after a load";
+      // A load taken in a rollback start is never answered, so the half stalls
+      // until its reset and the harness decides whether the cycle allows it.
+      if (!in.tcm.rvalid) {
+        ev.tcm_unanswered = true;
+        op_ = Op::TCM_LOST;
+        break;
+      }
       complete(load_extract(in.tcm.rdata, insn->addr, insn->size, insn->sign), ev);
       break;
     case Op::AXI_WRITE:

@@ -53,6 +53,7 @@ struct HalfEvents {
   bool read_answer = false;  // an AXI4 read answered to this half
   bool fifo_answer = false;  // the same, for the side-effecting window
   bool switched = false;     // started the program given to switch_program
+  bool tcm_unanswered = false;  // no rvalid in the cycle after an accepted load
   std::string protocol_error;
 };
 
@@ -121,7 +122,8 @@ class CoreHalf {
   bool stray_presented() const { return stray_ == Stray::PRESENTED; }
 
  private:
-  enum class Op { IDLE, EXEC, TCM_ISSUE, TCM_WAIT, AXI_WRITE, AXI_BWAIT, AXI_READ, AXI_WAIT, RETIRE };
+  // TCM_LOST: a load got no rvalid, and the half waits for its reset
+  enum class Op { IDLE, EXEC, TCM_ISSUE, TCM_WAIT, TCM_LOST, AXI_WRITE, AXI_BWAIT, AXI_READ, AXI_WAIT, RETIRE };
   enum class Stray { NONE, WAITING, PRESENTED, ACCEPTED };
 
   void reset_state();

@@ -422,6 +422,16 @@ void Harness::sample() {
   if (!main_ev.protocol_error.empty() && !fault_window) fail(main_ev.protocol_error);
   if (!chk_ev.protocol_error.empty() && !fault_window) fail(chk_ev.protocol_error);
 
+  // unanswered loads, allowed only for a handshake in a fault's S = D+2
+  auto after_start = [this](uint64_t delay) {
+    for (const FaultRecord& f : faults)
+      if (f.diverge_cycle && cycle_ == f.diverge_cycle + 3 + delay) return true;
+    return false;
+  };
+  if (main_ev.tcm_unanswered && !fault_window && !after_start(0)) fail("main: no rvalid the cycle after a load");
+  if (chk_ev.tcm_unanswered && !fault_window && !after_start(STAGGER))
+    fail("checker: no rvalid the cycle after a load");
+
   if (main_ev.retired) {
     main_retired++;
     if (main_ev.index + 1 > main_max_index) main_max_index = main_ev.index + 1;

@@ -177,10 +177,10 @@ class HeldBeatModel {
   Release release(size_t first, size_t last) const;
 
   // Timing when the write is the first to leave from cycle r with no older
-  // write waiting: beat i is seen by fault collection in E = r+i+3, and the AW
-  // is presented in r+AWLEN+4
-  static uint64_t seen_cycle(uint64_t r, int beat) { return r + uint64_t(beat) + 3; }
-  static uint64_t aw_cycle(uint64_t r, int beats) { return r + uint64_t(beats) + 3; }
+  // write waiting: the command is taken in r, beat i is read in r+2+i and seen
+  // by fault collection in E = r+i+5, and the AW is presented in r+AWLEN+6
+  static uint64_t seen_cycle(uint64_t r, int beat) { return r + uint64_t(beat) + 5; }
+  static uint64_t aw_cycle(uint64_t r, int beats) { return r + uint64_t(beats) + 5; }
   // R in rollback mode, from L, the cycle of the main's accepted ckpt_last word:
   // the commit is in L+8 and R follows it
   static uint64_t rollback_release(uint64_t last_word) { return last_word + 9; }

@@ -384,7 +384,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
   bench.take_errors("single flips");
 
   // UNCORRECTABLE IN THE FIRST WRITE OF AN INTERVAL
-  // Two data bits in beat 1 of the first write, with E = R+4. A single flip in
+  // Two data bits in beat 1 of the first write, with E = R+6. A single flip in
   // a younger write is never read or counted.
   if (bench.begin(MODE_ROLLBACK, IRQ_FATAL) && bench.wait_round(0)) {
     std::string when = "(two data bits, first write)";

@@ -97,6 +97,7 @@ class AxiBoard : public Board {
   bool rolling() const { return rolling_; }
   // in S or later, up to and including H
   bool after_start(uint64_t cycle) const { return rolling_ && cycle >= start_; }
+  bool in_start(uint64_t cycle) const { return rolling_ && cycle == start_; }
   uint64_t reads_on_bus() const { return bus_ar - bus_r_last; }
 
   std::vector<uint64_t> starts, halt_falls;
@@ -462,12 +463,15 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
 // macro port table. The read port carries exactly the accepted request. A store
 // accepted in t writes its own data and strobes in t+1, and a load accepted in t
 // returns in t+1 the doubleword as every earlier store left it. Outside those
-// writes only a replay writes, with every strobe set.
+// writes only a replay writes, with every strobe set. A handshake in the
+// rollback start S is read on the macro and then discarded, so S+1 has neither
+// its write nor its rvalid.
 class TcmBoard : public Board {
  public:
   explicit TcmBoard(Harness& h) : h_(h) {}
-  void sample(uint64_t cycle, const BlockIn& in, const BlockOut& out, bool rolling);
+  void sample(uint64_t cycle, const BlockIn& in, const BlockOut& out, bool rolling, bool in_start);
   uint64_t stores = 0, loads = 0, replay_writes = 0;
+  uint64_t discarded_loads = 0, discarded_stores = 0;  // handshakes in S
   // requests right after a store to the same doubleword: store or load, next cycle or one apart
   uint64_t store_store[2] = {0, 0}, store_load[2] = {0, 0};
   std::map<uint64_t, uint64_t> strobes;  // store strobe patterns seen
@@ -475,6 +479,7 @@ class TcmBoard : public Board {
  private:
   struct Pending {
     bool store = false;
+    bool discarded = false;
     uint64_t addr = 0, data = 0, strb = 0, before = 0;
     uint64_t cycle = 0;
   };
@@ -484,7 +489,7 @@ class TcmBoard : public Board {
   uint64_t last_store_cycle_[2] = {0, 0};
 };
 
-void TcmBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out, bool rolling) {
+void TcmBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out, bool rolling, bool in_start) {
   if (!in.rst_n) {
     due_.clear();
     return;
@@ -499,6 +504,16 @@ void TcmBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out, bo
     const Pending p = due_.front();
     due_.pop_front();
     if (p.cycle + 1 != cycle) continue;
+    if (p.discarded) {
+      if (mem.we)
+        error(cycle, std::string(p.store ? "store" : "load") + " to " + hex(p.addr) +
+                         " discarded in S, and the macro is written in S+1 (addr " + hex(mem.waddr) + " data " +
+                         hex(mem.wdata) + " strobes " + hex(mem.wstrb) + ")");
+      if (out.main_tcm.rvalid)
+        error(cycle, std::string(p.store ? "store" : "load") + " to " + hex(p.addr) + " discarded in S, and rvalid is 1 in S+1");
+      store_write = mem.we;  // reported above, not again as a stray write
+      continue;
+    }
     if (p.store) {
       store_write = true;
       if (!mem.we || mem.waddr != p.addr || mem.wdata != p.data || mem.wstrb != p.strb) {
@@ -537,6 +552,12 @@ void TcmBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out, bo
   p.data = q.wdata;
   p.strb = q.strb;
   p.cycle = cycle;
+  p.discarded = in_start;
+  if (in_start) {
+    (q.write ? discarded_stores : discarded_loads)++;
+    due_.push_back(p);
+    return;
+  }
   // the macro model already holds every write up to this cycle
   p.before = h_.tcm.mem[q.addr & 0x7fff];
   for (int k = 0; k < 2; k++) {
@@ -579,7 +600,7 @@ void hook(Harness& h, AxiBoard* axi, TcmBoard* tcm) {
   h.tcm.undefined_collisions = true;
   h.cycle_hook = [axi, tcm](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     if (axi) axi->sample(cycle, in, out);
-    if (tcm) tcm->sample(cycle, in, out, axi && axi->after_start(cycle));
+    if (tcm) tcm->sample(cycle, in, out, axi && axi->after_start(cycle), axi && axi->in_start(cycle));
   };
 }
 
@@ -872,7 +893,8 @@ PortsResult ports_same_doubleword(const HarnessOptions& options) {
   c.take(axi.errors);
   c.take(tcm.errors);
   c.take(h.errors);
-  c.result.detail = num(uint64_t(rollbacks)) + " rollbacks, " + num(tcm.stores) + " stores";
+  c.result.detail = num(uint64_t(rollbacks)) + " rollbacks, " + num(tcm.stores) + " stores, " +
+                    num(tcm.discarded_loads + tcm.discarded_stores) + " TCM handshakes discarded in S";
   return c.result;
 }
 
@@ -1447,7 +1469,7 @@ PortsResult held_reads_run(const HarnessOptions& options, Mode mode, const char*
   h.tcm.undefined_collisions = true;
   h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     axi.sample(cycle, in, out);
-    tcm.sample(cycle, in, out, axi.after_start(cycle));
+    tcm.sample(cycle, in, out, axi.after_start(cycle), axi.in_start(cycle));
     if (in.main_stat.snap_ack) se.snap_acks.push_back(cycle);
     const AxiReq& m = in.main_axi;
     // presented from any mode, checked when accepted in rollback mode
