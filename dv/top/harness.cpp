@@ -254,6 +254,11 @@ void Harness::drive() {
   to_port(dut_->apb_req_i, pack(in.apb));
 }
 
+bool Harness::main_halt_now() const {
+  if (options_.loopback) return false;
+  return unpack_core_ctrl(from_port(dut_->main_ctrl_o)).halt;
+}
+
 void Harness::read_outputs() {
   BlockOut& o = out_;
   if (options_.loopback) {

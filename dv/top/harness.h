@@ -188,6 +188,9 @@ class Harness {
   bool rst_req() const { return rst_req_; }
   bool irq() const { return irq_; }
   bool main_in_reset() const { return !main_rst_n_; }
+  // The main's halt in the cycle being driven, for a port_hook. halt comes from
+  // a flop, so it is known before the inputs of the cycle are applied.
+  bool main_halt_now() const;
   void fail(const std::string& text);
   void restart_program() {
     device->writes.clear();

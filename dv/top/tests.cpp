@@ -1979,6 +1979,7 @@ int main(int argc, char** argv) {
       {"ports_backpressure_split", [] { auto s = ports_backpressure(options_for("ports"), MODE_SPLIT); return Result{s.failures, s.detail}; }},
       {"ports_rollback_sweep", [] { auto s = ports_rollback_sweep(options_for("ports")); return Result{s.failures, s.detail}; }},
       {"ports_same_doubleword", [] { auto s = ports_same_doubleword(options_for("samedw")); return Result{s.failures, s.detail}; }},
+      {"ports_tcm_rollback", [] { auto s = ports_tcm_rollback(options_for("samedw")); return Result{s.failures, s.detail}; }},
       {"ports_stall", [] { auto s = ports_stall(options_for("stall30")); return Result{s.failures, s.detail}; }},
       {"ports_registers", [] { auto s = ports_registers(options_for("ports")); return Result{s.failures, s.detail}; }},
       {"ports_snap_ack_write", [] { auto s = ports_snap_ack_write(options_for("writes33")); return Result{s.failures, s.detail}; }},

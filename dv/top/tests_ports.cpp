@@ -1782,3 +1782,177 @@ PortsResult ports_mode_change_write(const HarnessOptions& options) {
   c.result.detail = "store " + num(store) + " waited at the boundary";
   return c.result;
 }
+
+// TCM HANDSHAKES AT THE ROLLBACK EDGES
+// A dry run finds a load, or a store, accepted right after a store to the same
+// doubleword. The same stimulus then gets a mismatch whose rollback starts in
+// that cycle, so the request is discarded in S. It is neither written nor
+// answered in S+1, and it is not logged, so the replay writes back exactly the
+// stores accepted after the restored snap_ack and before S. At the release a
+// store to a spare doubleword is presented in H, the cycle in which the main's
+// halt falls, and STAGGER cycles later to the checker. It must be accepted at
+// once, because the log is empty after the rollback.
+namespace {
+
+struct TcmHandshake {
+  uint64_t cycle = 0;
+  bool write = false;
+  uint64_t addr = 0;
+};
+
+struct TcmEdgeRun {
+  std::unique_ptr<Harness> h;
+  std::unique_ptr<AxiBoard> axi;
+  std::unique_ptr<TcmBoard> tcm;
+  std::vector<TcmHandshake> taken;  // every TCM handshake of the main
+  std::vector<uint64_t> snap_acks;
+  // the store presented at the release
+  bool armed = false, halt_seen = false;
+  uint64_t release = 0;  // H
+  bool release_taken = false, chk_release_ready = false;
+  uint64_t spare_data = 0;
+};
+
+constexpr uint64_t SPARE_DOUBLEWORD = 0x7fff;
+
+void tcm_edge_setup(TcmEdgeRun& run, const HarnessOptions& options) {
+  run.h = std::make_unique<Harness>(options);
+  Harness& h = *run.h;
+  if (!h.ok()) return;
+  run.axi = std::make_unique<AxiBoard>(h, AxiBoard::Options{});
+  run.tcm = std::make_unique<TcmBoard>(h);
+  hook(h, run.axi.get(), run.tcm.get());
+  std::function<void(uint64_t, const BlockIn&, const BlockOut&)> boards = h.cycle_hook;
+  TcmEdgeRun* r = &run;
+  h.cycle_hook = [r, boards](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    boards(cycle, in, out);
+    if (in.main_stat.snap_ack) r->snap_acks.push_back(cycle);
+    if (in.main_tcm.valid && out.main_tcm.ready) r->taken.push_back({cycle, in.main_tcm.write, in.main_tcm.addr});
+    if (r->release && cycle == r->release)
+      r->release_taken = in.main_tcm.valid && in.main_tcm.addr == SPARE_DOUBLEWORD && out.main_tcm.ready;
+    if (r->release && cycle == r->release + STAGGER)
+      r->chk_release_ready = in.chk_tcm.valid && out.chk_tcm.ready;
+  };
+  h.port_hook = [r](bool is_main, BitVec&, BitVec& tcm_bits, BitVec&, BitVec&, BitVec&) {
+    Harness& hh = *r->h;
+    if (!r->armed) return;
+    bool present = false;
+    if (is_main && !r->release) {
+      if (hh.main_halt_now()) r->halt_seen = true;
+      else if (r->halt_seen && !hh.main_in_reset()) {
+        r->release = hh.cycle();
+        r->spare_data = hh.tcm.mem[SPARE_DOUBLEWORD];
+        present = true;
+      }
+    } else if (!is_main && r->release && hh.cycle() == r->release + STAGGER) {
+      present = true;
+    }
+    if (!present) return;
+    TcmReq q;
+    q.valid = true;
+    q.write = true;
+    q.addr = SPARE_DOUBLEWORD;
+    q.wdata = r->spare_data;
+    q.strb = 0xff;
+    tcm_bits = pack(q);
+  };
+  reset_block(h);
+  h.write_reg(reg::CKPT_TIMER, 240);
+  h.set_mode(MODE_ROLLBACK);
+  wait_running(h);
+  h.run(2000);
+}
+
+// Runs one rollback whose start meets a TCM load (store = false) or store
+// after a store to the same doubleword.
+void tcm_edge_case(Check& c, const HarnessOptions& options, bool store, uint64_t& found_replays) {
+  const std::string name = store ? "store in S" : "load in S";
+  // DRY RUN
+  uint64_t x = 0;
+  {
+    TcmEdgeRun dry;
+    tcm_edge_setup(dry, options);
+    if (!dry.h->ok()) {
+      c.expect(false, dry.h->load_error());
+      return;
+    }
+    Harness& h = *dry.h;
+    const uint64_t settled = h.cycle() + 10;  // the mismatch is planned two cycles ahead
+    bool found = h.run_until(20000, [&] {
+      size_t n = dry.taken.size();
+      if (n < 2) return false;
+      const TcmHandshake& now = dry.taken[n - 1];
+      const TcmHandshake& before = dry.taken[n - 2];
+      if (now.cycle + 1 != h.cycle() || before.cycle + 1 != now.cycle) return false;
+      if (now.cycle < settled || now.write != store || !before.write || now.addr != before.addr) return false;
+      // keep clear of snapshots and commits, so the restored checkpoint is plain
+      uint64_t last_ack = dry.snap_acks.empty() ? 0 : dry.snap_acks.back();
+      uint64_t last_commit = h.commits.empty() ? 0 : h.commits.back().cycle;
+      return last_ack + 40 < now.cycle && last_commit + 40 < now.cycle && !h.commits.empty();
+    });
+    c.expect(found, name + ": no request after a store to its doubleword (stimulus)");
+    if (!found) return;
+    x = dry.taken.back().cycle;
+  }
+
+  // ROLLBACK STARTING IN X
+  TcmEdgeRun run;
+  tcm_edge_setup(run, options);
+  Harness& h = *run.h;
+  const uint64_t d = x - 2;
+  h.run_until(40000, [&] { return h.cycle() == d; });
+  h.plan_fault({d, false, S_RETIRE});
+  run.armed = true;
+  size_t restores = h.restore_cycles.size();
+  bool released = h.run_until(5000, [&] { return run.release && h.restore_cycles.size() > restores; });
+  c.expect(released, name + ": rollback not released");
+  h.run(200);
+  c.expect(!h.faults.empty() && h.faults[0].diverge_cycle == d, name + ": mismatch not injected at D");
+  c.expect(run.axi->starts.size() == 1 && run.axi->starts[0] == x, name + ": rollback start not in the planned cycle");
+
+  // the handshake in S
+  const TcmHandshake* in_s = nullptr;
+  for (const TcmHandshake& t : run.taken)
+    if (t.cycle == x) in_s = &t;
+  c.expect(in_s && in_s->write == store, name + ": the dry run's handshake is not repeated in S (stimulus)");
+  c.expect((store ? run.tcm->discarded_stores : run.tcm->discarded_loads) == 1,
+           name + ": the scoreboard saw no discarded handshake in S");
+
+  // replay writes: the stores after the restored snap_ack and before S
+  uint64_t commit = 0;
+  for (const CommitRecord& r : h.commits)
+    if (r.cycle < x) commit = r.cycle;
+  uint64_t ack = 0;
+  for (uint64_t a : run.snap_acks)
+    if (a < commit) ack = a;
+  uint64_t live = 0;
+  for (const TcmHandshake& t : run.taken)
+    if (t.write && t.cycle > ack && t.cycle < x) live++;
+  c.expect(ack > 0, name + ": no snap_ack before the restored commit");
+  c.expect(run.tcm->replay_writes == live, name + ": the replay wrote " + num(run.tcm->replay_writes) +
+                                               " doublewords, expected the " + num(live) +
+                                               " stores after the restored snap_ack and before S");
+  found_replays += run.tcm->replay_writes;
+
+  // the store presented in H
+  c.expect(run.release > 0, name + ": the main's halt never fell");
+  c.expect(run.release_taken, name + ": TCM store presented in H, the cycle the main's halt falls, not accepted");
+  c.expect(run.chk_release_ready, name + ": checker's TCM store in H+STAGGER not accepted");
+  c.expect(!h.rst_req(), name + ": no escalation");
+  std::printf("  %s: S = %" PRIu64 ", H = S+%" PRIu64 ", %" PRIu64 " replay writes\n", name.c_str(), x,
+              run.release - x, run.tcm->replay_writes);
+  c.take(run.axi->errors, name + ": ");
+  c.take(run.tcm->errors, name + ": ");
+  c.take(h.errors, name + ": ");
+}
+
+}  // namespace
+
+PortsResult ports_tcm_rollback(const HarnessOptions& options) {
+  Check c;
+  uint64_t replays = 0;
+  tcm_edge_case(c, options, false, replays);
+  tcm_edge_case(c, options, true, replays);
+  c.result.detail = "load and store discarded in S, " + num(replays) + " replay writes";
+  return c.result;
+}

@@ -28,3 +28,5 @@ PortsResult ports_same_doubleword(const HarnessOptions& options);
 PortsResult ports_registers(const HarnessOptions& options);
 // Undo-logging stall on the stream with loads and stores after stores (program stall30)
 PortsResult ports_stall(const HarnessOptions& options);
+// TCM load and store discarded in the rollback start, and a store in the release cycle (program samedw)
+PortsResult ports_tcm_rollback(const HarnessOptions& options);

@@ -18,7 +18,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   quiesce_slow_reads selftest_checkpoints selftest_miss_rollback selftest_stuck_bit selftest_failsilent_write \
   held_beat_upset split_long_burst \
   ports_backpressure_rollback ports_backpressure_failsilent ports_backpressure_split ports_rollback_sweep \
-  ports_same_doubleword ports_stall ports_registers ports_snap_ack_write ports_mode_change_write ports_held_reads ports_reset \
+  ports_same_doubleword ports_tcm_rollback ports_stall ports_registers ports_snap_ack_write ports_mode_change_write ports_held_reads ports_reset \
   release_bound held_cmd_upset entry_timeout_seed2 selftest_checkpoints_seed2
 
 TOP_CASES := dv/tests/cases
