@@ -1059,3 +1059,135 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
   check.result.detail = num(cases) + " cases, " + num(corrected_total) + " corrected commands";
   return check.result;
 }
+
+// CNT_CORRECTED CLEARED WHILE CORRECTIONS WAIT
+// Single-beat writes against a ready bus take one command and read one beat
+// per cycle, so with a flip in every command and every beat two corrections
+// come in each cycle and the counter, which rises by one per cycle, falls
+// behind. The writes held in a full buffer are flipped while nothing drains.
+// Every correction of a write is seen before the write is presented, so once
+// the last flipped write is presented CNT_CORRECTED is written while some
+// corrections still wait to be added. Those are discarded, and the counter
+// stays 0 until three more beats are flipped, after which it must read 3.
+HeldResult cnt_corrected_clear(const HarnessOptions& options, const std::string& store_path) {
+  Check check;
+  HarnessOptions o = options;
+  o.axi_ready_percent = 100;
+  Harness h(o);
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  h.main->set_burst_writes(1);
+  h.chk->set_burst_writes(1);
+  Bench bench(h, check, 1);
+  if (!bench.attach(store_path) || !bench.attach_beats()) return check.result;
+  bench.when = "(clear while corrections wait)";
+  h.set_reset(true);
+  h.run(8);
+  h.set_reset(false);
+  h.restart_program();
+  bench.monitor.clear();
+  bench.model.clear();
+  h.mode = MODE_FAIL_SILENT;
+  h.device->set_latency(1, 100);
+  h.configure_windows();
+  check.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  h.run(300);
+
+  // writes accepted and not presented, once nothing has drained for a while
+  auto held_writes = [&](size_t at_least, size_t& first, size_t& last) {
+    uint64_t last_presented = 0;
+    bool found = h.run_until(40000, [&] {
+      const auto& w = bench.monitor.writes();
+      size_t held = 0;
+      first = w.size();
+      for (size_t k = 0; k < w.size(); k++) {
+        if (w[k].presented > last_presented) last_presented = w[k].presented;
+        if (w[k].presented == 0 && w[k].wlast != 0) {
+          held++;
+          first = std::min(first, k);
+        }
+      }
+      last = w.size();
+      while (last > first && w[last - 1].wlast == 0) last--;
+      uint64_t commit = h.commits.empty() ? 0 : h.commits.back().cycle;
+      return held >= at_least && held == last - first && last_presented + 40 < h.cycle() && commit + 40 < h.cycle();
+    });
+    check.expect(found, "no " + num(at_least) + " held writes with nothing draining (stimulus)");
+    return found;
+  };
+  auto presented = [&](size_t last) {
+    bool done = h.run_until(20000, [&] {
+      const auto& w = bench.monitor.writes();
+      for (size_t k = 0; k < last; k++)
+        if (k >= w.size() || w[k].presented == 0) return false;
+      return true;
+    });
+    check.expect(done, "flipped writes up to " + num(last) + " never presented");
+    return done;
+  };
+
+  // EVERY COMMAND AND BEAT OF THE HELD WRITES FLIPPED
+  size_t first = 0, last = 0;
+  if (!held_writes(24, first, last)) return check.result;
+  for (size_t k = first; k < last; k++) {
+    bench.flip_command(k, int(k % 61));
+    bench.flip_beat(k, 0, int((k * 7) % 80));
+  }
+  std::vector<int> single(last + 64, 1);
+  HeldCommandModel::Release flipped = bench.predict(single, first, last);
+  check.expect(flipped.corrected == int(2 * (last - first)) && flipped.leave == last - first,
+               "model: the flipped writes leave corrected");
+  if (!presented(last)) return check.result;
+  const uint64_t last_presented = bench.monitor.writes()[last - 1].presented;
+
+  uint64_t write_access = 0;
+  bench.monitor.before_sample = [&](uint64_t cycle, const BlockIn& in, const BlockOut&) {
+    if (in.apb.psel && in.apb.penable && in.apb.pwrite && in.apb.paddr == reg::CNT_CORRECTED && !write_access)
+      write_access = cycle;
+  };
+  const uint32_t base = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+  h.run(2);
+  const uint64_t read_setup = h.cycle();
+  const uint32_t before = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+  h.write_reg(reg::CNT_CORRECTED, 0);
+  bench.monitor.before_sample = nullptr;
+  // corrections added between the read's setup and the write's access phase,
+  // at most one per cycle
+  const uint64_t counted = uint64_t(before) + (write_access - read_setup);
+  const uint64_t total = uint64_t(flipped.corrected);
+  const uint64_t waiting = total + bench.corrected_base > counted ? total - counted : 0;
+  check.expect(base < before && waiting > 0,
+               "CNT_CORRECTED read " + num(base) + " and then " + num(before) + " in " + num(read_setup) +
+                   ", so no correction was left to add when it was written in " + num(write_access) + " (stimulus)");
+  check.expect(write_access > last_presented, "CNT_CORRECTED written in " + num(write_access) +
+                                                  ", before the last flipped write was presented in " +
+                                                  num(last_presented));
+  h.run(200);
+  const uint32_t after_clear = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+  check.expect(after_clear == 0, "CNT_CORRECTED reads " + num(after_clear) + " after a write in " + num(write_access) +
+                                     " with at least " + num(waiting) +
+                                     " corrections of earlier cycles waiting, expected 0 (Registers)");
+
+  // THREE MORE BEATS
+  size_t next_first = 0, next_last = 0;
+  if (!held_writes(4, next_first, next_last)) return check.result;
+  bench.flip_beat(next_first, 0, 9);
+  bench.flip_beat(next_first + 1, 0, 70);
+  bench.flip_beat(next_last - 1, 0, 77);
+  HeldCommandModel::Release more = bench.predict(single, next_first, next_last);
+  if (!presented(next_last)) return check.result;
+  h.run(100);
+  const uint32_t after_more = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+  check.expect(more.corrected == 3 && after_more == 3,
+               "CNT_CORRECTED reads " + num(after_more) + " after three more corrected beats, expected 3");
+  check.expect(!h.rst_req(), "no fatal fault");
+  std::printf("  writes %zu to %zu flipped (%" PRIu64 " corrections), last presented in %" PRIu64
+              ", CNT_CORRECTED read %u in %" PRIu64 ", written in %" PRIu64 " with %" PRIu64
+              " or more waiting, then %u after three more\n",
+              first, last - 1, total, last_presented, before, read_setup, write_access, waiting, after_more);
+  bench.finish();
+  check.result.detail = num(waiting) + " corrections waiting at the write, then " + num(after_more) + " counted";
+  return check.result;
+}

@@ -117,3 +117,5 @@ class ReleaseMonitor {
 HeldResult release_bound(const HarnessOptions& beats, const HarnessOptions& window);
 // Single and double upsets in held commands. store names the command words.
 HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& window, const std::string& store);
+// A write to CNT_CORRECTED while corrections of held commands and beats wait to be added
+HeldResult cnt_corrected_clear(const HarnessOptions& options, const std::string& store);
