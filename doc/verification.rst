@@ -442,11 +442,14 @@ master from the ports alone. Two scoreboards follow every cycle of these tests:
 - The TCM board checks the macro port table: the read port carries exactly the accepted
   request, a store accepted in t writes its own data and strobes in t+1, a load returns the
   doubleword as every earlier store left it, and any other write is a replay write with
-  every strobe set. The TCM model of these tests returns a wrong value for a read of the
+  every strobe set. A handshake in the rollback start S is read on the macro and then
+  discarded, so S+1 must show neither its write nor ``rvalid``. The TCM model of these tests returns a wrong value for a read of the
   doubleword written in the same cycle, which the specification leaves undefined.
 
 The halves can hold ``b_ready`` and ``r_ready`` low from a pattern drawn from their own
-cycle count, so the checker repeats the main's pattern STAGGER cycles later. The released
+cycle count, so the checker repeats the main's pattern STAGGER cycles later. A half whose
+load gets no ``rvalid`` stalls until its reset, and the harness fails the test unless the
+load was taken in a fault's S (S+1+STAGGER for the checker). The released
 writes, the load data and the TCM after each rollback are checked against the reference
 model as in every other top-level test.
 
@@ -480,6 +483,12 @@ model as in every other top-level test.
      - Every store strobe pattern followed by a store or a load of the same doubleword,
        back to back and one apart, stores to neighbouring doublewords, checkpoints every
        240 cycles and eight rollbacks
+   * - ``ports_tcm_rollback``
+     - A load, then a store, accepted in S right after a store to the same doubleword,
+       found by a dry run of the same stimulus. S+1 has no write and no ``rvalid``, the
+       replay writes back exactly the stores after the restored ``snap_ack`` and before
+       S, so the discarded store was not logged, and a store presented in H (the main's
+       ``halt`` falls) and to the checker in H+STAGGER is accepted at once
    * - ``ports_stall``
      - The logging stall on a stream of 30 % TCM stores with loads and stores right after
        stores to the same doubleword
@@ -488,20 +497,36 @@ model as in every other top-level test.
        closed and locked, and IRQ_STATUS, ``irq_o`` and the counters around mismatches,
        rollbacks, commits, a corrected slot word and a fatal fault
 
-We ran these on the RTL with registered ports (the commit buffer, the tap and the
-registered shell outputs together). All pass except two, which stay in the suite and are
-listed in ``dv/known_failures.txt``:
-
-- ``ports_registers``: after power-up both slots are invalid, and SLOT0_SEQ and SLOT1_SEQ
-  read nonzero values, where the register map gives 0 for an invalid slot.
-- ``ports_mode_change_write``: the write that waited at the mode-change boundary is
-  accepted after the ``snap_ack`` and released in fail-silent mode, and the rollback to
-  that checkpoint issues it again, so the device sees its four beats twice. The 1.0 RTL
-  does the same.
+We ran these at seed 1 on the RTL with every port from flops and SECDED on the held
+commands. ``ports_rollback_sweep`` and ``ports_same_doubleword`` had failed there because
+the TCM board and the core half model did not know that a TCM handshake in S is
+discarded. They pass since the board applies the rule. ``ports_mode_change_write`` is
+listed in ``dv/known_failures.txt``: the write that waited at the mode-change boundary is
+accepted after the ``snap_ack`` and released in fail-silent mode, and the rollback to that
+checkpoint issues it again, so the device sees its four beats twice.
 
 On the 1.0 RTL the tests fail on the old timing (W taken in its AW's cycle, the merged
 doubleword written under every strobe, a TCM request taken in S, ``irq_o`` one cycle
 early), which shows that the scoreboards see it.
+
+Counter clear with corrections waiting
+--------------------------------------
+
+``top/cnt_corrected_clear`` writes CNT_CORRECTED while corrections wait to be added. The
+program ``writes33`` posts single-beat writes against a bus that is always ready. A bit is
+flipped in the command word and in the beat of every write held in a full buffer, about
+30 writes, so two corrections come in most cycles of the release while the counter rises
+by one per cycle. Every correction of a write is seen before the write is presented, so
+once the last flipped write is on ``axi_req_o`` all of them lie before the clear. The test
+reads the counter, writes it in the following cycles, and requires that at least one
+correction was still waiting at the write. The counter must then read 0, and 3 after
+three more beats are flipped and released.
+
+The Registers section discards the corrections of earlier cycles at a clear, and the
+test follows it. The table of requests that meet says instead that the waiting
+corrections are added after the clear, so the two disagree. Log replay corrections come
+one per cycle and cannot build a backlog alone, and the specification does not give their
+cycle at the ports, so the write falls in the release of held writes and not in a replay.
 
 Gate-level checks
 -----------------

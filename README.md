@@ -153,21 +153,16 @@ because its line in the commit buffer is gone.
 
 ## Known issues
 
-- `top/ports_registers` fails: after power-up with both slots invalid, SLOT0_SEQ and
-  SLOT1_SEQ read nonzero values instead of 0.
 - `top/ports_mode_change_write` fails, and this is data corruption: a write that waits at
   the boundary of a change from fail-silent to rollback mode is accepted after the
   `snap_ack` and released as a fail-silent write, but its store is after the snapshot. A
   mismatch before the next commit restores that snapshot, and the device sees the write a
   second time. The 1.0 RTL does the same.
-- `top/release_bound` fails. The RTL presents the first write after an idle port in
-  R+AWLEN+4, two cycles before the R+AWLEN+6 of the interface specification, because the
-  command stage of the held command check is not in the RTL yet. Window writes break the
-  release bound, up to 9 cycles late behind a bus write and one cycle late behind another
-  window write. Bus writes meet the bound in both lockstep modes, with a ready bus and with
+- `top/release_bound` fails on window writes. A write to the CAN register window whose
+  older writes have all left is presented in R+AWLEN+7, one cycle after the interface
+  specification, and behind another write it misses the release bound by one cycle or
+  more. Bus writes meet the bound in both lockstep modes, with a ready bus and with
   backpressure.
-- `top/held_cmd_upset` fails without a run, because the command words of the held writes
-  are not named in `dv/top/top.mk` (`TOP_CMD`), so the test cannot flip them.
 - The layout does not close. Two full-size runs of `make pnr` reached detailed routing and
   neither finished in the time we gave them. After global route the slow corner misses setup
   by 1.74 ns (the better run), and that run's detailed route still had 4 violations after 45
@@ -204,12 +199,15 @@ because its line in the commit buffer is gone.
 - The alignment assertions of the lockstep shell and the synchronizer take `$past(rst_ni, 2)`
   as their antecedent, so a reset that spans exactly one clock edge would fire them on a
   correct design. No test makes such a reset.
-- A write that clears CNT_CORRECTED while corrections wait to be added has no direct test.
 - `top/entry_timeout_seed2` fails. A write that waits at the main's port through the
   `snap_ack` of a split-to-lockstep mode-change checkpoint is accepted in split mode after
   the boundary and reaches the bus, and the main restored at the entry presents it again,
   so the device sees it twice. The interface specification does not yet say that the
   port stays closed from that boundary to the entry.
+- The specification disagrees with itself on a CNT_CORRECTED write while corrections wait
+  to be added. The Registers section discards them, and the table of requests that meet
+  adds them after the write. `top/cnt_corrected_clear` follows the Registers section and
+  passes.
 - The top-level tests run at seed 1 in CI. Each of them ran once at seeds 2 to 5 outside CI
   (see the verification notes).
 - The Rumur models were written alongside the RTL of the memory path, not ahead of it.
