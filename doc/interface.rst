@@ -2723,7 +2723,8 @@ order is stated to be free.
      - A miss, fatal (CAUSE_SELFTEST). The write never reaches ``axi_req_o`` or the CAN
        copies.
    * - Write to CNT_CORRECTED while corrections wait to be added
-     - The waiting corrections are added after the clear.
+     - The waiting corrections are discarded. Corrections of the write's own access cycle
+       and later are counted (see `Registers`_).
    * - Reset during a checkpoint
      - The slot in progress is torn. The slot check after reset counts it and uses the other
        slot.

@@ -204,10 +204,6 @@ because its line in the commit buffer is gone.
   the boundary and reaches the bus, and the main restored at the entry presents it again,
   so the device sees it twice. The interface specification does not yet say that the
   port stays closed from that boundary to the entry.
-- The specification disagrees with itself on a CNT_CORRECTED write while corrections wait
-  to be added. The Registers section discards them, and the table of requests that meet
-  adds them after the write. `top/cnt_corrected_clear` follows the Registers section and
-  passes.
 - The top-level tests run at seed 1 in CI. Each of them ran once at seeds 2 to 5 outside CI
   (see the verification notes).
 - The Rumur models were written alongside the RTL of the memory path, not ahead of it.
