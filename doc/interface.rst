@@ -798,7 +798,9 @@ interval tag both switch in it.
 
 The commit buffer accepts no AW and no AR while ``snap_req`` is 1 (see
 `Handshakes at the main's port`_), so a peripheral request waiting at the boundary is
-never accepted in the ``snap_ack`` cycle and belongs to the next interval.
+never accepted in the ``snap_ack`` cycle and belongs to the next interval. At a mode-change
+checkpoint the main's port then stays closed until the cycle after the release, so such a
+request is accepted in the new mode and is never issued twice.
 
 The core copies into its shadow the architectural state that follows every older
 instruction, including the results of requests accepted in the ``snap_ack`` cycle. After
@@ -993,7 +995,18 @@ The port is closed, with every ready at 0:
 - from S+1 up to and including H+1, where S is the rollback start and H is the cycle in
   which the main's ``halt`` falls at the release,
 - from S+1 until ``rst_ni``, where S is the cycle in which fault collection first sees a
-  fatal fault (a mismatch in fail-silent mode included).
+  fatal fault (a mismatch in fail-silent mode included),
+- from M+1 up to and including H+1, where M is the cycle of the main's ``snap_ack`` of a
+  mode-change checkpoint and H is the cycle in which the main's ``halt`` falls at the release
+  of that change (for a lockstep entry, the release after the restore), in every mode,
+  split mode included.
+
+A request that waits at the boundary of a mode-change checkpoint is therefore accepted
+only after the release, in the new mode, and belongs to the interval after the mode-change
+checkpoint. Every request of an older instruction has been accepted by the ``snap_ack``
+cycle (see `Snapshot boundary`_), so nothing that the change waits for is held behind the
+closed port. If a rollback or a fatal fault ends the change instead, the rule for that
+event applies as well.
 
 No AW or AR is accepted while ``snap_req`` is 1, so none is accepted in a ``snap_ack``
 cycle, and a request waiting at the boundary belongs to the next interval.
@@ -1207,6 +1220,10 @@ CAN_WIN does not change the target of a held write or a queued read.
 - A read of the window obeys the page and side-effecting rules, then ``main_can_reg_o``
   carries one read access per beat, and ``main_can_reg_i.rdata`` in the next cycle is
   returned to the main with OKAY.
+- In the lockstep modes a released window write does not wait for the B response of an
+  older bus write. In split mode a window write starts only once every older bus write has
+  its B response, and a bus write is released only once an older window write has been
+  answered, so that the B responses reach the main in AXI4 order.
 - ``main_can_reg_o`` comes from a register. ``chk_can_reg_o`` carries the same accesses
   exactly STAGGER cycles later, in every mode, so the checker copies receive each committed
   write and each read. Only the main copies answer.
@@ -1476,6 +1493,10 @@ The check has these limits:
   committed writes, the beats received per write, the writes waiting for a B response and
   the read record) are control state without a code. An upset there can drop, repeat or
   reorder writes and is not detected by this check.
+- The fill side and the B toward the main use their own per-entry copies of AWLEN, AWID,
+  the error-burst flag and the split flag, written in the acceptance cycle. These copies
+  are control state without a code too. An upset in them can take the wrong number of
+  beats for a write or answer the main with a wrong ID or response, and is not detected.
 - The page rule (see `Page ordering`_) compares a read with the held writes' pages as
   stored, without a decode. An upset in a held page may let a read pass a write to its
   page, or hold a read to another page until that write has its B response.
@@ -1515,8 +1536,11 @@ still leaves, and it does not wait for B responses.
 On an idle bus the rules of `Held command check`_ and `Held beat check`_ present a write
 whose older writes have all left before R in R+AWLEN+6: two cycles for the command,
 AWLEN+1 beat reads, three cycles to the result of the last beat and one for the AW
-register. That is two cycles inside the first limit. Behind v they present w at most in
-P(v)+max(AWLEN(v), AWLEN(w))+1, one cycle inside the second.
+register. That is two cycles inside the first limit. A window write takes its first beat
+together with its AW, so its first access comes in the same cycle. Behind v they present w
+at most in P(v)+max(AWLEN(v), AWLEN(w))+1, one cycle inside the second. The exception is a
+window write behind a bus write. Its first beat follows the last beat of v out of the
+buffer, so its first access can come in P(v)+AWLEN(v)+2, on the second limit.
 
 Undo log
 --------
@@ -2081,6 +2105,12 @@ the guardians stay in Split, so a frame on the bus finishes undisturbed.
 
 A mode change in fatal state never happens. A mismatch while the halves are halted for a
 mode change is handled in the effective mode.
+
+The commit buffer accepts nothing on the main's port from the cycle after the main's
+``snap_ack`` of the mode-change checkpoint up to and including the cycle after the release
+(see `Handshakes at the main's port`_). A write or read that waits at that boundary is
+accepted in the new mode, after the mode-change checkpoint, so a rollback to that
+checkpoint or the restore of a lockstep entry issues it only once.
 
 CAN guardian
 ------------
