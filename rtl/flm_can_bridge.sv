@@ -13,12 +13,15 @@ module flm_can_bridge
   input  logic         rst_ni,
   input  axi_req_t     slv_req_i,
   input  logic         aw_can_i,   // offered AW was accepted into the CAN window
+  input  logic         aw_fwd_i,   // offered AW is a split write
+  input  logic         w_can_i,    // offered W beat belongs to a write to the CAN window
   input  logic         ar_can_i,   // offered AR was accepted into the CAN window
   output axi_rsp_t     slv_rsp_o,
   output axi_req_t     axi_req_o,
   input  axi_rsp_t     axi_rsp_i,
   output can_reg_req_t can_reg_o,
-  input  can_reg_rsp_t can_reg_i
+  input  can_reg_rsp_t can_reg_i,
+  output logic         can_done_o  // last access of a held window write
 );
 
   localparam int unsigned CountW = 6;  // outstanding bus writes, above the buffer's 32 entries
@@ -33,34 +36,58 @@ module flm_can_bridge
   } rd_state_e;
 
   // WRITE ROUTING
-  // CAN and bus writes are serialized. A CAN AW waits until every bus write has its
-  // response, and a bus AW waits until the CAN write has been answered, so per-ID order
-  // holds without tracking IDs. The W beats on offer therefore all belong to the kind of
-  // write in progress.
+  // Every W beat on offer carries its target, so bus and window writes need not wait for
+  // each other. Split writes answer the main, and there a window write waits for every bus
+  // B and a bus AW for the window B, so that the B order per ID holds without tracking IDs.
+  // A window write takes its first beat together with its AW when it can. Its first access
+  // waits until the older bus write has handed its AW and last beat to the bus, and a younger
+  // bus AW waits for that first access, so that release order holds on both ports.
   logic aw_valid_q;
   axi_ax_t aw_q;
   logic w_valid_q;
   axi_w_t w_q;
-  logic can_wr_active_q;
+  logic can_wr_active_q;  // AW taken, beats to come
+  logic can_wr_first_q;  // no beat taken yet
+  logic can_wr_fwd_q;
   logic [AXI_ID_W-1:0] can_wr_id_q;
   logic [AXI_ADDR_W-1:0] can_wr_addr_q;
   logic [2:0] can_wr_size_q;
   logic local_b_valid_q;
   logic [AXI_ID_W-1:0] local_b_id_q;
+  logic can_done_q;
   logic [CountW-1:0] bus_wr_count_q;
-  logic can_wr_busy;
+  logic fwd_busy;
+  logic can_slot_free;
+  logic can_fwd_ok;
+  logic rd_holds;
+  logic bus_clear;
+  logic can_first_pending;
   logic bus_aw_take;
   logic can_aw_take;
   logic bus_w_take;
+  logic can_w_cur;
+  logic can_w_new;
   logic can_w_take;
+  logic can_w_fwd;
+  logic [CAN_REG_AW-1:0] can_w_addr;
   logic bus_b_accept;
 
-  assign can_wr_busy = can_wr_active_q || local_b_valid_q;
-  assign bus_aw_take = slv_req_i.aw_valid && !aw_can_i && !can_wr_busy
+  assign fwd_busy = (can_wr_active_q && can_wr_fwd_q) || local_b_valid_q;
+  assign bus_clear = (!aw_valid_q || axi_rsp_i.aw_ready) && (!w_valid_q || axi_rsp_i.w_ready);
+  assign can_first_pending = can_wr_active_q && can_wr_first_q;
+  assign can_w_cur = slv_req_i.w_valid && w_can_i && can_wr_active_q
+      && !(can_wr_first_q && (rd_holds || !bus_clear));
+  assign can_slot_free = !can_wr_active_q || (can_w_cur && slv_req_i.w.last);
+  assign can_fwd_ok = !can_wr_active_q && !local_b_valid_q && bus_wr_count_q == '0;
+  assign can_aw_take = slv_req_i.aw_valid && aw_can_i && (aw_fwd_i ? can_fwd_ok : can_slot_free);
+  assign can_w_new = slv_req_i.w_valid && w_can_i && !can_wr_active_q && can_aw_take
+      && !rd_holds && bus_clear;
+  assign can_w_take = can_w_cur || can_w_new;
+  assign can_w_fwd = can_w_new ? aw_fwd_i : can_wr_fwd_q;
+  assign can_w_addr = can_w_new ? slv_req_i.aw.addr[CAN_REG_AW-1:0] : can_wr_addr_q[CAN_REG_AW-1:0];
+  assign bus_aw_take = slv_req_i.aw_valid && !aw_can_i && !fwd_busy && !can_first_pending
       && (!aw_valid_q || axi_rsp_i.aw_ready);
-  assign can_aw_take = slv_req_i.aw_valid && aw_can_i && !can_wr_busy && bus_wr_count_q == '0;
-  assign bus_w_take = slv_req_i.w_valid && !can_wr_active_q && (!w_valid_q || axi_rsp_i.w_ready);
-  assign can_w_take = slv_req_i.w_valid && can_wr_active_q;
+  assign bus_w_take = slv_req_i.w_valid && !w_can_i && (!w_valid_q || axi_rsp_i.w_ready);
   assign bus_b_accept = axi_rsp_i.b_valid && slv_req_i.b_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,30 +117,43 @@ module flm_can_bridge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       can_wr_active_q <= 1'b0;
+      can_wr_first_q <= 1'b0;
+      can_wr_fwd_q <= 1'b0;
       can_wr_id_q <= '0;
       can_wr_addr_q <= '0;
       can_wr_size_q <= '0;
       local_b_valid_q <= 1'b0;
       local_b_id_q <= '0;
+      can_done_q <= 1'b0;
     end else begin
       if (can_aw_take) begin
-        can_wr_active_q <= 1'b1;
+        can_wr_active_q <= !(can_w_new && slv_req_i.w.last);
+        can_wr_first_q <= !can_w_new;
+        can_wr_fwd_q <= aw_fwd_i;
         can_wr_id_q <= slv_req_i.aw.id;
-        can_wr_addr_q <= slv_req_i.aw.addr;
         can_wr_size_q <= slv_req_i.aw.size;
-      end else if (can_w_take) begin
-        can_wr_addr_q <= can_wr_addr_q + (AXI_ADDR_W'(1) << can_wr_size_q);
+        can_wr_addr_q <= slv_req_i.aw.addr + (can_w_new ? AXI_ADDR_W'(1) << slv_req_i.aw.size : '0);
+      end else if (can_w_cur) begin
+        can_wr_first_q <= 1'b0;
+        can_wr_addr_q  <= can_wr_addr_q + (AXI_ADDR_W'(1) << can_wr_size_q);
         if (slv_req_i.w.last) begin
           can_wr_active_q <= 1'b0;
-          local_b_valid_q <= 1'b1;
-          local_b_id_q <= can_wr_id_q;
         end
       end
-      if (local_b_valid_q && slv_req_i.b_ready) begin
+
+      // The write that ends here is the one already active, or a single beat taken with
+      // its AW.
+      can_done_q <= can_w_take && slv_req_i.w.last && !can_w_fwd;
+      if (can_w_take && slv_req_i.w.last && can_w_fwd) begin
+        local_b_valid_q <= 1'b1;
+        local_b_id_q <= can_w_new ? slv_req_i.aw.id : can_wr_id_q;
+      end else if (local_b_valid_q && slv_req_i.b_ready) begin
         local_b_valid_q <= 1'b0;
       end
     end
   end
+
+  assign can_done_o = can_done_q;
 
   // READ ROUTING
   // A CAN read is one register access per beat, with its data one cycle after the access.
@@ -131,13 +171,19 @@ module flm_can_bridge
   logic can_ar_take;
   logic bus_r_accept;
   logic can_rd_issue;
+  logic can_rd_first_q;  // no access of the read made yet
 
   assign bus_ar_take = slv_req_i.ar_valid && !ar_can_i && rd_state_q == RD_IDLE
       && (!ar_valid_q || axi_rsp_i.ar_ready);
   assign can_ar_take = slv_req_i.ar_valid && ar_can_i && rd_state_q == RD_IDLE
       && bus_rd_count_q == '0;
   assign bus_r_accept = axi_rsp_i.r_valid && slv_req_i.r_ready;
-  assign can_rd_issue = rd_state_q == RD_ISSUE && !can_w_take;
+  // A read holds the register port from its first access to its last, and a window write
+  // that has made its first access keeps it up to its last.
+  assign can_rd_issue = rd_state_q == RD_ISSUE && !can_w_take
+      && !(can_wr_active_q && !can_wr_first_q);
+  assign rd_holds = rd_state_q != RD_IDLE && !(rd_state_q == RD_ISSUE && can_rd_first_q)
+      && !(rd_state_q != RD_ISSUE && can_rd_beats_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,7 +210,13 @@ module flm_can_bridge
       can_rd_size_q <= '0;
       can_rd_beats_q <= '0;
       can_rd_data_q <= '0;
+      can_rd_first_q <= 1'b0;
     end else begin
+      if (can_ar_take) begin
+        can_rd_first_q <= 1'b1;
+      end else if (can_rd_issue) begin
+        can_rd_first_q <= 1'b0;
+      end
       unique case (rd_state_q)
         RD_IDLE: begin
           if (can_ar_take) begin
@@ -214,7 +266,7 @@ module flm_can_bridge
       if (can_w_take) begin
         can_reg_q.valid <= 1'b1;
         can_reg_q.write <= 1'b1;
-        can_reg_q.addr  <= can_wr_addr_q[CAN_REG_AW-1:0];
+        can_reg_q.addr  <= can_w_addr;
         can_reg_q.wdata <= slv_req_i.w.data;
         can_reg_q.strb  <= slv_req_i.w.strb;
       end else if (can_rd_issue) begin
@@ -289,8 +341,13 @@ module flm_can_bridge
   assert property (rd_state_q != RD_IDLE |-> bus_rd_count_q == '0 && !axi_rsp_i.r_valid);
   a_count_no_wrap :
   assert property (bus_aw_take |-> bus_wr_count_q != '1);
-  a_can_w_routed :
-  assert property (can_w_take |-> !w_valid_q);
+  a_can_w_with_aw :
+  assert property (slv_req_i.w_valid && w_can_i && !can_wr_active_q |-> slv_req_i.aw_valid
+      && aw_can_i);
+  a_can_w_after_read :
+  assert property (can_w_take && (can_w_new || can_wr_first_q) |-> !rd_holds);
+  a_can_w_after_bus :
+  assert property (can_w_take && (can_w_new || can_wr_first_q) |=> !aw_valid_q && !w_valid_q);
   a_one_access :
   assert property (!(can_w_take && can_rd_issue));
 `endif

@@ -19,6 +19,7 @@ module flm_cb_write
   input  logic                       fatal_seen_i,   // fault collection sees a fatal fault
   input  logic                       fatal_i,
   input  logic                       rb_done_i,
+  input  logic                       halt_i,         // the main's halt
   // The write side sees whole port structs and the read address, and uses the
   // write channels and the page bits only.
   // verilator lint_off UNUSEDSIGNAL
@@ -27,6 +28,9 @@ module flm_cb_write
   output axi_rsp_t                   slv_rsp_o,
   output axi_req_t                   mst_req_o,
   output logic                       mst_aw_can_o,
+  output logic                       mst_aw_fwd_o,   // offered AW is a split write
+  output logic                       mst_w_can_o,    // offered W beat goes to the CAN copies
+  input  logic                       can_done_i,     // last access of a held window write
   input  axi_rsp_t                   mst_rsp_i,
   input  logic      [AXI_ADDR_W-1:0] page_addr_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -34,6 +38,7 @@ module flm_cb_write
   output logic                       page_open_o,
   output logic                       drained_o,
   output logic                       writes_held_o,  // a write holds a page next cycle
+  output logic                       mc_close_o,     // port closed for a mode change
   output logic                       ckpt_req_o,
   output logic                       bus_err_o,
   output logic                       cb_ce_o,        // corrected beat
@@ -101,11 +106,8 @@ module flm_cb_write
   port_t port_q[Writes];
   logic [Writes-1:0] rel_bad_q;  // decoded error burst
   logic [Writes-1:0] rel_bad_d;
-  logic [Writes-1:0] bdone_q;
-  logic [Writes-1:0] bdone_d;
-  logic [Writes-1:0] b_wait_q;  // AW left, B not yet back
-  logic [Writes-1:0] b_wait_d;
-  logic [AXI_ID_W-1:0] b_id_q[Writes];
+  logic [Writes-1:0] bdone_q;  // write finished
+  logic [Writes-1:0] w_can_q;  // released AW went to the CAN copies
 
   // Queue order: head <= w_ptr <= aw_ptr <= chk_ptr <= commit <= tail,
   // w_ptr <= rd_ptr <= take_ptr <= commit and fill, head <= b_ptr <= fill <= tail
@@ -130,6 +132,26 @@ module flm_cb_write
   beat_ptr_t snap_beat_q, snap_beat_d;
   beat_ptr_t commit_beat_q, commit_beat_d;
   logic interval_q;
+
+  // MODE CHANGE CLOSE
+  // A mode-change checkpoint keeps the pair halted after its snap_ack. A request that waits
+  // at that boundary must not be taken until the cycle after the release, or the restored
+  // or rolled-back main would issue it a second time.
+  logic mc_closed_q;
+  logic mc_close;
+  logic port_open;
+
+  assign mc_close   = (log_snap_i && halt_i) || mc_closed_q;
+  assign port_open  = open_i && !mc_close;
+  assign mc_close_o = mc_close;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_closed_q <= 1'b0;
+    end else begin
+      mc_closed_q <= halt_i && mc_close;
+    end
+  end
 
   // PORT READIES
   logic aw_ready_q;
@@ -390,12 +412,23 @@ module flm_cb_write
   logic stage_last;
   logic w_out_valid;
   logic w_out_accept;
+  logic w_with_aw;
 
+  // A window write offers its first beat together with its AW, because the bridge makes
+  // the access from the beat and has no AW register to fill first.
   assign w_idx = w_ptr_q[EntryW-1:0];
   assign w_avail = w_ptr_q != aw_ptr_q;
+  assign w_with_aw = !w_avail && aw_offer && aw_out_can;
   assign w_skip = w_avail && rel_bad_q[w_idx];
-  assign w_out_valid = w_avail && !rel_bad_q[w_idx] && stage_valid;
+  assign w_out_valid = ((w_avail && !rel_bad_q[w_idx]) || w_with_aw) && stage_valid;
   assign w_out_accept = w_out_valid && mst_rsp_i.w_ready;
+  assign mst_w_can_o = w_avail ? w_can_q[w_idx] : aw_out_can;
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      w_can_q[aw_idx] <= aw_out_can;
+    end
+  end
 
   // BEAT STORE
   flm_cb_beats #(
@@ -445,78 +478,38 @@ module flm_cb_write
   assign cmd_ce_o = cmd_ce_q;
   assign cmd_ue_o = cmd_ue_q;
 
-  // BUS B
-  // Bus responses are registered before the ID lookup. The two places keep one response
-  // per cycle, and b_ready is a register that promises a free place.
-  localparam int unsigned BStage = 2;
-
-  axi_b_t [BStage-1:0] bq_q;
-  logic [1:0] bq_count_q;
-  logic [1:0] bq_count_d;
+  // BUS B AND WINDOW COMPLETION
   logic bq_valid;
-  logic bq_push;
+  axi_b_t bq_head;
   logic bq_pop;
-  logic b_room_q;
-  logic mst_b_ready;
-
-  assign bq_valid = bq_count_q != '0;
-  // The synchronized reset gates the register, so no response is taken during reset.
-  assign mst_b_ready = rst_ni && b_room_q;
-  assign bq_push = mst_rsp_i.b_valid && mst_b_ready;
-  assign bq_count_d = bq_count_q + 2'(bq_push) - 2'(bq_pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bq_count_q <= '0;
-      b_room_q   <= 1'b1;
-    end else begin
-      bq_count_q <= bq_count_d;
-      b_room_q   <= 32'(bq_count_d) < BStage;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (bq_push && (bq_count_q == 2'd0 || (bq_count_q == 2'd1 && bq_pop))) begin
-      bq_q[0] <= mst_rsp_i.b;
-    end else if (bq_pop) begin
-      bq_q[0] <= bq_q[1];
-    end
-    if (bq_push && bq_count_q == 2'd1 && !bq_pop) begin
-      bq_q[1] <= mst_rsp_i.b;
-    end
-  end
-
-  // A bus response belongs to the oldest entry of its ID whose AW has left and
-  // whose response has not come back. The ID is the one that left, kept at the AW.
-  logic [Writes-1:0] b_cand;
   logic b_hit;
   entry_idx_t b_hit_idx;
+  logic mst_b_ready;
   logic b_fwd;
 
-  always_ff @(posedge clk_i) begin
-    if (aw_take) begin
-      b_id_q[aw_idx] <= aw_out.id;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < Writes; i++) begin
-      b_cand[i] = b_wait_q[i] && b_id_q[i] == bq_q[0].id;
-    end
-  end
-
-  always_comb begin
-    entry_idx_t idx;
-    b_hit = 1'b0;
-    b_hit_idx = '0;
-    for (int k = Writes - 1; k >= 0; k--) begin
-      idx = head_q[EntryW-1:0] + entry_idx_t'(k);
-      if (b_cand[idx]) begin
-        b_hit = 1'b1;
-        b_hit_idx = idx;
-      end
-    end
-  end
+  flm_cb_done #(
+    .Cfg(Cfg)
+  ) u_done (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .head_idx_i   (head_q[EntryW-1:0]),
+    .clear_i      (aw_accept),
+    .clear_idx_i  (tail_idx),
+    .sent_i       (aw_take),
+    .sent_idx_i   (aw_idx),
+    .sent_id_i    (aw_out.id),
+    .sent_local_i (aw_out_can && !aw_fwd),
+    .local_done_i (can_done_i),
+    .mst_b_valid_i(mst_rsp_i.b_valid),
+    .mst_b_i      (mst_rsp_i.b),
+    .mst_b_ready_o(mst_b_ready),
+    .b_valid_o    (bq_valid),
+    .b_o          (bq_head),
+    .b_hit_o      (b_hit),
+    .b_hit_idx_o  (b_hit_idx),
+    .b_pop_i      (bq_pop),
+    .done_o       (bdone_q)
+  );
 
   // B TOWARD THE MAIN
   // The B register takes the oldest write with all its beats. A write whose last beat is
@@ -559,7 +552,7 @@ module flm_cb_write
       b_q.resp <= port_q[b_idx].bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end else if (fwd_load) begin
       b_valid_q <= 1'b1;
-      b_q <= bq_q[0];
+      b_q <= bq_head;
     end else if (slv_req_i.b_ready) begin
       b_valid_q <= 1'b0;
     end
@@ -660,22 +653,11 @@ module flm_cb_write
       b_ptr_d = b_ptr_q + entry_ptr_t'(b_skip || early_load);
     end
 
-    bdone_d  = bdone_q;
-    b_wait_d = b_wait_q;
-    if (bq_pop && b_hit) begin
-      bdone_d[b_hit_idx]  = 1'b1;
-      b_wait_d[b_hit_idx] = 1'b0;
-    end
-    if (aw_take) begin
-      b_wait_d[aw_idx] = 1'b1;
-    end
     rel_bad_d = rel_bad_q;
     if (dec_load) begin
       rel_bad_d[dec_idx] = dec_cmd.error_burst;
     end
     if (aw_accept) begin
-      bdone_d[tail_idx]   = 1'b0;
-      b_wait_d[tail_idx]  = 1'b0;
       rel_bad_d[tail_idx] = 1'b0;
     end
 
@@ -719,8 +701,6 @@ module flm_cb_write
       fill_base_q <= '0;
       snap_beat_q <= '0;
       commit_beat_q <= '0;
-      bdone_q <= '0;
-      b_wait_q <= '0;
       rel_bad_q <= '0;
     end else begin
       head_q <= head_d;
@@ -742,8 +722,6 @@ module flm_cb_write
       fill_base_q <= fill_base_d;
       snap_beat_q <= snap_beat_d;
       commit_beat_q <= commit_beat_d;
-      bdone_q <= bdone_d;
-      b_wait_q <= b_wait_d;
       rel_bad_q <= rel_bad_d;
     end
   end
@@ -772,8 +750,8 @@ module flm_cb_write
       w_ready_q  <= 1'b0;
       full_q     <= 1'b0;
     end else begin
-      aw_ready_q <= open_i && room_ok_next;
-      w_ready_q  <= open_i && open_next != '0 && (!split || (rd_ptr_q == fill_q && bypass_room));
+      aw_ready_q <= port_open && room_ok_next;
+      w_ready_q  <= port_open && open_next != '0 && (!split || (rd_ptr_q == fill_q && bypass_room));
       full_q     <= !room_ok_next;
     end
   end
@@ -808,7 +786,7 @@ module flm_cb_write
   // interval. Committed writes leave without one, and a request then would only start
   // checkpoint after checkpoint while they drain.
   assign ckpt_req_o = mode_i == MODE_ROLLBACK && commit_q != tail_q && full_q;
-  assign bus_err_o = bq_pop && b_hit && !port_q[b_hit_idx].fwd && bq_q[0].resp[1];
+  assign bus_err_o = bq_pop && b_hit && !port_q[b_hit_idx].fwd && bq_head.resp[1];
 
   // OUTPUTS
   always_comb begin
@@ -829,6 +807,7 @@ module flm_cb_write
   end
 
   assign mst_aw_can_o = aw_out_can;
+  assign mst_aw_fwd_o = aw_fwd;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -865,12 +844,6 @@ module flm_cb_write
   assert property (aw_take |-> aw_ptr_q - head_q < commit_q - head_q);
   a_write_space :
   assert property (w_store |-> beat_wr_q != beat_alloc_q || !fill_open);
-  a_bus_b_known :
-  assert property (bq_valid |-> b_hit);
-  a_b_stage_bound :
-  assert property (32'(bq_count_q) <= BStage);
-  a_b_stage_room :
-  assert property (bq_push |-> 32'(bq_count_q) < BStage || bq_pop);
   a_b_ready_lockstep :
   assert property (mode_i != MODE_SPLIT && $past(mode_i != MODE_SPLIT) |-> mst_b_ready);
   a_pop_released :
@@ -882,7 +855,7 @@ module flm_cb_write
       && (split || 32'(beats_used) <= Beats - MaxBurst));
   a_aw_ready_exact :
   assert property ($past(
-      rst_ni && open_i
+      rst_ni && port_open
   ) && $past(
       mode_i
   ) == mode_i && 32'(entries_used) < Writes &&
@@ -893,13 +866,23 @@ module flm_cb_write
   a_w_ready_open :
   assert property (w_ready_q |-> fill_open);
   a_w_ready_exact :
-  assert property ($past(rst_ni && open_i) && !split && !$past(split) && fill_open |-> w_ready_q);
+  assert property ($past(
+      rst_ni && port_open
+  ) && !split && !$past(
+      split
+  ) && fill_open |-> w_ready_q);
   a_w_not_own_cycle :
   assert property (aw_accept && !fill_open |-> !w_accept);
   a_fill_mode :
   assert property (w_accept |-> target_fwd == split);
   a_closed_no_ready :
-  assert property (!$past(rst_ni && open_i) |-> !aw_ready_q && !w_ready_q);
+  assert property (!$past(rst_ni && port_open) |-> !aw_ready_q && !w_ready_q);
+
+  // Mode change
+  a_mode_change_closed :
+  assert property ($past(mc_close) |-> !aw_ready_q && !w_ready_q);
+  a_mode_change_no_accept :
+  assert property ($past(mc_close) |-> !aw_accept && !w_accept);
 
   // Held command check
   a_take_committed :
@@ -937,7 +920,7 @@ module flm_cb_write
   a_staged_before_w :
   assert property (w_avail && !rel_bad_q[w_idx] && !port_q[w_idx].fwd |-> stage_valid);
   a_w_after_aw :
-  assert property (mst_req_o.w_valid |-> w_ptr_q != aw_ptr_q);
+  assert property (mst_req_o.w_valid |-> w_ptr_q != aw_ptr_q || (aw_offer && aw_out_can));
   a_bypass_split :
   assert property (w_bypass |-> port_q[fill_idx].fwd && rd_ptr_q == fill_q);
   a_ue_holds_check :

@@ -11,6 +11,7 @@ module flm_commit_buf
   input  flm_mode_e                     mode_i,
   input  flm_regcfg_t                   cfg_i,
   input  logic                          snap_req_i,         // snap_req as the main sees it
+  input  logic                          halt_i,             // halt as the main sees it
   input  logic                          log_snap_i,
   input  logic                          ckpt_commit_i,
   input  logic         [CKPT_SEQ_W-1:0] ckpt_commit_seq_i,
@@ -82,6 +83,11 @@ module flm_commit_buf
   logic aw_can;
   logic mst_aw_can;
   logic mst_ar_can;
+  logic mst_aw_fwd;
+  logic mst_w_can;
+  logic can_done;
+  logic mc_close;
+  logic read_en;
   logic beat_ue;
   logic cmd_ue;
 
@@ -109,17 +115,22 @@ module flm_commit_buf
     .fatal_seen_i (fatal_seen_i),
     .fatal_i      (fatal_i),
     .rb_done_i    (rb_done_i),
+    .halt_i       (halt_i),
     .slv_req_i    (main_axi_req_i),
     .aw_can_i     (aw_can),
     .slv_rsp_o    (wr_slv_rsp),
     .mst_req_o    (wr_mst_req),
     .mst_aw_can_o (mst_aw_can),
+    .mst_aw_fwd_o (mst_aw_fwd),
+    .mst_w_can_o  (mst_w_can),
+    .can_done_i   (can_done),
     .mst_rsp_i    (mst_rsp),
     .page_addr_i  (page_addr),
     .page_hit_o   (page_hit),
     .page_open_o  (page_open),
     .drained_o    (drained),
     .writes_held_o(writes_held),
+    .mc_close_o   (mc_close),
     .ckpt_req_o   (wr_ckpt_req),
     .bus_err_o    (cb_bus_err_o),
     .cb_ce_o      (cb_ce_o),
@@ -130,6 +141,9 @@ module flm_commit_buf
 
   assign cb_ue_o = beat_ue || cmd_ue;
 
+  // The read side closes with the write side across a mode change.
+  assign read_en = accept_en && !mc_close;
+
   flm_cb_read #(
     .Cfg      (Cfg),
     .axi_req_t(axi_req_t),
@@ -139,8 +153,8 @@ module flm_commit_buf
     .rst_ni           (rst_ni),
     .mode_i           (mode_i),
     .cfg_i            (cfg_i),
-    .accept_en_i      (accept_en),
-    .ar_en_i          (accept_en && !snap_req_i),
+    .accept_en_i      (read_en),
+    .ar_en_i          (read_en && !snap_req_i),
     .ignore_i         (ignore),
     .log_snap_i       (log_snap_i),
     .ckpt_commit_i    (ckpt_commit_i),
@@ -195,16 +209,19 @@ module flm_commit_buf
     .axi_req_t(axi_req_t),
     .axi_rsp_t(axi_rsp_t)
   ) u_can_bridge (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .slv_req_i(mst_req),
-    .aw_can_i (mst_aw_can),
-    .ar_can_i (mst_ar_can),
-    .slv_rsp_o(mst_rsp),
-    .axi_req_o(axi_req_o),
-    .axi_rsp_i(axi_rsp_i),
-    .can_reg_o(main_can_reg_o),
-    .can_reg_i(main_can_reg_i)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .slv_req_i (mst_req),
+    .aw_can_i  (mst_aw_can),
+    .aw_fwd_i  (mst_aw_fwd),
+    .w_can_i   (mst_w_can),
+    .ar_can_i  (mst_ar_can),
+    .slv_rsp_o (mst_rsp),
+    .axi_req_o (axi_req_o),
+    .axi_rsp_i (axi_rsp_i),
+    .can_reg_o (main_can_reg_o),
+    .can_reg_i (main_can_reg_i),
+    .can_done_o(can_done)
   );
 
   // ASSERTIONS
@@ -261,6 +278,10 @@ module flm_commit_buf
   assert property (stop |-> !u_write.aw_accept && !u_write.w_accept && !u_read.ar_accept);
   a_no_accept_in_snap :
   assert property (snap_req_i |-> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.ar_ready);
+  a_no_accept_in_mode_change :
+  assert property ($past(
+      mc_close
+  ) |-> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.w_ready && !main_axi_rsp_o.ar_ready);
   a_no_response_after_start :
   assert property (stop |=> !main_axi_rsp_o.b_valid && !main_axi_rsp_o.r_valid);
   a_ctrl_known :

@@ -681,6 +681,7 @@ module flm_top
     .mode_i           (mode),
     .cfg_i            (cfg),
     .snap_req_i       (main_ctrl_o.snap_req),
+    .halt_i           (main_ctrl_o.halt),
     .log_snap_i       (main_stat_i.snap_ack),
     .ckpt_commit_i    (ckpt_commit),
     .ckpt_commit_seq_i(ckpt_commit_seq),

@@ -27,6 +27,7 @@ module tb_commit_buf;
   flm_mode_e mode;
   flm_regcfg_t cfg;
   logic snap_req;
+  logic halt = 1'b0;
   logic log_snap;
   logic ckpt_commit;
   logic [31:0] ckpt_commit_seq;
@@ -55,6 +56,7 @@ module tb_commit_buf;
     .mode_i           (mode),
     .cfg_i            (cfg),
     .snap_req_i       (snap_req),
+    .halt_i           (halt),
     .log_snap_i       (log_snap),
     .ckpt_commit_i    (ckpt_commit),
     .ckpt_commit_seq_i(ckpt_commit_seq),
@@ -1036,6 +1038,7 @@ module tb_commit_buf;
   int ck_count = 0;
   int timer_count = 0;
   bit ck_force = 1'b0;
+  bit mc_next = 1'b0;  // the next checkpoint is a mode change and halts the pair
   bit boundary;
 
   // The snapshot is acknowledged only at an instruction boundary: no W beat is owed
@@ -1074,6 +1077,8 @@ module tb_commit_buf;
         CK_IDLE: begin
           timer_count++;
           if (ck_force || (ckpt_auto && (cb_ckpt_req || timer_count >= ckpt_timer))) begin
+            if (mc_next) halt <= 1'b1;
+            mc_next = 1'b0;
             ck_state = CK_SNAP;
             ck_force = 1'b0;
             timer_count = 0;
@@ -1155,6 +1160,29 @@ module tb_commit_buf;
       drive_bus();
     end
     cycle++;
+  end
+
+  // MODE CHANGE CLOSE
+  // No request is accepted from the cycle after the main's snap_ack of a mode-change
+  // checkpoint up to and including the cycle after halt falls.
+  bit mc_win_q = 1'b0;
+  bit mc_after_q = 1'b0;
+  int stat_mc_wait = 0;  // cycles in which a request waited at the closed port
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mc_win_q   = 1'b0;
+      mc_after_q = 1'b0;
+    end else begin
+      if (mc_win_q || mc_after_q) begin
+        if ((main_req.aw_valid && main_rsp.aw_ready) || (main_req.w_valid && main_rsp.w_ready)
+            || (main_req.ar_valid && main_rsp.ar_ready))
+          fail("request accepted while a mode change keeps the port closed");
+        if (main_req.aw_valid || main_req.ar_valid) stat_mc_wait++;
+      end
+      mc_after_q = mc_win_q && !halt;
+      mc_win_q   = halt && (mc_win_q || log_snap);
+    end
   end
 
   // SEQUENCING HELPERS
@@ -1322,6 +1350,8 @@ module tb_commit_buf;
     cmd_ce_cycles.delete();
     ue_second_ok = 1'b0;
     w_ready_free = 1'b0;
+    halt = 1'b0;
+    mc_next = 1'b0;
     rst_n = 1'b1;
     master_reset = 1'b0;
   endtask
@@ -2360,6 +2390,80 @@ module tb_commit_buf;
 
   // A held write keeps the target of its AW acceptance when CAN_WIN is rewritten, and an
   // AW or AR already on the bus stays there.
+  // An AW presented in the cycle in which snap_req and halt of a split-to-lockstep change
+  // rise waits until the cycle after the release, and leaves once, as a fail-silent write.
+  task automatic t_mode_change_entry();
+    Wr w;
+    do_reset();
+    mode = MODE_SPLIT;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 4;
+    stream_max = 4;
+    p_awready = 100;
+    p_wready = 100;
+    stat_mc_wait = 0;
+    tick(5);
+    w = new_write(MemBase + 32'h100, 1, 4'd1);
+    w.aw_delay = 0;
+    ck_force = 1'b1;
+    mc_next = 1'b1;
+    push_write(w);
+    while (!ckpt_commit) tick();
+    tick(20);
+    mode = MODE_FAIL_SILENT;
+    tick(12);
+    if (aw_todo.size() != 1) fail("the waiting AW was accepted while the pair was halted");
+    halt = 1'b0;
+    for (int n = 0; n < 200 && aw_todo.size() != 0; n++) tick();
+    if (aw_todo.size() != 0) fail("the waiting AW was not accepted after the release");
+    if (stat_mc_wait == 0) fail("no AW waited at the closed port");
+    drain();
+    finish_test("AW waiting at a split-to-lockstep checkpoint, accepted after the entry");
+  endtask
+
+  // The bus holds AWREADY low until the buffer is full and the next AW waits. The change from
+  // fail-silent to rollback frees room while the pair is halted, and the waiting write is
+  // accepted only after the release, in rollback mode. A rollback before the next commit
+  // drops it, so it never reaches the bus.
+  task automatic t_mode_change_full();
+    do_reset();
+    mode = MODE_FAIL_SILENT;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 6;
+    stream_max = 6;
+    p_wready = 100;
+    hold_aw_ready = 1'b1;
+    stat_mc_wait = 0;
+    for (int i = 0; i <= Writes; i++) begin
+      Wr w = new_write(MemBase + 32'(i * 8), 0, 4'(i % 4));
+      w.aw_delay = 0;
+      push_write(w);
+    end
+    for (int n = 0; n < 2000 && !(aw_todo.size() == 1 && w_todo.size() == 0); n++) tick();
+    tick(10);
+    if (aw_todo.size() != 1) fail("the buffer did not fill with one AW waiting");
+    ck_force = 1'b1;
+    mc_next  = 1'b1;
+    while (ck_state != CK_STREAM) tick();
+    hold_aw_ready = 1'b0;
+    p_awready = 100;
+    while (!ckpt_commit) tick();
+    tick(40);
+    if (aw_todo.size() != 1) fail("the waiting AW was accepted while the pair was halted");
+    mode = MODE_ROLLBACK;
+    tick();
+    halt = 1'b0;
+    for (int n = 0; n < 200 && aw_todo.size() != 0; n++) tick();
+    if (aw_todo.size() != 0) fail("the waiting AW was not accepted after the release");
+    tick(3);
+    rollback(4);
+    drain();
+    if (stat_mc_wait == 0) fail("no AW waited at the closed port");
+    finish_test("full buffer at a fail-silent to rollback change, then a rollback");
+  endtask
+
   task automatic t_can_win_change();
     Wr can_write;
     Wr bus_write;
@@ -2792,6 +2896,8 @@ module tb_commit_buf;
     t_split_long();
     t_split_after_held();
     t_can_win_change();
+    t_mode_change_entry();
+    t_mode_change_full();
     t_random(MODE_FAIL_SILENT, 2000, 0, 0, "random fail-silent traffic with corrected beats", 10);
     t_random(MODE_ROLLBACK, 3000, 5, 20, "random rollback traffic with corrected beats", 10);
     t_cmd_matrix(MODE_ROLLBACK, "command flips in every field group, rollback mode");
