@@ -21,6 +21,7 @@ module flm_formal_cb_write
   input logic                  mismatch_i,
   input logic                  rb_start_i,
   input logic                  rb_done_i,
+  input logic                  halt_i,
   input logic [AXI_ADDR_W-1:0] page_addr_i
 );
 
@@ -60,6 +61,9 @@ module flm_formal_cb_write
   logic     ckpt_req;
   logic     bus_err;
   logic     mst_aw_can;
+  logic     mst_aw_fwd;
+  logic     mst_w_can;
+  logic     mc_close;
   // verilator lint_on UNUSEDSIGNAL
   logic     beat_ce;
   logic     beat_ue;
@@ -82,17 +86,22 @@ module flm_formal_cb_write
     .fatal_seen_i (1'b0),
     .fatal_i      (1'b0),
     .rb_done_i    (rb_done_i),
+    .halt_i       (halt_i),
     .slv_req_i    (slv_req),
     .aw_can_i     (1'b0),
     .slv_rsp_o    (slv_rsp),
     .mst_req_o    (mst_req),
     .mst_aw_can_o (mst_aw_can),
+    .mst_aw_fwd_o (mst_aw_fwd),
+    .mst_w_can_o  (mst_w_can),
+    .can_done_i   (1'b0),
     .mst_rsp_i    (mst_rsp),
     .page_addr_i  (page_addr_i),
     .page_hit_o   (page_hit),
     .page_open_o  (page_open),
     .drained_o    (drained),
     .writes_held_o(writes_held),
+    .mc_close_o   (mc_close),
     .ckpt_req_o   (ckpt_req),
     .bus_err_o    (bus_err),
     .cb_ce_o      (beat_ce),
@@ -311,6 +320,21 @@ module flm_formal_cb_write
     w_strb_prev_q <= w_strb_i;
   end
 
+  // MODE CHANGE WINDOW
+  // From the cycle after a snap_ack with halt up to and including the cycle after halt falls
+  logic mc_win_q;
+  logic mc_after_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mc_win_q   <= 1'b0;
+      mc_after_q <= 1'b0;
+    end else begin
+      mc_win_q   <= halt_i && (mc_win_q || log_snap_i);
+      mc_after_q <= mc_win_q && !halt_i;
+    end
+  end
+
   // ENVIRONMENT
   // The core keeps a request until it is taken and sends beats in address order. Its snapshot
   // boundary leaves no burst half written. The rollback holds the core in reset and aborts
@@ -355,6 +379,7 @@ module flm_formal_cb_write
   logic p_w_not_stalled;
   logic p_b_taken;
   logic p_no_beat_error;
+  logic p_mode_change_closed;
 
   assign p_aw_order = !mst_aw_fire
       || (mst_req.aw.addr == AXI_ADDR_W'({epoch_of_q[rel_aw_q], rel_aw_q})
@@ -369,6 +394,7 @@ module flm_formal_cb_write
   assign p_w_not_stalled = !(open_prev_q && w_tag_q != aw_tag_q) || slv_rsp.w_ready;
   assign p_b_taken = !mst_b_valid_i || mst_req.b_ready || b_hold_q;
   assign p_no_beat_error = !beat_ce && !beat_ue && !cmd_ce && !cmd_ue;
+  assign p_mode_change_closed = !(mc_win_q || mc_after_q) || (!aw_accept && !w_accept);
 
   always @(posedge clk_i) begin
     assume (env_ok);
@@ -385,6 +411,7 @@ module flm_formal_cb_write
       assert (p_w_not_stalled);
       assert (p_b_taken);
       assert (p_no_beat_error);
+      assert (p_mode_change_closed);
       cover (mst_w_fire && mst_req.w.last && rel_w_q == tag_t'(1) && epoch_q == epoch_t'(1));
       cover (full_seen_q && rel_b_q == tag_t'(Cfg.cb_writes));
     end
@@ -423,6 +450,9 @@ module flm_formal_cb_write
 
   a_no_beat_error :
   assert property (!beat_ce && !beat_ue && !cmd_ce && !cmd_ue);
+
+  a_mode_change_closed :
+  assert property (mc_win_q || mc_after_q |-> !aw_accept && !w_accept);
 `endif
 
 endmodule

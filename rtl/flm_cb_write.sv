@@ -58,16 +58,10 @@ module flm_cb_write
   localparam int unsigned RemW = $clog2(MaxBurst + 1);
   localparam int unsigned PageW = AXI_ADDR_W - 12;
   localparam int unsigned FsDelay = 3;  // fill to commit stages in fail-silent mode
-  // Decoded commands wait here for their AW. Each one waiting behind a checked write holds at
-  // least one of the 20 checked beats, and one more is being read.
-  localparam int unsigned AwDepth = Writes < MaxBurst + 6 ? Writes : MaxBurst + 6;
-  localparam int unsigned AwPtrW = $clog2(AwDepth);
-  localparam int unsigned AwCountW = $clog2(AwDepth + 1);
 
   typedef logic [EntryPtrW-1:0] entry_ptr_t;
   typedef logic [EntryW-1:0] entry_idx_t;
   typedef logic [BeatPtrW-1:0] beat_ptr_t;
-  typedef logic [AwPtrW-1:0] aw_idx_t;
 
   // Fields the main's port needs before the release: beats to take and the B to give
   typedef struct packed {
@@ -82,12 +76,6 @@ module flm_cb_write
     entry_ptr_t entry;
     beat_ptr_t  beat;
   } mark_t;
-
-  // A decoded command waiting for its AW
-  typedef struct packed {
-    axi_ax_t aw;
-    logic    can;
-  } rel_aw_t;
 
   // Entries from one pointer up to, not including, another
   function automatic logic [Writes-1:0] entry_range(entry_ptr_t from, entry_ptr_t to);
@@ -346,38 +334,27 @@ module flm_cb_write
   assign chk_pass = chk_ptr_q != commit_q && port_q[chk_idx].fwd;
 
   // DECODED AW QUEUE
-  rel_aw_t aw_queue_q[AwDepth];
-  aw_idx_t aw_queue_wr_q;
-  aw_idx_t aw_queue_rd_q;
-  logic [AwCountW-1:0] aw_queue_count_q;
   logic aw_queue_push;
   logic aw_queue_pop;
-  rel_aw_t aw_queue_head;
+  logic aw_queue_valid;
+  axi_ax_t aw_queue_aw;
+  logic aw_queue_can;
 
   assign aw_queue_push = dec_load && !dec_cmd.error_burst;
-  assign aw_queue_head = aw_queue_q[aw_queue_rd_q];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_queue_wr_q <= '0;
-      aw_queue_rd_q <= '0;
-      aw_queue_count_q <= '0;
-    end else begin
-      if (aw_queue_push) begin
-        aw_queue_wr_q <= 32'(aw_queue_wr_q) == AwDepth - 1 ? '0 : aw_queue_wr_q + 1'b1;
-      end
-      if (aw_queue_pop) begin
-        aw_queue_rd_q <= 32'(aw_queue_rd_q) == AwDepth - 1 ? '0 : aw_queue_rd_q + 1'b1;
-      end
-      aw_queue_count_q <= aw_queue_count_q + AwCountW'(aw_queue_push) - AwCountW'(aw_queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_queue_push) begin
-      aw_queue_q[aw_queue_wr_q] <= '{aw: dec_cmd.aw, can: dec_cmd.can};
-    end
-  end
+  flm_cb_aw_queue #(
+    .Cfg(Cfg)
+  ) u_aw_queue (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .push_i    (aw_queue_push),
+    .push_aw_i (dec_cmd.aw),
+    .push_can_i(dec_cmd.can),
+    .pop_i     (aw_queue_pop),
+    .valid_o   (aw_queue_valid),
+    .head_aw_o (aw_queue_aw),
+    .head_can_o(aw_queue_can)
+  );
 
   // RELEASE AW
   // The AW at the pointer is offered to the bridge, which registers it for the bus. A held
@@ -397,8 +374,8 @@ module flm_cb_write
   assign aw_take = aw_offer && mst_rsp_i.aw_ready;
   assign aw_skip = aw_avail && rel_bad_q[aw_idx];
   assign aw_queue_pop = aw_take && !aw_fwd;
-  assign aw_out = aw_fwd ? raw_aw : aw_queue_head.aw;
-  assign aw_out_can = aw_fwd ? raw_can : aw_queue_head.can;
+  assign aw_out = aw_fwd ? raw_aw : aw_queue_aw;
+  assign aw_out_can = aw_fwd ? raw_can : aw_queue_can;
 
   // RELEASE W
   // W beats leave only for an entry whose AW has been taken, so the bridge can
@@ -894,12 +871,8 @@ module flm_cb_write
   assert property (take_pass |-> port_q[take_idx].fwd);
   a_load_after_reads :
   assert property (dec_load |-> rem_after == '0 && (!rc_skip_q || rd_skip || ue_stop));
-  a_aw_queue_bound :
-  assert property (32'(aw_queue_count_q) <= AwDepth);
-  a_aw_queue_room :
-  assert property (aw_queue_push |-> 32'(aw_queue_count_q) < AwDepth || aw_queue_pop);
   a_aw_decoded :
-  assert property (aw_offer && !aw_fwd |-> aw_queue_count_q != '0);
+  assert property (aw_offer && !aw_fwd |-> aw_queue_valid);
   a_no_take_after_ue :
   assert property (cmd_stop_q || ue_stop |-> !take);
   a_cmd_ue_once :
