@@ -225,6 +225,8 @@ module flm_commit_buf
   );
 
   // ASSERTIONS
+  // A lockstep entry resets the halves while the port is closed for the mode change, so the
+  // main may withdraw a request that waits there.
 `ifndef SYNTHESIS
   default clocking cb_clk @(posedge clk_i);
   endclocking
@@ -251,17 +253,17 @@ module flm_commit_buf
       main_axi_rsp_o.r
   )));
   a_main_aw_held :
-  assert property (main_axi_req_i.aw_valid && !main_axi_rsp_o.aw_ready && !ignore
+  assert property (main_axi_req_i.aw_valid && !main_axi_rsp_o.aw_ready && !ignore && !mc_close
       |=> ignore || (main_axi_req_i.aw_valid && $stable(
       main_axi_req_i.aw
   )));
   a_main_w_held :
-  assert property (main_axi_req_i.w_valid && !main_axi_rsp_o.w_ready && !ignore
+  assert property (main_axi_req_i.w_valid && !main_axi_rsp_o.w_ready && !ignore && !mc_close
       |=> ignore || (main_axi_req_i.w_valid && $stable(
       main_axi_req_i.w
   )));
   a_main_ar_held :
-  assert property (main_axi_req_i.ar_valid && !main_axi_rsp_o.ar_ready && !ignore
+  assert property (main_axi_req_i.ar_valid && !main_axi_rsp_o.ar_ready && !ignore && !mc_close
       |=> ignore || (main_axi_req_i.ar_valid && $stable(
       main_axi_req_i.ar
   )));
