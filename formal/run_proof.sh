@@ -5,7 +5,8 @@ set -u
 # prints one result line. An undecided task, a missing status and a time-out all fail.
 name=$1
 build=$2
-limit=${FORMAL_TIMEOUT:-400}
+# The commit buffer bmc at depth 21 takes about 8 minutes on a busy 8-core machine.
+limit=${FORMAL_TIMEOUT:-1200}
 sby=${SBY:-sby}
 verilator=${VERILATOR:-verilator}
 here=$(cd "$(dirname "$0")" && pwd)
