@@ -1834,6 +1834,46 @@ module tb_commit_buf;
     finish_test("interrupt mask from the cycle after the rollback start");
   endtask
 
+  // An ordinary read answered while the record is pending leaves the record and the
+  // interrupt mask in place, so the re-executed read after it still comes from the record.
+  task automatic t_se_pending_other_read();
+    int first;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    cfg.se_en  = 4'b0001;
+    ckpt_auto  = 1'b0;
+    stream_min = 4;
+    stream_max = 4;
+    push_read(new_read(SeBase + 32'h30, 0, 4'd2));
+    tick(3);
+    ck_force = 1'b1;
+    first = se_answers.size();
+    wait_answer(first, "side-effecting read");
+    tick(2);
+    rollback(15, 1'b1);
+
+    // ordinary read before the re-executed one
+    push_read(new_read(MemBase + 32'h40, 0, 4'd3));
+    wait_idle();
+    for (int n = 0; n < 3000 && outstanding_reads() != 0; n++) tick();
+    if (outstanding_reads() != 0) fail("ordinary read never answered");
+    tick(2);
+    if (!irq_mask) fail("interrupt mask dropped by an ordinary read");
+
+    first = se_answers.size();
+    push_read(new_read(SeBase + 32'h30, 0, 4'd2));
+    wait_answer(first, "re-executed side-effecting read");
+    if (m_replays != 1) fail("re-executed read was not answered from the record");
+    tick(2);
+    if (irq_mask) fail("interrupts still masked after the recorded answer");
+    drain();
+    if (device_reads != 1) fail($sformatf("device saw %0d side-effecting reads", device_reads));
+    cfg.se_en = '0;
+    m_replays = 0;
+    finish_test("ordinary read while the record is pending");
+  endtask
+
   // A buffer full of committed writes that cannot leave requests no checkpoint.
   task automatic t_full_committed();
     int snaps;
@@ -2873,6 +2913,7 @@ module tb_commit_buf;
     t_se_rollback(1'b1);
     t_se_late_commit();
     t_se_mask_window();
+    t_se_pending_other_read();
     t_full_committed();
     t_read_at_once();
     t_ar_held();

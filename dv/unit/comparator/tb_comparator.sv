@@ -444,6 +444,7 @@ module tb_comparator;
   bit fatal_before;
   bit rb_begin;
   bit start_before;
+  bit commit_before;
   bit mismatch_count_before;
   bit can_event_before;
   bit corrected_before;
@@ -782,6 +783,9 @@ module tb_comparator;
     can_ctl_hist[s] = main_can_ctl;
     can_reg_hist[s] = main_can_reg;
 
+    // The commit count follows the commit by one cycle from the first cycle after reset.
+    if (rst_n && cnt_commit !== commit_before) fail("commit count");
+
     // status bits and counters follow the fault by one cycle
     if (rst_n && since_reset > 1) begin
       if (irq_status_set[IRQ_RECOVERABLE] !== start_before || cnt_rollback !== start_before) begin
@@ -816,6 +820,7 @@ module tb_comparator;
       if (st_miss) st_misses++;
       exp_start = model_cycle(cand_cmp, cand_gd, exp_miss, exp_repeat, any_fatal, new_fatal);
       start_before = exp_start;
+      commit_before = ckpt_commit;
       if (rb_start !== exp_start) fail($sformatf("rb_start %0b, model %0b", rb_start, exp_start));
       if (!fatal_before && fatal_seen !== any_fatal) fail("fatal fault seen");
       if (st_on && (exp_start || new_fatal)) begin
@@ -861,8 +866,9 @@ module tb_comparator;
     end else begin
       // The reset clears both delay lines and the compare stages.
       model_reset();
-      since_reset  = 0;
-      start_before = 1'b0;
+      since_reset   = 0;
+      start_before  = 1'b0;
+      commit_before = 1'b0;
       history_reset();
     end
     // Fault collection takes the guardian's report one cycle after the guardian raises it.

@@ -803,6 +803,24 @@ module tb_rollback;
     check(torn_seen == 1 && replay_reqs == 2, $sformatf(
           "fallback replays twice (%0d) and counts the torn slot (%0d)", replay_reqs, torn_seen));
 
+    // Slot 0 is the candidate when the header copies of slot 1 disagree
+    checkpoint();
+    if (newest_slot != 1'b0) checkpoint();
+    seq = committed_seq;
+    cycles(150);
+    h0 = '{seq: seq + 1, mark: next_seq - 16'd20, count: 16'(Words)};
+    h1 = '{crc: 32'h1234_5678, seq: seq - 1};
+    ram_poke(1'b1, SLOT_HDR0_ADDR, {ref_check(h0), h0});
+    ram_poke(1'b1, SLOT_HDR1_ADDR, {ref_check(h1), h1});
+    replay_reqs = 0;
+    streams = restore_streams;
+    expect_rollback(seq, "disagreeing header copies in slot 1");
+    check(replay_reqs == 1 && restore_streams == streams + 1, $sformatf(
+          "slot 0 restored without a fallback (%0d replays, %0d streams)",
+          replay_reqs,
+          restore_streams - streams
+          ));
+
     // Restore request from the mode controller
     checkpoint();
     cycles(60);
