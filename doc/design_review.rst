@@ -288,8 +288,8 @@ a protocol model by its file, which ``make model`` runs.
        is read. The decoded word is the stored word at the end of that cycle. Beat reads,
        the room for checked beats and the cycle in which a write is presented are exact
        too, and at most two commands are decoded ahead of their beat reads.
-     - ``top/held_cmd_upset`` (flips in, before and after the take cycle, behind heads of
-       AWLEN 0 and 15), ``dv/unit/commit_buf`` (command take cycle)
+     - ``dv/unit/commit_buf`` (flips in, one cycle after and well before the take cycle,
+       behind heads of one beat and an error burst), ``top/held_cmd_upset``
    * - Entries were taken modulo 32 but freed at each write's own B. With B responses of
        other IDs returning before that of write 0, write 32 took entry 0 and overwrote
        write 0's stored page, so a status read to that page passed the write with no upset.
@@ -298,16 +298,16 @@ a protocol model by its file, which ``make model`` runs.
        every older write have finished (B absorbed, error burst passed, window accesses
        answered, or dropped), so ``aw_ready`` counts every write from the oldest unfinished
        one to the newest.
-     - ``dv/unit/commit_buf`` (B responses out of order across IDs, error bursts and window
-       writes ahead of a slow B), ``top/ports_held_reads``
+     - No directed test of B responses out of order across IDs yet (listed in the README's
+       known issues). ``top/ports_held_reads`` covers the page rule in order.
    * - 31 error bursts and then w with AWLEN 0 committed in one cycle put w's AW in C+38,
        while the bound without an earlier bus write gave C+9. It was also unclear whether
        error bursts, which never leave, had to leave before the first limit applied.
      - lesser
      - Every error burst taken in or after R(w), or P(v) if that is earlier, adds one
        cycle, and the first limit needs every older bus or window write to have left.
-     - ``top/release_bound`` (error bursts ahead of the first write after reset and between
-       two bus writes)
+     - No test yet: the programs of ``top/release_bound`` have no error bursts (listed in
+       the README's known issues).
    * - A window read with ARLEN 255 put 256 accesses on ``main_can_reg_o`` while a
        committed window write waited behind it. The text gave neither the order of the
        two nor a term in the bound for the wait.
@@ -315,14 +315,16 @@ a protocol model by its file, which ``make model`` runs.
      - Bursts on ``main_can_reg_o`` are never interleaved, and the write goes first when
        both would start in one cycle. Every cycle in which a window read holds
        ``main_can_reg_o`` adds one cycle to the bound of a window write.
-     - ``top/release_bound`` (window write behind a long window read with R backpressure),
-       ``dv/unit/commit_buf`` (window read and window write starting in one cycle)
+     - No directed test yet of a window write behind a long window read (listed in the
+       README's known issues). ``top/release_bound`` measures window writes.
    * - An uncorrectable command in the E of a recoverable mismatch had no stated outcome,
        so a test could not tell whether a rollback started.
      - lesser
      - The row for an uncorrectable held beat and a recoverable mismatch in one cycle
        covers a beat or command. One fatal event with CAUSE_CB_UE, and no rollback.
-     - ``top/held_cmd_upset`` (command UE in the cycle of a recoverable mismatch)
+     - No test puts a command UE into the cycle of a recoverable mismatch yet (listed in the
+       README's known issues). ``top/held_cmd_upset`` covers a mismatch after command
+       upsets.
    * - Two changes of the commit buffer gave different beat read cycles for one paragraph.
        One read beat i in R+i and presented the AW in R+AWLEN+4, the other read it in R+2+i
        after the command decode, so ``err_o`` for a beat UE moved by two cycles.

@@ -1,27 +1,50 @@
 Verification notes
 ==================
 
-Runs of release 1.0
--------------------
+Runs of the current RTL
+-----------------------
 
-We ran the following on the 1.0 RTL, on an 8-core machine:
+We ran the following on the RTL with every port from a flop and SECDED on held commands, on
+an 8-core machine that was also running a layout:
 
-- ``make lint test elab formal mutants coverage``, the CI command, in a clean clone. All six
-  targets passed: 46 tests (6 unit testbenches and 40 top-level tests at seed 1), 4 proofs,
-  35 mutants killed of 35, line coverage 98.1 % and branch coverage 97.1 %. The targets took
-  190 s, 138 s, 341 s and 236 s for test, formal, mutants and coverage.
-- ``make top-seeds``: ``top/lockstep``, ``top/faults_rollback``, ``top/rollback_full`` and
-  ``top/can_window`` at seeds 2 to 5, 16 runs, all passed.
-- ``make model``: both Rumur models, no error found.
-- ``make synth``: 48,885 cells and 10 macros, setup met at the slow corner with ideal
-  clocks, hold -0.351 ns at the fast corner before layout.
-- ``make gl-sim gl-reset`` on that synthesized netlist: both passed.
+- ``make test``: 63 passed (6 unit testbenches and 57 top-level tests at seed 1), before
+  ``top/ports_registers_seed3`` was added.
+- ``make formal``: 4 proofs passed. The commit buffer proof took 429 s for its BMC and 556 s
+  for its cover, so the time-out of a task is now 20 minutes.
+- ``make mutants``: the whole table with 2 jobs (1,083 s), then the new rows and the rows of
+  the testbenches that gained a case. 47 rows, 45 killed and 2 waived with their reasons,
+  after 10 rows left the table because their lines are gone.
+- ``make coverage``: line 98.0 % and branch 97.9 %, with the cover point of a same-address
+  read and write in the one-read-one-write RAM missed.
+- ``make synth``: 62,652 cells and 10 macros. Setup is met at the slow corner with ideal
+  clocks (+0.222 ns). Hold is met at the fast corner (+0.021 ns) after the repair of the
+  unplaced netlist inserted 1,389 delay buffers. The port-path check found no violation in
+  1,289 output bits.
+- ``make gl-sim gl-reset`` on that synthesized netlist: both passed, with the same counts
+  as the RTL run of ``top/lockstep``.
+- ``make pnr PNR_SIZE=reduced``, twice. Both runs stopped in global routing with congestion
+  (see the README). No routed netlist exists, so the gate-level checks have not run on one.
 
-We did not finish ``make pnr``. Two full-size runs were made on the RTL of two commits
-before 1.0. Both reached detailed routing, and neither finished in the time we gave it. The
-better one still had 4 router violations after 45 passes. No
-routed netlist exists, so the gate-level checks have not run on one. The README lists the
-failing paths of those runs.
+We did not run ``make model`` on the final RTL. The interval model was last run with the
+held command and held beat events, and the tap model with the registered write port.
+
+Synthesis checks
+----------------
+
+``make synth`` repairs hold before timing. OpenROAD reads the mapped netlist without
+placement and inserts delay buffers until every path meets hold at the fast corner, and it
+keeps setup at the slow corner. The SRAM macro inputs and the TCM ports need more hold than
+a flop or an input delay gives. Wires are not counted, so the layout repairs hold again on
+its own clock tree.
+
+The port-path check reads OpenSTA's reports on the repaired netlist. For every output bit
+it lists every startpoint of its fan-in and checks the worst path from the inputs and the
+worst path from the registers apart. Buffers, inverters and delay cells do not count. An
+output outside the specification's table may carry one 2:1 mux, which synthesis may map as
+two cells while the output depends on at most three signals. An output in the table may
+carry the cells the table gives, from the inputs it names. A report line that the check
+cannot parse fails it. We ran it on the 1.0 netlist, where it found 1,676 violations, every
+known offender among them.
 
 Top-level tests at further seeds
 --------------------------------
@@ -49,6 +72,9 @@ design, the bus latencies and the cycles of the injected faults. We ran every te
        and of the held writes
      - 220 (55 tests)
      - 23, of which 1 only at seed 2
+   * - The current RTL, with the held command check and the commit buffer fixes
+     - 228 (57 tests)
+     - 1, ``top/ports_registers`` at seed 3
 
 Of the 26 failures on the second RTL, 24 come from six tests that fail at seed 1 as well:
 ``top/faults_rollback``, ``top/faults_failsilent``, ``top/held_beat_upset``,
@@ -74,6 +100,13 @@ the 23 failures, 22 come from tests that fail at seed 1 as well:
 ``top/ports_rollback_sweep`` at seed 4 and ``top/ports_registers`` at seed 3. The one
 failure that is seen only at a seed other than 1 is ``top/entry_timeout`` at seed 2, the
 duplicated write above.
+
+On the current RTL ``top/ports_registers`` failed at seed 3 alone. CNT_TORN read 0 where the
+test predicts one torn slot at a rollback start. The test takes the slot in progress as torn
+once any stream word was written into it. A slot whose written words equal its old ones
+keeps a matching header and stays valid, which is the likely cause, not yet confirmed.
+``top/ports_registers_seed3`` keeps the seed and is listed as a known failure.
+``top/selftest_stuck_bit`` ran with the build folder of its stuck copy.
 
 Protocol models
 ---------------
@@ -237,11 +270,11 @@ elaborates in the same run. Run times below are from one ``make formal`` on a lo
        decoder in the loop.
      - 78 s
    * - ``cb_write``
-     - Commit buffer write side in rollback mode, 2 writes, 4 beats, bursts of up to 2
-       beats
-     - Bounded at depth 18 (abc bmc3), with the beat decoder cut. The SECDED round trip is
-       proved on its own.
-     - 232 s
+     - Commit buffer write side with the held command store in rollback mode, 2 writes,
+       4 beats, bursts of up to 2 beats
+     - Bounded at depth 21 (abc bmc3), with the beat and command decoders cut. The SECDED
+       round trip is proved on its own.
+     - 429 s for the BMC and 556 s for the cover, on a loaded machine
    * - ``can_guardian``
      - One guardian channel in a lockstep mode, time quantum of up to 2 clocks and
        segments of up to 2 quanta
@@ -283,7 +316,9 @@ This proof stays bounded. We did not write the invariants for an induction, whic
 have to cover every beat in the check pipeline and the 6-place stage FIFO and the seven
 queue pointers. The depth must cover a full buffer filled and drained. With two writes of
 two beats, both accepted before the first is answered, the cover reaches the second B
-response in step 15. Depth 18 covers that fill and drain with two cycles to spare.
+response in step 15. With the registered ports and the command decode stage the cover
+reaches the full fill and drain in step 20, so depth 21 covers it with no cycle to spare.
+Depth 22 passed once but took 476 s of engine time.
 
 The size was reduced from 4 writes, 8 beats and bursts of 4, where the same fill and drain
 takes 20 cycles. There each BMC frame took about twice as long as the one before, and

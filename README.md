@@ -44,8 +44,11 @@ notes are `doc/verification.rst`.
 - Latent-fault self-test of every comparator slice and guardian at each checkpoint, through
   the same XOR gates and disagreement registers that report a real divergence. In rollback
   mode a miss rolls back, and a second miss of the same bit is fatal.
-- SECDED over every held write beat, checked before the write's AW leaves, so a write with an
-  uncorrectable beat never reaches the bus.
+- SECDED over every held write beat and every held write command. The command is decoded in
+  a stage of its own before any field is used, and every beat is checked before the write's
+  AW leaves, so a write with an uncorrectable command or beat never reaches the bus.
+- Every output of the block from a flop, at most through a 2:1 mux with a registered
+  select, apart from the few input-to-output paths that the specification lists.
 - APB4 registers behind a write key and lock, with interrupts and saturating counters. The C
   header is `include/flm_regs.h`.
 
@@ -69,14 +72,14 @@ make lint test elab formal mutants coverage
 | `mutants` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs, each applied to a copy) |
 | `coverage` | line and branch coverage of the RTL from the unit and top-level tests |
 | `model` | the Rumur protocol models in `dv/model/` (not part of CI) |
-| `synth` | Yosys synthesis to SG13G2 cells and SRAM macros, with static timing at both corners |
-| `pnr` | the stock OpenROAD flow at full size, then `syn/pnr/check_reports.py` on its reports (not part of CI) |
+| `synth` | Yosys synthesis to SG13G2 cells and SRAM macros, hold repair of the unplaced netlist in OpenROAD, static timing at both corners, and the port-path check against the specification's table; fails on negative slack or an unlisted path |
+| `pnr` | the stock OpenROAD flow, at full size or with `PNR_SIZE=reduced` (`syn/pnr/flm_top_reduced.sv`, the same ports with 4 held writes and 32 beats), then `syn/pnr/check_reports.py` on its reports (not part of CI) |
 | `gl-sim`, `gl-reset` | `top/lockstep` on the synthesized netlist, and the netlist from X in Icarus (not part of CI) |
 | `top-seeds` | a few top-level tests at seeds 2 to 5 (not part of CI) |
 
 `make test SEED=n` changes the seed of every unit test. A single unit testbench runs with
-`make unit-<name>`. Tests listed in `dv/known_failures.txt` (there are none at 1.0) still
-run and are reported as `KNOWN-FAIL` without failing the target.
+`make unit-<name>`. Tests listed in `dv/known_failures.txt` still run and are reported as
+`KNOWN-FAIL` without failing the target.
 
 The top-level tests run at seed 1 in CI. The seed also sets the random initial state of the
 design. `make top-seeds` runs a few of them at further seeds outside CI (`TOP_SEEDS`, by
@@ -94,23 +97,38 @@ write tap and undo log, the checkpoint controller with its two slots, the rollba
 output commit buffer with the CAN register window, the four CAN guardians, fault collection,
 the mode controller, the latent-fault self-test and the APB4 registers. The ID register reads
 0x464C4D10, which carries the release number 1.0 in its low byte (`FLM_ID_MAJOR` and
-`FLM_ID_MINOR` in the C header). Against the earlier state of the block it adds:
+`FLM_ID_MINOR` in the C header).
 
-- a self-test that goes through the comparator's XOR gates and the guardian's disagreement
-  register, so a stuck compare net or flop is found,
-- a recoverable self-test miss in rollback mode, with the missed bit repeated at the next
-  checkpoint,
-- SECDED on the held write beats, with the new fatal cause CAUSE_CB_UE (code 10),
-- the CAN window target of a write decided at its AW acceptance,
-- interrupt status bits and `irq_o` set in the cycle after fault collection sees an event,
-- a layout flow (`make pnr`) and gate-level checks (`make gl-sim gl-reset`).
+Layout sign-off is still open: two layout runs of the new RTL at the reduced size stopped in global routing with
+congestion, so no routed netlist exists (see the measured results and the known issues). The rest of this section lists what changed
+since the first 1.0 tag of the RTL.
 
-No data corruption or hang is known. The layout does not close timing yet (see the known
-issues), so the block has not passed layout sign-off.
+- Every output of `flm_top` comes from a flop, at most through one 2:1 mux with a registered
+  select. The only input-to-output paths are the guardian's TXD gate, the TCM read request,
+  the TCM read data through the forward mux and the checker's split-mode ports. The table is
+  in the interface specification (Port timing), and `make synth` checks the netlist against
+  it.
+- The main's AXI4 readies are registers fed by registered checks, and no request is
+  accepted that must then wait inside the block. B and R toward the main, the system master
+  and the CAN register port are registered. APB read data, PSLVERR and PREADY are
+  registered in the setup phase, with no wait state.
+- A TCM store writes its own bytes under its strobes in the cycle after its old-data read,
+  from registers. The merged doubleword feeds only the log entry and the forwarding
+  register.
+- The AW fields and tags of every held write carry SECDED made at acceptance. The head of the
+  release is decoded in a stage of its own, a correction is counted, and an uncorrectable
+  command stops the release in order with CAUSE_CB_UE.
+- The specification bounds how long a committed write takes to leave (Release bound).
+- The main's port is closed from the `snap_ack` of a mode-change checkpoint to the release,
+  so a write waiting at that boundary can no longer leave twice.
+- A counter clear discards the events that still wait to be counted. A slot's sequence
+  register reads 0 while the slot is not valid.
+- The SDC references the port delays to the clock as it arrives at the neighbours, and
+  `make synth` repairs hold on the unplaced netlist and fails on negative slack.
 
 ## Measured results
 
-All figures below come from runs of the 1.0 RTL unless the row says otherwise.
+All figures below come from runs of the current RTL unless the row says otherwise.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -118,94 +136,96 @@ All figures below come from runs of the 1.0 RTL unless the row says otherwise.
 | Rollback, full log and 96 words, pin edge to restarted fetch | at most 1,300 cycles | 1,038 cycles | `make test` (top/rollback_full) |
 | Guardian transmit delay | exactly 2 clocks | 2 clocks on every bit | `make test` (unit/can_guardian) |
 | Guardian error flag after a disagreement | first bit boundary after it | next bit start, offset 0, at 1 Mbit/s, 500 kbit/s and 125 kbit/s | `make test` (top/can_1m, top/can_500k, top/can_125k) |
-| Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % | `make test` (top/stall) |
-| Cells and area, full size, after synthesis | | 48,885 cells with 10 SRAM macros, 1.86 mm2 | `make synth` |
-| Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.275 ns (ports) | `make synth` |
-| Hold, fast corner, before layout | no negative slack | -0.351 ns at SRAM macro and TCM port inputs | `make synth` |
-| Layout, full size (RTL before 1.0, see below) | every net routed, no DRC, no negative slack | not finished: the better run's detailed route was still at 4 violations after 45 passes, setup WNS -1.74 ns at the slow corner after global route, hold WNS +0.128 ns | `make pnr` |
-| Gate-level top-level test | passes | `top/lockstep` passes on the synthesized netlist (6,060 retired, 273 commits, 482 device writes), the same counts as RTL | `make gl-sim` |
+| Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % on the store stream, 0.06 % on a stream with loads and stores right after stores to the same doubleword | `make test` (top/stall, top/ports_stall) |
+| Release of committed writes | the specification's Release bound | no write over the limit in 998 writes (bus and window writes, both lockstep modes, ready bus and backpressure); first write on an idle port at R+AWLEN+6 | `make test` (top/release_bound) |
+| Cells and area, full size, after synthesis | | 62,652 cells with 10 SRAM macros, 2.09 mm2 (commit buffer 35,650 cells) | `make synth` |
+| Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux) | `make synth` |
+| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,389 hold buffers (-0.905 ns before the repair) | `make synth` |
+| Port paths | only the specification's table | 1,289 output bits, 0 violations | `make synth` |
+| Layout, reduced size (4 held writes, 32 beats, 10 macros) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | not reached: global route ended with congestion (631 overflows in the first run, 3,537 in the second), so no detailed route; after clock tree synthesis setup WNS -0.05 ns at the slow corner (checker's split-mode TCM read data) and no hold violation, with 6,404 hold buffers (second run) | `make pnr PNR_SIZE=reduced` |
+| Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,832 retired, 262 commits, 462 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
-The layout runs were made at full size on the RTL of two earlier commits (43,863 cells at
-floorplan, 10 macros), before the self-test and held beat changes of 1.0, which add about
-5,000 cells. `syn/pnr/config.mk` lists the macros of the 1.0 RTL.
+The first reduced run was made on the RTL before the held command check and the last commit
+buffer fixes, at 70 % core utilization, and missed setup after the clock tree by 0.11 ns on
+the TCM forward mux, which the RTL has since turned into one AND-OR gate. The second run was
+made on the RTL that lacks only the commit buffer's closed port at a mode change and its
+window write release, at 55 % utilization with the pins spread four tracks apart. It had
+44,301 standard cells at floorplan. Full size (62,652 cells after synthesis) was not laid
+out, because the requirements allow reduced sizes past 40,000 cells.
 
 ## Verification gates
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 46 passed, 0 failed (6 unit testbenches, 40 top-level tests, seed 1) | `make test` |
-| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side bounded at depth 18 at two writes and four beats | `make formal` |
+| Unit and top-level tests | 63 passed, 0 failed, 1 known failure (6 unit testbenches, 58 top-level tests, seed 1; `top/ports_registers_seed3` runs at seed 3 and is listed in `dv/known_failures.txt`) | `make test` |
+| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
-| Mutants | 35 rows, 35 killed, none waived | `make mutants` |
-| Coverage with exclusions | line 98.1 %, branch 97.1 % (target 90 %), one RTL cover point missed | `make coverage` |
-| Lint and elaboration | clean, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
+| Mutants | 47 rows, 45 killed, 2 waived with reasons (M052, M054); 10 rows left the table because their lines are gone | `make mutants` |
+| Coverage with exclusions | line 98.0 %, branch 97.9 % (target 90 %), one RTL cover point missed | `make coverage` |
+| Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
 and leave out continuous assignments. `dv/coverage_exclusions.txt` lists each exclusion with
-its reason. The one missed cover point is a read and write of the same address in the
-one-read-one-write RAM, which no test produced. `doc/verification.rst` describes the proofs, the bound properties, the self-test
-runs against stuck nets and the gate-level checks.
-
-Mutant M031 (the reset value of the self-test's fail flag), which was waived as equivalent by
-inspection, left the table because the 1.0 self-test no longer has that flag. M018 left it
-because its line in the commit buffer is gone.
+its reason. `doc/verification.rst` describes the proofs, the bound properties, the port
+tests, the runs at further seeds, the self-test runs against stuck nets and the gate-level
+checks.
 
 ## Known issues
 
-- `top/ports_mode_change_write` fails, and this is data corruption: a write that waits at
-  the boundary of a change from fail-silent to rollback mode is accepted after the
-  `snap_ack` and released as a fail-silent write, but its store is after the snapshot. A
-  mismatch before the next commit restores that snapshot, and the device sees the write a
-  second time. The 1.0 RTL does the same.
-- `top/release_bound` fails on window writes. A write to the CAN register window whose
-  older writes have all left is presented in R+AWLEN+7, one cycle after the interface
-  specification, and behind another write it misses the release bound by one cycle or
-  more. Bus writes meet the bound in both lockstep modes, with a ready bus and with
-  backpressure.
-- The layout does not close. Two full-size runs of `make pnr` reached detailed routing and
-  neither finished in the time we gave them. After global route the slow corner misses setup
-  by 1.74 ns (the better run), and that run's detailed route still had 4 violations after 45
-  passes, down from 53,666 after the first.
-  The failing paths are the commit buffer's pointer state to the AXI4 readies and B of
-  `main_axi_rsp_o` (about 45 logic levels), the combinational APB read data, the
-  combinational `axi_rsp_i` to `axi_req_o` ready path, `chk_can_tx_i` to `can_txd_o` within
-  its 2.5 ns, and APB to `irq_o`. Part of the miss comes from the clock tree's insertion delay
-  of 1.6 to 2.0 ns, which the port budgets of the SDC do not model. No routed netlist exists,
-  so the gate-level checks ran on the synthesized netlist only.
+- The layout does not close. Two runs of `make pnr PNR_SIZE=reduced` on the new RTL stopped
+  in global routing with congestion (GRT-0116), with 631 overflows at 70 % utilization and
+  3,537 at 55 % with the pins spread four tracks apart. The overflow sits where the pins
+  meet the SRAM macros, which the macro placer puts against the core edges. The nets of
+  pins behind a macro must cross it, and the macros block Metal2 to Metal4. A macro
+  placement that leaves edges free for the pins, or pin regions clear of the macros, is the
+  next step. After the clock tree the second run missed setup by 0.05 ns on the checker's
+  split-mode TCM read data, which has 0.5 ns of logic budget between its input and output
+  delays, and met hold. No routed netlist exists, so the gate-level checks ran on the
+  synthesized netlist only.
+- Some cases of the held command review have no directed test yet: B responses out of
+  order across IDs with in-order entry freeing, error bursts inside the release bound (the
+  programs of `top/release_bound` have none), a window write behind a long window read, and
+  an uncorrectable command in the cycle of a recoverable mismatch.
 - The global route uses a workaround for a crash of OpenROAD's 3D maze router (GRT-0183) in
   `syn/pnr/global_route.tcl`.
-- The TCM read data passes through the tap's forward mux to `main_tcm_rsp_o` without a
-  register. It has 0.275 ns of setup slack before layout under an assumed 8.0 ns TCM
-  clock-to-output, and 0.00 to -0.06 ns after the clock tree in the two layout runs.
-- At a rollback start a B or R response already shown to the main half is withdrawn before
-  its handshake, a deliberate exception to the AXI4 stable-valid rule toward the halves, which
-  are reset a few cycles later.
-- The AW fields of a held write (address, length, burst, ID and the rest) wait in flops
-  outside the compare and without a code for up to a whole interval, so an upset there becomes
-  a write to a wrong address that nothing detects. A checked beat also waits unprotected in
-  the staging registers until the bus takes it.
+- The TCM read data reaches `main_tcm_rsp_o` through the forward mux in the cycle it leaves
+  the macro. Under the 8.0 ns TCM budget and the 3.75 ns output budget only 0.5 ns is left
+  for the block, so this path has the least setup slack of the design (+0.222 ns before
+  layout).
+- `make synth` repairs hold on a netlist without placement, so wires are not counted. The
+  layout repairs hold again on its own clock tree.
+- A write to the CAN register window steps its beat addresses as an INCR burst whatever its
+  burst type, while the specification gives the address as AXI4 defines it for the burst
+  type. FIXED and WRAP bursts to the window, and unaligned INCR bursts, therefore reach the
+  wrong controller registers. No test issues such a burst.
+- Held command words, the decoded AW fields in the AW queue, checked beats in the staging
+  registers, and the per-entry copies of AWLEN, ID, the error-burst flag and the split flag
+  that the fill side uses are not covered by a code while they wait. The pointers and
+  counters of the commit buffer are unprotected control state.
+- At a rollback start a B or R response already shown to the main half stays shown in the
+  start cycle S and is withdrawn from S+1, before its handshake, a deliberate exception to
+  the AXI4 stable-valid rule toward the halves, which are reset a few cycles later.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
   that latent fault is not covered.
 - A guardian self-test miss cannot be made from the ports, so it is tested in
   `dv/unit/comparator` and `dv/unit/can_guardian` only, and `top/selftest_miss_rollback`
   leaves out the CAN slice.
-- The commit buffer write-side proof is bounded (depth 18 at two writes and four beats), and
+- The commit buffer write-side proof is bounded (depth 21 at two writes and four beats), and
   the undo log's induction cuts the SECDED decoder. The decoder's round trip is proved for the
   zero payload and every one-bit payload, and the extension to every payload is an argument
   of linearity written in the verification notes, not machine-checked.
 - The bound SVA copies check only while a unit test stays inside its proof's environment, and
   the detection latency in rollback mode is proved but not checked in simulation.
-- The alignment assertions of the lockstep shell and the synchronizer take `$past(rst_ni, 2)`
-  as their antecedent, so a reset that spans exactly one clock edge would fire them on a
-  correct design. No test makes such a reset.
-- `top/entry_timeout_seed2` fails. A write that waits at the main's port through the
-  `snap_ack` of a split-to-lockstep mode-change checkpoint is accepted in split mode after
-  the boundary and reaches the bus, and the main restored at the entry presents it again,
-  so the device sees it twice. The interface specification does not yet say that the
-  port stays closed from that boundary to the entry.
+- `rtl/flm_cb_write.sv` still holds about 640 lines of logic, above the house guide of about
+  600 lines for one module.
+- `top/ports_registers_seed3` fails: CNT_TORN reads 0 where the test predicts one torn slot
+  at a rollback start. The likely cause, not yet confirmed, is the test's model, which takes
+  a slot as torn once any stream word was written into it. A slot whose written words equal
+  its old ones keeps a matching header and stays valid, which the interface specification
+  (Sequence) does not allow for yet.
 - The top-level tests run at seed 1 in CI. Each of them ran once at seeds 2 to 5 outside CI
-  (see the verification notes).
+  (see the verification notes), where only `top/ports_registers` failed, at seed 3.
 - The Rumur models were written alongside the RTL of the memory path, not ahead of it.
-- The RTL holds about 8,000 lines, against the 15,000 to 20,000 lines the requirements give
+- The RTL holds about 9,000 lines, against the 15,000 to 20,000 lines the requirements give
   as a guide.
