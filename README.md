@@ -99,9 +99,9 @@ the mode controller, the latent-fault self-test and the APB4 registers. The ID r
 0x464C4D10, which carries the release number 1.0 in its low byte (`FLM_ID_MAJOR` and
 `FLM_ID_MINOR` in the C header).
 
-Layout sign-off is still open: two layout runs of the new RTL at the reduced size stopped in global routing with
-congestion, so no routed netlist exists (see the measured results and the known issues). The rest of this section lists what changed
-since the first 1.0 tag of the RTL.
+Layout sign-off is still open. Two layout runs of the new RTL at the reduced size stopped in
+global routing with congestion, so no routed netlist exists (see the measured results and
+the known issues). Against the earlier 1.0 RTL the block now has the following.
 
 - Every output of `flm_top` comes from a flop, at most through one 2:1 mux with a registered
   select. The only input-to-output paths are the guardian's TXD gate, the TCM read request,
