@@ -14,8 +14,11 @@ an 8-core machine that was also running a layout:
 - ``make mutants``: the whole table with 2 jobs (1,083 s), then the new rows and the rows of
   the testbenches that gained a case. 47 rows, 45 killed and 2 waived with their reasons,
   after 10 rows left the table because their lines are gone.
-- ``make coverage``: line 98.0 % and branch 97.9 %, with the cover point of a same-address
+- ``make coverage``: line 98.0 % and branch 98.1 %, with the cover point of a same-address
   read and write in the one-read-one-write RAM missed.
+- ``.ci/run`` in a clean clone, after the layout runs had ended: passed in 50 minutes, of
+  which formal took about 15 (the commit buffer's BMC and cover about 7 and 8), mutants 11
+  and coverage about 13. That is well past the ten minutes CI aims at.
 - ``make synth``: 62,652 cells and 10 macros. Setup is met at the slow corner with ideal
   clocks (+0.222 ns). Hold is met at the fast corner (+0.021 ns) after the repair of the
   unplaced netlist inserted 1,389 delay buffers. The port-path check found no violation in
