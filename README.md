@@ -226,6 +226,9 @@ checks.
   (Sequence) does not allow for yet.
 - The top-level tests run at seed 1 in CI. Each of them ran once at seeds 2 to 5 outside CI
   (see the verification notes), where only `top/ports_registers` failed, at seed 3.
+- `.ci/run` took 50 minutes in a clean clone, well past the ten minutes it aims at. The
+  commit buffer proof (about 15 minutes), the mutants (11) and coverage (13) take most of
+  it.
 - The Rumur models were written alongside the RTL of the memory path, not ahead of it.
 - The RTL holds about 9,000 lines, against the 15,000 to 20,000 lines the requirements give
   as a guide.
