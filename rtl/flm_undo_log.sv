@@ -47,7 +47,6 @@ module flm_undo_log
   logic       [      SEQ_W-1:0] base_d;
   logic       [      SEQ_W-1:0] mark_q;  // snapshot mark
   logic       [      SEQ_W-1:0] live;
-  logic                         full_q;
   logic       [      SEQ_W-1:0] seq_kept;  // next sequence if no store is taken
   logic                         full_kept;
   logic                         full_taken;
@@ -97,7 +96,7 @@ module flm_undo_log
 
   // LIVE COUNT
   assign live = next_seq_q - base_q;
-  assign log_full_o = full_q;
+  assign log_full_o = live >= DepthCount;
   assign log_high_water_o = live >= HighWaterCount;
   assign log_seq_o = next_seq_q;
   assign log_mark_o = mark_q;
@@ -133,10 +132,8 @@ module flm_undo_log
       next_seq_q <= '0;
       base_q <= '0;
       mark_q <= '0;
-      full_q <= 1'b0;
     end else begin
       next_seq_q <= next_seq_d;
-      full_q <= log_full_next_o;
       base_q <= base_d;
       if (log_snap_i) begin
         mark_q <= next_seq_d;
@@ -295,9 +292,6 @@ module flm_undo_log
 
   a_live_bounded :
   assert property (live <= DepthCount);
-
-  a_full_matches_live :
-  assert property (log_full_o == (live >= DepthCount));
 
   a_no_take_when_full :
   assert property (seq_take_i |-> !log_full_o);
