@@ -1214,12 +1214,12 @@ CAN_WIN does not change the target of a held write or a queued read.
 
 - A write to the window is held, accepted and answered like any other write. When it is
   released, it does not go to ``axi_req_o``. Instead ``main_can_reg_o`` carries one access
-  per beat, one cycle each, with the beat's address as AXI4 defines it for the burst type,
-  bits 11:0, its data and its strobes. Release order holds across bus writes and window
-  writes. Completion order between the two targets is free.
+  per beat, one cycle each, with the beat's address (see `Window beat addresses`_), its
+  data and its strobes. Release order holds across bus writes and window writes.
+  Completion order between the two targets is free.
 - A read of the window obeys the page and side-effecting rules, then ``main_can_reg_o``
-  carries one read access per beat, and ``main_can_reg_i.rdata`` in the next cycle is
-  returned to the main with OKAY.
+  carries one read access per beat at the beat's address, and ``main_can_reg_i.rdata`` in
+  the next cycle is returned to the main with OKAY.
 - In the lockstep modes a released window write does not wait for the B response of an
   older bus write. In split mode a window write starts only once every older bus write has
   its B response, and a bus write is released only once an older window write has been
@@ -1238,6 +1238,56 @@ read waits until the cycle after the last access of a window write that has star
 the first access of a read and that of a released window write would fall in one cycle, the
 write goes first. The wait of a window write behind reads enters its release bound (see
 `Release bound`_).
+
+Window beat addresses
+~~~~~~~~~~~~~~~~~~~~~
+
+Each beat of a window burst is one access at the address that AXI4 defines for that beat.
+Reads and writes follow the same rule, from the fields of the AR or of the AW. A is the
+start address, N = 2^SIZE is the number of bytes per beat and L = LEN+1 is the number of
+beats. Aligned(X) is X with its bits below N cleared.
+
+.. list-table:: Address of each window beat
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - BURST
+     - Beat 0
+     - Beat k+1, from the address X of beat k
+   * - FIXED (0)
+     - A
+     - X
+   * - INCR (1)
+     - A
+     - Aligned(X) + N
+   * - WRAP (2)
+     - A
+     - Aligned(X) + N, with the address bits below L*N taken modulo L*N, so every beat
+       stays in the L*N-byte block that contains A
+
+An INCR burst with an unaligned start therefore keeps A for beat 0 only, and beat 1 is the
+next multiple of N. A WRAP burst is as AXI4 defines it only when L is 2, 4, 8 or 16 and A is
+a multiple of N. For example, an INCR burst of 4-byte beats from 0x013 accesses 0x013,
+0x014, 0x018, and a WRAP burst of four 8-byte beats from 0x018 accesses 0x018, 0x000, 0x008,
+0x010.
+
+The commit buffer checks a bus burst for its length only (see `Error bursts`_). It passes
+the burst type, size and start address to the bus unchanged and leaves their AXI4 rules to
+the slave. The window rejects no burst either. A burst that breaks these rules is accepted,
+answered and timed like any other burst of its length, and raises no fault. These bursts
+are stepped as INCR:
+
+- a burst of the reserved type 3,
+- a WRAP burst whose L is not 2, 4, 8 or 16,
+- a WRAP burst whose A is not a multiple of N.
+
+A FIXED burst of more than 16 beats and a SIZE wider than the 8-byte data bus are also
+outside AXI4. They follow the table as it stands.
+
+Only address bits 11:0 of a beat reach the copies, and only these bits are stepped. An INCR
+burst that crosses a 4 KiB boundary, which AXI4 forbids, therefore continues from offset 0
+of the same 4 KiB that the copies decode. The window does not detect the crossing, because
+keeping a burst inside its 4 KiB is the master's duty.
 
 Held beat check
 ~~~~~~~~~~~~~~~
