@@ -26,6 +26,10 @@ module flm_can_bridge
 
   localparam int unsigned CountW = 6;  // outstanding bus writes, above the buffer's 32 entries
   localparam int unsigned RdCountW = 5;  // outstanding bus reads, at most 15
+  localparam logic [1:0] BurstFixed = 2'b00;
+  localparam logic [1:0] BurstWrap = 2'b10;
+
+  typedef logic [CAN_REG_AW-1:0] can_addr_t;
 
   typedef enum logic [2:0] {
     RD_IDLE   = 3'd0,
@@ -34,6 +38,35 @@ module flm_can_bridge
     RD_DATA   = 3'd3,  // read data of that access
     RD_RESP   = 3'd4
   } rd_state_e;
+
+  // BEAT ADDRESSES
+  // The step mask covers the address bits that advance from beat to beat. It is 0 for
+  // FIXED, the bits below the wrap boundary for a WRAP burst that AXI4 allows, and all
+  // ones otherwise, so the reserved type and every malformed WRAP step as INCR.
+  function automatic can_addr_t size_mask(input logic [2:0] size);
+    return can_addr_t'((CAN_REG_AW'(1) << size) - 1'b1);
+  endfunction
+
+  function automatic can_addr_t step_mask(input logic [1:0] burst, input logic [7:0] len,
+                                          input logic [2:0] size, input can_addr_t addr);
+    can_addr_t low;
+    logic wrap_ok;
+    low = size_mask(size);
+    wrap_ok = len inside {8'd1, 8'd3, 8'd7, 8'd15} && (addr & low) == '0;
+    if (burst == BurstFixed) begin
+      return '0;
+    end else if (burst == BurstWrap && wrap_ok) begin
+      return (can_addr_t'(len[3:0]) << size) | low;
+    end
+    return '1;
+  endfunction
+
+  function automatic can_addr_t beat_next(input can_addr_t addr, input can_addr_t low,
+                                          input can_addr_t step);
+    can_addr_t incr;
+    incr = (addr | low) + 1'b1;
+    return (addr & ~step) | (incr & step);
+  endfunction
 
   // WRITE ROUTING
   // Every W beat on offer carries its target, so bus and window writes need not wait for
@@ -50,8 +83,10 @@ module flm_can_bridge
   logic can_wr_first_q;  // no beat taken yet
   logic can_wr_fwd_q;
   logic [AXI_ID_W-1:0] can_wr_id_q;
-  logic [AXI_ADDR_W-1:0] can_wr_addr_q;
-  logic [2:0] can_wr_size_q;
+  can_addr_t can_wr_addr_q;  // start address, then the address of the last beat taken
+  can_addr_t can_wr_low_q;  // address bits below the beat size
+  can_addr_t can_wr_step_q;
+  can_addr_t can_wr_next;
   logic local_b_valid_q;
   logic [AXI_ID_W-1:0] local_b_id_q;
   logic can_done_q;
@@ -69,7 +104,7 @@ module flm_can_bridge
   logic can_w_new;
   logic can_w_take;
   logic can_w_fwd;
-  logic [CAN_REG_AW-1:0] can_w_addr;
+  can_addr_t can_w_addr;
   logic bus_b_accept;
 
   assign fwd_busy = (can_wr_active_q && can_wr_fwd_q) || local_b_valid_q;
@@ -84,7 +119,9 @@ module flm_can_bridge
       && !rd_holds && bus_clear;
   assign can_w_take = can_w_cur || can_w_new;
   assign can_w_fwd = can_w_new ? aw_fwd_i : can_wr_fwd_q;
-  assign can_w_addr = can_w_new ? slv_req_i.aw.addr[CAN_REG_AW-1:0] : can_wr_addr_q[CAN_REG_AW-1:0];
+  assign can_wr_next = beat_next(can_wr_addr_q, can_wr_low_q, can_wr_step_q);
+  assign can_w_addr = can_w_new ? slv_req_i.aw.addr[CAN_REG_AW-1:0]
+      : can_wr_first_q ? can_wr_addr_q : can_wr_next;
   assign bus_aw_take = slv_req_i.aw_valid && !aw_can_i && !fwd_busy && !can_first_pending
       && (!aw_valid_q || axi_rsp_i.aw_ready);
   assign bus_w_take = slv_req_i.w_valid && !w_can_i && (!w_valid_q || axi_rsp_i.w_ready);
@@ -121,7 +158,8 @@ module flm_can_bridge
       can_wr_fwd_q <= 1'b0;
       can_wr_id_q <= '0;
       can_wr_addr_q <= '0;
-      can_wr_size_q <= '0;
+      can_wr_low_q <= '0;
+      can_wr_step_q <= '0;
       local_b_valid_q <= 1'b0;
       local_b_id_q <= '0;
       can_done_q <= 1'b0;
@@ -131,11 +169,17 @@ module flm_can_bridge
         can_wr_first_q <= !can_w_new;
         can_wr_fwd_q <= aw_fwd_i;
         can_wr_id_q <= slv_req_i.aw.id;
-        can_wr_size_q <= slv_req_i.aw.size;
-        can_wr_addr_q <= slv_req_i.aw.addr + (can_w_new ? AXI_ADDR_W'(1) << slv_req_i.aw.size : '0);
+        can_wr_addr_q <= slv_req_i.aw.addr[CAN_REG_AW-1:0];
+        can_wr_low_q <= size_mask(slv_req_i.aw.size);
+        can_wr_step_q <= step_mask(
+            slv_req_i.aw.burst,
+            slv_req_i.aw.len,
+            slv_req_i.aw.size,
+            slv_req_i.aw.addr[CAN_REG_AW-1:0]
+        );
       end else if (can_w_cur) begin
         can_wr_first_q <= 1'b0;
-        can_wr_addr_q  <= can_wr_addr_q + (AXI_ADDR_W'(1) << can_wr_size_q);
+        can_wr_addr_q  <= can_w_addr;
         if (slv_req_i.w.last) begin
           can_wr_active_q <= 1'b0;
         end
@@ -162,8 +206,9 @@ module flm_can_bridge
   axi_ax_t ar_q;
   rd_state_e rd_state_q;
   logic [AXI_ID_W-1:0] can_rd_id_q;
-  logic [AXI_ADDR_W-1:0] can_rd_addr_q;
-  logic [2:0] can_rd_size_q;
+  can_addr_t can_rd_addr_q;  // address of the current beat
+  can_addr_t can_rd_low_q;
+  can_addr_t can_rd_step_q;
   logic [7:0] can_rd_beats_q;  // beats left after the current one
   logic [DATA_W-1:0] can_rd_data_q;
   logic [RdCountW-1:0] bus_rd_count_q;
@@ -207,7 +252,8 @@ module flm_can_bridge
       rd_state_q <= RD_IDLE;
       can_rd_id_q <= '0;
       can_rd_addr_q <= '0;
-      can_rd_size_q <= '0;
+      can_rd_low_q <= '0;
+      can_rd_step_q <= '0;
       can_rd_beats_q <= '0;
       can_rd_data_q <= '0;
       can_rd_first_q <= 1'b0;
@@ -222,8 +268,14 @@ module flm_can_bridge
           if (can_ar_take) begin
             rd_state_q <= RD_ISSUE;
             can_rd_id_q <= slv_req_i.ar.id;
-            can_rd_addr_q <= slv_req_i.ar.addr;
-            can_rd_size_q <= slv_req_i.ar.size;
+            can_rd_addr_q <= slv_req_i.ar.addr[CAN_REG_AW-1:0];
+            can_rd_low_q <= size_mask(slv_req_i.ar.size);
+            can_rd_step_q <= step_mask(
+                slv_req_i.ar.burst,
+                slv_req_i.ar.len,
+                slv_req_i.ar.size,
+                slv_req_i.ar.addr[CAN_REG_AW-1:0]
+            );
             can_rd_beats_q <= slv_req_i.ar.len;
           end
         end
@@ -246,7 +298,7 @@ module flm_can_bridge
             end else begin
               rd_state_q <= RD_ISSUE;
               can_rd_beats_q <= can_rd_beats_q - 1'b1;
-              can_rd_addr_q <= can_rd_addr_q + (AXI_ADDR_W'(1) << can_rd_size_q);
+              can_rd_addr_q <= beat_next(can_rd_addr_q, can_rd_low_q, can_rd_step_q);
             end
           end
         end
@@ -271,7 +323,7 @@ module flm_can_bridge
         can_reg_q.strb  <= slv_req_i.w.strb;
       end else if (can_rd_issue) begin
         can_reg_q.valid <= 1'b1;
-        can_reg_q.addr  <= can_rd_addr_q[CAN_REG_AW-1:0];
+        can_reg_q.addr  <= can_rd_addr_q;
       end
     end
   end
@@ -350,6 +402,77 @@ module flm_can_bridge
   assert property (can_w_take && (can_w_new || can_wr_first_q) |=> !aw_valid_q && !w_valid_q);
   a_one_access :
   assert property (!(can_w_take && can_rd_issue));
+
+  // Beat addresses
+  function automatic can_addr_t expected_step(input logic [1:0] burst, input logic [7:0] len,
+                                              input logic [2:0] size, input can_addr_t addr);
+    int unsigned beats;
+    beats = 32'(len) + 1;
+    if (burst == BurstFixed) begin
+      return '0;
+    end
+    if (burst == BurstWrap && beats inside {2, 4, 8, 16} && 32'(addr) % (32'(1) << size) == 0) begin
+      return can_addr_t'((beats << size) - 1);
+    end
+    return '1;
+  endfunction
+
+  logic can_rd_step;
+  assign can_rd_step = rd_state_q == RD_RESP && slv_req_i.r_ready && can_rd_beats_q != '0;
+
+  a_wr_mask :
+  assert property (can_aw_take |=> can_wr_step_q == $past(
+      expected_step(
+          slv_req_i.aw.burst, slv_req_i.aw.len, slv_req_i.aw.size, slv_req_i.aw.addr[CAN_REG_AW-1:0]
+      )
+  ) && can_wr_low_q == $past(
+      can_addr_t'((32'(1) << slv_req_i.aw.size) - 1)
+  ));
+  a_wr_beat0_with_aw :
+  assert property (can_w_new |=> can_reg_o.valid && can_reg_o.write && can_reg_o.addr == $past(
+      slv_req_i.aw.addr[CAN_REG_AW-1:0]
+  ));
+  a_wr_start_loaded :
+  assert property (can_aw_take |=> can_wr_addr_q == $past(slv_req_i.aw.addr[CAN_REG_AW-1:0]));
+  a_wr_start_kept :
+  assert property (can_wr_first_q && !can_aw_take |=> $stable(can_wr_addr_q));
+  a_wr_beat0 :
+  assert property (can_w_cur && can_wr_first_q |=> can_reg_o.addr == $past(can_wr_addr_q));
+  a_wr_fixed :
+  assert property (can_w_cur && !can_wr_first_q && can_wr_step_q == '0
+      |-> can_w_addr == can_wr_addr_q);
+  a_wr_in_block :
+  assert property (can_w_cur && !can_wr_first_q
+      |-> ((can_w_addr ^ can_wr_addr_q) & ~can_wr_step_q) == '0);
+  a_wr_step_aligned :
+  assert property (can_w_cur && !can_wr_first_q && can_wr_step_q != '0
+      |-> (can_w_addr & can_wr_low_q) == '0 && can_w_addr != can_wr_addr_q);
+
+  a_rd_mask :
+  assert property (can_ar_take |=> can_rd_step_q == $past(
+      expected_step(
+          slv_req_i.ar.burst, slv_req_i.ar.len, slv_req_i.ar.size, slv_req_i.ar.addr[CAN_REG_AW-1:0]
+      )
+  ) && can_rd_low_q == $past(
+      can_addr_t'((32'(1) << slv_req_i.ar.size) - 1)
+  ));
+  a_rd_start_loaded :
+  assert property (can_ar_take |=> can_rd_addr_q == $past(slv_req_i.ar.addr[CAN_REG_AW-1:0]));
+  a_rd_addr_kept :
+  assert property (rd_state_q != RD_IDLE && !can_rd_step |=> $stable(can_rd_addr_q));
+  a_rd_access :
+  assert property (can_rd_issue |=> can_reg_o.valid && !can_reg_o.write && can_reg_o.addr == $past(
+      can_rd_addr_q
+  ));
+  a_rd_fixed :
+  assert property (can_rd_step && can_rd_step_q == '0 |=> $stable(can_rd_addr_q));
+  a_rd_in_block :
+  assert property (can_rd_step |=> ((can_rd_addr_q ^ $past(can_rd_addr_q)) & ~can_rd_step_q) == '0);
+  a_rd_step_aligned :
+  assert property (can_rd_step && can_rd_step_q != '0
+      |=> (can_rd_addr_q & can_rd_low_q) == '0 && can_rd_addr_q != $past(
+      can_rd_addr_q
+  ));
 `endif
 
 endmodule
