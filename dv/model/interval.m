@@ -26,16 +26,18 @@ type
   word_t: 0..CKPT_WORDS;
   log_index_t: 0..LOG_DEPTH-1;
   tcm_t: array [addr_t] of val_t;
+  ar_t: 0..1;          -- AR fields of the side-effecting read: 0 as programmed, 1 upset
 
   op_kind_t: enum { OP_STORE, OP_STORE_REG, OP_WRITE, OP_SE_READ };
 
-  core_state_t: enum { CORE_RUN, CORE_WAIT_R, CORE_RESET, CORE_DONE };
+  -- CORE_HALTED: port closed after a rollback start or fatal fault, reset still to come
+  core_state_t: enum { CORE_RUN, CORE_WAIT_R, CORE_HALTED, CORE_RESET, CORE_DONE };
   ckpt_state_t: enum { CK_IDLE, CK_REQ, CK_STREAM, CK_HDR0, CK_HDR1 };
   rb_state_t: enum { RB_IDLE, RB_DRAIN, RB_REPLAY, RB_RESTORE };
   rec_state_t: enum { REC_NONE, REC_ISSUED, REC_FILLED };
   phase_t: enum { PH_RUN, PH_FATAL, PH_RESET_DONE };
   cmd_state_t: enum { CMD_EMPTY, CMD_TAKEN, CMD_DECODED };
-  cause_t: enum { CAUSE_NONE, CAUSE_OTHER, CAUSE_CB_UE };
+  cause_t: enum { CAUSE_NONE, CAUSE_OTHER, CAUSE_CB_UE, CAUSE_SE_AR };
 
   log_entry_t: record
     seq: seq_t;
@@ -101,6 +103,7 @@ var
   bus_b_valid: boolean;
   writes_out: 0..CB_WRITES;              -- released, waiting for B
   bus_ar_valid: boolean;
+  bus_ar: ar_t;
   bus_r_valid: boolean;
   bus_r_data: val_t;
   core_r_valid: boolean;
@@ -108,7 +111,11 @@ var
   se_snap_seen: boolean;                 -- a snapshot came while the read was presented
   se_snap_seq: ckpt_seq_t;
   se_ready: boolean;                     -- that checkpoint committed
+  se_wait: boolean;                      -- accepted, its cycle not yet cleared by the comparator
+  se_ar: ar_t;
+  diverged: boolean;                     -- an upset the comparator is still to flag
   rec: rec_state_t;
+  rec_ar: ar_t;
   rec_data: val_t;
   rec_forward: boolean;
   rec_pending: boolean;
@@ -235,6 +242,7 @@ end;
 procedure clear_record();
 begin
   rec := REC_NONE;
+  undefine rec_ar;
   rec_forward := false;
   rec_pending := false;
   rec_answered := false;
@@ -262,12 +270,26 @@ begin
   held_count := kept;
 end;
 
+-- A read still waiting for the comparator is never issued and leaves no record.
+procedure drop_se_wait();
+begin
+  if se_wait then
+    assert rec = REC_NONE & !bus_ar_valid "a waiting side-effecting read was issued";
+  endif;
+  se_wait := false;
+  undefine se_ar;
+  diverged := false;
+end;
+
 procedure go_fatal(c: cause_t);
 begin
   assert phase = PH_RUN "a second fatal event";
   phase := PH_FATAL;
   cause := c;
-  core := CORE_RESET;
+  -- The fatal hold asserts the half resets later, and a response shown now stays
+  -- shown until then or its handshake.
+  if core != CORE_RESET then core := CORE_HALTED; endif;
+  drop_se_wait();
   ck := CK_IDLE;
   rb := RB_IDLE;
   undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
@@ -276,8 +298,6 @@ begin
   -- Writes of uncommitted intervals go at once. Whether committed writes not
   -- yet taken by the release still leave is left open, see the rule below.
   drop_held_uncommitted();
-  core_r_valid := false;
-  undefine core_r_data;
 end;
 
 procedure clear_release();
@@ -326,6 +346,7 @@ begin
   bus_b_valid := false;
   writes_out := 0;
   bus_ar_valid := false;
+  undefine bus_ar;
   bus_r_valid := false;
   undefine bus_r_data;
   core_r_valid := false;
@@ -333,6 +354,9 @@ begin
   se_snap_seen := false;
   undefine se_snap_seq;
   se_ready := false;
+  se_wait := false;
+  undefine se_ar;
+  diverged := false;
   clear_record();
   ck := CK_IDLE;
   undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
@@ -427,38 +451,82 @@ begin
   pc := pc + 1;
 end;
 
-rule "buffer accepts a side-effecting read"
-  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
-  prog_kind(pc) = OP_SE_READ & !rec_pending & se_ready & held_count = 0 &
-  cmd = CMD_EMPTY & !beat_valid & writes_out = 0 & !bus_aw_valid
+-- An upset of the main's AR fields is flagged by the comparator. The read waits
+-- for the comparator to clear its acceptance cycle and only then goes to the bus
+-- with its record.
+ruleset a: ar_t do
+  rule "buffer accepts a side-effecting read"
+    phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+    prog_kind(pc) = OP_SE_READ & !rec_pending & se_ready & held_count = 0 &
+    cmd = CMD_EMPTY & !beat_valid & writes_out = 0 & !bus_aw_valid &
+    (a = 0 | faults < MAX_FAULTS)
+  ==>
+  begin
+    assert rec = REC_NONE "second side-effecting read while a record lives";
+    if a != 0 then
+      faults := faults + 1;
+    endif;
+    se_wait := true;
+    se_ar := a;
+    diverged := a != 0;
+    core := CORE_WAIT_R;
+    se_snap_seen := false;
+    undefine se_snap_seq;
+    se_ready := false;
+  end;
+endruleset;
+
+rule "comparator clears the side-effecting read and it is issued"
+  phase = PH_RUN & rb = RB_IDLE & se_wait & !diverged
 ==>
 begin
-  assert rec = REC_NONE "second side-effecting read while a record lives";
   assert !bus_ar_valid "read channel busy";
   bus_ar_valid := true;
+  bus_ar := se_ar;
   rec := REC_ISSUED;
+  rec_ar := se_ar;
   rec_forward := true;
-  core := CORE_WAIT_R;
-  se_snap_seen := false;
-  undefine se_snap_seq;
-  se_ready := false;
+  se_wait := false;
+  undefine se_ar;
 end;
 
-rule "buffer answers a re-executed read from the record"
-  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
-  prog_kind(pc) = OP_SE_READ & rec_pending & rec = REC_FILLED & !core_r_valid
-==>
-begin
-  core_r_valid := true;
-  core_r_data := rec_data;
-  core := CORE_WAIT_R;
-  rec_pending := false;
-end;
+-- The re-executed read is compared with the AR kept in the record. An upset one
+-- escalates, whether or not the bus has answered the record yet.
+ruleset a: ar_t do
+  rule "main presents the re-executed read"
+    phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+    prog_kind(pc) = OP_SE_READ & rec_pending & (a = 0 | faults < MAX_FAULTS) &
+    (a != rec_ar | (rec = REC_FILLED & !core_r_valid))
+  ==>
+  begin
+    if a != 0 then
+      faults := faults + 1;
+    endif;
+    if a != rec_ar then
+      cover "upset re-executed read before the record is filled" rec = REC_ISSUED;
+      go_fatal(CAUSE_SE_AR);
+    else
+      core_r_valid := true;
+      core_r_data := rec_data;
+      core := CORE_WAIT_R;
+      rec_pending := false;
+    endif;
+  end;
+endruleset;
 
 rule "core takes a read response"
   core_r_valid
 ==>
 begin
+  if core = CORE_HALTED then
+    -- A response shown at the rollback start may still be taken. It answers
+    -- nothing, because the main is reset before it runs again.
+    cover "main takes a response after the rollback start" phase = PH_RUN;
+    cover "main takes a response after the rollback start with the record pending" rec_pending;
+    core_r_valid := false;
+    undefine core_r_data;
+    return;
+  endif;
   if core != CORE_WAIT_R then
     error "read response in a state that expects none";
   endif;
@@ -594,7 +662,9 @@ begin
   dev_reads := dev_reads + 1;
   assert dev_reads = 1 "side-effecting read reached the device twice";
   assert dev_writes = 2 "side-effecting read passed an earlier write";
+  assert bus_ar = 0 "a read with upset AR fields reached the device";
   bus_ar_valid := false;
+  undefine bus_ar;
   bus_r_valid := true;
   bus_r_data := dev_reads;
 end;
@@ -741,19 +811,25 @@ end;
 
 -- MISMATCH AND ROLLBACK
 
+-- An upset AR is one of these mismatches, counted when the read was accepted.
 rule "mismatch starts a rollback"
-  phase = PH_RUN & rb = RB_IDLE & faults < MAX_FAULTS & core != CORE_DONE
+  phase = PH_RUN & rb = RB_IDLE & (faults < MAX_FAULTS | diverged) & core != CORE_DONE
 ==>
 begin
-  faults := faults + 1;
+  if !diverged then
+    faults := faults + 1;
+  endif;
+  cover "mismatch drops a read waiting for the comparator" se_wait;
+  cover "mismatch drops a read with upset AR fields" diverged;
+  cover "response shown at the rollback start" core_r_valid;
   if RB_LIMIT != 0 & rb_count = RB_LIMIT then
     go_fatal(CAUSE_OTHER);
   else
     rb := RB_DRAIN;
-    core := CORE_RESET;
-    -- a response already queued for the main is lost with its reset
-    core_r_valid := false;
-    undefine core_r_data;
+    -- The port closes now. A response already shown stays shown until the main
+    -- takes it or the half resets.
+    core := CORE_HALTED;
+    drop_se_wait();
     ck := CK_IDLE;
     undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
     undefine ck_reg; undefine ck_image; undefine ck_interval;
@@ -773,8 +849,17 @@ begin
   endif;
 end;
 
-rule "rollback chooses a slot once the tap is empty"
-  phase = PH_RUN & rb = RB_DRAIN & tap_count = 0
+rule "half resets are asserted"
+  phase != PH_RESET_DONE & core = CORE_HALTED
+==>
+begin
+  core := CORE_RESET;
+  core_r_valid := false;
+  undefine core_r_data;
+end;
+
+rule "rollback chooses a slot once the tap is empty and the halves are in reset"
+  phase = PH_RUN & rb = RB_DRAIN & tap_count = 0 & core = CORE_RESET
 ==>
 var cand: slot_t;
 var other: slot_t;
@@ -904,6 +989,15 @@ invariant "interrupts are masked while a record waits for its re-executed read"
 
 invariant "the device sees the side-effecting read at most once"
   dev_reads <= 1;
+
+invariant "a read waiting for the comparator has no record and is not on the bus"
+  !se_wait | (rec = REC_NONE & !bus_ar_valid);
+
+invariant "the record keeps the AR as programmed"
+  rec = REC_NONE | rec_ar = 0;
+
+invariant "nothing is shown to a main in reset"
+  !(core_r_valid & core = CORE_RESET);
 
 liveness "every run can finish"
   phase = PH_RESET_DONE | (phase = PH_RUN & core = CORE_DONE & !work_left());
