@@ -184,6 +184,36 @@ uint32_t slot_crc(const std::vector<uint64_t>& words, uint64_t header0) {
   return uint32_t(crc);
 }
 
+void SlotModel::reset() {
+  for (int s = 0; s < 2; s++) {
+    words_[s].assign(STATE_WORDS, 0);
+    committed_[s].clear();
+    known_[s] = false;
+  }
+  newest_ = -1;
+  slot_ = 0;
+  position_ = 0;
+}
+
+void SlotModel::snap() {
+  slot_ = target();
+  position_ = 0;
+}
+
+void SlotModel::word(uint64_t data) {
+  if (words_[slot_].size() != size_t(STATE_WORDS)) words_[slot_].assign(STATE_WORDS, 0);
+  if (position_ < words_[slot_].size()) words_[slot_][position_] = data;
+  position_++;
+}
+
+void SlotModel::commit(int slot) {
+  committed_[slot] = words_[slot];
+  known_[slot] = true;
+  newest_ = slot;
+}
+
+bool SlotModel::torn(int slot) const { return !known_[slot] || words_[slot] != committed_[slot]; }
+
 std::vector<uint64_t> PinModel::edges(uint64_t until, uint64_t release, bool settle_edge) const {
   std::vector<uint64_t> result;
   for (size_t i = 0; i < events_.size(); i++) {

@@ -136,6 +136,29 @@ class SelftestModel {
 
 uint32_t slot_crc(const std::vector<uint64_t>& words, uint64_t header0);
 
+// SLOT CONTENT
+// The words of each slot as the checkpoint streams left them. A slot that a
+// rollback finds in progress keeps the header of its last commit, so it is torn
+// only when a word written since then differs from the committed one, or when
+// the slot holds no commit seen since reset.
+class SlotModel {
+ public:
+  void reset();
+  // snap_ack of the main: the stream goes to the slot without the newest commit
+  void snap();
+  void word(uint64_t data);  // a stream word accepted from the main
+  void commit(int slot);     // header word 1 of the slot was written
+  int target() const { return newest_ < 0 ? 0 : 1 - newest_; }
+  bool torn(int slot) const;
+
+ private:
+  std::vector<uint64_t> words_[2], committed_[2];
+  bool known_[2] = {false, false};
+  int newest_ = -1;
+  int slot_ = 0;
+  size_t position_ = 0;
+};
+
 // HELD WRITE BEATS
 // A peripheral write as the core halves issue it
 struct ProgramWrite {

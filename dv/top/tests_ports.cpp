@@ -1080,26 +1080,37 @@ PortsResult ports_registers(const HarnessOptions& options) {
   AxiBoard axi(h, board);
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
-  // The slot that does not hold the newest commit is torn once a checkpoint has
-  // written a word into it, until a commit. Every slot check of a rollback counts it.
-  bool target_written = false;
+  // Every slot check of a rollback counts each torn slot. The slot in progress
+  // keeps its old header, so it is torn only once a written word differs from
+  // its last commit. The check follows the half resets, so every accepted word
+  // is in the slot by then.
+  SlotModel slots;
+  slots.reset();
   uint32_t torn_expected = 0;
-  size_t commits_seen = 0, starts_seen = 0;
+  size_t commits_seen = h.commits.size(), starts_seen = 0;
+  bool check_due = false;
   std::function<void(uint64_t, const BlockIn&, const BlockOut&)> boards = h.cycle_hook;
   h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     boards(cycle, in, out);
-    if (in.main_stat.ckpt_valid && out.main_ctrl.ckpt_ready && h.mode != MODE_SPLIT) target_written = true;
+    if (in.main_stat.snap_ack) slots.snap();
+    if (in.main_stat.ckpt_valid && out.main_ctrl.ckpt_ready) slots.word(in.main_stat.ckpt_data);
     if (h.commits.size() != commits_seen) {
       commits_seen = h.commits.size();
-      target_written = false;
+      slots.commit(h.commits.back().slot);
     }
     if (axi.starts.size() != starts_seen) {
       starts_seen = axi.starts.size();
-      torn_expected += target_written;
+      check_due = true;
+    }
+    if (check_due && !out.main_rst_n) {
+      check_due = false;
+      torn_expected += uint32_t(slots.torn(0)) + uint32_t(slots.torn(1));
     }
   };
   RegisterModel model;
   reset_block(h);
+  slots.reset();
+  commits_seen = h.commits.size();
   h.run(200);  // past the slot check
 
   // RESET VALUES
