@@ -84,12 +84,13 @@ void AxiPeripheral::clock(const AxiReq& req, bool rst_n) {
       if (req.w_last != (p.beats_left == 0)) protocol_error = name_ + ": WLAST misplaced";
       if (p.beats_left == 0) {
         p.due = cycle_ + delay(rng_);
+        if (int(p.id) == slow_b_id) p.due += uint64_t(slow_b_extra);
         b_q_.push_back(p);
         aw_q_.pop_front();
       }
     }
   }
-  if (out_.b_valid && req.b_ready) b_q_.pop_front();
+  if (out_.b_valid && req.b_ready) b_q_.erase(b_q_.begin() + long(b_pick_));
 
   // READ ADDRESS AND DATA
   if (req.ar_valid && out_.ar_ready) {
@@ -123,10 +124,19 @@ void AxiPeripheral::drive() {
   o.aw_ready = aw_ready_ && !hold_aw;
   o.w_ready = w_ready_ && !aw_q_.empty();
   o.ar_ready = ar_ready_ && !hold_ar;
-  if (!b_q_.empty() && b_q_.front().due <= cycle_) {
+  b_pick_ = 0;
+  for (size_t i = 0; b_any_order && i < b_q_.size(); i++) {
+    bool older_same = false;
+    for (size_t j = 0; j < i; j++) older_same |= b_q_[j].id == b_q_[i].id;
+    if (!older_same && b_q_[i].due <= cycle_) {
+      b_pick_ = i;
+      break;
+    }
+  }
+  if (!b_q_.empty() && b_q_[b_pick_].due <= cycle_) {
     o.b_valid = true;
-    o.b_id = b_q_.front().id;
-    o.b_resp = b_q_.front().resp;
+    o.b_id = b_q_[b_pick_].id;
+    o.b_resp = b_q_[b_pick_].resp;
   }
   if (!r_q_.empty() && r_q_.front().first <= cycle_) {
     o.r_valid = true;

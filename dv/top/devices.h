@@ -54,6 +54,11 @@ class AxiPeripheral {
   std::vector<uint64_t> reads;      // AR addresses in acceptance order
   bool hold_ar = false;             // keeps ar_ready at 0
   bool hold_aw = false;             // keeps aw_ready at 0
+  // B responses across IDs in any order: the first one due whose ID has no
+  // older B waiting, and those of slow_b_id come slow_b_extra cycles late
+  bool b_any_order = false;
+  int slow_b_id = -1;
+  int slow_b_extra = 0;
   std::string protocol_error;
   static uint64_t fifo_value(uint64_t n) { return 0xf1f0000000000000ull | n; }
 
@@ -76,5 +81,6 @@ class AxiPeripheral {
   std::deque<Pending> aw_q_, b_q_, ar_q_;
   std::deque<std::pair<uint64_t, AxiRsp>> r_q_;  // due cycle, beat
   AxiRsp out_;
+  size_t b_pick_ = 0;
   bool aw_ready_ = false, w_ready_ = false, ar_ready_ = false;
 };

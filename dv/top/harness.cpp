@@ -505,7 +505,7 @@ void Harness::sample() {
     fail(device->protocol_error);
     device->protocol_error.clear();
   }
-  if (device->writes.size() != writes_before && mode != MODE_SPLIT) {
+  if (check_program_writes && device->writes.size() != writes_before && mode != MODE_SPLIT) {
     bool known = mode == MODE_ROLLBACK && slots_attached();
     std::string e = model->check_device_writes(device->writes, commits.empty() ? 0 : commits.back().index,
                                                known);

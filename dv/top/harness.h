@@ -126,6 +126,8 @@ class Harness {
   // writes of the interval before the last commit must have left at each commit
   // (a bound of the tests, not of the specification), off for a slow bus
   bool check_release_lag = true;
+  // the peripheral's writes are the program's, in order (off when a test drives its own writes)
+  bool check_program_writes = true;
   bool fault_window = false;
   uint64_t main_retired = 0, main_tcm_stores = 0, main_tcm_stalls = 0;
   size_t main_max_index = 0;
