@@ -11,6 +11,7 @@
 #include "tests_beats.h"
 #include "tests_held.h"
 #include "tests_ports.h"
+#include "tests_review.h"
 #include "tests_selftest.h"
 
 // COMMAND LINE
@@ -1992,6 +1993,10 @@ int main(int argc, char** argv) {
       {"selftest_checkpoints_seed2", [] { args.seed = 2; auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"b_out_of_order", [] { auto s = b_out_of_order(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"release_bound_errors", [] { auto s = release_bound_errors(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"window_write_behind_read", [] { auto s = window_write_behind_read(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"cmd_ue_with_mismatch", [] { auto s = cmd_ue_with_mismatch(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);

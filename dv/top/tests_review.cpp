@@ -1,0 +1,750 @@
+#include "tests_review.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+
+#include "flm_regs.h"
+#include "tests_held.h"
+
+namespace {
+
+constexpr uint32_t CAN_WINDOW = 0x5000;
+constexpr uint64_t WINDOW_BASE = uint64_t(CAN_WINDOW) << 16;
+constexpr size_t ENTRY_LIMIT = 31;  // writes counted at the end of c for aw_ready in c+1
+constexpr uint64_t BEAT_LIMIT = 112;
+constexpr int MAX_BURST_LEN = 15;
+constexpr uint64_t RESP_OKAY = 0, RESP_SLVERR = 2;
+
+// two address bits of a command word, an uncorrectable pair
+constexpr int UE_FIRST_BIT = 28;
+constexpr int UE_SECOND_BIT = 40;
+
+struct Check {
+  ReviewResult result;
+  void expect(bool condition, const std::string& text) {
+    if (!condition) {
+      result.failures.push_back(text);
+      std::printf("  FAIL: %s\n", text.c_str());
+    }
+  }
+};
+
+std::string num(uint64_t value) { return std::to_string(value); }
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "%" PRIx64, value);
+  return text;
+}
+
+bool same_ax(const AxiAx& a, const AxiAx& b) {
+  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
+         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
+}
+
+uint64_t beat_data(size_t write, int beat) {
+  return (0x9e3779b97f4a7c15ull * (uint64_t(write) * 512 + uint64_t(beat) + 1)) ^ (uint64_t(write) << 52);
+}
+
+// SCRIPTED MASTER
+// The program of both halves (idle) makes no peripheral access, so the master
+// drives the main's AXI4 requests in its place. The checker presents the same
+// requests STAGGER cycles later and sees the same responses then, so the
+// comparator finds no difference.
+class Master {
+ public:
+  struct Request {
+    AxiAx ax;
+    std::vector<uint64_t> data, strb;
+  };
+  struct Response {
+    uint64_t cycle = 0, id = 0, resp = 0, data = 0;
+    bool last = false;
+  };
+
+  explicit Master(Harness& h) : h_(h) {
+    h_.main->set_ready_low(100, 100);
+    h_.chk->set_ready_low(100, 100);
+    h_.check_program_writes = false;
+    clear();
+    h_.port_hook = [this](bool main, BitVec& axi, BitVec&, BitVec&, BitVec&, BitVec&) {
+      if (main) {
+        axi = h_.main_in_reset() ? BitVec{} : pack(drive());
+        history_.push_back(axi);
+        while (history_.size() > size_t(STAGGER) + 1) history_.pop_front();
+      } else {
+        axi = history_.front();
+      }
+    };
+  }
+  ~Master() { h_.port_hook = nullptr; }
+  Master(const Master&) = delete;
+  Master& operator=(const Master&) = delete;
+
+  void clear() {
+    aw_.clear();
+    w_.clear();
+    ar_.clear();
+    w_beat_ = 0;
+    r_due_ = 0;
+    queued_ = 0;
+    accepted.clear();
+    accepted_cycle.clear();
+    reads.clear();
+    read_cycle.clear();
+    b.clear();
+    r.clear();
+    boundary_broken = false;
+    history_.assign(STAGGER, BitVec{});
+  }
+
+  void write(uint64_t addr, int len, uint64_t id) {
+    Request q;
+    q.ax.addr = addr;
+    q.ax.len = uint64_t(len);
+    q.ax.id = id;
+    q.ax.size = 3;
+    q.ax.burst = 1;
+    for (int i = 0; i <= len; i++) {
+      q.data.push_back(beat_data(queued_, i));
+      q.strb.push_back(i == 1 ? 0x3c : 0xff);
+    }
+    queued_++;
+    aw_.push_back(q);
+  }
+  void read(uint64_t addr, int len, uint64_t id) {
+    Request q;
+    q.ax.addr = addr;
+    q.ax.len = uint64_t(len);
+    q.ax.id = id;
+    q.ax.size = 3;
+    q.ax.burst = 1;
+    ar_.push_back(q);
+  }
+  bool idle() const { return aw_.empty() && w_.empty(); }
+  bool reads_done() const { return ar_.empty() && r_due_ == 0; }
+  size_t reads_open() const { return ar_.size() + size_t(r_due_ > 0); }
+
+  int r_period = 1;  // r_ready in one cycle of every r_period
+
+  // RECORDS
+  std::vector<Request> accepted;  // writes in AW acceptance order
+  std::vector<uint64_t> accepted_cycle;
+  std::vector<Request> reads;
+  std::vector<uint64_t> read_cycle;
+  std::vector<Response> b, r;
+  bool boundary_broken = false;  // a snap_ack with W beats of the master still to come
+
+  void update(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    const AxiReq& q = in.main_axi;
+    const AxiRsp& p = out.main_axi;
+    if (q.w_valid && p.w_ready && !w_.empty()) {
+      if (++w_beat_ > int(w_.front().ax.len)) {
+        w_.pop_front();
+        w_beat_ = 0;
+      }
+    }
+    if (q.aw_valid && p.aw_ready && !aw_.empty()) {
+      accepted.push_back(aw_.front());
+      accepted_cycle.push_back(cycle);
+      w_.push_back(aw_.front());
+      aw_.pop_front();
+    }
+    if (q.ar_valid && p.ar_ready && !ar_.empty()) {
+      reads.push_back(ar_.front());
+      read_cycle.push_back(cycle);
+      r_due_ += int(ar_.front().ax.len) + 1;
+      ar_.pop_front();
+    }
+    if (p.b_valid && q.b_ready) b.push_back({cycle, p.b_id, p.b_resp, 0, true});
+    if (p.r_valid && q.r_ready) {
+      r.push_back({cycle, p.r_id, p.r_resp, p.r_data, p.r_last});
+      if (r_due_ > 0) r_due_--;
+    }
+    if (in.main_stat.snap_ack && !w_.empty()) boundary_broken = true;
+  }
+
+ private:
+  AxiReq drive() {
+    AxiReq q;
+    q.b_ready = true;
+    q.r_ready = (tick_++ % uint64_t(r_period)) == 0;
+    // one write at a time, as a core reaches a boundary only with its writes accepted in full
+    if (!aw_.empty() && w_.empty()) {
+      q.aw = aw_.front().ax;
+      q.aw_valid = true;
+    }
+    if (!w_.empty()) {
+      const Request& w = w_.front();
+      q.w_data = w.data[size_t(w_beat_)];
+      q.w_strb = w.strb[size_t(w_beat_)];
+      q.w_last = w_beat_ == int(w.ax.len);
+      q.w_valid = true;
+    }
+    if (!ar_.empty()) {
+      q.ar = ar_.front().ax;
+      q.ar_valid = true;
+    }
+    return q;
+  }
+
+  Harness& h_;
+  std::deque<Request> aw_, w_, ar_;
+  int w_beat_ = 0;
+  int r_due_ = 0;
+  size_t queued_ = 0;
+  uint64_t tick_ = 0;
+  std::deque<BitVec> history_;
+};
+
+// One harness, reset for every case
+struct Bench {
+  Harness h;
+  Check& check;
+  ReleaseMonitor monitor;
+  Master master;
+  std::function<void(uint64_t, const BlockIn&, const BlockOut&)> each_cycle;
+  std::vector<uint64_t> stream_ends;
+  uint64_t start = 0;
+  std::string when;
+
+  Bench(const HarnessOptions& options, Check& c) : h(options), check(c), monitor(h), master(h) {
+    monitor.before_sample = [this](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      master.update(cycle, in, out);
+      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready) stream_ends.push_back(cycle);
+      if (each_cycle) each_cycle(cycle, in, out);
+    };
+  }
+
+  bool begin(Mode mode, bool window, int ready_percent, const std::string& name) {
+    when = "(" + name + ")";
+    each_cycle = nullptr;
+    h.set_reset(true);
+    h.run(8);
+    master.clear();
+    monitor.clear();
+    monitor.pause();
+    h.set_reset(false);
+    h.restart_program();
+    h.errors.clear();
+    h.mode = MODE_FAIL_SILENT;
+    h.can_window = 0;
+    h.can_reg_writes.clear();
+    h.device->b_any_order = false;
+    h.device->slow_b_id = -1;
+    h.device->set_latency(8, 100);
+    h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
+    h.write_reg(reg::CKPT_TIMER, 0);
+    if (window) {
+      h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
+      h.can_window = CAN_WINDOW;
+    }
+    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
+      check.expect(false, "mode " + num(mode) + " not entered " + when);
+      return false;
+    }
+    h.run(200);
+    h.write_reg(reg::IRQ_STATUS, 0x3ff);
+    h.device->set_latency(8, ready_percent);
+    stream_ends.clear();
+    start = h.cycle();
+    monitor.measure();
+    return true;
+  }
+
+  bool wait_idle(uint64_t limit = 20000) {
+    bool done = h.run_until(limit, [&] { return master.idle(); });
+    check.expect(done, "the master's writes were not all accepted " + when);
+    return done;
+  }
+
+  // L of a software checkpoint
+  uint64_t checkpoint() {
+    size_t before = stream_ends.size();
+    h.write_reg(reg::CKPT_REQ, 1);
+    bool done = h.run_until(5000, [&] { return stream_ends.size() > before; });
+    check.expect(done, "no checkpoint stream after CKPT_REQ " + when);
+    return done ? stream_ends.back() : 0;
+  }
+
+  void drain(uint64_t limit = 30000) {
+    bool done = h.run_until(limit, [&] {
+      if (!master.idle() || !master.reads_done() || master.b.size() < master.accepted.size()) return false;
+      for (const ReleaseMonitor::Write& w : monitor.writes())
+        if (!w.error && !w.dropped && !w.done) return false;
+      return true;
+    });
+    check.expect(done, "the writes did not drain " + when);
+    h.run(300);
+  }
+
+  void take_errors() {
+    for (size_t i = 0; i < h.errors.size() && i < 5; i++) check.expect(false, h.errors[i] + " " + when);
+    h.errors.clear();
+  }
+
+  // Every write leaves once, in order and unchanged, an error burst never; the
+  // main gets its B responses in acceptance order; every presentation is inside
+  // the release bound.
+  void expect_release(ReleaseMonitor::Stats* stats_out = nullptr) {
+    const auto& writes = monitor.writes();
+    check.expect(writes.size() == master.accepted.size(),
+                 num(writes.size()) + " writes seen by the monitor, " + num(master.accepted.size()) + " accepted " + when);
+    std::vector<DeviceWrite> want;
+    for (size_t k = 0; k < master.accepted.size(); k++) {
+      const Master::Request& q = master.accepted[k];
+      bool window = h.can_window && (q.ax.addr >> 16) == h.can_window;
+      if (q.ax.len > uint64_t(MAX_BURST_LEN) || window) continue;
+      for (size_t i = 0; i <= q.ax.len; i++) want.push_back({(q.ax.addr & ~7ull) + 8 * i, q.data[i], q.strb[i]});
+    }
+    const std::vector<DeviceWrite>& seen = h.device->writes;
+    check.expect(seen.size() == want.size(),
+                 "the bus took " + num(seen.size()) + " beats, " + num(want.size()) + " expected " + when);
+    for (size_t i = 0; i < seen.size() && i < want.size(); i++) {
+      if (seen[i].addr != want[i].addr || seen[i].data != want[i].data || seen[i].strb != want[i].strb) {
+        check.expect(false, "bus beat " + num(i) + " is " + hex(seen[i].addr) + "/" + hex(seen[i].strb) + "/" +
+                                hex(seen[i].data) + ", expected " + hex(want[i].addr) + "/" + hex(want[i].strb) + "/" +
+                                hex(want[i].data) + " " + when);
+        break;
+      }
+    }
+    for (size_t k = 0; k < writes.size(); k++) {
+      const ReleaseMonitor::Write& w = writes[k];
+      if (w.error) {
+        check.expect(!w.presented && w.out_beats.empty(), "error burst " + num(k) + " was presented " + when);
+        continue;
+      }
+      if (!w.window && w.presented)
+        check.expect(same_ax(w.bus_ax, w.ax), "write " + num(k) + " left with changed AW fields " + when);
+      for (size_t i = 0; i < w.out_beats.size() && i < w.main_beats.size(); i++)
+        if (w.out_beats[i].data != w.main_beats[i].data || w.out_beats[i].strb != w.main_beats[i].strb) {
+          check.expect(false, "write " + num(k) + " beat " + num(i) + " changed " + when);
+          break;
+        }
+    }
+    check.expect(monitor.unmatched() == 0, num(monitor.unmatched()) + " presentations of no accepted write " + when);
+
+    // B toward the main
+    check.expect(master.b.size() == master.accepted.size(),
+                 num(master.b.size()) + " B responses to the main for " + num(master.accepted.size()) + " writes " + when);
+    for (size_t k = 0; k < master.b.size() && k < master.accepted.size(); k++) {
+      const Master::Request& q = master.accepted[k];
+      uint64_t resp = q.ax.len > uint64_t(MAX_BURST_LEN) ? RESP_SLVERR : RESP_OKAY;
+      if (master.b[k].id != q.ax.id || master.b[k].resp != resp) {
+        check.expect(false, "B " + num(k) + " to the main has ID " + num(master.b[k].id) + " and response " +
+                                num(master.b[k].resp) + ", write " + num(k) + " has ID " + num(q.ax.id) +
+                                " and expects " + num(resp) + " " + when);
+        break;
+      }
+    }
+
+    std::vector<std::string> failures;
+    ReleaseMonitor::Stats stats = monitor.check(failures);
+    for (size_t i = 0; i < failures.size() && i < 6; i++) check.expect(false, failures[i] + " " + when);
+    std::printf("%s\n", stats.line(when).c_str());
+    if (stats_out) *stats_out = stats;
+    check.expect(!master.boundary_broken, "stimulus fault: a snap_ack came with W beats of the master to come " + when);
+    take_errors();
+  }
+
+  std::vector<uint64_t> err_edges() const {
+    std::vector<uint64_t> edges;
+    for (uint64_t c : h.err_edges)
+      if (c >= start) edges.push_back(c);
+    return edges;
+  }
+};
+
+uint64_t page_of(uint64_t addr) { return addr >> 12; }
+
+}  // namespace
+
+// B RESPONSES OUT OF ORDER ACROSS IDS
+
+ReviewResult b_out_of_order(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  if (!bench.begin(MODE_ROLLBACK, false, 100, "B out of order")) return check.result;
+  h.device->b_any_order = true;
+  h.device->slow_b_id = 0;
+  h.device->slow_b_extra = 150;
+  h.device->set_latency(6, 100);
+
+  // Writes are numbered in acceptance order. The k-th AW on axi_req_o is write
+  // k, because no write here is an error burst or a window write.
+  std::vector<uint64_t> finished;  // cycle of the bus B, 0 while waiting
+  std::map<uint64_t, std::deque<size_t>> waiting;  // per ID, writes whose AW the bus took
+  size_t bus_aws = 0, oldest = 0, most = 0;
+  size_t reordered = 0, ready_checks = 0, full_cycles = 0, held_reads = 0;
+  bool predicted = false, predict_ready = false;
+  uint64_t last_bus_b = 0, freed_by = 0;
+  std::map<uint64_t, size_t> lags;  // aw_ready rise after the bus B that freed the 32nd entry
+  uint64_t first_ar_cycle = 0;
+  bool ar_waiting = false;
+  bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    const auto& writes = bench.monitor.writes();
+    finished.resize(master.accepted.size(), 0);
+
+    // aw_ready decided at the end of the previous cycle
+    if (predicted) {
+      bool want = predict_ready && !out.main_ctrl.snap_req;
+      ready_checks++;
+      if (out.main_axi.aw_ready != want && check.result.failures.size() < 8)
+        check.expect(false, "aw_ready " + num(out.main_axi.aw_ready) + " in cycle " + num(cycle) + ", expected " +
+                                num(want) + " with " + num(master.accepted.size() - oldest) +
+                                " writes from the oldest unfinished one at the end of the cycle before (last bus B in " +
+                                num(last_bus_b) + ")");
+    }
+    if (freed_by && out.main_axi.aw_ready) {
+      lags[cycle - freed_by]++;
+      freed_by = 0;
+    }
+    size_t count_before = master.accepted.size() - oldest;
+
+    // bus AW and B
+    if (out.axi.aw_valid && in.axi_rsp.aw_ready) waiting[out.axi.aw.id].push_back(bus_aws++);
+    if (out.axi.b_ready && in.axi_rsp.b_valid) {
+      std::deque<size_t>& queue = waiting[in.axi_rsp.b_id];
+      if (queue.empty()) {
+        check.expect(false, "bus B with ID " + num(in.axi_rsp.b_id) + " for no write");
+      } else {
+        size_t k = queue.front();
+        queue.pop_front();
+        last_bus_b = cycle;
+        if (k < finished.size()) finished[k] = cycle;
+        for (size_t j = 0; j < k; j++)
+          if (!finished[j]) {
+            reordered++;
+            break;
+          }
+      }
+    }
+    while (oldest < finished.size() && finished[oldest]) oldest++;
+    size_t count = master.accepted.size() - oldest;
+    if (count_before > ENTRY_LIMIT && count <= ENTRY_LIMIT && !out.main_ctrl.snap_req) freed_by = cycle;
+    most = std::max(most, count);
+    if (count > ENTRY_LIMIT) full_cycles++;
+
+    // beats held: at most those of the writes not yet presented
+    uint64_t beats = 0;
+    for (size_t k = oldest; k < writes.size(); k++)
+      if (!writes[k].presented) beats += writes[k].ax.len + 1;
+    predicted = beats <= BEAT_LIMIT && cycle > bench.start;
+    predict_ready = count <= ENTRY_LIMIT;
+
+    // page rule: a write holds its page from its AW acceptance up to the cycle after its bus B
+    if (in.main_axi.ar_valid && !ar_waiting) first_ar_cycle = cycle;
+    ar_waiting = in.main_axi.ar_valid && !out.main_axi.ar_ready;
+    if (in.main_axi.ar_valid && out.main_axi.ar_ready) {
+      uint64_t page = page_of(in.main_axi.ar.addr);
+      if (cycle >= first_ar_cycle + 3) held_reads++;
+      for (size_t k = 0; k < master.accepted.size(); k++) {
+        if (page_of(master.accepted[k].ax.addr) != page || master.accepted_cycle[k] + 1 > cycle) continue;
+        if (!finished[k] || finished[k] + 3 > cycle)
+          check.expect(false, "read to page " + hex(page) + " accepted in " + num(cycle) + " while write " + num(k) +
+                                  " (accepted in " + num(master.accepted_cycle[k]) + ", bus B in " +
+                                  num(finished[k]) + ") held it");
+      }
+    }
+  };
+
+  // interval 1: 20 writes over three pages and four IDs, ID 0 answered late
+  auto address = [](size_t k) { return PERIPH_BASE + (k % 3) * 0x1000 + (k * 0x40) % 0x800; };
+  for (size_t k = 0; k < 20; k++) master.write(address(k), k % 5 == 2 ? 3 : 0, k % 4);
+  bench.wait_idle();
+  bench.checkpoint();
+
+  // interval 2 onwards: single-beat writes until the entries run out, and reads
+  // to the written pages. Only single-beat writes are posted while a full
+  // buffer or a held read can start a checkpoint, so every W beat is taken
+  // before the snap_ack.
+  for (size_t k = 20; k < 70; k++) master.write(address(k), 0, k % 4);
+  for (int i = 0; i < 4000; i++) {
+    if (i % 37 == 0 && master.reads_open() < 2) master.read(address(size_t(i / 37)) + 0x800, 0, uint64_t(i / 37) % 4);
+    h.step();
+  }
+  bench.wait_idle();
+  bench.checkpoint();
+  bench.drain();
+  bench.expect_release();
+
+  check.expect(most == ENTRY_LIMIT + 1, "at most " + num(most) + " writes from the oldest unfinished one, the limit of " +
+                                            num(ENTRY_LIMIT + 1) + " was not reached");
+  check.expect(reordered > 0, "no bus B came before the B of an older write");
+  check.expect(held_reads > 0, "no read waited for a page");
+  check.result.detail = num(master.accepted.size()) + " writes, " + num(reordered) + " B ahead of an older write, " +
+                        num(full_cycles) + " cycles at 32 entries, " + num(held_reads) + " held reads, " +
+                        num(ready_checks) + " aw_ready cycles checked, aw_ready rose";
+  for (const auto& lag : lags) check.result.detail += " " + num(lag.second) + " times in b+" + num(lag.first);
+  return check.result;
+}
+
+// ERROR BURSTS IN THE RELEASE BOUND
+
+ReviewResult release_bound_errors(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  struct Case {
+    const char* name;
+    Mode mode;
+    int ready;
+  };
+  const Case cases[] = {{"rollback, ready bus", MODE_ROLLBACK, 100},
+                        {"rollback, backpressure", MODE_ROLLBACK, 35},
+                        {"fail-silent, ready bus", MODE_FAIL_SILENT, 100},
+                        {"fail-silent, backpressure", MODE_FAIL_SILENT, 35}};
+  // AWLEN of each write in a group, error bursts among them
+  const int group[] = {16, 0, 31, 255, 7, 15, 20, 3, 17, 17, 0};
+  std::string detail;
+  for (const Case& c : cases) {
+    if (!bench.begin(c.mode, false, c.ready, c.name)) continue;
+    size_t k = 0;
+    for (int round = 0; round < 2; round++)
+      for (int len : group) {
+        master.write(PERIPH_BASE + (k % 4) * 0x1000 + (len > 15 ? 0 : 0x800), len, k % 16);
+        k++;
+      }
+    bench.wait_idle();
+    if (c.mode == MODE_ROLLBACK) bench.checkpoint();
+    bench.drain();
+    ReleaseMonitor::Stats stats;
+    bench.expect_release(&stats);
+    check.expect(bench.err_edges().empty(), std::string("err_o moved ") + bench.when);
+    check.expect((h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_BUS_ERR) == 0, "IRQ_BUS_ERR set " + bench.when);
+    detail += std::string(detail.empty() ? "" : ", ") + c.name + " margin " + num(uint64_t(stats.worst_margin));
+  }
+
+  // The example of the specification: 31 error bursts and then w with AWLEN 0
+  // in one interval present w in C+38.
+  if (bench.begin(MODE_ROLLBACK, false, 100, "31 error bursts, then a write")) {
+    for (size_t k = 0; k < 31; k++) master.write(PERIPH_BASE + (k % 8) * 0x1000, 16, k % 16);
+    master.write(PERIPH_BASE + 0x2800, 0, 5);
+    bench.wait_idle();
+    if (bench.stream_ends.empty()) bench.checkpoint();
+    bench.drain();
+    bench.expect_release();
+    const auto& writes = bench.monitor.writes();
+    if (writes.size() == 32) {
+      uint64_t release = bench.monitor.release_cycle(31);
+      uint64_t commit = release - 1;
+      check.expect(release && writes[31].presented == commit + 38,
+                   "w presented in C+" + num(writes[31].presented - commit) + ", expected C+38 " + bench.when);
+      detail += ", w in C+" + num(writes[31].presented - commit);
+    }
+  }
+  check.result.detail = detail;
+  return check.result;
+}
+
+// WINDOW WRITE BEHIND A LONG WINDOW READ
+
+ReviewResult window_write_behind_read(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  std::string detail;
+  for (int round = 0; round < 2; round++) {
+    std::string name = round ? "window write behind a read, ready main" : "window write behind a read, slow main";
+    if (!bench.begin(MODE_ROLLBACK, true, 100, name)) continue;
+    master.r_period = round ? 1 : 7;
+
+    // accesses on main_can_reg_o
+    struct Access {
+      uint64_t cycle;
+      bool write;
+    };
+    std::vector<Access> accesses;
+    int words = 0;
+    bool reads_posted = false;
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      CanReg a = unpack_can_reg(out.main_can_reg);
+      if (a.valid) accesses.push_back({cycle, a.write});
+      if (in.main_stat.snap_ack) words = 0;
+      if (in.main_stat.ckpt_valid && out.main_ctrl.ckpt_ready) words++;
+      // two 16-beat reads of another page of the window, posted near the end of the stream
+      if (words == (round ? 94 : 88) && !reads_posted) {
+        reads_posted = true;
+        master.read(WINDOW_BASE + 0x1000, 15, 2);
+        master.read(WINDOW_BASE + 0x1080, 15, 3);
+      }
+    };
+    master.write(WINDOW_BASE + 0x100, 3, 1);
+    bench.wait_idle();
+    bench.checkpoint();
+    bench.drain();
+    bench.expect_release();
+
+    // reads in their accesses, the write between them
+    std::vector<uint64_t> reads, writes;
+    for (const Access& a : accesses) (a.write ? writes : reads).push_back(a.cycle);
+    check.expect(reads.size() == 32 && writes.size() == 4,
+                 num(reads.size()) + " read and " + num(writes.size()) + " write accesses, expected 32 and 4 " + bench.when);
+    const auto& monitored = bench.monitor.writes();
+    if (reads.size() == 32 && writes.size() == 4 && monitored.size() == 1) {
+      uint64_t release = bench.monitor.release_cycle(0);
+      uint64_t first_read_end = reads[15], second_read = reads[16];
+      check.expect(reads[0] < release && first_read_end >= release,
+                   "stimulus: the first read holds main_can_reg_o from " + num(reads[0]) + " to " + num(first_read_end) +
+                       ", not across R " + num(release) + " " + bench.when);
+      check.expect(writes[0] > first_read_end, "the write's first access in " + num(writes[0]) +
+                                                   " while the read held main_can_reg_o up to " + num(first_read_end) +
+                                                   " " + bench.when);
+      check.expect(second_read > writes[3], "the second read's first access in " + num(second_read) +
+                                                " is not after the write's last access in " + num(writes[3]) + " " +
+                                                bench.when);
+      for (int i = 1; i < 4; i++)
+        check.expect(writes[size_t(i)] == writes[0] + uint64_t(i),
+                     "window write access " + num(uint64_t(i)) + " not in the cycle after the one before " + bench.when);
+      detail += std::string(detail.empty() ? "" : ", ") + (round ? "ready main" : "slow main") + ": P-R " +
+                num(monitored[0].presented - release) + ", read held to R+" + num(first_read_end - release);
+    }
+
+    // R beats toward the main, 16 per read with the last one marked
+    check.expect(master.r.size() == 32, num(master.r.size()) + " R beats to the main, expected 32 " + bench.when);
+    for (size_t i = 0; i < master.r.size() && i < 32; i++) {
+      const Master::Response& r = master.r[i];
+      bool last = i % 16 == 15;
+      uint64_t id = i < 16 ? 2 : 3;
+      if (r.id != id || r.resp != RESP_OKAY || r.last != last) {
+        check.expect(false, "R beat " + num(i) + " has ID " + num(r.id) + ", response " + num(r.resp) + ", last " +
+                                num(r.last) + " " + bench.when);
+        break;
+      }
+    }
+  }
+  check.result.detail = detail;
+  return check.result;
+}
+
+// UNCORRECTABLE COMMAND AND A MISMATCH
+
+ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store;
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
+    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
+    return check.result;
+  }
+
+  // D relative to L, the main's last stream word: the commit is in C = L+8, the
+  // head write's command is taken in C+1 and seen in E = C+3. A checker retire
+  // bit flipped in D is seen in D+2.
+  struct Case {
+    const char* name;
+    int offset;  // D - L
+  };
+  const Case cases[] = {{"mismatch seen with the command", 9},
+                        {"mismatch seen one cycle before the command", 8},
+                        {"mismatch seen one cycle after the command", 10}};
+  std::string detail;
+  for (const Case& c : cases) {
+    if (!bench.begin(MODE_ROLLBACK, false, 100, c.name)) continue;
+    uint64_t last_word = 0, resets_low = 0;
+    size_t restores = h.restore_cycles.size();
+    size_t faults = h.faults.size();
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
+        last_word = cycle;
+        h.plan_fault({cycle + uint64_t(c.offset), false, S_RETIRE});
+      }
+      if (last_word && !resets_low && !out.main_rst_n) resets_low = cycle;
+    };
+    for (size_t k = 0; k < 4; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x40, k == 1 ? 3 : 0, k);
+    bench.wait_idle();
+    h.run(4);
+    check.expect(store.flip(0, UE_FIRST_BIT) && store.flip(0, UE_SECOND_BIT),
+                 "command entry 0 not flipped " + bench.when);
+    h.write_reg(reg::CKPT_REQ, 1);
+    h.run(600);
+    if (!last_word) {
+      check.expect(false, "no checkpoint stream " + bench.when);
+      continue;
+    }
+    const uint64_t commit = last_word + 8, seen = commit + 3;
+    bool injected = h.faults.size() > faults && h.faults.back().diverge_cycle == last_word + uint64_t(c.offset);
+    check.expect(injected, "stimulus: the checker retire bit was not flipped in L+" + num(uint64_t(c.offset)) + " " +
+                               bench.when);
+    const uint64_t mismatch_seen = last_word + uint64_t(c.offset) + 2;
+
+    // nothing of the interval leaves
+    for (const ReleaseMonitor::Write& w : bench.monitor.writes())
+      check.expect(!w.presented && w.out_beats.empty(), "a write was presented after its uncorrectable command " +
+                                                            bench.when);
+    check.expect(h.device->writes.empty(), "the bus took " + num(h.device->writes.size()) + " beats " + bench.when);
+
+    // err_o: every event inverts the pin in its own E+1, two in one cycle make
+    // one edge with the fatal pattern, and nothing is taken after the fatal one
+    PinModel pin;
+    if (mismatch_seen < seen) pin.event(mismatch_seen + 1, PinModel::Kind::RECOVERABLE);
+    pin.event(seen + 1, PinModel::Kind::FATAL);
+    std::vector<uint64_t> edges = bench.err_edges();
+    std::vector<uint64_t> want = pin.edges(h.cycle() - 1, 0, false);
+    std::string text = "err_o edges at";
+    for (size_t i = 0; i < edges.size() && i < 4; i++) text += " " + num(edges[i]);
+    text += ", expected from " + num(want.empty() ? 0 : want.front()) + " with C = " + num(commit) + " " + bench.when;
+    check.expect(edges == want, text);
+    const std::vector<uint64_t>& rises = bench.monitor.rst_req_rises();
+    check.expect(rises.size() == 1 && rises.front() == seen + 1,
+                 "rst_req_o rises in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
+                     ", expected E+1 = " + num(seen + 1) + " " + bench.when);
+    uint64_t resets_due = mismatch_seen < seen ? std::min(mismatch_seen + 8, seen + 1) : seen + 1;
+    check.expect(resets_low == resets_due, "main_rst_no falls in " + num(resets_low) + ", expected " +
+                                               num(resets_due) + " " + bench.when);
+    check.expect(h.restore_cycles.size() == restores, "the halves were restored after the fatal fault " + bench.when);
+
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    uint32_t status = h.read_reg(reg::STATUS);
+    uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+    uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    uint32_t rollbacks = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
+    check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+    check.expect((status & FLM_STATUS_FATAL) != 0, "STATUS " + hex(status) + " without the fatal bit " + bench.when);
+    check.expect((irq & FLM_IRQ_FATAL) != 0, "IRQ_STATUS " + hex(irq) + " without IRQ_FATAL " + bench.when);
+    if (mismatch_seen < seen) {
+      check.expect(mismatches == 1 && rollbacks == 1 && (irq & FLM_IRQ_RECOVERABLE),
+                   "the rollback before the fatal fault: CNT_MISMATCH " + num(mismatches) + ", CNT_ROLLBACK " +
+                       num(rollbacks) + ", IRQ_STATUS " + hex(irq) + " " + bench.when);
+    } else if (mismatch_seen > seen) {
+      check.expect(mismatches == 0 && rollbacks == 0 && !(irq & FLM_IRQ_RECOVERABLE),
+                   "a mismatch after the fatal fault was taken: CNT_MISMATCH " + num(mismatches) + ", CNT_ROLLBACK " +
+                       num(rollbacks) + ", IRQ_STATUS " + hex(irq) + " " + bench.when);
+    } else {
+      // the specification leaves these open for one cycle, so they are printed only
+      std::printf("  same cycle: CNT_MISMATCH %u, CNT_ROLLBACK %u, IRQ_STATUS %x, STATUS %x\n", mismatches, rollbacks,
+                  irq, status);
+      detail += "same cycle: CNT_MISMATCH " + num(mismatches) + ", CNT_ROLLBACK " + num(rollbacks) +
+                ", IRQ_RECOVERABLE " + num((irq & FLM_IRQ_RECOVERABLE) != 0);
+    }
+    bench.take_errors();
+  }
+  check.result.detail = detail;
+  return check.result;
+}

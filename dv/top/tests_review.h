@@ -1,0 +1,21 @@
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "harness.h"
+
+struct ReviewResult {
+  std::vector<std::string> failures;
+  std::string detail;
+};
+
+// Bus B responses out of order across IDs while entries free in acceptance order
+ReviewResult b_out_of_order(const HarnessOptions& options);
+// Error bursts mixed into the released stream, in both lockstep modes
+ReviewResult release_bound_errors(const HarnessOptions& options);
+// A window write released behind a 16-beat window read that the main takes slowly
+ReviewResult window_write_behind_read(const HarnessOptions& options);
+// An uncorrectable command at the head of the release next to a mismatch in rollback mode.
+// store names the command words.
+ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::string& store);
