@@ -128,6 +128,7 @@ class Master {
   bool idle() const { return aw_.empty() && w_.empty(); }
   bool reads_done() const { return ar_.empty() && r_due_ == 0; }
   size_t reads_open() const { return ar_.size() + size_t(r_due_ > 0); }
+  bool reads_outstanding() const { return r_due_ > 0; }
 
   int r_period = 1;  // r_ready in one cycle of every r_period
 
@@ -391,6 +392,15 @@ ReviewResult b_out_of_order(const HarnessOptions& options) {
   std::map<uint64_t, size_t> lags;  // aw_ready rise after the bus B that freed the 32nd entry
   uint64_t first_ar_cycle = 0;
   bool ar_waiting = false;
+  int ar_predicted = -1;  // ar_ready expected in this cycle for a waiting read, -1 when open
+  size_t ar_checks = 0;
+  auto page_held = [&](uint64_t page, uint64_t cycle) {
+    for (size_t k = 0; k < master.accepted.size(); k++)
+      if (page_of(master.accepted[k].ax.addr) == page && master.accepted_cycle[k] <= cycle &&
+          (!finished[k] || finished[k] + 1 >= cycle))
+        return true;
+    return false;
+  };
   bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     const auto& writes = bench.monitor.writes();
     finished.resize(master.accepted.size(), 0);
@@ -443,6 +453,20 @@ ReviewResult b_out_of_order(const HarnessOptions& options) {
     predict_ready = count <= ENTRY_LIMIT;
 
     // page rule: a write holds its page from its AW acceptance up to the cycle after its bus B
+    if (ar_predicted >= 0) {
+      bool want = ar_predicted == 1 && !out.main_ctrl.snap_req;
+      ar_checks++;
+      if (out.main_axi.ar_ready != want)
+        check.expect(false, "ar_ready " + num(out.main_axi.ar_ready) + " in cycle " + num(cycle) + " for a read to page " +
+                                hex(page_of(in.main_axi.ar.addr)) + " waiting since " + num(first_ar_cycle) +
+                                ", expected " + num(want));
+    }
+    ar_predicted = -1;
+    if (in.main_axi.ar_valid && !out.main_axi.ar_ready) {
+      bool held = page_held(page_of(in.main_axi.ar.addr), cycle);
+      if (held) ar_predicted = 0;
+      else if (!master.reads_outstanding()) ar_predicted = 1;
+    }
     if (in.main_axi.ar_valid && !ar_waiting) first_ar_cycle = cycle;
     ar_waiting = in.main_axi.ar_valid && !out.main_axi.ar_ready;
     if (in.main_axi.ar_valid && out.main_axi.ar_ready) {
@@ -484,7 +508,8 @@ ReviewResult b_out_of_order(const HarnessOptions& options) {
   check.expect(held_reads > 0, "no read waited for a page");
   check.result.detail = num(master.accepted.size()) + " writes, " + num(reordered) + " B ahead of an older write, " +
                         num(full_cycles) + " cycles at 32 entries, " + num(held_reads) + " held reads, " +
-                        num(ready_checks) + " aw_ready cycles checked, aw_ready rose";
+                        num(ready_checks) + " aw_ready and " + num(ar_checks) +
+                        " ar_ready cycles checked, aw_ready rose";
   for (const auto& lag : lags) check.result.detail += " " + num(lag.second) + " times in b+" + num(lag.first);
   return check.result;
 }
