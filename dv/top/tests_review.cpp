@@ -375,142 +375,147 @@ ReviewResult b_out_of_order(const HarnessOptions& options) {
     return check.result;
   }
   Master& master = bench.master;
-  if (!bench.begin(MODE_ROLLBACK, false, 100, "B out of order")) return check.result;
-  h.device->b_any_order = true;
-  h.device->slow_b_id = 0;
-  h.device->slow_b_extra = 150;
-  h.device->set_latency(6, 100);
+  for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
+    const std::string name = mode == MODE_ROLLBACK ? "rollback" : "fail-silent";
+    if (!bench.begin(mode, false, 100, "B out of order, " + name)) continue;
+    h.device->b_any_order = true;
+    h.device->slow_b_id = 0;
+    h.device->slow_b_extra = 150;
+    h.device->set_latency(6, 100);
 
-  // Writes are numbered in acceptance order. The k-th AW on axi_req_o is write
-  // k, because no write here is an error burst or a window write.
-  std::vector<uint64_t> finished;  // cycle of the bus B, 0 while waiting
-  std::map<uint64_t, std::deque<size_t>> waiting;  // per ID, writes whose AW the bus took
-  size_t bus_aws = 0, oldest = 0, most = 0;
-  size_t reordered = 0, ready_checks = 0, full_cycles = 0, held_reads = 0;
-  bool predicted = false, predict_ready = false;
-  uint64_t last_bus_b = 0, freed_by = 0;
-  std::map<uint64_t, size_t> lags;  // aw_ready rise after the bus B that freed the 32nd entry
-  uint64_t first_ar_cycle = 0;
-  bool ar_waiting = false;
-  int ar_predicted = -1;  // ar_ready expected in this cycle for a waiting read, -1 when open
-  size_t ar_checks = 0;
-  auto page_held = [&](uint64_t page, uint64_t cycle) {
-    for (size_t k = 0; k < master.accepted.size(); k++)
-      if (page_of(master.accepted[k].ax.addr) == page && master.accepted_cycle[k] <= cycle &&
-          (!finished[k] || finished[k] + 1 >= cycle))
-        return true;
-    return false;
-  };
-  bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
-    const auto& writes = bench.monitor.writes();
-    finished.resize(master.accepted.size(), 0);
+    // Writes are numbered in acceptance order. The k-th AW on axi_req_o is write
+    // k, because no write here is an error burst or a window write.
+    std::vector<uint64_t> finished;  // cycle of the bus B, 0 while waiting
+    std::map<uint64_t, std::deque<size_t>> waiting;  // per ID, writes whose AW the bus took
+    size_t bus_aws = 0, oldest = 0, most = 0;
+    size_t reordered = 0, ready_checks = 0, full_cycles = 0, held_reads = 0;
+    bool predicted = false, predict_ready = false;
+    uint64_t last_bus_b = 0, freed_by = 0;
+    std::map<uint64_t, size_t> lags;  // aw_ready rise after the bus B that freed the 32nd entry
+    uint64_t first_ar_cycle = 0;
+    bool ar_waiting = false;
+    int ar_predicted = -1;  // ar_ready expected in this cycle for a waiting read, -1 when open
+    size_t ar_checks = 0;
+    auto page_held = [&](uint64_t page, uint64_t cycle) {
+      for (size_t k = 0; k < master.accepted.size(); k++)
+        if (page_of(master.accepted[k].ax.addr) == page && master.accepted_cycle[k] <= cycle &&
+            (!finished[k] || finished[k] + 1 >= cycle))
+          return true;
+      return false;
+    };
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      const auto& writes = bench.monitor.writes();
+      finished.resize(master.accepted.size(), 0);
 
-    // aw_ready decided at the end of the previous cycle
-    if (predicted) {
-      bool want = predict_ready && !out.main_ctrl.snap_req;
-      ready_checks++;
-      if (out.main_axi.aw_ready != want && check.result.failures.size() < 8)
-        check.expect(false, "aw_ready " + num(out.main_axi.aw_ready) + " in cycle " + num(cycle) + ", expected " +
-                                num(want) + " with " + num(master.accepted.size() - oldest) +
-                                " writes from the oldest unfinished one at the end of the cycle before (last bus B in " +
-                                num(last_bus_b) + ")");
-    }
-    if (freed_by && out.main_axi.aw_ready) {
-      lags[cycle - freed_by]++;
-      freed_by = 0;
-    }
-    size_t count_before = master.accepted.size() - oldest;
-
-    // bus AW and B
-    if (out.axi.aw_valid && in.axi_rsp.aw_ready) waiting[out.axi.aw.id].push_back(bus_aws++);
-    if (out.axi.b_ready && in.axi_rsp.b_valid) {
-      std::deque<size_t>& queue = waiting[in.axi_rsp.b_id];
-      if (queue.empty()) {
-        check.expect(false, "bus B with ID " + num(in.axi_rsp.b_id) + " for no write");
-      } else {
-        size_t k = queue.front();
-        queue.pop_front();
-        last_bus_b = cycle;
-        if (k < finished.size()) finished[k] = cycle;
-        for (size_t j = 0; j < k; j++)
-          if (!finished[j]) {
-            reordered++;
-            break;
-          }
+      // aw_ready decided at the end of the previous cycle
+      if (predicted) {
+        bool want = predict_ready && !out.main_ctrl.snap_req;
+        ready_checks++;
+        if (out.main_axi.aw_ready != want && check.result.failures.size() < 8)
+          check.expect(false, "aw_ready " + num(out.main_axi.aw_ready) + " in cycle " + num(cycle) + ", expected " +
+                                  num(want) + " with " + num(master.accepted.size() - oldest) +
+                                  " writes from the oldest unfinished one at the end of the cycle before (last bus B in " +
+                                  num(last_bus_b) + ")");
       }
-    }
-    while (oldest < finished.size() && finished[oldest]) oldest++;
-    size_t count = master.accepted.size() - oldest;
-    if (count_before > ENTRY_LIMIT && count <= ENTRY_LIMIT && !out.main_ctrl.snap_req) freed_by = cycle;
-    most = std::max(most, count);
-    if (count > ENTRY_LIMIT) full_cycles++;
-
-    // beats held: at most those of the writes not yet presented
-    uint64_t beats = 0;
-    for (size_t k = oldest; k < writes.size(); k++)
-      if (!writes[k].presented) beats += writes[k].ax.len + 1;
-    predicted = beats <= BEAT_LIMIT && cycle > bench.start;
-    predict_ready = count <= ENTRY_LIMIT;
-
-    // page rule: a write holds its page from its AW acceptance up to the cycle after its bus B
-    if (ar_predicted >= 0) {
-      bool want = ar_predicted == 1 && !out.main_ctrl.snap_req;
-      ar_checks++;
-      if (out.main_axi.ar_ready != want)
-        check.expect(false, "ar_ready " + num(out.main_axi.ar_ready) + " in cycle " + num(cycle) + " for a read to page " +
-                                hex(page_of(in.main_axi.ar.addr)) + " waiting since " + num(first_ar_cycle) +
-                                ", expected " + num(want));
-    }
-    ar_predicted = -1;
-    if (in.main_axi.ar_valid && !out.main_axi.ar_ready) {
-      bool held = page_held(page_of(in.main_axi.ar.addr), cycle);
-      if (held) ar_predicted = 0;
-      else if (!master.reads_outstanding()) ar_predicted = 1;
-    }
-    if (in.main_axi.ar_valid && !ar_waiting) first_ar_cycle = cycle;
-    ar_waiting = in.main_axi.ar_valid && !out.main_axi.ar_ready;
-    if (in.main_axi.ar_valid && out.main_axi.ar_ready) {
-      uint64_t page = page_of(in.main_axi.ar.addr);
-      if (cycle >= first_ar_cycle + 3) held_reads++;
-      for (size_t k = 0; k < master.accepted.size(); k++) {
-        if (page_of(master.accepted[k].ax.addr) != page || master.accepted_cycle[k] + 1 > cycle) continue;
-        if (!finished[k] || finished[k] + 3 > cycle)
-          check.expect(false, "read to page " + hex(page) + " accepted in " + num(cycle) + " while write " + num(k) +
-                                  " (accepted in " + num(master.accepted_cycle[k]) + ", bus B in " +
-                                  num(finished[k]) + ") held it");
+      if (freed_by && out.main_axi.aw_ready) {
+        lags[cycle - freed_by]++;
+        freed_by = 0;
       }
+      size_t count_before = master.accepted.size() - oldest;
+
+      // bus AW and B
+      if (out.axi.aw_valid && in.axi_rsp.aw_ready) waiting[out.axi.aw.id].push_back(bus_aws++);
+      if (out.axi.b_ready && in.axi_rsp.b_valid) {
+        std::deque<size_t>& queue = waiting[in.axi_rsp.b_id];
+        if (queue.empty()) {
+          check.expect(false, "bus B with ID " + num(in.axi_rsp.b_id) + " for no write");
+        } else {
+          size_t k = queue.front();
+          queue.pop_front();
+          last_bus_b = cycle;
+          if (k < finished.size()) finished[k] = cycle;
+          for (size_t j = 0; j < k; j++)
+            if (!finished[j]) {
+              reordered++;
+              break;
+            }
+        }
+      }
+      while (oldest < finished.size() && finished[oldest]) oldest++;
+      size_t count = master.accepted.size() - oldest;
+      if (count_before > ENTRY_LIMIT && count <= ENTRY_LIMIT && !out.main_ctrl.snap_req) freed_by = cycle;
+      most = std::max(most, count);
+      if (count > ENTRY_LIMIT) full_cycles++;
+
+      // beats held: at most those of the writes not yet presented
+      uint64_t beats = 0;
+      for (size_t k = oldest; k < writes.size(); k++)
+        if (!writes[k].presented) beats += writes[k].ax.len + 1;
+      predicted = beats <= BEAT_LIMIT && cycle > bench.start;
+      predict_ready = count <= ENTRY_LIMIT;
+
+      // page rule: a write holds its page from its AW acceptance up to the cycle after its bus B
+      if (ar_predicted >= 0) {
+        bool want = ar_predicted == 1 && !out.main_ctrl.snap_req;
+        ar_checks++;
+        if (out.main_axi.ar_ready != want)
+          check.expect(false, "ar_ready " + num(out.main_axi.ar_ready) + " in cycle " + num(cycle) + " for a read to page " +
+                                  hex(page_of(in.main_axi.ar.addr)) + " waiting since " + num(first_ar_cycle) +
+                                  ", expected " + num(want));
+      }
+      ar_predicted = -1;
+      if (in.main_axi.ar_valid && !out.main_axi.ar_ready) {
+        bool held = page_held(page_of(in.main_axi.ar.addr), cycle);
+        if (held) ar_predicted = 0;
+        else if (!master.reads_outstanding()) ar_predicted = 1;
+      }
+      if (in.main_axi.ar_valid && !ar_waiting) first_ar_cycle = cycle;
+      ar_waiting = in.main_axi.ar_valid && !out.main_axi.ar_ready;
+      if (in.main_axi.ar_valid && out.main_axi.ar_ready) {
+        uint64_t page = page_of(in.main_axi.ar.addr);
+        if (cycle >= first_ar_cycle + 3) held_reads++;
+        for (size_t k = 0; k < master.accepted.size(); k++) {
+          if (page_of(master.accepted[k].ax.addr) != page || master.accepted_cycle[k] + 1 > cycle) continue;
+          if (!finished[k] || finished[k] + 3 > cycle)
+            check.expect(false, "read to page " + hex(page) + " accepted in " + num(cycle) + " while write " + num(k) +
+                                    " (accepted in " + num(master.accepted_cycle[k]) + ", bus B in " +
+                                    num(finished[k]) + ") held it");
+        }
+      }
+    };
+
+    // interval 1: 20 writes over three pages and four IDs, ID 0 answered late
+    auto address = [](size_t k) { return PERIPH_BASE + (k % 3) * 0x1000 + (k * 0x40) % 0x800; };
+    for (size_t k = 0; k < 20; k++) master.write(address(k), k % 5 == 2 ? 3 : 0, k % 4);
+    bench.wait_idle();
+    bench.checkpoint();
+
+    // interval 2 onwards: single-beat writes until the entries run out, and reads
+    // to the written pages. Only single-beat writes are posted while a full
+    // buffer or a held read can start a checkpoint, so every W beat is taken
+    // before the snap_ack.
+    for (size_t k = 20; k < 70; k++) master.write(address(k), 0, k % 4);
+    for (int i = 0; i < 4000; i++) {
+      if (i % 37 == 0 && master.reads_open() < 2) master.read(address(size_t(i / 37)) + 0x800, 0, uint64_t(i / 37) % 4);
+      h.step();
     }
-  };
+    bench.wait_idle();
+    bench.checkpoint();
+    bench.drain();
+    bench.expect_release();
 
-  // interval 1: 20 writes over three pages and four IDs, ID 0 answered late
-  auto address = [](size_t k) { return PERIPH_BASE + (k % 3) * 0x1000 + (k * 0x40) % 0x800; };
-  for (size_t k = 0; k < 20; k++) master.write(address(k), k % 5 == 2 ? 3 : 0, k % 4);
-  bench.wait_idle();
-  bench.checkpoint();
-
-  // interval 2 onwards: single-beat writes until the entries run out, and reads
-  // to the written pages. Only single-beat writes are posted while a full
-  // buffer or a held read can start a checkpoint, so every W beat is taken
-  // before the snap_ack.
-  for (size_t k = 20; k < 70; k++) master.write(address(k), 0, k % 4);
-  for (int i = 0; i < 4000; i++) {
-    if (i % 37 == 0 && master.reads_open() < 2) master.read(address(size_t(i / 37)) + 0x800, 0, uint64_t(i / 37) % 4);
-    h.step();
+    check.expect(most == ENTRY_LIMIT + 1, "at most " + num(most) + " writes from the oldest unfinished one, the limit of " +
+                                              num(ENTRY_LIMIT + 1) + " was not reached " + bench.when);
+    check.expect(reordered > 0, "no bus B came before the B of an older write " + bench.when);
+    check.expect(held_reads > 0, "no read waited for a page " + bench.when);
+    std::string& detail = check.result.detail;
+    detail += (detail.empty() ? "" : "; ") + name + ": " + num(master.accepted.size()) + " writes, " + num(reordered) +
+              " B ahead of an older write, " + num(full_cycles) + " cycles at 32 entries, " + num(held_reads) +
+              " held reads, " + num(ready_checks) + " aw_ready and " + num(ar_checks) +
+              " ar_ready cycles checked, aw_ready rose";
+    for (const auto& lag : lags) detail += " " + num(lag.second) + " times in b+" + num(lag.first);
+    bench.each_cycle = nullptr;
   }
-  bench.wait_idle();
-  bench.checkpoint();
-  bench.drain();
-  bench.expect_release();
-
-  check.expect(most == ENTRY_LIMIT + 1, "at most " + num(most) + " writes from the oldest unfinished one, the limit of " +
-                                            num(ENTRY_LIMIT + 1) + " was not reached");
-  check.expect(reordered > 0, "no bus B came before the B of an older write");
-  check.expect(held_reads > 0, "no read waited for a page");
-  check.result.detail = num(master.accepted.size()) + " writes, " + num(reordered) + " B ahead of an older write, " +
-                        num(full_cycles) + " cycles at 32 entries, " + num(held_reads) + " held reads, " +
-                        num(ready_checks) + " aw_ready and " + num(ar_checks) +
-                        " ar_ready cycles checked, aw_ready rose";
-  for (const auto& lag : lags) check.result.detail += " " + num(lag.second) + " times in b+" + num(lag.first);
   return check.result;
 }
 
