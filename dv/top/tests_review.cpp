@@ -231,7 +231,7 @@ struct Bench {
     monitor.pause();
     h.set_reset(false);
     h.restart_program();
-    h.errors.clear();
+    take_errors();
     h.mode = MODE_FAIL_SILENT;
     h.can_window = 0;
     h.can_reg_writes.clear();
