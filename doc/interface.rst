@@ -1636,12 +1636,12 @@ self-test miss always comes before the commit, because the commit waits for ever
 A mismatch with D at L+6 or later is detected in or after the commit cycle, and the commit
 stands, because every compared cycle of the closed interval has already been cleared. A
 rollback before the commit abandons the checkpoint. Every word accepted from the stream has
-been written into the target slot by then, and header word 1 has not, so the slot keeps the
-header of the checkpoint it held before. The slot check of the rollback applies the rule of
-`Slot layout`_ to it as it stands. A slot whose written words all equal the words they
-replaced still matches its old header and stays valid, which happens when a rollback comes
-after a few words that have not changed since that checkpoint (for example zero registers).
-A slot in which a written word differs, or which held no valid checkpoint, is torn.
+been written into the target slot by then, and header word 1 has not. The slot check of the
+rollback applies the rule of `Slot layout`_ to the slot as it stands. Until header word 0 is
+written, a slot whose written words all equal the words they replaced still matches its old
+header and stays valid. This happens when a rollback comes after a few words that have not
+changed since that checkpoint (for example zero registers). A slot in which a written word
+differs, whose header word 0 has been written, or which held no valid checkpoint, is torn.
 
 A mode-change checkpoint out of split mode reads the main alone. It compares nothing and
 runs no self-test, because the checker is reset and restored from the main's slot
