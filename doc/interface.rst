@@ -975,9 +975,11 @@ its ready at 0.
      - Decided as `Reads`_ describes, and 0 in every cycle in which
        ``main_ctrl_o.snap_req`` is 1.
    * - ``b_valid``, ``b``
-     - The B register (see `Writes in rollback mode`_).
+     - The B register (see `Writes in rollback mode`_). Once shown, a B stays shown with
+       its payload unchanged until ``b_ready``, also across a rollback start or a fatal
+       fault, up to the half reset (see `Reads after a rollback`_).
    * - ``r_valid``, ``r``
-     - The head of the two-beat R register (see `Reads`_).
+     - The head of the two-beat R register (see `Reads`_), held in the same way as B.
 
 Command entries are taken and freed in acceptance order (see `Held command check`_). A
 write has finished when its bus B has been absorbed, an error burst when the release has
@@ -1067,19 +1069,21 @@ Reads
 
 Reads pass to ``axi_req_o`` with every AR field unchanged, in acceptance order, and R beats
 return to the main unchanged, in arrival order. An accepted read enters a two-read queue
-and is presented on ``axi_req_o`` at the earliest two cycles after its acceptance. At most
-15 reads are outstanding, from acceptance until the last R beat has been taken from the
-bus or the CAN copies.
+and is presented on ``axi_req_o`` at the earliest two cycles after its acceptance. A read
+that starts in a side-effecting window first waits for its compare (see `Side-effecting
+reads`_), and no other read is accepted meanwhile. At most 15 reads are outstanding, from
+acceptance until the last R beat has been taken from the bus or the CAN copies.
 
 ``ar_ready`` in cycle c+1 is decided at the end of cycle c:
 
 - If an AR is presented in c and not accepted, ``ar_ready`` is 1 in c+1 exactly when that
   read may be accepted with the state at the end of c. It must not be held by the page
-  rule or the side-effecting rule, the queue must have room and fewer than 15 reads may be
-  outstanding.
+  rule or the side-effecting rule, the queue must have room, fewer than 15 reads may be
+  outstanding, and no read may be waiting for its compare.
 - Otherwise ``ar_ready`` is 1 in c+1 only when any read would be accepted. That needs the
-  queue room and the outstanding limit above, no write holding a page for reads (see
-  `Page ordering`_), no pending read record, and, in rollback mode, SE_EN at 0.
+  queue room and the outstanding limit above, no read waiting for its compare, no write
+  holding a page for reads (see `Page ordering`_), no pending read record, and, in
+  rollback mode, SE_EN at 0.
 
 A read that can be held is therefore decided in its first cycle at the port and accepted
 at the earliest in its second. A held read stays presented at the main's port with
@@ -1089,10 +1093,11 @@ never has a held read accepted.
 Every R beat toward the main, from the bus, from the CAN copies or from the read record,
 passes the two-beat R register. A beat taken from ``axi_req_o`` in cycle r is presented to
 the main from r+1 at the earliest. An SLVERR burst (see `Error bursts`_) or an answer from
-the read record starts at the earliest two cycles after its AR is accepted. ``axi_req_o.r_ready`` is a register. It is 1 from R0,
-and in cycle c+1 it is 1 when the R register holds at most one beat at the end of c, or
-under a fatal hold. A response to be discarded (see `Reads after a rollback`_) is taken
-only while ``r_ready`` is 1, and it never enters the R register.
+the read record starts at the earliest two cycles after its AR is accepted.
+``axi_req_o.r_ready`` is a register. It is 1 from R0, and in cycle c+1 it is 1 when the R
+register holds at most one beat at the end of c, or under a fatal hold. A response to be
+discarded (see `Reads after a rollback`_) is taken only while ``r_ready`` is 1, and it never
+enters the R register.
 
 Page ordering
 ~~~~~~~~~~~~~
@@ -1112,35 +1117,66 @@ Side-effecting reads
 ~~~~~~~~~~~~~~~~~~~~
 
 Software marks up to four side-effecting windows. An address A is in window i when
-SE_EN bit i is 1 and (A & SE_MASKi) equals (SE_BASEi & SE_MASKi). The windows apply to
-reads in rollback mode only. In fail-silent and split mode a read in a window is an
-ordinary read.
+SE_EN bit i is 1 and (A & SE_MASKi) equals (SE_BASEi & SE_MASKi). A read *starts in a
+window* when its ARADDR is in one. The windows apply in both lockstep modes and are ignored
+in split mode.
 
-A single-beat read that starts in a window is held at the port and raises a checkpoint
-request. It is accepted in cycle c+1 only when at the end of c both hold:
+A device behind a window may change state when it is read, so a read that starts in a
+window reaches it only after the comparator has cleared the read. Let t be the cycle in
+which the main's port accepts the read. The checker presents the same AR in t+2, so a
+divergence of its fields is seen by fault collection in t+4. Then:
+
+- if fault collection sees no fault in t+1 up to and including t+4 (no rollback start, no
+  mismatch or self-test miss, and no other fatal fault), the read enters the read queue
+  at the end of t+4 and is presented on ``axi_req_o`` from t+6 at the earliest,
+- if it sees one in any of those cycles, the read is dropped. It is never presented on
+  ``axi_req_o`` or ``main_can_reg_o``, it allocates no record, and it is not counted for
+  the per-ID discard (see `Reads after a rollback`_).
+
+A fault seen in t itself closes the port, and the handshake of t is discarded (see
+`Handshakes at the main's port`_). ``ar_ready`` is 0 from t+1 up to and including t+4, so
+the next read is accepted at t+5 at the earliest and is queued behind this one. Reads that
+do not start in a window are not delayed. An upset that changes the address or ID of a
+waiting read before it is accepted is therefore seen before the read can reach a device.
+
+In fail-silent mode the compare wait is all that the windows do. It applies to single-beat
+reads and bursts alike, and there is no checkpoint request, no wait for earlier writes
+beyond the page rule, and no record. A fault in t+1 to t+4 is fatal there, so a dropped
+read is never presented again.
+
+In rollback mode a single-beat read that starts in a window is held at the port and raises
+a checkpoint request. It is accepted in cycle c+1 only when at the end of c both hold:
 
 - a checkpoint whose ``snap_ack`` came while the read was presented has committed, and
 - every write accepted before the read has its B response from the bus,
 
 and ``snap_req`` is 0 in c+1.
 
-The accepted read is then presented on ``axi_req_o``. In the cycle of its acceptance the
-buffer allocates the *read record*, tagged with the last committed checkpoint. The bus
-response fills the record with RDATA and RRESP whenever it arrives, and is also passed to
-the main unless a rollback has started since the acceptance. The device sees the read
-exactly once, even when a rollback or a fatal fault follows at any point. The read is
-*answered* in the cycle in which the main takes its R beat.
+The accepted read then waits for its compare as above. In the cycle in which it enters the
+read queue (t+4) the buffer allocates the *read record*, tagged with the last committed
+checkpoint. The record keeps every AR field as it is issued: ID, address, length, size,
+burst, lock, cache, protection and QoS. The bus response fills the record with RDATA and
+RRESP whenever it arrives, and is also passed to the main unless a rollback has started
+since the issue. The device sees an issued read exactly once, even when a rollback or a
+fatal fault follows at any point. The read is *answered* in the cycle in which the main
+takes its R beat, if that cycle is before any rollback start that follows the issue.
 
 The record lives until a checkpoint commits whose snapshot came after the read was
 answered to the main. Any rollback while the record lives restores a checkpoint from before
 that answer, so the core will present the same read again, and the record becomes
-*pending*. Then:
+*pending*. The *re-run read* is the first read that the main presents while the record is
+pending and that starts in a window. Then:
 
-- the first single-beat read from the main to the recorded address is answered from it
-  (RDATA and RRESP from the record, RID from the new AR, ``last`` = 1) and is not sent to
-  the bus. It needs no new checkpoint, and it waits at the port until the record is filled
-  if the bus has not answered yet. A side-effecting read to another address drops the
-  record and is handled as a new side-effecting read,
+- a re-run read whose AR fields all equal the record is answered from it (RDATA and RRESP
+  from the record, RID from the AR, ``last`` = 1) and is not sent to the bus. It needs no
+  new checkpoint and no compare wait, and it waits at the port until the record is filled
+  if the bus has not answered yet,
+- a re-run read with any AR field different from the record is never accepted, and the
+  fault is fatal (CAUSE_SE_REPLAY). Let c be the cycle in which it is first presented, or
+  H+1 if it is already presented then, where H is the cycle in which the main's ``halt``
+  falls at the release. Fault collection sees the fault in c+1, the first cycle in which
+  ``ar_ready`` could have been 1 for the read, so ``err_o`` shows it in c+2,
+- reads that do not start in a window are handled as usual while the record is pending,
 - ``main_irq_o`` is 0 from the cycle after the rollback start (S+1) up to and including the
   cycle in which the main accepts the answer from the record, so that no interrupt can
   divert the re-executed path before the read (the checker sees the same mask STAGGER
@@ -1155,21 +1191,43 @@ commit frees the record. A mode change out of rollback mode discards the record.
 Reads after a rollback
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Outstanding reads are not waited for at a rollback. Every read accepted from the main before
-the rollback start S has its response discarded, whenever it arrives, and neither half ever
-sees it. A read handshake in S is discarded with the request (see
-`Handshakes at the main's port`_), so it is never issued. The buffer counts the reads
-accepted before S per ID, queued ones included, and discards that many responses of each
-ID, which the AXI4 ordering within one ID makes safe. The only exception is a
-side-effecting read, whose response fills its record.
+Outstanding reads are not waited for at a rollback. Every read issued before the rollback
+start S has its response discarded, whenever it arrives, and neither half ever sees it. A
+read handshake in S is discarded with the request (see `Handshakes at the main's port`_),
+so it is never issued, and a read that waits for its compare in S is dropped. The buffer
+counts the reads issued before S per ID, queued ones included, and discards that many
+responses of each ID, which the AXI4 ordering within one ID makes safe. The only exception
+is a side-effecting read, whose response fills its record.
 
-The B register and the R register are emptied at the end of S. A B or R that the main sees
-in S stays presented in S, because its valid is a register, and is withdrawn from S+1. If
-the main takes it in S, nothing else changes, because the halves are reset from S+8. From
-S+1 until the release no response is presented to the main, and none to the checker from
-S+STAGGER+1. Up to S+STAGGER the checker still receives what the main was given up to S,
-as its delay line gives. The withdrawal is a deliberate exception to the AXI4 rule that a
-valid stays until it is accepted, taken because the halves are no longer trusted.
+The responses toward the main obey the AXI4 rule that a valid stays until its handshake.
+The same rule holds for the R register and for the B register:
+
+- From S on, nothing new is loaded into either register. A response that the main is shown
+  in S is the only one it can still be shown. The second beat of the R register, which is
+  not shown in S, is dropped at the end of S.
+- A response shown in S stays shown, with its payload unchanged, until the main's
+  handshake or until the end of S+7, whichever comes first. The half resets are asserted
+  from S+8, so ``r_valid`` and ``b_valid`` are 0 in every cycle in which ``main_rst_no``
+  is 0, and the main never sees a valid withdrawn before its handshake.
+- A handshake of the main from S on changes nothing in the block. It does not count as the
+  answer of a read record, because the halves are reset and restart from a state from
+  before it.
+- From the end of the hold until the release no response is presented to the main.
+
+A fatal fault follows the same rule, with S the cycle in which fault collection first sees
+it. The half resets are then asserted from S+2, so a response shown in S stays shown until
+its handshake or the end of S+1, and no response is presented again until ``rst_ni``. In
+both cases the rule is tied to the main's reset: a response is dropped at the end of the
+cycle before ``main_rst_no`` falls.
+
+The checker's R and B are the main's, delayed by STAGGER cycles through the delay line, in
+every lockstep mode. They carry no handshake rule of their own. An upset can hold the
+checker's ``r_ready`` or ``b_ready`` at 0 while the main takes the response, and the
+checker then sees the valid fall without a handshake. That difference is a mismatch of the
+ready slice, found as any other. A response taken by the main between S and its reset is
+seen by the checker STAGGER cycles later in another state, which the comparator ignores,
+because it is re-armed only after both halves have held reset long enough for the delay
+line and both compare stages (see `Second fault and repeats`_).
 
 The system master at a rollback or fatal fault
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1189,7 +1247,9 @@ because W beats are accepted only after their AW. If that handshake is in cycle 
 write is released in cycle t+5 or later, and only if fault collection has seen no
 mismatch, self-test miss or other fatal fault up to and including t+4. Each of these is
 fatal in fail-silent mode and drops every write not yet released. Reads obey the page
-rule. There are no side-effecting windows.
+rule. A read that starts in a side-effecting window waits for its compare and is dropped by
+a fault before then (see `Side-effecting reads`_). It needs no checkpoint and has no
+record.
 
 Split mode
 ~~~~~~~~~~
@@ -1824,6 +1884,10 @@ Fault classes
      - fatal
      - CAUSE_CB_UE. The write and every later one never leave (see `Held beat check`_
        and `Held command check`_).
+   * - Re-run side-effecting read whose AR fields differ from the read record
+     - fatal
+     - CAUSE_SE_REPLAY. The read is never accepted or issued (see `Side-effecting
+       reads`_).
    * - Corrected log entry, slot, held write beat or held write command, torn slot, error
        B on a released write, refused register write
      - informational
@@ -1851,7 +1915,8 @@ arise in the same cycle, FAULT_CAUSE holds the first of this list that applies:
 7. CAUSE_SELFTEST,
 8. CAUSE_CAN_REPEAT,
 9. CAUSE_RB_REPEAT,
-10. CAUSE_CB_UE.
+10. CAUSE_CB_UE,
+11. CAUSE_SE_REPLAY.
 
 A guardian disagreement in cycle D is seen by fault collection in D+2, the same cycle as
 the CAN slice flag of that disagreement, so its ``err_o`` edge is in D+3. In fail-silent
@@ -1949,8 +2014,9 @@ injection in cycle T). The sequence is:
    * - S
      - The rollback starts. A checkpoint in progress is abandoned. The tap and the commit
        buffer accept nothing from the halves. Writes of uncommitted intervals are dropped.
-       A handshake of the main in S is discarded. No response goes to either half from
-       S+1, and a B or R presented to the main in S is withdrawn from S+1.
+       A handshake of the main in S is discarded. Nothing new is loaded into the R or B
+       register. A B or R shown to the main in S stays shown until its handshake or the
+       end of S+7 (see `Reads after a rollback`_).
    * - S+1
      - ``err_o`` inverts (D+3). ``main_irq_o`` goes to 0 if a read record lives.
    * - S+8
@@ -2576,6 +2642,9 @@ FAULT_CAUSE codes are:
    * - 10
      - CAUSE_CB_UE
      - uncorrectable held write beat or command
+   * - 11
+     - CAUSE_SE_REPLAY
+     - re-run side-effecting read differs from the read record
 
 Requests that meet
 ------------------
@@ -2633,7 +2702,10 @@ order is stated to be free.
      - Both conditions must hold before the read is accepted.
    * - Rollback while a side-effecting read waits unaccepted
      - No record exists. The read is presented again after the restore and issued once.
-   * - Rollback after a side-effecting read was accepted, response in flight
+   * - Rollback or fatal fault seen in t+1 to t+4 of a side-effecting read accepted in t
+     - The read is dropped. No record exists, and the device never sees it. After a
+       rollback the read is presented again and issued once.
+   * - Rollback after a side-effecting read was issued, response in flight
      - The read stays on the bus until accepted, its response fills the record, and the
        re-executed read is answered from the record. The device sees one read.
    * - Rollback after a side-effecting read was answered, before the next commit
@@ -2643,13 +2715,14 @@ order is stated to be free.
        discarded.
    * - Bus response and rollback start in one cycle
      - The response is discarded (or fills the record).
-   * - B or R presented to the main at the rollback start
-     - Stays presented in S and is withdrawn from S+1. A handshake in S changes nothing
-       in the block.
+   * - B or R presented to the main at the rollback start or a fatal fault
+     - Stays presented with its payload until the main's handshake or the cycle before
+       ``main_rst_no`` falls. A handshake from S on changes nothing in the block.
    * - AW, W or AR handshake of the main in the rollback start cycle
      - Discarded. The request is never held, issued or counted.
-   * - Side-effecting read to another address while a record is pending
-     - The record is dropped, and the read is handled as a new side-effecting read.
+   * - Re-run read with an AR field different from a pending record
+     - Fatal (CAUSE_SE_REPLAY). The read is never accepted, and the device never sees
+       it.
    * - Two writes to one address in one interval
      - Both are released, in acceptance order.
    * - Write and CAN window write
@@ -2822,9 +2895,9 @@ silent:
   mismatch close to the commit can be predicted from D.
 - A checkpoint takes its sequence number when ``snap_req`` rises, and the number of an
   abandoned checkpoint is not reused.
-- The side-effecting read record is allocated when the main's AR is accepted, the read is
-  then always issued, and it needs a checkpoint whose ``snap_ack`` came while it waited.
-- Side-effecting windows apply in rollback mode only.
+- A side-effecting read needs a checkpoint whose ``snap_ack`` came while it waited. Its
+  record is allocated when the read is issued, after the compare of its acceptance cycle,
+  and a read dropped before then has none.
 - RB_LIMIT counts completed rollbacks to one checkpoint, and the fault after the last
   allowed one escalates one cycle after its rollback start.
 - The torn and corrected counters count per slot check, so a torn slot seen by two
