@@ -119,6 +119,7 @@ module flm_formal_detect
     .cb_ce_i          (1'b0),
     .cb_cmd_ce_i      (1'b0),
     .cb_ue_i          (1'b0),
+    .cb_se_replay_i   (1'b0),
     .cb_bus_err_i     (1'b0),
     .reg_locked_wr_i  (1'b0),
     .cmp_rearm_i      (1'b0),

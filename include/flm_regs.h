@@ -106,6 +106,7 @@
 #define FLM_CAUSE_RB_REPEAT       8u
 #define FLM_CAUSE_CAN_FAILSILENT  9u
 #define FLM_CAUSE_CB_UE           10u
+#define FLM_CAUSE_SE_REPLAY       11u
 
 /* Counters are 16 bits and saturate; a write clears them */
 #define FLM_COUNT_MASK            0xFFFFu

@@ -16,6 +16,7 @@ module flm_cb_read
   input  logic                         accept_en_i,        // the main's requests count
   input  logic                         ar_en_i,            // an AR handshake counts
   input  logic                         ignore_i,           // the main gets no responses
+  input  logic                         rsp_drop_i,         // the main's reset asserts next cycle
   input  logic                         log_snap_i,
   input  logic                         ckpt_commit_i,
   input  logic        [CKPT_SEQ_W-1:0] ckpt_commit_seq_i,
@@ -40,7 +41,8 @@ module flm_cb_read
   input  logic                         drained_i,
   input  logic                         writes_held_i,
   output logic                         ckpt_req_o,
-  output logic                         irq_mask_o
+  output logic                         irq_mask_o,
+  output logic                         se_replay_o         // re-run read differs from the record
 );
 
   localparam int unsigned NumIds = 1 << AXI_ID_W;
@@ -51,6 +53,7 @@ module flm_cb_read
   localparam int unsigned LenW = 8;
   localparam int unsigned SeWindows = Cfg.se_windows;
   localparam int unsigned WindowLsb = 16;  // 64 KiB CAN register window
+  localparam int unsigned CompareWait = 4;  // acceptance to the cycle its compare is seen
 
   typedef enum logic [1:0] {
     SE_IDLE        = 2'd0,
@@ -81,7 +84,7 @@ module flm_cb_read
   // CLASSIFY AR
   logic se_window;
   logic single;
-  logic addr_match;
+  logic ar_match;
   logic is_se;
   logic replay_q;
   logic replay_match;
@@ -98,7 +101,7 @@ module flm_cb_read
   logic rec_answered_q;  // its read was answered to the main since the last rollback
   logic rec_snap_after_q;  // a snapshot came after that answer
   logic [CKPT_SEQ_W-1:0] rec_seq_q;
-  logic [AXI_ADDR_W-1:0] rec_addr_q;
+  axi_ax_t rec_ar_q;  // AR fields as issued
   logic rec_filled_q;
   logic [DATA_W-1:0] rec_data_q;
   logic [1:0] rec_resp_q;
@@ -128,9 +131,9 @@ module flm_cb_read
   end
 
   assign single = slv_req_i.ar.len == '0;
-  assign addr_match = slv_req_i.ar.addr == rec_addr_q;
+  assign ar_match = slv_req_i.ar == rec_ar_q;
   assign is_se = mode_i == MODE_ROLLBACK && se_window;
-  assign replay_match = replay_q && rec_valid_q && single && addr_match;
+  assign replay_match = replay_q && rec_valid_q && ar_match;
   assign id_idle = out_count_q[slv_req_i.ar.id] == '0;
   assign page_addr_o = slv_req_i.ar.addr;
 
@@ -149,7 +152,11 @@ module flm_cb_read
   logic accept_error;
   logic accept_replay;
   logic accept_se;
+  logic accept_window;
+  logic wait_load;
+  logic issue;
   logic ar_load;
+  ar_entry_t ar_in;
 
   assign ar_accept = slv_req_i.ar_valid && ar_ready_q && ar_en_i;
   assign waiting = slv_req_i.ar_valid && !ar_accept;
@@ -157,7 +164,51 @@ module flm_cb_read
   assign accept_se = ar_accept && act_q == ACT_SE;
   assign accept_replay = ar_accept && act_q == ACT_REPLAY;
   assign accept_error = ar_accept && act_q == ACT_ERROR;
-  assign ar_load = accept_bus || accept_se;
+
+  // In fail-silent mode a read in a window is judged like any other, so the window is
+  // decoded again at acceptance.
+  assign accept_window = accept_bus && mode_i == MODE_FAIL_SILENT && se_window;
+  assign wait_load = accept_se || accept_window;
+  assign ar_load = (accept_bus && !accept_window) || issue;
+
+  // COMPARE WAIT
+  // A read in a side-effecting window reaches the queue only once fault collection has
+  // seen no fault up to the cycle that covers its acceptance. The port takes nothing else
+  // meanwhile, so one stage of AR fields is enough and the queue order stays acceptance
+  // order. A fault in between drops the read before it is counted or recorded.
+  logic [CompareWait-1:0] wait_q;
+  logic [CompareWait-1:0] wait_d;
+  ar_entry_t wait_ar_q;
+  logic wait_se_q;  // a rollback-mode read that takes the record
+
+  always_comb begin
+    wait_d[0] = wait_load;
+    for (int unsigned s = 1; s < CompareWait; s++) begin
+      wait_d[s] = wait_q[s-1] && !ignore_i;
+    end
+  end
+
+  assign issue = wait_q[CompareWait-1] && !ignore_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      wait_se_q <= 1'b0;
+    end else begin
+      wait_q <= wait_d;
+      if (wait_load) begin
+        wait_se_q <= accept_se;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wait_load) begin
+      wait_ar_q <= '{ar: slv_req_i.ar, can: ar_can_now};
+    end
+  end
+
+  assign ar_in = issue ? wait_ar_q : '{ar: slv_req_i.ar, can: ar_can_now};
 
   // READ QUEUE
   // Accepted reads wait here for the bus or the CAN copies. The queue is never flushed,
@@ -191,7 +242,7 @@ module flm_cb_read
 
   always_ff @(posedge clk_i) begin
     if (ar_load) begin
-      queue_q[queue_wr_q] <= '{ar: slv_req_i.ar, can: ar_can_now};
+      queue_q[queue_wr_q] <= ar_in;
     end
   end
 
@@ -223,7 +274,7 @@ module flm_cb_read
       discard_d[i]   = discard_q[i];
     end
     if (ar_load) begin
-      out_count_d[slv_req_i.ar.id] = out_count_d[slv_req_i.ar.id] + 1'b1;
+      out_count_d[ar_in.ar.id] = out_count_d[ar_in.ar.id] + 1'b1;
     end
     if (r_done) begin
       out_count_d[r_id] = out_count_d[r_id] - 1'b1;
@@ -256,8 +307,9 @@ module flm_cb_read
 
   // R REGISTER
   // Two beats toward the main. r_ready toward the bus promises a free place for the next
-  // cycle. The register is emptied at the rollback start, and a beat it showed in that
-  // cycle is withdrawn from the next.
+  // cycle. From a rollback start or a fatal fault nothing is loaded, the beat behind the
+  // head is dropped, and the head stays shown until the main takes it or the main's reset
+  // asserts.
   r_entry_t [1:0] rreg_q;
   logic [1:0] rreg_valid_q;
   logic rreg_rd_q;
@@ -266,15 +318,17 @@ module flm_cb_read
   logic [1:0] rreg_count_d;
   logic r_push;
   logic r_pop;
+  logic head_keep;
   r_entry_t r_in;
   r_entry_t r_head;
 
   assign rreg_count = 2'(rreg_valid_q[0]) + 2'(rreg_valid_q[1]);
   assign r_head = rreg_q[rreg_rd_q];
   assign r_pop = rreg_valid_q[rreg_rd_q] && slv_req_i.r_ready;
+  assign head_keep = rreg_valid_q[rreg_rd_q] && !r_pop && !rsp_drop_i;
   assign local_push = local_valid_q && !bus_push && !ignore_i && (rreg_count != 2'd2 || r_pop);
   assign r_push = bus_push || local_push;
-  assign rreg_count_d = ignore_i ? '0 : rreg_count + 2'(r_push) - 2'(r_pop);
+  assign rreg_count_d = ignore_i ? 2'(head_keep) : rreg_count + 2'(r_push) - 2'(r_pop);
 
   always_comb begin
     if (bus_push) begin
@@ -301,9 +355,10 @@ module flm_cb_read
       r_ready_q <= 1'b1;
     end else begin
       if (ignore_i) begin
-        rreg_valid_q <= '0;
-        rreg_rd_q <= 1'b0;
-        rreg_wr_q <= 1'b0;
+        for (int unsigned i = 0; i < 2; i++) begin
+          rreg_valid_q[i] <= head_keep && 1'(i) == rreg_rd_q;
+        end
+        rreg_wr_q <= head_keep ? !rreg_rd_q : rreg_rd_q;
       end else begin
         if (r_push) begin
           rreg_valid_q[rreg_wr_q] <= 1'b1;
@@ -375,7 +430,7 @@ module flm_cb_read
   logic blind_ok;
   logic ready_d;
   ar_act_e act_d;
-  logic replay_abandon;
+  logic replay_differs;
   logic se_enter;
   logic page_wait;
   logic page_wait_q;
@@ -387,7 +442,7 @@ module flm_cb_read
   always_comb begin
     ready_d = 1'b0;
     act_d = ACT_BUS;
-    replay_abandon = 1'b0;
+    replay_differs = 1'b0;
     se_enter = 1'b0;
     page_wait = 1'b0;
     if (!waiting) begin
@@ -399,7 +454,7 @@ module flm_cb_read
         act_d   = ACT_REPLAY;
         ready_d = room && rec_filled_q && id_idle;
       end else if (replay_q) begin
-        replay_abandon = 1'b1;
+        replay_differs = 1'b1;
       end else if (!single) begin
         act_d   = ACT_ERROR;
         ready_d = room && id_idle;
@@ -412,21 +467,27 @@ module flm_cb_read
       page_wait = page_hit_i;
       ready_d   = room && !page_hit_i;
     end
-    ready_d = ready_d && accept_en_i;
-    replay_abandon = replay_abandon && accept_en_i;
+    ready_d = ready_d && accept_en_i && wait_d == '0;
+    replay_differs = replay_differs && accept_en_i;
     se_enter = se_enter && accept_en_i;
     page_wait = page_wait && accept_en_i;
   end
+
+  // A re-run read that differs from the record is never accepted, and the fault closes
+  // the port, so the flag is a single pulse.
+  logic se_replay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_ready_q  <= 1'b0;
       act_q       <= ACT_BUS;
       page_wait_q <= 1'b0;
+      se_replay_q <= 1'b0;
     end else begin
       ar_ready_q  <= ready_d;
       act_q       <= act_d;
       page_wait_q <= page_wait && page_open_i && mode_i == MODE_ROLLBACK;
+      se_replay_q <= replay_differs;
     end
   end
 
@@ -473,21 +534,24 @@ module flm_cb_read
   end
 
   // SIDE-EFFECTING READ RECORD
-  // The record lives until a checkpoint commits whose snapshot came after the read was
-  // answered to the main, that is after the main took its beat from the R register. A
-  // snapshot in the answer cycle counts, because the shadow holds the results of that
-  // cycle. Any rollback while the record lives restores a state from before the answer,
-  // so the record turns pending and the re-executed read is answered from it. A commit in
-  // the rollback start cycle stands, and if it frees the record the rollback restores a
-  // state after the answer.
+  // The record is taken when the read leaves the compare wait. It lives until a checkpoint
+  // commits whose snapshot came after the read was answered to the main, that is after the
+  // main took its beat from the R register while the port was open. A snapshot in the
+  // answer cycle counts, because the shadow holds the results of that cycle. Any rollback
+  // while the record lives restores a state from before the answer, so the record turns
+  // pending and the re-executed read is answered from it. A commit in the rollback start
+  // cycle stands, and if it frees the record the rollback restores a state after the
+  // answer.
   logic answer_now;
   logic answer_replay;
   logic answered;
   logic rec_free;
   logic rec_pend;
+  logic rec_take;
 
-  assign answer_now = r_pop && r_head.answer;
-  assign answer_replay = r_pop && r_head.replay;
+  assign answer_now = r_pop && r_head.answer && !ignore_i;
+  assign answer_replay = r_pop && r_head.replay && !ignore_i;
+  assign rec_take = issue && wait_se_q;
   assign answered = rec_answered_q || answer_now;
   assign rec_free = rec_valid_q && ckpt_commit_i && rec_snap_after_q;
   assign rec_pend = rb_start_i && rec_valid_q && !rec_free;
@@ -498,7 +562,7 @@ module flm_cb_read
       rec_answered_q <= 1'b0;
       rec_snap_after_q <= 1'b0;
       rec_seq_q <= '0;
-      rec_addr_q <= '0;
+      rec_ar_q <= '0;
       rec_filled_q <= 1'b0;
       rec_data_q <= '0;
       rec_resp_q <= '0;
@@ -518,12 +582,11 @@ module flm_cb_read
 
       if (rec_pend) begin
         replay_q <= 1'b1;
-      end else if (replay_abandon || answer_replay || mode_i != MODE_ROLLBACK) begin
+      end else if (answer_replay || mode_i != MODE_ROLLBACK) begin
         replay_q <= 1'b0;
       end
 
-      // Another side-effecting read in place of the recorded one makes the record useless.
-      if (rec_free || replay_abandon || mode_i != MODE_ROLLBACK) begin
+      if (rec_free || mode_i != MODE_ROLLBACK) begin
         rec_valid_q <= 1'b0;
       end
 
@@ -534,15 +597,15 @@ module flm_cb_read
         se_out_q <= 1'b0;
       end
 
-      if (accept_se) begin
+      if (rec_take) begin
         rec_valid_q <= 1'b1;
         rec_answered_q <= 1'b0;
         rec_snap_after_q <= 1'b0;
         rec_seq_q <= last_seq_q;
-        rec_addr_q <= slv_req_i.ar.addr;
+        rec_ar_q <= wait_ar_q.ar;
         rec_filled_q <= 1'b0;
         se_out_q <= 1'b1;
-        se_id_q <= slv_req_i.ar.id;
+        se_id_q <= wait_ar_q.ar.id;
       end
     end
   end
@@ -550,6 +613,7 @@ module flm_cb_read
   // OUTPUTS
   assign ckpt_req_o   = se_state_q == SE_WAIT_SNAP || page_wait_q;
   assign irq_mask_o   = replay_q;
+  assign se_replay_o  = se_replay_q;
   assign mst_ar_can_o = queue_q[queue_rd_q].can;
 
   always_comb begin
@@ -573,16 +637,20 @@ module flm_cb_read
       mst_req_o.ar
   ));
   a_slv_r_stable :
-  assert property (slv_rsp_o.r_valid && !slv_req_i.r_ready && !ignore_i
-      |=> ignore_i || slv_rsp_o.r_valid && $stable(
+  assert property (slv_rsp_o.r_valid && !slv_req_i.r_ready && !rsp_drop_i
+      |=> slv_rsp_o.r_valid && $stable(
       slv_rsp_o.r
   ));
+  a_slv_r_nothing_new :
+  assert property (ignore_i && !(slv_rsp_o.r_valid && !slv_req_i.r_ready) |=> !slv_rsp_o.r_valid);
+  a_slv_r_dropped :
+  assert property (rsp_drop_i |=> !slv_rsp_o.r_valid);
   a_r_expected :
   assert property (r_accept |-> out_count_q[r_id] != '0);
   a_discard_bound :
   assert property (r_accept |-> discard_q[r_id] <= out_count_q[r_id]);
   a_count_no_wrap :
-  assert property (ar_load |-> out_count_q[slv_req_i.ar.id] != '1);
+  assert property (ar_load |-> out_count_q[ar_in.ar.id] != '1);
   a_total_bound :
   assert property (32'(total_q) <= OutLimit);
   a_queue_room :
@@ -594,7 +662,7 @@ module flm_cb_read
   a_start_no_accept :
   assert property (rb_start_i |-> !ar_accept);
   a_one_record :
-  assert property (accept_se |-> !rec_valid_q || rec_free);
+  assert property (rec_take |-> !rec_valid_q || rec_free);
   a_replay_live :
   assert property (replay_q && mode_i == MODE_ROLLBACK |-> rec_valid_q);
   a_mask_from_start :
@@ -605,6 +673,40 @@ module flm_cb_read
   assert property (!$past(rst_ni && accept_en_i) |-> !ar_ready_q);
   a_se_not_held :
   assert property (accept_se |-> se_state_q == SE_GO && !se_out_q);
+
+  // Compare wait
+  a_window_read_waits :
+  assert property (ar_accept && mode_i != MODE_SPLIT && se_window
+      |-> wait_load || accept_error || accept_replay);
+  a_wait_alone :
+  assert property (wait_q != '0 |-> !ar_accept && !wait_load);
+  a_wait_not_queued :
+  assert property (wait_load |-> !ar_load);
+  a_issue_cleared :
+  assert property (issue |-> $past(
+      wait_load, CompareWait
+  ) && !$past(
+      ignore_i, 1
+  ) && !$past(
+      ignore_i, 2
+  ) && !$past(
+      ignore_i, 3
+  ));
+  a_dropped_gone :
+  assert property (wait_q != '0 && ignore_i |=> wait_q == '0);
+  a_queue_from_issue :
+  assert property (ar_load && !issue |-> accept_bus && !(mode_i == MODE_FAIL_SILENT && se_window));
+
+  // Record compare
+  a_replay_equal :
+  assert property (accept_replay |-> slv_req_i.ar == rec_ar_q && replay_q && rec_valid_q);
+  a_replay_differs :
+  assert property (se_replay_o |-> $past(
+      replay_q && rec_valid_q && is_se && slv_req_i.ar_valid && slv_req_i.ar != rec_ar_q
+  ));
+  a_differs_not_taken :
+  assert property (replay_q && is_se && slv_req_i.ar_valid && slv_req_i.ar != rec_ar_q
+      |-> !ar_accept);
   a_held_page_not_taken :
   assert property (accept_bus && mode_i != MODE_SPLIT && $past(
       slv_req_i.ar_valid && !ar_accept

@@ -21,6 +21,7 @@ module flm_commit_buf
   input  logic                          fatal_i,
   input  logic                          fatal_seen_i,       // fault collection sees a fatal fault
   input  logic                          mismatch_i,
+  input  logic                          half_rst_next_i,    // the half resets assert next cycle
   input  axi_req_t                      main_axi_req_i,
   output axi_rsp_t                      main_axi_rsp_o,
   output axi_req_t                      axi_req_o,
@@ -32,6 +33,7 @@ module flm_commit_buf
   output logic                          cb_ce_o,            // corrected held beat
   output logic                          cb_cmd_ce_o,        // corrected held command
   output logic                          cb_ue_o,            // uncorrectable held beat or command
+  output logic                          cb_se_replay_o,     // re-run read differs from its record
   output logic                          irq_mask_o
 );
 
@@ -39,13 +41,15 @@ module flm_commit_buf
 
   // REQUEST GATING
   // The rollback start and a fatal fault are seen late in their cycle S. A handshake in S
-  // is discarded, the response registers are emptied at its end, and the ready registers
-  // are 0 from S+1. They stay 0 up to the cycle after the release, because the drop of
-  // the uncommitted writes happens in the release cycle.
+  // is discarded, nothing new enters the response registers from S on, and the ready
+  // registers are 0 from S+1. They stay 0 up to the cycle after the release, because the
+  // drop of the uncommitted writes happens in the release cycle. A response shown in S
+  // stays until its handshake or the cycle before the main's reset asserts.
   logic ignore_q;
   logic stop;
   logic ignore;
   logic accept_en;
+  logic rsp_drop;
 
   assign stop = rb_start_i || fatal_seen_i || (mismatch_i && mode_i == MODE_FAIL_SILENT);
 
@@ -62,6 +66,7 @@ module flm_commit_buf
   // The main half is in reset during a rollback and under a fatal hold.
   assign ignore = ignore_q || stop || fatal_i;
   assign accept_en = !ignore;
+  assign rsp_drop = ignore && half_rst_next_i;
 
   // WRITE AND READ SIDES
   // Each side drives its own channels of these structs, and the rest stays zero.
@@ -156,6 +161,7 @@ module flm_commit_buf
     .accept_en_i      (read_en),
     .ar_en_i          (read_en && !snap_req_i),
     .ignore_i         (ignore),
+    .rsp_drop_i       (rsp_drop),
     .log_snap_i       (log_snap_i),
     .ckpt_commit_i    (ckpt_commit_i),
     .ckpt_commit_seq_i(ckpt_commit_seq_i),
@@ -174,7 +180,8 @@ module flm_commit_buf
     .drained_i        (drained),
     .writes_held_i    (writes_held),
     .ckpt_req_o       (rd_ckpt_req),
-    .irq_mask_o       (irq_mask_o)
+    .irq_mask_o       (irq_mask_o),
+    .se_replay_o      (cb_se_replay_o)
   );
 
   assign cb_ckpt_req_o = wr_ckpt_req || rd_ckpt_req;
@@ -242,16 +249,18 @@ module flm_commit_buf
   assert property (axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
       axi_req_o.ar
   ));
+  // A response stays shown until its handshake, across a rollback start or a fatal fault,
+  // up to the cycle before the main's reset asserts.
   a_main_b_stable :
-  assert property (main_axi_rsp_o.b_valid && !main_axi_req_i.b_ready && !ignore
-      |=> ignore || main_axi_rsp_o.b_valid && $stable(
+  assert property (main_axi_rsp_o.b_valid && !main_axi_req_i.b_ready && !rsp_drop
+      |=> main_axi_rsp_o.b_valid && $stable(
       main_axi_rsp_o.b
   ));
   a_main_r_stable :
-  assert property (main_axi_rsp_o.r_valid && !main_axi_req_i.r_ready && !ignore
-      |=> ignore || (main_axi_rsp_o.r_valid && $stable(
+  assert property (main_axi_rsp_o.r_valid && !main_axi_req_i.r_ready && !rsp_drop
+      |=> main_axi_rsp_o.r_valid && $stable(
       main_axi_rsp_o.r
-  )));
+  ));
   a_main_aw_held :
   assert property (main_axi_req_i.aw_valid && !main_axi_rsp_o.aw_ready && !ignore && !mc_close
       |=> ignore || (main_axi_req_i.aw_valid && $stable(
@@ -284,8 +293,14 @@ module flm_commit_buf
   assert property ($past(
       mc_close
   ) |-> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.w_ready && !main_axi_rsp_o.ar_ready);
-  a_no_response_after_start :
-  assert property (stop |=> !main_axi_rsp_o.b_valid && !main_axi_rsp_o.r_valid);
+  a_no_new_b_after_start :
+  assert property (ignore && !(main_axi_rsp_o.b_valid && !main_axi_req_i.b_ready)
+      |=> !main_axi_rsp_o.b_valid);
+  a_no_new_r_after_start :
+  assert property (ignore && !(main_axi_rsp_o.r_valid && !main_axi_req_i.r_ready)
+      |=> !main_axi_rsp_o.r_valid);
+  a_no_response_in_half_reset :
+  assert property (rsp_drop |=> !main_axi_rsp_o.b_valid && !main_axi_rsp_o.r_valid);
   a_ctrl_known :
   assert property (!$isunknown(
       {

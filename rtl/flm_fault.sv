@@ -25,6 +25,7 @@ module flm_fault
   input  logic                               cb_ce_i,
   input  logic                               cb_cmd_ce_i,
   input  logic                               cb_ue_i,
+  input  logic                               cb_se_replay_i,
   input  logic                               cb_bus_err_i,
   input  logic                               reg_locked_wr_i,
   input  logic                               cmp_rearm_i,
@@ -122,6 +123,7 @@ module flm_fault
     else if (gd_repeat_i) cause_d = CAUSE_CAN_REPEAT;
     else if (rb_repeat_i) cause_d = CAUSE_RB_REPEAT;
     else if (cb_ue_i) cause_d = CAUSE_CB_UE;
+    else if (cb_se_replay_i) cause_d = CAUSE_SE_REPLAY;
   end
 
   assign fatal_any = cause_d != CAUSE_NONE;

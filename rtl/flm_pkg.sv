@@ -90,16 +90,17 @@ package flm_pkg;
   // The first fatal cause is latched and shown in FAULT_CAUSE.
   typedef enum logic [3:0] {
     CAUSE_NONE           = 4'd0,
-    CAUSE_MISMATCH       = 4'd1,  // mismatch in fail-silent mode
-    CAUSE_RB_MISMATCH    = 4'd2,  // mismatch after rollback re-arm
-    CAUSE_LOG_UE         = 4'd3,  // uncorrectable or out-of-sequence log entry
-    CAUSE_NO_SLOT        = 4'd4,  // no usable checkpoint slot
-    CAUSE_FTTI           = 4'd5,  // recovery overran the FTTI
-    CAUSE_SELFTEST       = 4'd6,  // latent fault found by the self-test
-    CAUSE_CAN_REPEAT     = 4'd7,  // second CAN disagreement within the FTTI
-    CAUSE_RB_REPEAT      = 4'd8,  // rollback limit to one checkpoint reached
-    CAUSE_CAN_FAILSILENT = 4'd9,  // CAN disagreement in fail-silent mode
-    CAUSE_CB_UE          = 4'd10  // uncorrectable held write beat or command
+    CAUSE_MISMATCH       = 4'd1,   // mismatch in fail-silent mode
+    CAUSE_RB_MISMATCH    = 4'd2,   // mismatch after rollback re-arm
+    CAUSE_LOG_UE         = 4'd3,   // uncorrectable or out-of-sequence log entry
+    CAUSE_NO_SLOT        = 4'd4,   // no usable checkpoint slot
+    CAUSE_FTTI           = 4'd5,   // recovery overran the FTTI
+    CAUSE_SELFTEST       = 4'd6,   // latent fault found by the self-test
+    CAUSE_CAN_REPEAT     = 4'd7,   // second CAN disagreement within the FTTI
+    CAUSE_RB_REPEAT      = 4'd8,   // rollback limit to one checkpoint reached
+    CAUSE_CAN_FAILSILENT = 4'd9,   // CAN disagreement in fail-silent mode
+    CAUSE_CB_UE          = 4'd10,  // uncorrectable held write beat or command
+    CAUSE_SE_REPLAY      = 4'd11   // re-run side-effecting read differs from the record
   } flm_cause_e;
 
   // INTERRUPT STATUS BITS

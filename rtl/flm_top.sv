@@ -230,6 +230,7 @@ module flm_top
   logic cb_ce;
   logic cb_cmd_ce;
   logic cb_ue;
+  logic cb_se_replay;
   logic irq_mask;
 
   logic [CAN_CH-1:0] gd_disagree;
@@ -439,6 +440,7 @@ module flm_top
     .cb_ce_i              (cb_ce),
     .cb_cmd_ce_i          (cb_cmd_ce),
     .cb_ue_i              (cb_ue),
+    .cb_se_replay_i       (cb_se_replay),
     .cb_bus_err_i         (cb_bus_err),
     .reg_locked_wr_i      (reg_locked_wr),
     .cmp_rearm_i          (cmp_rearm),
@@ -691,6 +693,7 @@ module flm_top
     .fatal_i          (fatal),
     .fatal_seen_i     (fatal_seen),
     .mismatch_i       (mismatch),
+    .half_rst_next_i  (half_rst_req | fatal),
     .main_axi_req_i   (main_axi_req_i),
     .main_axi_rsp_o   (main_axi_rsp),
     .axi_req_o        (axi_req_o),
@@ -702,6 +705,7 @@ module flm_top
     .cb_ce_o          (cb_ce),
     .cb_cmd_ce_o      (cb_cmd_ce),
     .cb_ue_o          (cb_ue),
+    .cb_se_replay_o   (cb_se_replay),
     .irq_mask_o       (irq_mask)
   );
 

@@ -37,6 +37,7 @@ module tb_commit_buf;
   logic fatal;
   logic fatal_seen;
   logic mismatch;
+  logic half_rst_next;
   axi_req_t main_req;
   axi_rsp_t main_rsp;
   axi_req_t bus_req;
@@ -49,6 +50,7 @@ module tb_commit_buf;
   logic cb_ce;
   logic cb_cmd_ce;
   logic cb_ue;
+  logic cb_se_replay;
 
   flm_commit_buf u_dut (
     .clk_i            (clk),
@@ -66,6 +68,7 @@ module tb_commit_buf;
     .fatal_i          (fatal),
     .fatal_seen_i     (fatal_seen),
     .mismatch_i       (mismatch),
+    .half_rst_next_i  (half_rst_next),
     .main_axi_req_i   (main_req),
     .main_axi_rsp_o   (main_rsp),
     .axi_req_o        (bus_req),
@@ -77,6 +80,7 @@ module tb_commit_buf;
     .cb_ce_o          (cb_ce),
     .cb_cmd_ce_o      (cb_cmd_ce),
     .cb_ue_o          (cb_ue),
+    .cb_se_replay_o   (cb_se_replay),
     .irq_mask_o       (irq_mask)
   );
 
@@ -427,7 +431,8 @@ module tb_commit_buf;
 
   function automatic void snapshot_read(Rd r);
     r.presented = 1'b1;
-    r.check = !r.se;
+    // device data in the window, in every mode
+    r.check = !r.se && !in_se(r.addr);
     for (int b = 0; b <= r.len; b++) begin
       bit [31:0] a = r.addr + 32'(b * 8);
       r.expect_data[b] = r.can ? can_word(a[11:0]) : mem_read(arch_mem, a);
@@ -617,6 +622,7 @@ module tb_commit_buf;
   bit m_answered = 1'b0;
   bit m_snap_after = 1'b0;
   bit m_pending = 1'b0;
+  int m_rec_wait = 0;  // cycles until the accepted read leaves its compare wait
   bit [31:0] m_rec_addr;
   bit [63:0] m_rec_data;
   int m_replays = 0;
@@ -626,10 +632,8 @@ module tb_commit_buf;
       r.replay = 1'b1;
     end else begin
       if (m_pending) fail("side-effecting read to another address while a record is pending");
-      m_rec_live   = 1'b1;
-      m_answered   = 1'b0;
-      m_snap_after = 1'b0;
-      m_rec_addr   = r.addr;
+      m_rec_wait = 5;
+      m_rec_addr = r.addr;
     end
   endfunction
 
@@ -647,6 +651,19 @@ module tb_commit_buf;
 
   // Called after the main side has taken this cycle's responses
   function automatic void record_model();
+    // The record is taken in t+4 unless a fault is seen in t+1 to t+4.
+    if (m_rec_wait != 0) begin
+      if (rb_start || fatal || fatal_seen || mismatch) begin
+        m_rec_wait = 0;
+      end else begin
+        m_rec_wait--;
+        if (m_rec_wait == 0) begin
+          m_rec_live   = 1'b1;
+          m_answered   = 1'b0;
+          m_snap_after = 1'b0;
+        end
+      end
+    end
     if (ckpt_commit && m_rec_live && m_snap_after) m_rec_live = 1'b0;
     if (rb_start) begin
       if (m_rec_live) m_pending = 1'b1;
@@ -658,6 +675,7 @@ module tb_commit_buf;
   endfunction
 
   function automatic void record_reset();
+    m_rec_wait = 0;
     m_rec_live = 1'b0;
     m_answered = 1'b0;
     m_snap_after = 1'b0;
@@ -687,6 +705,26 @@ module tb_commit_buf;
   bit port_closed = 1'b0;
   bit rb_done_d = 1'b0;
 
+  // Half resets: from S+8 of a rollback, or with the fatal hold. Rollbacks here can be
+  // released before S+8, so the release cycle stands in for the reset there.
+  int rb_age = 0;
+  bit b_hold_q = 1'b0;  // B shown and not taken in the cycle before
+  bit r_hold_q = 1'b0;
+
+  assign half_rst_next = fatal || rb_age >= 7 || rb_done;
+
+  always @(posedge clk) begin
+    if (!rst_n || rb_done) begin
+      rb_age <= 0;
+    end else if (rb_start) begin
+      rb_age <= 1;
+    end else if (rb_age != 0) begin
+      rb_age <= rb_age + 1;
+    end
+    b_hold_q <= rst_n && main_rsp.b_valid && !main_req.b_ready;
+    r_hold_q <= rst_n && main_rsp.r_valid && !main_req.r_ready;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       port_closed <= 1'b0;
@@ -714,9 +752,11 @@ module tb_commit_buf;
       ckpt_req_bad++;
       if (ckpt_req_bad == 1) fail("checkpoint requested with no uncommitted write or held read");
     end
-    if (port_closed && (main_rsp.aw_ready || main_rsp.w_ready || main_rsp.ar_ready
-        || main_rsp.b_valid || main_rsp.r_valid))
-      fail("ready or response toward the main while the port is closed");
+    if (port_closed && (main_rsp.aw_ready || main_rsp.w_ready || main_rsp.ar_ready))
+      fail("ready toward the main while the port is closed");
+    // A response shown before the port closed stays until its handshake or the half reset.
+    if (port_closed && ((main_rsp.b_valid && !b_hold_q) || (main_rsp.r_valid && !r_hold_q)))
+      fail("new response toward the main while the port is closed");
     // Bus responses are absorbed at once in the lockstep modes.
     if (mode != MODE_SPLIT && run_cycles > 0 && !bus_req.b_ready) fail("bus b_ready is 0");
   endfunction
@@ -1194,6 +1234,11 @@ module tb_commit_buf;
   task automatic rollback(int wait_cycles, bit expect_mask = 1'b0);
     @(posedge clk);
     #2;
+    rollback_now(wait_cycles, expect_mask);
+  endtask
+
+  // Rollback start in the current cycle
+  task automatic rollback_now(int wait_cycles, bit expect_mask = 1'b0);
     rb_start = 1'b1;
     master_reset = 1'b1;
     @(posedge clk);
@@ -1875,6 +1920,109 @@ module tb_commit_buf;
   endtask
 
   // A buffer full of committed writes that cannot leave requests no checkpoint.
+  // COMPARE WAIT
+  // A read in a side-effecting window accepted in t is presented on the bus in t+6. A
+  // rollback start or fatal fault in t+1 to t+4 drops it with no record, one in t+5 finds
+  // it issued and recorded. A re-run read that differs from the record is never accepted
+  // and raises the escalation in the cycle after it is first presented.
+  realtime se_acc_time;
+  realtime se_bus_time;
+  realtime se_show_time;
+  realtime se_esc_time;
+  bit [31:0] se_show_addr;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (main_req.ar_valid && main_rsp.ar_ready && in_se(main_req.ar.addr) && se_acc_time < 0)
+        se_acc_time = $realtime;
+      if (bus_req.ar_valid && in_se(bus_req.ar.addr) && se_bus_time < 0) se_bus_time = $realtime;
+      if (main_req.ar_valid && main_req.ar.addr == se_show_addr && se_show_time < 0)
+        se_show_time = $realtime;
+      if (cb_se_replay && se_esc_time < 0) se_esc_time = $realtime;
+    end
+  end
+
+  task automatic se_wait_start(flm_mode_e m, bit [31:0] addr);
+    do_reset();
+    mode = m;
+    set_defaults();
+    cfg.se_en = 4'b0001;
+    ckpt_timer = 1000000;
+    stream_min = 4;
+    stream_max = 4;
+    se_acc_time = -1;
+    se_bus_time = -1;
+    push_read(new_read(addr, 0, 4'd2));
+    for (int n = 0; n < 3000 && se_acc_time < 0; n++) tick();
+    if (se_acc_time < 0) fail("side-effecting read never accepted");
+  endtask
+
+  task automatic t_se_compare_wait();
+    int first;
+    // issue timing in both lockstep modes
+    se_wait_start(MODE_ROLLBACK, SeBase + 32'h10);
+    tick(10);
+    if (se_bus_time - se_acc_time != 60) fail("side-effecting read not presented in t+6");
+    drain();
+    se_wait_start(MODE_FAIL_SILENT, SeBase + 32'h10);
+    tick(10);
+    if (se_bus_time - se_acc_time != 60) fail("fail-silent window read not presented in t+6");
+    drain();
+    if (device_reads != 1) fail("fail-silent window read not issued once");
+
+    // a fault seen in t+k, now in t+1
+    for (int k = 1; k <= 5; k++) begin
+      se_wait_start(MODE_ROLLBACK, SeBase + 32'h10);
+      if (k > 1) tick(k - 1);
+      rollback_now(20);
+      tick(10);
+      if (k < 5 && (device_reads != 0 || se_bus_time >= 0))
+        fail($sformatf("read issued after a rollback start in t+%0d", k));
+      if (k == 5 && device_reads != 1) fail("read issued before t+5 not seen by the device");
+      if (irq_mask != (k == 5)) fail($sformatf("record %0s after a rollback in t+%0d",
+                                              k == 5 ? "missing" : "kept", k));
+      first = se_answers.size();
+      push_read(new_read(SeBase + 32'h10, 0, 4'd2));
+      wait_answer(first, "re-run side-effecting read");
+      drain();
+      if (device_reads != 1)
+        fail($sformatf("device saw %0d reads with a rollback in t+%0d", device_reads, k));
+    end
+    se_wait_start(MODE_FAIL_SILENT, SeBase + 32'h10);
+    tick(2);
+    mismatch = 1'b1;
+    tick();
+    mismatch = 1'b0;
+    take_fatal();
+    tick(20);
+    if (device_reads != 0 || se_bus_time >= 0) fail("fail-silent window read issued after a mismatch");
+    master_reset = 1'b0;
+    record_reset();
+
+    // re-run read with another address
+    se_wait_start(MODE_ROLLBACK, SeBase + 32'h10);
+    tick(20);
+    rollback(20, 1'b1);
+    tick(10);
+    se_show_addr = SeBase + 32'h18;
+    se_show_time = -1;
+    se_esc_time = -1;
+    push_read(new_read(SeBase + 32'h18, 0, 4'd2));
+    tick(20);
+    // Without fault collection here the flag stays up until the fatal hold closes the port.
+    if (se_esc_time < 0 || se_esc_time - se_show_time != 10)
+      fail("escalation not seen in the cycle after the re-run read was first presented");
+    if (device_reads != 1) fail("re-run read with another address reached the device");
+    // The mask stays under the fatal hold, and the next test starts with a reset.
+    take_fatal();
+    tick(2);
+    if (cb_se_replay) fail("escalation flag still set under the fatal hold");
+    tick(20);
+    se_show_addr = '0;
+    cfg.se_en = '0;
+    finish_test("side-effecting read compare wait, drop and record compare");
+  endtask
+
   task automatic t_full_committed();
     int snaps;
     do_reset();
@@ -2914,6 +3062,7 @@ module tb_commit_buf;
     t_se_late_commit();
     t_se_mask_window();
     t_se_pending_other_read();
+    t_se_compare_wait();
     t_full_committed();
     t_read_at_once();
     t_ar_held();

@@ -320,6 +320,7 @@ module tb_comparator;
     .cb_ce_i          (cb_ce),
     .cb_cmd_ce_i      (1'b0),
     .cb_ue_i          (cb_ue),
+    .cb_se_replay_i   (1'b0),
     .cb_bus_err_i     (1'b0),
     .reg_locked_wr_i  (1'b0),
     .cmp_rearm_i      (cmp_rearm),

@@ -416,6 +416,7 @@ module tb_regs;
           "CAUSE_RB_REPEAT") == CAUSE_RB_REPEAT && hdr("CAUSE_CAN_FAILSILENT"
           ) == CAUSE_CAN_FAILSILENT, "header cause values");
     check(hdr("CAUSE_CB_UE") == CAUSE_CB_UE, "header cause of a held beat");
+    check(hdr("CAUSE_SE_REPLAY") == CAUSE_SE_REPLAY, "header cause of a re-run read");
     check(hdr("FTTI_RESET") == FTTI_RESET && hdr("RB_LIMIT_RESET") == RB_LIMIT_RESET && hdr(
           "ENTRY_TIMEOUT_RESET") == ENTRY_TIMEOUT_RESET && hdr("CAN_BT_RESET") == can_bt_word(
           CAN_TIMING_RESET), "header reset values");
