@@ -360,13 +360,15 @@ module flm_cb_read
         end
         rreg_wr_q <= head_keep ? !rreg_rd_q : rreg_rd_q;
       end else begin
-        if (r_push) begin
-          rreg_valid_q[rreg_wr_q] <= 1'b1;
-          rreg_wr_q <= !rreg_wr_q;
-        end
+        // A local beat can enter a full register in the cycle its head leaves, into the
+        // same place, so the push is applied after the pop.
         if (r_pop) begin
           rreg_valid_q[rreg_rd_q] <= 1'b0;
           rreg_rd_q <= !rreg_rd_q;
+        end
+        if (r_push) begin
+          rreg_valid_q[rreg_wr_q] <= 1'b1;
+          rreg_wr_q <= !rreg_wr_q;
         end
       end
       r_ready_q <= rreg_count_d != 2'd2;
@@ -657,6 +659,8 @@ module flm_cb_read
   assert property (ar_load |-> !queue_valid_q[queue_wr_q]);
   a_r_room :
   assert property (r_push |-> rreg_count != 2'd2 || r_pop);
+  a_r_count :
+  assert property (1'b1 |=> rreg_count == $past(rreg_count_d));
   a_se_single :
   assert property (accept_se |-> slv_req_i.ar.len == '0);
   a_start_no_accept :
