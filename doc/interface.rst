@@ -1028,6 +1028,14 @@ A write is held until the interval it was accepted in has committed.
   loaded into the B register at the end of the cycle in which its WLAST is accepted at
   the earliest, so ``b_valid`` rises at the earliest in the cycle after WLAST. B follows
   acceptance order, and ``b_valid`` stays 1 until ``b_ready``.
+- From the rollback start S nothing is loaded into the B register, and no B of a write
+  accepted before S is presented later. A B that the register presents in S stays
+  presented from S+1, with the same ID and response, until the main's ``b_ready`` or until
+  the half resets are asserted, whichever comes first. The register is empty from the
+  first cycle in which ``main_rst_no`` is 0, so the main never sees ``b_valid`` fall
+  before its handshake while it runs. The same holds from the cycle in which fault
+  collection first sees a fatal fault, whose hold asserts the half resets until
+  ``rst_ni``.
 - A write belongs to the interval that is open when the main's port accepts its AW. An AW
   accepted in a ``snap_ack`` cycle would belong to the closing interval, but ``aw_ready``
   is 0 while ``snap_req`` is 1, so a write waiting at the boundary is always accepted after
@@ -1098,15 +1106,36 @@ Page ordering
 ~~~~~~~~~~~~~
 
 A write *holds its page* (AWADDR bits 31:12) for reads from its AW acceptance cycle up to
-and including the cycle after its bus B is absorbed, or until a rollback drops it. A write
-to the CAN window holds its page in the same way, with its last access to the controller
-copies in place of the bus B. A read whose ARADDR lies in a held page is not
-accepted until no write holds that page, so a read that waits only for a write whose bus
-B comes in cycle b is accepted at the earliest in b+3. The read raises a checkpoint request
-while it waits, because in rollback mode the writes leave only after a commit. Reads to
-other pages may pass held writes, and their order against those writes is free. A driver
-that writes a control register and then reads its status in the same page sees its own
-write. The rule holds in both lockstep modes.
+and including the cycle after its bus B is absorbed, or until a rollback or a fatal fault
+drops it. A write to the CAN window holds its page in the same way, with its last access to
+the controller copies in place of the bus B. The bus B of a split write is absorbed when it
+enters the B register toward the main. An error burst holds no page. A read whose
+ARADDR lies in a held page is not accepted until no write holds that page, so a read that
+waits only for a write whose bus B comes in cycle b is accepted at the earliest in b+3. The
+read raises a checkpoint request while it waits, because in rollback mode the writes leave
+only after a commit. Reads to other pages may pass held writes, and their order against
+those writes is free. A driver that writes a control register and then reads its status in
+the same page sees its own write.
+
+The rule holds in every mode, for every write that holds a page, whatever mode it was
+accepted in. In particular a read presented right after a change into split mode waits for
+the committed writes still queued ahead of it, although their B responses were given to the
+main before the change. Split writes take entries behind those writes and hold their pages
+in the same way.
+
+In the AW acceptance cycle of a write, a read is compared with the AW at the main's port.
+From the next cycle the write's page is compared as stored with its command (see `Held
+command check`_), without a decode. Each stored page has a parity bit of its own, formed in
+the acceptance cycle from AWADDR bits 31:12 at the port and kept next to the command word.
+The parity over the 20 stored page bits and that bit is checked in every cycle for every
+write that holds a page. While the check of a write fails, the write holds every page for
+reads, until it would have stopped holding its own. One flipped stored page bit, or a
+flipped parity bit, therefore never lets a read pass a write to its page. It can only hold
+reads to other pages until that write's B.
+
+A failed page check is not counted and raises no fault or interrupt, because it can only
+delay reads. An upset of a stored page bit that is still there when the command is taken
+is seen by the command check like an upset of any other command bit.
 
 Side-effecting reads
 ~~~~~~~~~~~~~~~~~~~~
@@ -1195,9 +1224,10 @@ Split mode
 ~~~~~~~~~~
 
 The buffer is a registered pass-through in both directions, with AXI4 order kept. There is
-no write hold, no burst limit and no page rule. ``aw_ready`` needs a free command entry
-only, and ``w_ready`` may also be 0 while the release stage toward ``axi_req_o`` is
-short of room. A read is accepted on the blind rule of `Reads`_. Writes do not wait in the
+no write hold and no burst limit. The page rule holds as in the lockstep modes (see `Page
+ordering`_), for split writes and for writes from before the change that are still queued.
+``aw_ready`` needs a free command entry only, and ``w_ready`` may also be 0 while the
+release stage toward ``axi_req_o`` is short of room. A read is accepted on the blind rule of `Reads`_. Writes do not wait in the
 beat RAM, and the held beat check does not apply (see `Held beat check`_). Bus B responses,
 including errors, reach the main at the earliest two cycles after the bus B, and R beats
 one cycle after the bus R. The CAN window stays decoded on the main's path.
@@ -1385,10 +1415,12 @@ apply.
      - SECDED check bits over bits 71:0.
 
 Bits 60:0 are the AW as a packed ``axi_ax_t``. The command store holds 32 such words, one
-per entry, in flops of the commit buffer's write side. The testbench flips bits in them
-through a hierarchical path that its configuration names. That path is not part of the
-port interface. A bit flipped before the end of the acceptance cycle is overwritten by the
-new word, and a bit flipped at any later time is an upset of the stored word.
+per entry, in flops of the commit buffer's write side. Next to each word it keeps the page
+parity bit of `Page ordering`_, outside the SECDED code. The testbench flips bits in them
+through hierarchical paths that its configuration names, one for the words and one for
+the parity bits. Those paths are not part of the port interface. A bit flipped before the
+end of the acceptance cycle is overwritten by the new word, and a bit flipped at any later
+time is an upset of the stored word.
 
 Entries are taken and freed in acceptance order, from entry 0 after reset, modulo 32. A
 write has *finished* when one of these holds:
@@ -1496,10 +1528,12 @@ The check has these limits:
 - The fill side and the B toward the main use their own per-entry copies of AWLEN, AWID,
   the error-burst flag and the split flag, written in the acceptance cycle. These copies
   are control state without a code too. An upset in them can take the wrong number of
-  beats for a write or answer the main with a wrong ID or response, and is not detected.
+  beats for a write, answer the main with a wrong ID or response, or take a write out of
+  the page rule, and is not detected.
 - The page rule (see `Page ordering`_) compares a read with the held writes' pages as
-  stored, without a decode. An upset in a held page may let a read pass a write to its
-  page, or hold a read to another page until that write has its B response.
+  stored, without a decode, and relies on the page parity bit instead. One flipped page or
+  parity bit holds reads to every page until that write's B. Two flipped page bits of one
+  write can let a read pass it and are not detected by the page check.
 
 Release bound
 ~~~~~~~~~~~~~
