@@ -21,6 +21,7 @@ module flm_formal_cb_write
   input logic                  mismatch_i,
   input logic                  rb_start_i,
   input logic                  rb_done_i,
+  input logic                  half_rst_i,
   input logic                  halt_i,
   input logic [AXI_ADDR_W-1:0] page_addr_i
 );
@@ -40,9 +41,16 @@ module flm_formal_cb_write
   };
   localparam int unsigned LenW = 2;
   localparam int unsigned Slots = 2 ** TagW;
+  localparam int unsigned EntryW = $clog2(Cfg.cb_writes);
+  localparam int unsigned PageW = AXI_ADDR_W - 12;
 
   typedef logic [TagW-1:0] tag_t;
   typedef logic [EpochW-1:0] epoch_t;
+
+  // Every write carries its order number and rollback count in its page and in its low bits.
+  function automatic logic [AXI_ADDR_W-1:0] addr_of(epoch_t epoch, tag_t tag);
+    return (AXI_ADDR_W'({epoch, tag}) << 12) | AXI_ADDR_W'({epoch, tag});
+  endfunction
 
   // DESIGN
   // Read channels, early responses and status outputs are outside these properties.
@@ -80,6 +88,7 @@ module flm_formal_cb_write
     .w_en_i       (accept_en),
     .open_i       (accept_en),
     .ignore_i     (ignore),
+    .half_rst_i   (half_rst_i),
     .log_snap_i   (log_snap_i),
     .ckpt_commit_i(ckpt_commit_i),
     .mismatch_i   (mismatch_i),
@@ -146,7 +155,7 @@ module flm_formal_cb_write
   always_comb begin
     slv_req = '0;
     slv_req.aw_valid = aw_valid_i;
-    slv_req.aw.addr = AXI_ADDR_W'({epoch_q, aw_tag_q});
+    slv_req.aw.addr = addr_of(epoch_q, aw_tag_q);
     slv_req.aw.len = 8'(aw_len_i);
     slv_req.aw.size = 3'd3;
     slv_req.aw.burst = AXI_BURST_INCR;
@@ -220,6 +229,7 @@ module flm_formal_cb_write
   logic [LenW-1:0] rel_beat_q;
   tag_t rel_b_q;
   logic mst_aw_fire;
+  logic [AXI_ADDR_W-1:0] rel_aw_addr;  // address of the next write to leave
   logic mst_w_fire;
   logic mst_b_fire;
   logic aw_hold_q;
@@ -230,6 +240,7 @@ module flm_formal_cb_write
   logic b_allowed;
 
   assign mst_aw_fire = mst_req.aw_valid && mst_aw_ready_i;
+  assign rel_aw_addr = addr_of(epoch_of_q[rel_aw_q], rel_aw_q);
   assign mst_w_fire  = mst_req.w_valid && mst_w_ready_i;
   assign mst_b_fire  = mst_b_valid_i && mst_req.b_ready;
   assign b_allowed   = rel_b_q != rel_aw_q && rel_b_q != rel_w_q;
@@ -335,6 +346,49 @@ module flm_formal_cb_write
     end
   end
 
+  // PAGE RULE
+  // A write holds its page from its AW acceptance at least until its bus B. The writes
+  // accepted and not yet answered on the bus are the tags from rel_b_q up to aw_tag_q, at
+  // most one per entry, and a write's entry is its tag modulo the entry count.
+  logic page_held;  // a write holds the page of page_addr_i
+  // Read only by the cut page assumption of the bmc task
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Cfg.cb_writes-1:0] held_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [Cfg.cb_writes-1:0][PageW-1:0] held_page;
+
+  always_comb begin
+    tag_t tag;
+    logic [AXI_ADDR_W-1:0] held_addr;
+    page_held = aw_accept
+        && slv_req.aw.addr[AXI_ADDR_W-1-:PageW] == page_addr_i[AXI_ADDR_W-1-:PageW];
+    held_entry = '0;
+    held_page = '0;
+    held_addr = '0;
+    for (int unsigned k = 0; k < Cfg.cb_writes; k++) begin
+      tag = rel_b_q + tag_t'(k);
+      if (tag_t'(aw_tag_q - rel_b_q) > tag_t'(k)) begin
+        held_entry[tag[EntryW-1:0]] = 1'b1;
+        held_addr = addr_of(epoch_of_q[tag], tag);
+        held_page[tag[EntryW-1:0]] = held_addr[AXI_ADDR_W-1-:PageW];
+        if (held_page[tag[EntryW-1:0]] == page_addr_i[AXI_ADDR_W-1-:PageW]) page_held = 1'b1;
+      end
+    end
+  end
+
+  // B TOWARD THE MAIN
+  logic   b_main_hold_q;  // a shown B was not taken and the half resets did not assert
+  axi_b_t b_main_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_main_hold_q <= 1'b0;
+    end else begin
+      b_main_hold_q <= slv_rsp.b_valid && !b_ready_i && !half_rst_i;
+    end
+    b_main_prev_q <= slv_rsp.b;
+  end
+
   // ENVIRONMENT
   // The core keeps a request until it is taken and sends beats in address order. Its snapshot
   // boundary leaves no burst half written. The rollback holds the core in reset and aborts
@@ -351,6 +405,7 @@ module flm_formal_cb_write
       && (!ckpt_commit_i || (snap_open_q && !log_snap_i && !ignore))
       && (!rb_start_i || !rollback_q)
       && (!rb_done_i || rollback_q)
+      && (!half_rst_i || rollback_q)
       && (!mst_b_valid_i || b_allowed)
       && (!b_hold_q || mst_b_valid_i);
 
@@ -364,12 +419,31 @@ module flm_formal_cb_write
 `ifdef FORMAL_CUT_DECODER
   logic decoder_ideal;
 
-  assign decoder_ideal = u_dut.u_beats.beat_fixed == u_dut.u_beats.word2_q[CB_BEAT_W-1:0]
-      && !u_dut.u_beats.dec_ce && !u_dut.u_beats.dec_ue
+  assign decoder_ideal = u_dut.u_release.u_beats.beat_fixed
+      == u_dut.u_release.u_beats.word2_q[CB_BEAT_W-1:0]
+      && !u_dut.u_release.u_beats.dec_ce && !u_dut.u_release.u_beats.dec_ue
       && u_dut.u_cmd.fixed == u_dut.u_cmd.take_word_q[CB_BEAT_W-1:0]
       && !u_dut.u_cmd.word_ce && !u_dut.u_cmd.word_ue;
 `endif
 
+  // The bmc task cuts the stored pages and parity bits that the page compare reads. Each
+  // held write's pair may then differ from the written one in one bit, in any cycle.
+`ifdef FORMAL_CUT_PAGE
+  logic page_upset_single;
+  logic [PageW:0] page_diff;
+
+  always_comb begin
+    page_upset_single = 1'b1;
+    page_diff = '0;
+    for (int unsigned e = 0; e < Cfg.cb_writes; e++) begin
+      page_diff = {u_dut.page_par[e] ^ (^held_page[e]), u_dut.page[e] ^ held_page[e]};
+      if (held_entry[e] && (page_diff & (page_diff - 1'b1)) != '0) page_upset_single = 1'b0;
+    end
+  end
+`endif
+
+  logic p_page_hit;
+  logic p_b_main_stable;
   logic p_aw_order;
   logic p_aw_committed;
   logic p_w_order;
@@ -382,8 +456,7 @@ module flm_formal_cb_write
   logic p_mode_change_closed;
 
   assign p_aw_order = !mst_aw_fire
-      || (mst_req.aw.addr == AXI_ADDR_W'({epoch_of_q[rel_aw_q], rel_aw_q})
-      && mst_req.aw.len == 8'(len_q[rel_aw_q]));
+      || (mst_req.aw.addr == rel_aw_addr && mst_req.aw.len == 8'(len_q[rel_aw_q]));
   assign p_aw_committed = !mst_aw_fire || 32'(tag_t'(commit_q - rel_aw_q - 1'b1)) < Cfg.cb_writes;
   assign p_w_order = !mst_w_fire
       || (mst_req.w.data == DATA_W'({rel_w_q, rel_beat_q})
@@ -395,11 +468,16 @@ module flm_formal_cb_write
   assign p_b_taken = !mst_b_valid_i || mst_req.b_ready || b_hold_q;
   assign p_no_beat_error = !beat_ce && !beat_ue && !cmd_ce && !cmd_ue;
   assign p_mode_change_closed = !(mc_win_q || mc_after_q) || (!aw_accept && !w_accept);
+  assign p_page_hit = !page_held || page_hit;
+  assign p_b_main_stable = !b_main_hold_q || (slv_rsp.b_valid && slv_rsp.b == b_main_prev_q);
 
   always @(posedge clk_i) begin
     assume (env_ok);
 `ifdef FORMAL_CUT_DECODER
     assume (decoder_ideal);
+`endif
+`ifdef FORMAL_CUT_PAGE
+    assume (page_upset_single);
 `endif
     if (!init_q && rst_ni) begin
       assert (p_aw_order);
@@ -412,6 +490,8 @@ module flm_formal_cb_write
       assert (p_b_taken);
       assert (p_no_beat_error);
       assert (p_mode_change_closed);
+      assert (p_page_hit);
+      assert (p_b_main_stable);
       cover (mst_w_fire && mst_req.w.last && rel_w_q == tag_t'(1) && epoch_q == epoch_t'(1));
       cover (full_seen_q && rel_b_q == tag_t'(Cfg.cb_writes));
     end
@@ -423,7 +503,7 @@ module flm_formal_cb_write
   assume property (env_ok);
 
   a_aw_order :
-  assert property (mst_aw_fire |-> mst_req.aw.addr == AXI_ADDR_W'({epoch_of_q[rel_aw_q], rel_aw_q})
+  assert property (mst_aw_fire |-> mst_req.aw.addr == rel_aw_addr
       && mst_req.aw.len == 8'(len_q[rel_aw_q]));
 
   a_aw_committed :
@@ -453,6 +533,12 @@ module flm_formal_cb_write
 
   a_mode_change_closed :
   assert property (mc_win_q || mc_after_q |-> !aw_accept && !w_accept);
+
+  a_page_hit :
+  assert property (page_held |-> page_hit);
+
+  a_b_main_stable :
+  assert property (b_main_hold_q |-> slv_rsp.b_valid && slv_rsp.b == b_main_prev_q);
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module flm_cb_cmd
   output axi_ax_t                         raw_aw_o,
   output logic                            raw_can_o,
   output logic    [Writes-1:0][PageW-1:0] page_o,       // stored pages, not decoded
+  output logic    [Writes-1:0]            page_par_o,   // stored page parity bits
   input  logic                            take_i,
   input  logic    [EntryW-1:0]            take_idx_i,
   output logic                            dec_valid_o,  // the command taken last cycle
@@ -43,6 +44,17 @@ module flm_cb_cmd
     end
   end
 
+  // PAGE PARITY
+  // Kept apart from the word and outside its code. The page rule reads the stored pages
+  // without a decode and checks each against its bit.
+  logic page_par_q[Writes];
+
+  always_ff @(posedge clk_i) begin
+    if (store_i) begin
+      page_par_q[store_idx_i] <= ^store_cmd_i.aw.addr[AXI_ADDR_W-1-:PageW];
+    end
+  end
+
   // RAW FIELDS
   // Split writes pass without a check and use only their AW and target. The page rule
   // compares the stored pages.
@@ -59,6 +71,7 @@ module flm_cb_cmd
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
       page_o[i] = cmd_word_q[i][AddrLsb+AXI_ADDR_W-1-:PageW];
+      page_par_o[i] = page_par_q[i];
     end
   end
 

@@ -381,8 +381,8 @@ module flm_cb_read
   logic page_wait_q;
 
   assign room = 32'(queue_count_d) < QueueDepth && 32'(total_d) < OutLimit && !local_valid_d;
-  assign blind_ok = mode_i == MODE_SPLIT || (!writes_held_i && !replay_q
-      && !(mode_i == MODE_ROLLBACK && cfg_i.se_en != '0));
+  assign blind_ok = !writes_held_i && (mode_i == MODE_SPLIT || (!replay_q
+      && !(mode_i == MODE_ROLLBACK && cfg_i.se_en != '0)));
 
   always_comb begin
     ready_d = 1'b0;
@@ -393,7 +393,7 @@ module flm_cb_read
     if (!waiting) begin
       ready_d = room && blind_ok;
     end else if (mode_i == MODE_SPLIT) begin
-      ready_d = room;
+      ready_d = room && !page_hit_i;
     end else if (is_se) begin
       if (replay_match) begin
         act_d   = ACT_REPLAY;

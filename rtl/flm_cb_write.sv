@@ -1,4 +1,4 @@
-// Write side of the commit buffer: held AXI4 writes, their beats, commit and release.
+// Write side of the commit buffer: port handshakes, command store, commit and B responses.
 module flm_cb_write
   import flm_pkg::*;
 #(
@@ -13,6 +13,7 @@ module flm_cb_write
   input  logic                       w_en_i,         // a W handshake of the main counts
   input  logic                       open_i,         // the readies may be 1 next cycle
   input  logic                       ignore_i,       // the main gets no responses
+  input  logic                       half_rst_i,     // the half resets assert next cycle
   input  logic                       log_snap_i,
   input  logic                       ckpt_commit_i,
   input  logic                       mismatch_i,
@@ -55,7 +56,6 @@ module flm_cb_write
   localparam int unsigned BeatW = $clog2(Beats);
   localparam int unsigned BeatPtrW = BeatW + 1;
   localparam int unsigned LenW = 8;
-  localparam int unsigned RemW = $clog2(MaxBurst + 1);
   localparam int unsigned PageW = AXI_ADDR_W - 12;
   localparam int unsigned FsDelay = 3;  // fill to commit stages in fail-silent mode
 
@@ -92,19 +92,13 @@ module flm_cb_write
 
   // ENTRY STATE
   port_t port_q[Writes];
-  logic [Writes-1:0] rel_bad_q;  // decoded error burst
-  logic [Writes-1:0] rel_bad_d;
+  logic [Writes-1:0] fwd;  // split write
+  logic [Writes-1:0] rel_bad;  // decoded error burst
   logic [Writes-1:0] bdone_q;  // write finished
-  logic [Writes-1:0] w_can_q;  // released AW went to the CAN copies
 
-  // Queue order: head <= w_ptr <= aw_ptr <= chk_ptr <= commit <= tail,
-  // w_ptr <= rd_ptr <= take_ptr <= commit and fill, head <= b_ptr <= fill <= tail
+  // Queue order: head <= commit <= tail, head <= b_ptr <= fill <= tail. The release
+  // pointers run from head to commit.
   entry_ptr_t head_q, head_d;
-  entry_ptr_t w_ptr_q, w_ptr_d;
-  entry_ptr_t aw_ptr_q, aw_ptr_d;
-  entry_ptr_t chk_ptr_q, chk_ptr_d;
-  entry_ptr_t rd_ptr_q, rd_ptr_d;
-  entry_ptr_t take_ptr_q, take_ptr_d;
   entry_ptr_t commit_q, commit_d;
   entry_ptr_t snap_q, snap_d;
   entry_ptr_t b_ptr_q, b_ptr_d;
@@ -115,7 +109,7 @@ module flm_cb_write
   logic [LenW-1:0] fill_count_q, fill_count_d;
   beat_ptr_t beat_alloc_q, beat_alloc_d;
   beat_ptr_t beat_wr_q, beat_wr_d;
-  beat_ptr_t beat_rd_q, beat_rd_d;
+  beat_ptr_t beat_rd;
   beat_ptr_t fill_base_q, fill_base_d;  // first word of the write at fill_q
   beat_ptr_t snap_beat_q, snap_beat_d;
   beat_ptr_t commit_beat_q, commit_beat_d;
@@ -160,7 +154,7 @@ module flm_cb_write
   cb_cmd_t store_cmd;
 
   assign entries_used = tail_q - head_q;
-  assign beats_used = beat_alloc_q - beat_rd_q;
+  assign beats_used = beat_alloc_q - beat_rd;
   assign beats_need = {1'b0, slv_req_i.aw.len} + 1'b1;
   assign long_burst = 32'(slv_req_i.aw.len) >= MaxBurst;
   assign split = mode_i == MODE_SPLIT;
@@ -224,19 +218,17 @@ module flm_cb_write
 
   // COMMAND STORE
   entry_idx_t take_idx;
-  entry_idx_t aw_idx;
+  entry_idx_t raw_idx;
   logic take;
   logic dec_valid;
   entry_idx_t dec_idx;
-  // The interval tag is covered by the check and has no use after it.
-  // verilator lint_off UNUSEDSIGNAL
   cb_cmd_t dec_cmd;
-  // verilator lint_on UNUSEDSIGNAL
   logic dec_ce;
   logic dec_ue;
   axi_ax_t raw_aw;
   logic raw_can;
   logic [Writes-1:0][PageW-1:0] page;
+  logic [Writes-1:0] page_par;
 
   flm_cb_cmd #(
     .Cfg(Cfg)
@@ -246,10 +238,11 @@ module flm_cb_write
     .store_i    (aw_accept),
     .store_idx_i(tail_idx),
     .store_cmd_i(store_cmd),
-    .raw_idx_i  (aw_idx),
+    .raw_idx_i  (raw_idx),
     .raw_aw_o   (raw_aw),
     .raw_can_o  (raw_can),
     .page_o     (page),
+    .page_par_o (page_par),
     .take_i     (take),
     .take_idx_i (take_idx),
     .dec_valid_o(dec_valid),
@@ -259,183 +252,69 @@ module flm_cb_write
     .dec_ue_o   (dec_ue)
   );
 
-  // TAKE
-  // Commands of committed, filled writes are taken in release order. The next one is taken
-  // in the cycle before the last beat of the one ahead is read, so the beat reads go on
-  // without a bubble. That needs the room of the next cycle and the decode of this one.
-  logic ue_stop;  // an uncorrectable beat froze the release
-  logic cmd_stop_q;  // an uncorrectable command froze the release
-  logic take_avail;
-  logic take_pass;
-  logic dec_load;
-  logic [RemW-1:0] dec_rem;
-  logic [RemW-1:0] rem_after;
-  logic [RemW-1:0] rem_next;
-  logic room_next;
-  logic stop_next;
-  logic read_next;
-
-  assign take_idx = take_ptr_q[EntryW-1:0];
-  assign take_avail = take_ptr_q != commit_q && take_ptr_q != fill_q;
-  assign dec_load = dec_valid && !dec_ue;
-  assign dec_rem = dec_cmd.error_burst ? '0 : RemW'(dec_cmd.aw.len) + 1'b1;
-  assign rem_next = dec_load ? dec_rem : rem_after;
-  assign read_next = rem_next != '0 && room_next && !stop_next;
-  assign take = take_avail && !port_q[take_idx].fwd && !ue_stop && !cmd_stop_q && !dec_ue
-      && (rem_next == '0 || (rem_next == RemW'(1) && read_next));
-
-  // CHECK READ
-  // The read command holds the decoded base and the beats still to read. An error burst
-  // sends a token without a beat, so the check pointer passes every entry in order.
-  logic [RemW-1:0] rc_rem_q;
-  logic [BeatW-1:0] rc_addr_q;
-  logic rc_skip_q;
-  logic rd_room;
-  logic rd_issue;
-  logic rd_skip;
-  logic rd_last;
-  logic bypass_room;
-  logic check_end;
-
-  assign rd_issue  = rc_rem_q != '0 && rd_room && !ue_stop;
-  assign rd_skip   = rc_skip_q && !ue_stop;
-  assign rd_last   = rc_rem_q == RemW'(1);
-  assign rem_after = rc_rem_q - RemW'(rd_issue);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rc_rem_q   <= '0;
-      rc_addr_q  <= '0;
-      rc_skip_q  <= 1'b0;
-      cmd_stop_q <= 1'b0;
-    end else begin
-      if (dec_load) begin
-        rc_rem_q  <= dec_rem;
-        rc_addr_q <= dec_cmd.base[BeatW-1:0];
-        rc_skip_q <= dec_cmd.error_burst;
-      end else begin
-        rc_rem_q  <= rem_after;
-        rc_addr_q <= rc_addr_q + BeatW'(rd_issue);
-        rc_skip_q <= rc_skip_q && !rd_skip;
-      end
-      cmd_stop_q <= cmd_stop_q || dec_ue;
-    end
-  end
-
-  // A split write passes the take pointer together with the read pointer.
-  assign take_pass = w_bypass && w_done && take_ptr_q == rd_ptr_q;
-
-  // CHECK POINTER
-  // A split write has no check, so its AW may follow the older ones at once.
-  entry_idx_t chk_idx;
-  logic chk_pass;
-
-  assign chk_idx  = chk_ptr_q[EntryW-1:0];
-  assign chk_pass = chk_ptr_q != commit_q && port_q[chk_idx].fwd;
-
-  // DECODED AW QUEUE
-  logic aw_queue_push;
-  logic aw_queue_pop;
-  logic aw_queue_valid;
-  axi_ax_t aw_queue_aw;
-  logic aw_queue_can;
-
-  assign aw_queue_push = dec_load && !dec_cmd.error_burst;
-
-  flm_cb_aw_queue #(
-    .Cfg(Cfg)
-  ) u_aw_queue (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .push_i    (aw_queue_push),
-    .push_aw_i (dec_cmd.aw),
-    .push_can_i(dec_cmd.can),
-    .pop_i     (aw_queue_pop),
-    .valid_o   (aw_queue_valid),
-    .head_aw_o (aw_queue_aw),
-    .head_can_o(aw_queue_can)
-  );
-
-  // RELEASE AW
-  // The AW at the pointer is offered to the bridge, which registers it for the bus. A held
-  // write offers its decoded fields, a split write its stored ones.
-  logic aw_avail;
-  logic aw_fwd;
-  logic aw_offer;
+  // RELEASE
   logic aw_take;
-  logic aw_skip;
+  logic aw_out_fwd;
   axi_ax_t aw_out;
   logic aw_out_can;
-
-  assign aw_idx = aw_ptr_q[EntryW-1:0];
-  assign aw_avail = aw_ptr_q != chk_ptr_q;
-  assign aw_fwd = port_q[aw_idx].fwd;
-  assign aw_offer = aw_avail && !rel_bad_q[aw_idx];
-  assign aw_take = aw_offer && mst_rsp_i.aw_ready;
-  assign aw_skip = aw_avail && rel_bad_q[aw_idx];
-  assign aw_queue_pop = aw_take && !aw_fwd;
-  assign aw_out = aw_fwd ? raw_aw : aw_queue_aw;
-  assign aw_out_can = aw_fwd ? raw_can : aw_queue_can;
-
-  // RELEASE W
-  // W beats leave only for an entry whose AW has been taken, so the bridge can
-  // always route them.
-  entry_idx_t w_idx;
-  logic w_avail;
-  logic w_skip;
-  logic stage_valid;
-  logic [DATA_W-1:0] stage_data;
-  logic [STRB_W-1:0] stage_strb;
-  logic stage_last;
+  logic aw_out_valid;
   logic w_out_valid;
-  logic w_out_accept;
-  logic w_with_aw;
+  axi_w_t w_out;
+  entry_ptr_t w_ptr;
+  entry_ptr_t rd_ptr;
+  logic rd_issue;
+  logic bypass_room;
 
-  // A window write offers its first beat together with its AW, because the bridge makes
-  // the access from the beat and has no AW register to fill first.
-  assign w_idx = w_ptr_q[EntryW-1:0];
-  assign w_avail = w_ptr_q != aw_ptr_q;
-  assign w_with_aw = !w_avail && aw_offer && aw_out_can;
-  assign w_skip = w_avail && rel_bad_q[w_idx];
-  assign w_out_valid = ((w_avail && !rel_bad_q[w_idx]) || w_with_aw) && stage_valid;
-  assign w_out_accept = w_out_valid && mst_rsp_i.w_ready;
-  assign mst_w_can_o = w_avail ? w_can_q[w_idx] : aw_out_can;
-
-  always_ff @(posedge clk_i) begin
-    if (aw_take) begin
-      w_can_q[aw_idx] <= aw_out_can;
+  always_comb begin
+    for (int unsigned i = 0; i < Writes; i++) begin
+      fwd[i] = port_q[i].fwd;
     end
   end
 
-  // BEAT STORE
-  flm_cb_beats #(
+  flm_cb_release #(
     .Cfg(Cfg)
-  ) u_beats (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .w_data_i        (slv_req_i.w.data),
-    .w_strb_i        (slv_req_i.w.strb),
-    .store_i         (w_store),
-    .store_addr_i    (beat_wr_q[BeatW-1:0]),
-    .bypass_i        (w_bypass),
-    .bypass_last_i   (w_done),
-    .read_i          (rd_issue),
-    .read_addr_i     (rc_addr_q),
-    .read_last_i     (rd_last),
-    .skip_i          (rd_skip),
-    .read_room_o     (rd_room),
-    .read_room_next_o(room_next),
-    .bypass_room_o   (bypass_room),
-    .stop_o          (ue_stop),
-    .stop_next_o     (stop_next),
-    .check_end_o     (check_end),
-    .ce_o            (cb_ce_o),
-    .ue_o            (cb_ue_o),
-    .stage_valid_o   (stage_valid),
-    .stage_data_o    (stage_data),
-    .stage_strb_o    (stage_strb),
-    .stage_last_o    (stage_last),
-    .stage_pop_i     (w_out_accept)
+  ) u_release (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .head_i        (head_q),
+    .commit_i      (commit_q),
+    .fill_i        (fill_q),
+    .fwd_i         (fwd),
+    .clear_i       (aw_accept),
+    .clear_idx_i   (tail_idx),
+    .w_data_i      (slv_req_i.w.data),
+    .w_strb_i      (slv_req_i.w.strb),
+    .w_store_i     (w_store),
+    .w_store_addr_i(beat_wr_q[BeatW-1:0]),
+    .w_bypass_i    (w_bypass),
+    .w_done_i      (w_done),
+    .take_o        (take),
+    .take_idx_o    (take_idx),
+    .dec_valid_i   (dec_valid),
+    .dec_idx_i     (dec_idx),
+    .dec_cmd_i     (dec_cmd),
+    .dec_ue_i      (dec_ue),
+    .raw_idx_o     (raw_idx),
+    .raw_aw_i      (raw_aw),
+    .raw_can_i     (raw_can),
+    .mst_aw_valid_o(aw_out_valid),
+    .mst_aw_o      (aw_out),
+    .mst_aw_can_o  (aw_out_can),
+    .mst_aw_fwd_o  (aw_out_fwd),
+    .mst_aw_ready_i(mst_rsp_i.aw_ready),
+    .mst_w_valid_o (w_out_valid),
+    .mst_w_o       (w_out),
+    .mst_w_can_o   (mst_w_can_o),
+    .mst_w_ready_i (mst_rsp_i.w_ready),
+    .aw_take_o     (aw_take),
+    .w_ptr_o       (w_ptr),
+    .rd_ptr_o      (rd_ptr),
+    .rel_bad_o     (rel_bad),
+    .beat_rd_o     (beat_rd),
+    .rd_issue_o    (rd_issue),
+    .bypass_room_o (bypass_room),
+    .ce_o          (cb_ce_o),
+    .ue_o          (cb_ue_o)
   );
 
   // COMMAND CHECK RESULT
@@ -473,9 +352,9 @@ module flm_cb_write
     .clear_i      (aw_accept),
     .clear_idx_i  (tail_idx),
     .sent_i       (aw_take),
-    .sent_idx_i   (aw_idx),
+    .sent_idx_i   (raw_idx),
     .sent_id_i    (aw_out.id),
-    .sent_local_i (aw_out_can && !aw_fwd),
+    .sent_local_i (aw_out_can && !aw_out_fwd),
     .local_done_i (can_done_i),
     .mst_b_valid_i(mst_rsp_i.b_valid),
     .mst_b_i      (mst_rsp_i.b),
@@ -515,13 +394,14 @@ module flm_cb_write
   assign fwd_load = b_fwd && !b_now && b_slot_free;
   assign bq_pop = bq_valid && (!b_fwd || fwd_load);
 
-  // The register is emptied at the rollback start, and what it showed in that cycle is
-  // withdrawn from the next.
+  // From the rollback start or a fatal fault nothing new is loaded, and a response already
+  // shown stays until its handshake. It is dropped only when the half resets assert, so
+  // the register is empty in every cycle of the main's reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_q <= '0;
-    end else if (ignore_i) begin
+    end else if (half_rst_i) begin
       b_valid_q <= 1'b0;
     end else if (early_load) begin
       b_valid_q <= 1'b1;
@@ -589,16 +469,10 @@ module flm_cb_write
   entry_idx_t head_idx;
 
   assign head_idx = head_q[EntryW-1:0];
-  assign pop = head_q != b_ptr_q && head_q != w_ptr_q && (rel_bad_q[head_idx] || bdone_q[head_idx]);
+  assign pop = head_q != b_ptr_q && head_q != w_ptr && (rel_bad[head_idx] || bdone_q[head_idx]);
 
   always_comb begin
     head_d = head_q + entry_ptr_t'(pop);
-    aw_ptr_d = aw_ptr_q + entry_ptr_t'(aw_take || aw_skip);
-    chk_ptr_d = chk_ptr_q + entry_ptr_t'(check_end || chk_pass);
-    w_ptr_d = w_ptr_q + entry_ptr_t'(w_skip || (w_out_accept && stage_last));
-    take_ptr_d = take_ptr_q + entry_ptr_t'(take || take_pass);
-    rd_ptr_d = rd_ptr_q + entry_ptr_t'(rd_skip || (rd_issue && rd_last) || (w_bypass && w_done));
-    beat_rd_d = beat_rd_q + beat_ptr_t'(rd_issue);
 
     tail_d = tail_alloc;
     beat_alloc_d = beat_alloc_q;
@@ -630,14 +504,6 @@ module flm_cb_write
       b_ptr_d = b_ptr_q + entry_ptr_t'(b_skip || early_load);
     end
 
-    rel_bad_d = rel_bad_q;
-    if (dec_load) begin
-      rel_bad_d[dec_idx] = dec_cmd.error_burst;
-    end
-    if (aw_accept) begin
-      rel_bad_d[tail_idx] = 1'b0;
-    end
-
     // Uncommitted writes, with their beat space, are dropped.
     if (drop) begin
       tail_d = commit_d;
@@ -660,11 +526,6 @@ module flm_cb_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
-      w_ptr_q <= '0;
-      aw_ptr_q <= '0;
-      chk_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      take_ptr_q <= '0;
       commit_q <= '0;
       snap_q <= '0;
       b_ptr_q <= '0;
@@ -674,18 +535,11 @@ module flm_cb_write
       fill_count_q <= '0;
       beat_alloc_q <= '0;
       beat_wr_q <= '0;
-      beat_rd_q <= '0;
       fill_base_q <= '0;
       snap_beat_q <= '0;
       commit_beat_q <= '0;
-      rel_bad_q <= '0;
     end else begin
       head_q <= head_d;
-      w_ptr_q <= w_ptr_d;
-      aw_ptr_q <= aw_ptr_d;
-      chk_ptr_q <= chk_ptr_d;
-      rd_ptr_q <= rd_ptr_d;
-      take_ptr_q <= take_ptr_d;
       commit_q <= commit_d;
       snap_q <= snap_d;
       b_ptr_q <= b_ptr_d;
@@ -695,11 +549,9 @@ module flm_cb_write
       fill_count_q <= fill_count_d;
       beat_alloc_q <= beat_alloc_d;
       beat_wr_q <= beat_wr_d;
-      beat_rd_q <= beat_rd_d;
       fill_base_q <= fill_base_d;
       snap_beat_q <= snap_beat_d;
       commit_beat_q <= commit_beat_d;
-      rel_bad_q <= rel_bad_d;
     end
   end
 
@@ -728,17 +580,19 @@ module flm_cb_write
       full_q     <= 1'b0;
     end else begin
       aw_ready_q <= port_open && room_ok_next;
-      w_ready_q  <= port_open && open_next != '0 && (!split || (rd_ptr_q == fill_q && bypass_room));
+      w_ready_q  <= port_open && open_next != '0 && (!split || (rd_ptr == fill_q && bypass_room));
       full_q     <= !room_ok_next;
     end
   end
 
   // PAGE LOOKUP AND DRAIN STATE
   // The presented read is compared with every held write and with an AW accepted in this
-  // cycle, whose page is held from the next cycle on.
+  // cycle, whose page is held from the next cycle on. The stored pages are compared
+  // without a decode, so a write whose page fails its parity check holds every page.
   logic [Writes-1:0] live;
   logic [Writes-1:0] open;
   logic [Writes-1:0] busy;
+  logic [Writes-1:0] page_bad;
   logic [Writes-1:0] page_match;
   logic aw_page_match;
 
@@ -750,7 +604,8 @@ module flm_cb_write
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
       busy[i] = live[i] && !port_q[i].bad && !bdone_q[i];
-      page_match[i] = page[i] == page_addr_i[AXI_ADDR_W-1:AXI_ADDR_W-PageW];
+      page_bad[i] = ^{page[i], page_par[i]};
+      page_match[i] = page[i] == page_addr_i[AXI_ADDR_W-1:AXI_ADDR_W-PageW] || page_bad[i];
     end
   end
 
@@ -774,57 +629,48 @@ module flm_cb_write
     slv_rsp_o.b = b_q;
 
     mst_req_o = '0;
-    mst_req_o.aw_valid = aw_offer;
+    mst_req_o.aw_valid = aw_out_valid;
     mst_req_o.aw = aw_out;
     mst_req_o.w_valid = w_out_valid;
-    mst_req_o.w.data = stage_data;
-    mst_req_o.w.strb = stage_strb;
-    mst_req_o.w.last = stage_last;
+    mst_req_o.w = w_out;
     mst_req_o.b_ready = mst_b_ready;
   end
 
   assign mst_aw_can_o = aw_out_can;
-  assign mst_aw_fwd_o = aw_fwd;
+  assign mst_aw_fwd_o = aw_out_fwd;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking cb_clk @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_aw_offer_stable :
-  assert property (mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(
-      mst_req_o.aw
-  ));
-  a_w_offer_stable :
-  assert property (mst_req_o.w_valid && !mst_rsp_i.w_ready |=> mst_req_o.w_valid && $stable(
-      mst_req_o.w
-  ));
+  default disable iff (!rst_ni);
+
+  // A shown B stays until its handshake, also across the rollback start and a fatal fault.
   a_slv_b_stable :
-  assert property (slv_rsp_o.b_valid && !slv_req_i.b_ready && !ignore_i |=> ignore_i || slv_rsp_o.b_valid
-      && $stable(
+  assert property (slv_rsp_o.b_valid && !slv_req_i.b_ready && !half_rst_i
+      |=> slv_rsp_o.b_valid && $stable(
       slv_rsp_o.b
   ));
+  a_slv_b_reset :
+  assert property (half_rst_i |=> !slv_rsp_o.b_valid);
+  a_slv_b_no_load :
+  assert property (ignore_i && !slv_rsp_o.b_valid |=> !slv_rsp_o.b_valid);
   a_entries_bound :
   assert property (32'(entries_used) <= Writes);
   a_beats_bound :
   assert property (32'(beats_used) <= Beats);
   a_beat_wr_order :
-  assert property (beat_wr_q - beat_rd_q <= beat_alloc_q - beat_rd_q);
-  a_release_order :
-  assert property (w_ptr_q - head_q <= aw_ptr_q - head_q && aw_ptr_q - head_q <= chk_ptr_q - head_q
-      && chk_ptr_q - head_q <= commit_q - head_q && commit_q - head_q <= tail_q - head_q);
-  a_read_order :
-  assert property (w_ptr_q - head_q <= rd_ptr_q - head_q && rd_ptr_q - head_q <= take_ptr_q - head_q
-      && take_ptr_q - head_q <= commit_q - head_q && take_ptr_q - head_q <= fill_q - head_q);
+  assert property (beat_wr_q - beat_rd <= beat_alloc_q - beat_rd);
+  a_commit_order :
+  assert property (commit_q - head_q <= tail_q - head_q && w_ptr - head_q <= commit_q - head_q);
   a_b_ptr_order :
   assert property (b_ptr_q - head_q <= fill_q - head_q && fill_q - head_q <= tail_q - head_q);
-  a_release_committed :
-  assert property (aw_take |-> aw_ptr_q - head_q < commit_q - head_q);
   a_write_space :
   assert property (w_store |-> beat_wr_q != beat_alloc_q || !fill_open);
   a_b_ready_lockstep :
   assert property (mode_i != MODE_SPLIT && $past(mode_i != MODE_SPLIT) |-> mst_b_ready);
   a_pop_released :
-  assert property (pop |-> head_q != aw_ptr_q);
+  assert property (pop |-> head_q != w_ptr);
 
   // Readies from registered state
   a_aw_ready_room :
@@ -861,43 +707,11 @@ module flm_cb_write
   a_mode_change_no_accept :
   assert property ($past(mc_close) |-> !aw_accept && !w_accept);
 
-  // Held command check
-  a_take_committed :
-  assert property (take |-> take_ptr_q - head_q < commit_q - head_q
-      && take_ptr_q - head_q < fill_q - head_q);
-  a_take_ahead :
-  assert property (take_ptr_q - rd_ptr_q <= entry_ptr_t'(2));
-  a_pass_split :
-  assert property (take_pass |-> port_q[take_idx].fwd);
-  a_load_after_reads :
-  assert property (dec_load |-> rem_after == '0 && (!rc_skip_q || rd_skip || ue_stop));
-  a_aw_decoded :
-  assert property (aw_offer && !aw_fwd |-> aw_queue_valid);
-  a_no_take_after_ue :
-  assert property (cmd_stop_q || ue_stop |-> !take);
-  a_cmd_ue_once :
-  assert property (cmd_stop_q |-> !dec_ue);
-
-  // Held beat check
-  a_check_committed :
-  assert property (rd_issue |-> !port_q[rd_ptr_q[EntryW-1:0]].fwd
-      && rd_ptr_q - head_q < commit_q - head_q && rd_ptr_q - head_q < fill_q - head_q);
-  a_read_decoded :
-  assert property (rd_issue |-> rd_ptr_q - head_q < take_ptr_q - head_q);
-  a_read_address :
-  assert property (rd_issue |-> rc_addr_q == beat_rd_q[BeatW-1:0]);
-  a_check_in_order :
-  assert property (check_end |-> !port_q[chk_idx].fwd && chk_ptr_q - head_q < rd_ptr_q - head_q);
-  a_aw_after_check :
-  assert property (aw_take && !aw_fwd |-> aw_ptr_q - head_q < rd_ptr_q - head_q);
-  a_staged_before_w :
-  assert property (w_avail && !rel_bad_q[w_idx] && !port_q[w_idx].fwd |-> stage_valid);
-  a_w_after_aw :
-  assert property (mst_req_o.w_valid |-> w_ptr_q != aw_ptr_q || (aw_offer && aw_out_can));
-  a_bypass_split :
-  assert property (w_bypass |-> port_q[fill_idx].fwd && rd_ptr_q == fill_q);
-  a_ue_holds_check :
-  assert property (ue_stop |=> chk_ptr_q == $past(chk_ptr_q));
+  // Page rule
+  a_page_bad_holds :
+  assert property (|(busy & page_bad) |-> page_hit_o);
+  a_page_hit_accepting :
+  assert property (aw_page_match |-> page_hit_o && writes_held_o);
 `endif
 
 endmodule

@@ -21,6 +21,7 @@ module flm_commit_buf
   input  logic                          fatal_i,
   input  logic                          fatal_seen_i,       // fault collection sees a fatal fault
   input  logic                          mismatch_i,
+  input  logic                          half_rst_next_i,    // the half resets assert next cycle
   input  axi_req_t                      main_axi_req_i,
   output axi_rsp_t                      main_axi_rsp_o,
   output axi_req_t                      axi_req_o,
@@ -109,6 +110,7 @@ module flm_commit_buf
     .w_en_i       (accept_en),
     .open_i       (accept_en),
     .ignore_i     (ignore),
+    .half_rst_i   (half_rst_next_i),
     .log_snap_i   (log_snap_i),
     .ckpt_commit_i(ckpt_commit_i),
     .mismatch_i   (mismatch_i),
@@ -285,7 +287,7 @@ module flm_commit_buf
       mc_close
   ) |-> !main_axi_rsp_o.aw_ready && !main_axi_rsp_o.w_ready && !main_axi_rsp_o.ar_ready);
   a_no_response_after_start :
-  assert property (stop |=> !main_axi_rsp_o.b_valid && !main_axi_rsp_o.r_valid);
+  assert property (stop |=> !main_axi_rsp_o.r_valid);
   a_ctrl_known :
   assert property (!$isunknown(
       {

@@ -691,6 +691,7 @@ module flm_top
     .fatal_i          (fatal),
     .fatal_seen_i     (fatal_seen),
     .mismatch_i       (mismatch),
+    .half_rst_next_i  (half_rst_req | fatal),
     .main_axi_req_i   (main_axi_req_i),
     .main_axi_rsp_o   (main_axi_rsp),
     .axi_req_o        (axi_req_o),

@@ -278,17 +278,22 @@ void AxiBoard::sample(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   if (rolling_) {
     if (cycle == start_) taken_in_start += aw || w || ar || tcm;
     if (cycle > start_ && (aw || w || ar || tcm)) error(cycle, "request accepted from the main in S+" + num(cycle - start_));
-    if (cycle > start_ && (mr.b_valid || mr.r_valid))
-      error(cycle, std::string(mr.b_valid ? "B" : "R") + " shown to the main in S+" + num(cycle - start_));
+    // a B shown in S and not taken stays until its handshake or the half reset
+    const bool b_held = last_rsp_.b_valid && !last_req_.b_ready;
+    if (cycle > start_ && ((mr.b_valid && !b_held) || mr.r_valid))
+      error(cycle, std::string(mr.b_valid && !b_held ? "B" : "R") + " shown to the main in S+" +
+                       num(cycle - start_));
+    if (!out.main_rst_n && mr.b_valid) error(cycle, "B shown to the main in reset in S+" + num(cycle - start_));
   }
 
-  // Valid and payload hold until the handshake, except for the withdrawal in S+1
+  // Valid and payload hold until the handshake or the main's reset, except for the R
+  // withdrawal in S+1
   const bool withdraw = rolling_ && cycle == start_ + 1;
-  if (out.main_rst_n && !withdraw) {
+  if (out.main_rst_n) {
     if (last_rsp_.b_valid && !last_req_.b_ready &&
         (!mr.b_valid || mr.b_id != last_rsp_.b_id || mr.b_resp != last_rsp_.b_resp))
       error(cycle, "B to the main withdrawn or changed before b_ready");
-    if (last_rsp_.r_valid && !last_req_.r_ready &&
+    if (!withdraw && last_rsp_.r_valid && !last_req_.r_ready &&
         (!mr.r_valid || mr.r_id != last_rsp_.r_id || mr.r_data != last_rsp_.r_data ||
          mr.r_resp != last_rsp_.r_resp || mr.r_last != last_rsp_.r_last))
       error(cycle, "R to the main withdrawn or changed before r_ready");

@@ -6,6 +6,7 @@ rtl/flm_cb_beats.sv
 rtl/flm_cb_cmd.sv
 rtl/flm_cb_done.sv
 rtl/flm_cb_aw_queue.sv
+rtl/flm_cb_release.sv
 rtl/flm_cb_write.sv
 rtl/flm_cb_read.sv
 rtl/flm_can_bridge.sv

@@ -37,6 +37,7 @@ module tb_commit_buf;
   logic fatal;
   logic fatal_seen;
   logic mismatch;
+  logic half_rst_next;
   axi_req_t main_req;
   axi_rsp_t main_rsp;
   axi_req_t bus_req;
@@ -66,6 +67,7 @@ module tb_commit_buf;
     .fatal_i          (fatal),
     .fatal_seen_i     (fatal_seen),
     .mismatch_i       (mismatch),
+    .half_rst_next_i  (half_rst_next),
     .main_axi_req_i   (main_req),
     .main_axi_rsp_o   (main_rsp),
     .axi_req_o        (bus_req),
@@ -112,7 +114,7 @@ module tb_commit_buf;
     int seq;  // acceptance order
     int entry;  // command entry
     int cmd_seen;  // flipped command bits that the check sees
-    bit page_flip;  // the stored page differs from the written one
+    int page_flips;  // flips applied to the stored page bits
     int plan_bits[$];  // command bits flipped in the cycle after acceptance
     int load_bit;  // command bit flipped in the acceptance cycle, -1 if none
   endclass
@@ -255,6 +257,7 @@ module tb_commit_buf;
   Wr w_todo[$];
   Rd ar_todo[$];
   bit master_reset = 1'b0;
+  bit w_pause = 1'b0;  // no new W beat is presented
 
   function automatic Wr new_write(bit [31:0] addr, int len, bit [3:0] id);
     Wr w = new();
@@ -283,7 +286,7 @@ module tb_commit_buf;
     w.cache = 4'($urandom());
     w.entry = -1;
     w.cmd_seen = 0;
-    w.page_flip = 1'b0;
+    w.page_flips = 0;
     w.load_bit = -1;
     w.aw_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
     return w;
@@ -327,7 +330,7 @@ module tb_commit_buf;
     cflip_bit.push_back(b);
     cflip_at.push_back(at);
     if (seen) w.cmd_seen++;
-    if (b >= PageLowBit && b <= PageHighBit) w.page_flip = 1'b1;
+    if (b >= PageLowBit && b <= PageHighBit) w.page_flips++;
   endfunction
 
   // Beats with one flipped bit below beat upto
@@ -398,7 +401,7 @@ module tb_commit_buf;
     end
     if (w_hs || !main_req.w_valid) begin
       main_req.w_valid <= 1'b0;
-      if (w_todo.size() != 0 && chance(75)) begin
+      if (w_todo.size() != 0 && !w_pause && chance(75)) begin
         main_req.w_valid <= 1'b1;
         main_req.w.data  <= w_todo[0].data[w_todo[0].w_sent];
         main_req.w.strb  <= w_todo[0].strb[w_todo[0].w_sent];
@@ -460,12 +463,17 @@ module tb_commit_buf;
   // A write holds its page from its AW acceptance until its bus B, or until its last
   // access to the CAN copies.
   function automatic bit page_held(bit [31:0] addr);
-    // The page rule compares the stored pages, so a flipped page bit may let a read pass.
+    // The stored page has a parity bit, so one flipped page bit still holds the page. An
+    // even number of flips passes the parity check and may let a read pass.
     foreach (exp_release[i])
-    if (!exp_release[i].page_flip && exp_release[i].addr[31:12] == addr[31:12]) return 1'b1;
+    if (!page_blind(exp_release[i]) && exp_release[i].addr[31:12] == addr[31:12]) return 1'b1;
     foreach (bus_b_wait[i])
-    if (!bus_b_wait[i].page_flip && bus_b_wait[i].addr[31:12] == addr[31:12]) return 1'b1;
+    if (!page_blind(bus_b_wait[i]) && bus_b_wait[i].addr[31:12] == addr[31:12]) return 1'b1;
     return can_cur != null && can_cur.addr[31:12] == addr[31:12];
+  endfunction
+
+  function automatic bit page_blind(Wr w);
+    return w.page_flips != 0 && w.page_flips % 2 == 0;
   endfunction
 
   // MAIN SIDE MONITOR
@@ -486,7 +494,7 @@ module tb_commit_buf;
     if (main_req.aw_valid && !main_rsp.aw_ready && cb_ckpt_req) seen_full = 1'b1;
     if (log_snap && main_req.aw_valid && !aw_hs) stat_snap_wait++;
     if ((aw_hs || ar_hs) && snap_req) fail("AW or AR accepted while snap_req is 1");
-    if (ar_hs && mode != MODE_SPLIT && page_held(main_req.ar.addr))
+    if (ar_hs && page_held(main_req.ar.addr))
       fail($sformatf("read of %h accepted while a write holds its page", main_req.ar.addr));
     if (aw_hs) begin
       Wr w = aw_todo.pop_front();
@@ -687,6 +695,26 @@ module tb_commit_buf;
   bit port_closed = 1'b0;
   bit rb_done_d = 1'b0;
 
+  // Half resets: from S+8 of a rollback, or with the fatal hold. Rollbacks here can be
+  // released before S+8, so the release cycle stands in for the reset there.
+  int rb_age = 0;
+  bit b_hold_q = 1'b0;  // B shown and not taken in the cycle before
+  bit r_hold_q = 1'b0;
+
+  assign half_rst_next = fatal || rb_age >= 7 || rb_done;
+
+  always @(posedge clk) begin
+    if (!rst_n || rb_done) begin
+      rb_age <= 0;
+    end else if (rb_start) begin
+      rb_age <= 1;
+    end else if (rb_age != 0) begin
+      rb_age <= rb_age + 1;
+    end
+    b_hold_q <= rst_n && main_rsp.b_valid && !main_req.b_ready;
+    r_hold_q <= rst_n && main_rsp.r_valid && !main_req.r_ready;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       port_closed <= 1'b0;
@@ -714,9 +742,11 @@ module tb_commit_buf;
       ckpt_req_bad++;
       if (ckpt_req_bad == 1) fail("checkpoint requested with no uncommitted write or held read");
     end
-    if (port_closed && (main_rsp.aw_ready || main_rsp.w_ready || main_rsp.ar_ready
-        || main_rsp.b_valid || main_rsp.r_valid))
-      fail("ready or response toward the main while the port is closed");
+    if (port_closed && (main_rsp.aw_ready || main_rsp.w_ready || main_rsp.ar_ready))
+      fail("ready toward the main while the port is closed");
+    // A response shown before the port closed stays until its handshake or the half reset.
+    if (port_closed && ((main_rsp.b_valid && !b_hold_q) || (main_rsp.r_valid && !r_hold_q)))
+      fail("new response toward the main while the port is closed");
     // Bus responses are absorbed at once in the lockstep modes.
     if (mode != MODE_SPLIT && run_cycles > 0 && !bus_req.b_ready) fail("bus b_ready is 0");
   endfunction
@@ -1010,7 +1040,7 @@ module tb_commit_buf;
   always @(negedge clk) begin
     while (flip_word_q.size() != 0) begin
       flip_word = flip_word_q.pop_front();
-      u_dut.u_write.u_beats.u_beat_ram.mem[flip_word] ^= flip_mask_q.pop_front();
+      u_dut.u_write.u_release.u_beats.u_beat_ram.mem[flip_word] ^= flip_mask_q.pop_front();
     end
     // A flip in the acceptance cycle itself is overwritten by the word being stored.
     if (rst_n && !master_reset && main_req.aw_valid && main_rsp.aw_ready && aw_todo.size() != 0
@@ -1352,6 +1382,7 @@ module tb_commit_buf;
     w_ready_free = 1'b0;
     halt = 1'b0;
     mc_next = 1'b0;
+    w_pause = 1'b0;
     rst_n = 1'b1;
     master_reset = 1'b0;
   endtask
@@ -2879,6 +2910,215 @@ module tb_commit_buf;
 
   // MAIN
   int seed = 1;
+  // PAGE RULE UNDER UPSET
+  // One flipped bit in the stored page of a held write, or in its page parity bit, makes that
+  // write hold every page until its bus B. Each case flips one bit of the oldest, the
+  // youngest or the loading write (AW accepted, beats still owed), presents a read, and
+  // checks that it waits until the write's bus B in b and is accepted in b+3 to b+5. The
+  // read goes to the upset write's page for even bit numbers and to a page no write holds
+  // for odd ones. Reads of a free page pass held writes before the flip and after the B.
+  localparam int unsigned PageBits = 20;
+  localparam logic [31:0] FreePage = MemBase + 32'h0009_0000;
+
+  function automatic bit read_waiting(Rd r);
+    foreach (ar_todo[i]) if (ar_todo[i] == r) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A read of a page that no write holds is accepted within a few cycles.
+  task automatic expect_free_read(bit [31:0] addr, bit [3:0] id, string what);
+    Rd r = new_read(addr, 0, id);
+    push_read(r);
+    for (int n = 0; n < 8 && read_waiting(r); n++) tick();
+    if (read_waiting(r)) fail($sformatf("read of a free page held %s", what));
+  endtask
+
+  // Cycle of the write's bus B and of the read's acceptance, seen at the same edge
+  task automatic wait_b_then_read(Wr w, Rd r, output longint b_at, output longint ar_at);
+    b_at  = -1;
+    ar_at = -1;
+    for (int n = 0; n < 3000 && ar_at < 0; n++) begin
+      tick();
+      if (b_at < 0 && w.bus_b) b_at = longint'(cycle);
+      if (ar_at < 0 && !read_waiting(r)) ar_at = longint'(cycle);
+    end
+  endtask
+
+  task automatic t_page_upset(int kind, int bit_index);
+    string kinds[3] = '{"oldest", "youngest", "loading"};
+    Wr ws[3];
+    Wr target;
+    Rd r;
+    longint b_at;
+    longint ar_at;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    p_awready = 100;
+    p_wready = 100;
+    p_arready = 100;
+    hold_aw_ready = 1'b1;
+    ws[0] = new_write(MemBase + 32'h0001_0000, 1, 4'd1);
+    ws[1] = new_write(MemBase + 32'h0002_0000, 1, 4'd2);
+    ws[2] = new_write(MemBase + 32'h0003_0000, 3, 4'd3);
+    foreach (ws[i]) ws[i].aw_delay = 0;
+
+    // the oldest is committed and waits for the bus, the youngest is uncommitted
+    push_write(ws[0]);
+    wait_accepted();
+    commit_now();
+    push_write(ws[1]);
+    wait_accepted();
+    if (kind == 2) begin
+      w_pause = 1'b1;
+      push_write(ws[2]);
+      for (int n = 0; n < 50 && aw_todo.size() != 0; n++) tick();
+      if (aw_todo.size() != 0) fail("loading write not accepted");
+    end
+    expect_free_read(FreePage, 4'd5, "before the upset");
+    target = ws[kind];
+
+    // The oldest command has been taken already, so the command check does not see the flip.
+    if (bit_index < PageBits) begin
+      flip_cmd(target, PageLowBit + bit_index, cycle + 1, kind != 0);
+    end else begin
+      u_dut.u_write.u_cmd.page_par_q[target.entry] ^= 1'b1;
+    end
+    tick(2);
+
+    r = new_read(bit_index % 2 == 0 ? target.addr + 32'h100 : FreePage + 32'h40, 0, 4'd6);
+    push_read(r);
+    tick(30);
+    if (!read_waiting(r))
+      fail($sformatf(
+           "read accepted while the %s write with page bit %0d flipped is held",
+           kinds[kind],
+           bit_index
+           ));
+
+    // let the target leave
+    if (kind == 2) begin
+      w_pause = 1'b0;
+      wait_accepted();
+    end
+    if (kind != 0) commit_now();
+    hold_aw_ready = 1'b0;
+    wait_b_then_read(target, r, b_at, ar_at);
+    if (b_at < 0 || ar_at < 0) begin
+      fail($sformatf("%s write bit %0d: bus B %0d, read %0d", kinds[kind], bit_index, b_at, ar_at));
+    end else if (ar_at < b_at + 3 || ar_at > b_at + 5) begin
+      fail($sformatf(
+           "%s write bit %0d: read accepted %0d cycles after the bus B",
+           kinds[kind],
+           bit_index,
+           ar_at - b_at
+           ));
+    end
+    expect_free_read(FreePage + 32'h80, 4'd7, "after the upset write left");
+    drain();
+    finish_test($sformatf(
+                "page bit %0d of the %s write flipped, read waits for its B", bit_index, kinds[kind]
+                ));
+  endtask
+
+  task automatic t_page_upset_all();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int b = 0; b <= PageBits; b++) t_page_upset(kind, b);
+    end
+  endtask
+
+  // Committed writes still queued when the mode becomes split hold their pages, and so do
+  // split writes.
+  task automatic t_split_page_hold();
+    Wr ws[2];
+    Rd r;
+    longint b_at;
+    longint ar_at;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    p_awready = 100;
+    p_wready = 100;
+    p_arready = 100;
+    hold_aw_ready = 1'b1;
+    ws[0] = new_write(MemBase + 32'h0004_0000, 1, 4'd1);
+    ws[0].aw_delay = 0;
+    push_write(ws[0]);
+    wait_accepted();
+    commit_now();
+    for (int n = 0; n < 50 && exp_b.size() != 0; n++) tick();
+    if (exp_b.size() != 0) fail("held write not answered before the mode change");
+    mode = MODE_SPLIT;
+    ws[1] = new_write(MemBase + 32'h0005_0000, 0, 4'd2);
+    ws[1].aw_delay = 0;
+    foreach (ws[i]) begin
+      if (i == 1) begin
+        push_write(ws[1]);
+        wait_accepted();
+      end
+      r = new_read(ws[i].addr + 32'h8, 0, 4'd3);
+      push_read(r);
+      tick(20);
+      if (!read_waiting(r)) fail($sformatf("split mode read passed queued write %0d", i));
+      hold_aw_ready = 1'b0;
+      wait_b_then_read(ws[i], r, b_at, ar_at);
+      if (b_at < 0 || ar_at < b_at + 3)
+        fail($sformatf("split mode read %0d: bus B %0d, read %0d", i, b_at, ar_at));
+      hold_aw_ready = 1'b1;
+    end
+    hold_aw_ready = 1'b0;
+    drain();
+    finish_test("split mode reads wait for queued and split writes to their page");
+  endtask
+
+  // A B shown to the main at the rollback start or a fatal fault stays, unchanged, until its
+  // handshake or the half resets.
+  bit b_kept = 1'b0;
+  axi_b_t b_kept_val;
+  int b_kept_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_kept <= 1'b0;
+    end else if (b_kept) begin
+      if (!main_rsp.b_valid || main_rsp.b != b_kept_val)
+        fail("B shown at the rollback start withdrawn or changed too early");
+      if (main_req.b_ready || half_rst_next) b_kept <= 1'b0;
+    end else if ((rb_start || fatal_seen || fatal || (mismatch && mode == MODE_FAIL_SILENT))
+        && main_rsp.b_valid && !main_req.b_ready && !half_rst_next) begin
+      b_kept <= 1'b1;
+      b_kept_val <= main_rsp.b;
+      b_kept_seen <= b_kept_seen + 1;
+    end
+  end
+
+  // A B shown at the rollback start stays, unchanged, until the half resets.
+  task automatic t_b_kept_at_start();
+    int kept = b_kept_seen;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    p_bready  = 0;
+    for (int i = 0; i < 4; i++) begin
+      Wr w = new_write(MemBase + 32'(i * 'h40), 0, 4'(i));
+      w.aw_delay = 0;
+      push_write(w);
+    end
+    for (int n = 0; n < 100 && !main_rsp.b_valid; n++) tick();
+    if (!main_rsp.b_valid) fail("no B shown to the main");
+    rollback(12);
+    if (b_kept_seen != kept + 1) fail("no B shown in the rollback start cycle");
+    drain();
+    finish_test("B shown at the rollback start kept until the half resets");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
     void'($urandom(seed));
@@ -2960,6 +3200,9 @@ module tb_commit_buf;
     t_random(MODE_ROLLBACK, 4000, 5, 20,
              "random rollback traffic with corrected beats and commands", 10, 30);
     t_random(MODE_SPLIT, 2000, 10, 0, "random split traffic with corrected beats", 10);
+    t_page_upset_all();
+    t_split_page_hold();
+    t_b_kept_at_start();
 
     $display("commit_buf: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "commit_buf unit test failed");
