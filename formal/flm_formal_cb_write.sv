@@ -48,8 +48,12 @@ module flm_formal_cb_write
   typedef logic [EpochW-1:0] epoch_t;
 
   // Every write carries its order number and rollback count in its page and in its low bits.
+  function automatic logic [PageW-1:0] page_of(epoch_t epoch, tag_t tag);
+    return PageW'({epoch, tag});
+  endfunction
+
   function automatic logic [AXI_ADDR_W-1:0] addr_of(epoch_t epoch, tag_t tag);
-    return (AXI_ADDR_W'({epoch, tag}) << 12) | AXI_ADDR_W'({epoch, tag});
+    return {page_of(epoch, tag), 12'({epoch, tag})};
   endfunction
 
   // DESIGN
@@ -359,18 +363,15 @@ module flm_formal_cb_write
 
   always_comb begin
     tag_t tag;
-    logic [AXI_ADDR_W-1:0] held_addr;
     page_held = aw_accept
         && slv_req.aw.addr[AXI_ADDR_W-1-:PageW] == page_addr_i[AXI_ADDR_W-1-:PageW];
     held_entry = '0;
     held_page = '0;
-    held_addr = '0;
     for (int unsigned k = 0; k < Cfg.cb_writes; k++) begin
       tag = rel_b_q + tag_t'(k);
       if (tag_t'(aw_tag_q - rel_b_q) > tag_t'(k)) begin
         held_entry[tag[EntryW-1:0]] = 1'b1;
-        held_addr = addr_of(epoch_of_q[tag], tag);
-        held_page[tag[EntryW-1:0]] = held_addr[AXI_ADDR_W-1-:PageW];
+        held_page[tag[EntryW-1:0]]  = page_of(epoch_of_q[tag], tag);
         if (held_page[tag[EntryW-1:0]] == page_addr_i[AXI_ADDR_W-1-:PageW]) page_held = 1'b1;
       end
     end

@@ -2946,6 +2946,7 @@ module tb_commit_buf;
 
   task automatic t_page_upset(int kind, int bit_index);
     string kinds[3] = '{"oldest", "youngest", "loading"};
+    string what = bit_index < PageBits ? $sformatf("page bit %0d", bit_index) : "page parity bit";
     Wr ws[3];
     Wr target;
     Rd r;
@@ -2993,11 +2994,7 @@ module tb_commit_buf;
     push_read(r);
     tick(30);
     if (!read_waiting(r))
-      fail($sformatf(
-           "read accepted while the %s write with page bit %0d flipped is held",
-           kinds[kind],
-           bit_index
-           ));
+      fail($sformatf("read accepted while the %s write is held, %s flipped", kinds[kind], what));
 
     // let the target leave
     if (kind == 2) begin
@@ -3008,20 +3005,14 @@ module tb_commit_buf;
     hold_aw_ready = 1'b0;
     wait_b_then_read(target, r, b_at, ar_at);
     if (b_at < 0 || ar_at < 0) begin
-      fail($sformatf("%s write bit %0d: bus B %0d, read %0d", kinds[kind], bit_index, b_at, ar_at));
+      fail($sformatf("%s write, %s: bus B %0d, read %0d", kinds[kind], what, b_at, ar_at));
     end else if (ar_at < b_at + 3 || ar_at > b_at + 5) begin
       fail($sformatf(
-           "%s write bit %0d: read accepted %0d cycles after the bus B",
-           kinds[kind],
-           bit_index,
-           ar_at - b_at
-           ));
+           "%s write, %s: read %0d cycles after the bus B", kinds[kind], what, ar_at - b_at));
     end
     expect_free_read(FreePage + 32'h80, 4'd7, "after the upset write left");
     drain();
-    finish_test($sformatf(
-                "page bit %0d of the %s write flipped, read waits for its B", bit_index, kinds[kind]
-                ));
+    finish_test($sformatf("%s of the %s write flipped, read waits for its B", what, kinds[kind]));
   endtask
 
   task automatic t_page_upset_all();
