@@ -114,6 +114,7 @@ module flm_commit_buf
     .w_en_i       (accept_en),
     .open_i       (accept_en),
     .ignore_i     (ignore),
+    .half_rst_i   (half_rst_next_i),
     .log_snap_i   (log_snap_i),
     .ckpt_commit_i(ckpt_commit_i),
     .mismatch_i   (mismatch_i),
@@ -261,21 +262,8 @@ module flm_commit_buf
       |=> main_axi_rsp_o.r_valid && $stable(
       main_axi_rsp_o.r
   ));
-  a_main_aw_held :
-  assert property (main_axi_req_i.aw_valid && !main_axi_rsp_o.aw_ready && !ignore && !mc_close
-      |=> ignore || (main_axi_req_i.aw_valid && $stable(
-      main_axi_req_i.aw
-  )));
-  a_main_w_held :
-  assert property (main_axi_req_i.w_valid && !main_axi_rsp_o.w_ready && !ignore && !mc_close
-      |=> ignore || (main_axi_req_i.w_valid && $stable(
-      main_axi_req_i.w
-  )));
-  a_main_ar_held :
-  assert property (main_axi_req_i.ar_valid && !main_axi_rsp_o.ar_ready && !ignore && !mc_close
-      |=> ignore || (main_axi_req_i.ar_valid && $stable(
-      main_axi_req_i.ar
-  )));
+  // No assertion holds the main's waiting requests stable. An upset main may change a
+  // waiting request, and the comparator reports it.
 
   // Readies from S+1 up to the cycle after the release
   a_no_accept_from_start :
