@@ -344,8 +344,8 @@ void CoreHalf::drive() {
     return;
   }
   const Insn* insn = index_ < log_->insns.size() ? &log_->insns[index_] : nullptr;
-  o.axi.b_ready = !ready_low(b_low_percent_, 1);
-  o.axi.r_ready = !ready_low(r_low_percent_, 2);
+  o.axi.b_ready = !hold_b_ready_ && !ready_low(b_low_percent_, 1);
+  o.axi.r_ready = !hold_r_ready_ && !ready_low(r_low_percent_, 2);
   if (insn && op_ == Op::TCM_ISSUE) {
     o.tcm.valid = true;
     o.tcm.write = insn->store;

@@ -101,6 +101,12 @@ class CoreHalf {
   void set_burst_writes(int beats) { burst_max_ = beats < 1 ? 1 : beats; }
   int reads_outstanding() const { return int(reads_.size()); }
 
+  // b_ready and r_ready held at 0 from the next cycle until released
+  void hold_ready(bool b, bool r) {
+    hold_b_ready_ = b;
+    hold_r_ready_ = r;
+  }
+
   // b_ready and r_ready are 0 in about this share of cycles. The pattern is drawn
   // from the half's own count of cycles out of reset, so the checker repeats the
   // main's pattern STAGGER cycles later.
@@ -178,5 +184,6 @@ class CoreHalf {
   // RESPONSE BACKPRESSURE
   bool ready_low(int percent, uint64_t salt) const;
   int b_low_percent_ = 0, r_low_percent_ = 0;
+  bool hold_b_ready_ = false, hold_r_ready_ = false;
   uint64_t ready_clock_ = 0;  // cycles out of reset
 };

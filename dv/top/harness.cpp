@@ -819,4 +819,23 @@ void Harness::watch_ports() {
   }
   last_axi_ = o.axi;
   last_axi_rsp_ = device->outputs();
+
+  // B and R toward the main hold still until the main takes them
+  bool live = rst_n_ && main_rst_n_;
+  if (check_response_hold && live && last_main_live_) {
+    const AxiRsp& p = last_main_rsp_;
+    const AxiRsp& n = o.main_axi;
+    if (p.b_valid && !last_main_req_.b_ready && (!n.b_valid || p.b_id != n.b_id || p.b_resp != n.b_resp)) {
+      response_hold_cycles.push_back(cycle_);
+      fail("main B withdrawn or changed before its handshake");
+    }
+    if (p.r_valid && !last_main_req_.r_ready &&
+        (!n.r_valid || p.r_id != n.r_id || p.r_data != n.r_data || p.r_resp != n.r_resp || p.r_last != n.r_last)) {
+      response_hold_cycles.push_back(cycle_);
+      fail("main R withdrawn or changed before its handshake");
+    }
+  }
+  last_main_rsp_ = o.main_axi;
+  last_main_req_ = in_.main_axi;
+  last_main_live_ = live;
 }

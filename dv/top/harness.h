@@ -127,6 +127,10 @@ class Harness {
   // (a bound of the tests, not of the specification), off for a slow bus
   bool check_release_lag = true;
   bool fault_window = false;
+  // B and R toward the main stay shown with a stable payload until their
+  // handshake or the assertion of main_rst_no
+  bool check_response_hold = true;
+  std::vector<uint64_t> response_hold_cycles;  // cycles in which that rule broke
   uint64_t main_retired = 0, main_tcm_stores = 0, main_tcm_stalls = 0;
   size_t main_max_index = 0;
   // flag_boundaries: expected first flag clock, 0 when the main copy was not transmitting
@@ -253,6 +257,9 @@ class Harness {
   uint64_t can_reg_rdata_ = 0;
   AxiReq last_axi_;
   AxiRsp last_axi_rsp_;
+  AxiRsp last_main_rsp_;
+  AxiReq last_main_req_;
+  bool last_main_live_ = false;
   std::array<bool, 3> first_req_pending_{};
   bool bus_ar_waiting_ = false;
   void watch_ports();
