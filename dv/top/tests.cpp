@@ -11,6 +11,7 @@
 #include "tests_beats.h"
 #include "tests_held.h"
 #include "tests_ports.h"
+#include "tests_se.h"
 #include "tests_selftest.h"
 
 // COMMAND LINE
@@ -1992,6 +1993,8 @@ int main(int argc, char** argv) {
       {"selftest_checkpoints_seed2", [] { args.seed = 2; auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"se_read_upset", [] { auto s = se_read_upset(options_for("sewrites")); return Result{s.failures, s.detail}; }},
+      {"ports_response_hold", [] { auto s = ports_response_hold(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);

@@ -1,0 +1,573 @@
+#include "tests_se.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <functional>
+#include <memory>
+
+namespace {
+
+constexpr int SEEN = 2;        // D to the cycle fault collection sees a mismatch
+constexpr int CLEARED = 4;     // a side-effecting read accepted in a is issued only with no mismatch seen up to a+4
+constexpr int QUIESCE = 8;     // S to the half resets
+constexpr int FATAL_RESET = 2;  // S of a fatal fault to the half resets
+constexpr int NEAR = 8;        // cycles before the acceptance in which every field group is upset
+constexpr int TARGET_READ = 3;  // side-effecting reads presented after the mode change before the target
+constexpr uint32_t CAUSE_NONE = 0;
+constexpr uint32_t CAUSE_MISMATCH = 1;
+constexpr uint32_t CAUSE_SE_REPLAY = 11;
+
+struct Check {
+  SeResult result;
+  std::string prefix;
+  bool expect(bool condition, const std::string& text) {
+    if (!condition) {
+      result.failures.push_back(prefix + text);
+      std::printf("  FAIL: %s%s\n", prefix.c_str(), text.c_str());
+    }
+    return condition;
+  }
+  void take(const std::vector<std::string>& errors) {
+    for (size_t i = 0; i < errors.size() && i < 5; i++) expect(false, errors[i]);
+    if (errors.size() > 5) expect(false, std::to_string(errors.size() - 5) + " further scoreboard errors");
+  }
+};
+
+std::string num(uint64_t value) { return std::to_string(value); }
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "%" PRIx64, value);
+  return text;
+}
+
+bool same_ax(const AxiAx& a, const AxiAx& b) {
+  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
+         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
+}
+
+std::string ax_text(const AxiAx& a) {
+  return "id " + num(a.id) + " addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " +
+         num(a.burst) + " lock " + num(a.lock) + " cache " + num(a.cache) + " prot " + num(a.prot) + " qos " +
+         num(a.qos);
+}
+
+void reset_block(Harness& h) {
+  h.set_reset(true);
+  h.run(8);
+  h.set_reset(false);
+}
+
+bool start_mode(Harness& h, Check& c, Mode mode) {
+  reset_block(h);
+  h.configure_windows();
+  bool entered = mode == MODE_FAIL_SILENT || c.expect(h.set_mode(mode), "rollback mode entered");
+  uint64_t retired = h.main_retired;
+  return c.expect(entered && h.run_until(5000, [&] { return h.main_retired > retired + 10; }), "main half runs");
+}
+
+// AR FIELD GROUPS
+enum Group { G_ADDRESS, G_ID, G_SHAPE, G_OTHER, NUM_GROUPS };
+const char* const GROUP_NAMES[NUM_GROUPS] = {"address", "ID", "size/burst", "lock/cache/prot/qos"};
+
+// One bit of the group, chosen by variant. The address keeps its window and page
+// and the read stays single-beat, so the block still treats it as side-effecting.
+AxiAx upset_ax(AxiAx a, Group group, uint64_t variant) {
+  switch (group) {
+    case G_ADDRESS: a.addr ^= 1ull << (3 + variant % 9); break;
+    case G_ID: a.id ^= 1ull << (variant % 4); break;
+    case G_SHAPE:
+      if (variant % 2) a.size ^= 1;
+      else a.burst ^= 2;
+      break;
+    default: {
+      int bit = int(variant % 12);
+      if (bit == 0) a.lock ^= 1;
+      else if (bit < 5) a.cache ^= 1ull << (bit - 1);
+      else if (bit < 8) a.prot ^= 1ull << (bit - 5);
+      else a.qos ^= 1ull << (bit - 8);
+    }
+  }
+  return a;
+}
+
+// PORT TRACE
+struct TimedAr {
+  uint64_t cycle;
+  AxiAx ar;
+};
+
+struct Trace {
+  std::vector<TimedAr> bus_presented;  // each AR once, in its first cycle on axi_req_o
+  std::vector<TimedAr> bus_taken;
+  std::vector<TimedAr> main_taken;  // fields as the block saw them
+  std::vector<uint64_t> main_r_taken, main_b_taken;
+  std::vector<uint64_t> half_reset_falls, halt_falls;
+  bool bus_waiting = false, main_rst_n = false, halt = false;
+
+  void attach(Harness& h) {
+    h.cycle_hook = [this](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (out.axi.ar_valid && !bus_waiting) bus_presented.push_back({cycle, out.axi.ar});
+      bus_waiting = out.axi.ar_valid && !in.axi_rsp.ar_ready;
+      if (out.axi.ar_valid && in.axi_rsp.ar_ready) bus_taken.push_back({cycle, out.axi.ar});
+      if (in.main_axi.ar_valid && out.main_axi.ar_ready) main_taken.push_back({cycle, in.main_axi.ar});
+      if (in.main_axi.r_ready && out.main_axi.r_valid) main_r_taken.push_back(cycle);
+      if (in.main_axi.b_ready && out.main_axi.b_valid) main_b_taken.push_back(cycle);
+      if (main_rst_n && !out.main_rst_n) half_reset_falls.push_back(cycle);
+      main_rst_n = out.main_rst_n;
+      if (halt && !out.main_ctrl.halt) halt_falls.push_back(cycle);
+      halt = out.main_ctrl.halt;
+    };
+  }
+};
+
+bool presenting_fifo(Harness& h) {
+  const AxiReq& m = h.main->outputs().axi;
+  return m.ar_valid && in_fifo(m.ar.addr);
+}
+
+// The target read of an undisturbed run: presented in P, accepted in A, issued in I
+struct Reference {
+  bool found = false;
+  uint64_t presented = 0, accepted = 0, issued = 0, answered = 0;
+  AxiAx ar;
+  size_t rank = 0;   // device pops before it
+  size_t index = 0;  // its instruction
+};
+
+// Runs up to the first cycle in which the main presents the target read
+bool run_to_target(Harness& h, Reference& ref, bool record) {
+  int seen = 0;
+  bool before = false;
+  return h.run_until(60000, [&] {
+    bool now = presenting_fifo(h);
+    bool fresh = now && !before;
+    before = now;
+    if (!fresh || ++seen <= TARGET_READ) return false;
+    if (record) {
+      ref.presented = h.cycle();
+      ref.index = h.main->index();
+      ref.rank = h.device->pops.size();
+    }
+    return true;
+  });
+}
+
+Reference reference_run(const HarnessOptions& options, Mode mode, Check& c) {
+  Reference ref;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return ref;
+  Trace trace;
+  trace.attach(h);
+  if (!start_mode(h, c, mode)) return ref;
+  if (!c.expect(run_to_target(h, ref, true), "reference: target read not reached")) return ref;
+  bool accepted = h.run_until(5000, [&] { return !trace.main_taken.empty() && trace.main_taken.back().cycle >= ref.presented; });
+  if (!c.expect(accepted, "reference: target read not accepted")) return ref;
+  ref.accepted = trace.main_taken.back().cycle;
+  ref.ar = trace.main_taken.back().ar;
+  bool issued = h.run_until(500, [&] {
+    return !trace.bus_presented.empty() && trace.bus_presented.back().cycle > ref.accepted &&
+           in_fifo(trace.bus_presented.back().ar.addr);
+  });
+  if (!c.expect(issued, "reference: target read not issued")) return ref;
+  ref.issued = trace.bus_presented.back().cycle;
+  c.expect(ref.issued >= ref.accepted + CLEARED + 2,
+           "reference: read accepted in " + num(ref.accepted) + " presented on axi_req_o in " + num(ref.issued) +
+               ", before t+6");
+  size_t answers = h.fifo_answer_cycles.size();
+  h.run_until(2000, [&] { return h.fifo_answer_cycles.size() > answers; });
+  ref.answered = h.fifo_answer_cycles.size() > answers ? h.fifo_answer_cycles[answers] : 0;
+  c.expect(ref.answered != 0, "reference: target read not answered");
+  c.take(h.errors);
+  ref.found = ref.answered != 0;
+  std::printf("  reference (%s): target read %zu (pop %zu) presented %" PRIu64 ", accepted %" PRIu64
+              ", issued %" PRIu64 ", answered %" PRIu64 "\n",
+              mode == MODE_ROLLBACK ? "rollback" : "fail-silent", ref.index, ref.rank, ref.presented, ref.accepted,
+              ref.issued, ref.answered);
+  return ref;
+}
+
+// Main AR upset from cycle k. While the main keeps presenting the read it was
+// presenting in k, the upset stays, as a flipped register in the core would.
+struct ArUpset {
+  uint64_t cycle = 0;
+  bool at_presentation = false;  // start at the first side-effecting read presented from cycle on
+  Group group = G_ADDRESS;
+  uint64_t variant = 0;
+  bool started = false, holding = false;
+  uint64_t handshakes = 0, first = 0;
+  std::vector<AxiAx> shown;
+
+  void attach(Harness& h) {
+    h.port_hook = [this, &h](bool is_main, BitVec& axi, BitVec&, BitVec&, BitVec&, BitVec&) {
+      if (!is_main || h.cycle() < cycle) return;
+      AxiReq a = unpack_axi_req(axi);
+      if (!started && (!at_presentation || (a.ar_valid && in_fifo(a.ar.addr)))) {
+        started = true;
+        first = h.cycle();
+        holding = a.ar_valid;
+        handshakes = h.main_ar_count;
+      } else if (!started || !(holding && a.ar_valid && h.main_ar_count == handshakes)) {
+        holding = false;
+        return;
+      }
+      a.ar = upset_ax(a.ar, group, variant);
+      axi = pack(a);
+      shown.push_back(a.ar);
+    };
+  }
+};
+
+uint32_t counter(Harness& h, uint32_t addr) { return h.read_reg(addr) & 0xffff; }
+
+// Checks common to every case: the bus never carries an upset AR, and every
+// side-effecting read on it carries the program's fields
+void check_bus(Check& c, const Trace& trace, const Reference& ref, const std::vector<AxiAx>& upsets) {
+  int reported = 0;
+  for (const TimedAr& b : trace.bus_presented) {
+    bool bad = in_fifo(b.ar.addr) && !same_ax(b.ar, ref.ar);
+    for (const AxiAx& u : upsets) bad |= same_ax(b.ar, u);
+    if (bad && reported++ < 2)
+      c.expect(false, "axi_req_o presented an upset read in cycle " + num(b.cycle) + ": " + ax_text(b.ar));
+  }
+}
+
+// Side-effecting reads presented on axi_req_o in [from, to)
+size_t fifo_presented(const Trace& trace, uint64_t from, uint64_t to) {
+  size_t n = 0;
+  for (const TimedAr& b : trace.bus_presented)
+    if (in_fifo(b.ar.addr) && b.cycle >= from && b.cycle < to) n++;
+  return n;
+}
+
+// Runs until the main is not inside a side-effecting read, then compares the pops
+void check_pops(Check& c, Harness& h) {
+  h.run_until(20000, [&] {
+    const Insn& insn = h.main_log.insns[std::min(h.main->index(), h.main_log.insns.size() - 1)];
+    return !(insn.load && in_fifo(insn.addr)) && h.main->reads_outstanding() == 0;
+  });
+  size_t reached = h.model->fifo_reads_before(h.main_max_index);
+  c.expect(h.device->pops.size() == reached, "the device answered " + num(h.device->pops.size()) +
+                                                 " side-effecting reads, the program reached " + num(reached));
+}
+
+struct CaseOutcome {
+  bool ran = false, issued = false;
+};
+
+// First err_o edge from cycle from
+uint64_t first_edge(Harness& h, uint64_t from) {
+  for (uint64_t e : h.err_edges)
+    if (e >= from) return e;
+  return 0;
+}
+
+// One upset case in a run of its own
+CaseOutcome upset_case(const HarnessOptions& options, Mode mode, const Reference& ref, uint64_t k, Group group,
+                       Check& c) {
+  CaseOutcome outcome;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return outcome;
+  Trace trace;
+  trace.attach(h);
+  ArUpset upset;
+  upset.cycle = k;
+  upset.group = group;
+  upset.variant = k;
+  if (!start_mode(h, c, mode)) return outcome;
+  Reference again;
+  if (!c.expect(run_to_target(h, again, true) && again.presented == ref.presented && again.index == ref.index,
+                "run departs from the reference before the upset"))
+    return outcome;
+  h.run(k - h.cycle());
+  upset.attach(h);
+
+  uint64_t d = k + STAGGER;
+  uint64_t s = d + SEEN;
+  bool expect_issued = s > ref.accepted + CLEARED;
+  outcome.ran = true;
+  if (mode == MODE_FAIL_SILENT) {
+    // fatal at once, and the read leaves only if its compare had cleared
+    h.run_until(200, [&] { return h.rst_req(); });
+    h.run(300);
+    c.expect(h.rst_req(), "the mismatch is fatal");
+    uint64_t e = first_edge(h, k);
+    c.expect(e == d + PIN_LATENCY, "first err_o edge in " + num(e) + ", D+3 is " + num(d + PIN_LATENCY));
+    c.expect((h.read_reg(reg::FAULT_CAUSE) & 0xf) == CAUSE_MISMATCH, "FAULT_CAUSE is CAUSE_MISMATCH");
+    outcome.issued = fifo_presented(trace, ref.presented, h.cycle()) > 0;
+    c.expect(outcome.issued == expect_issued,
+             std::string("target read ") + (outcome.issued ? "issued" : "dropped") + ", expected " +
+                 (expect_issued ? "issued" : "dropped"));
+    c.expect(h.device->pops.size() == ref.rank + (expect_issued ? 1 : 0),
+             "the device answered " + num(h.device->pops.size()) + " side-effecting reads, expected " +
+                 num(ref.rank + (expect_issued ? 1 : 0)));
+    check_bus(c, trace, ref, upset.shown);
+    c.take(h.errors);
+    return outcome;
+  }
+
+  bool released = h.run_until(8000, [&] {
+    return h.rst_req() || (!h.main_restart_cycles.empty() && h.main_restart_cycles.back() > s);
+  });
+  c.expect(released && !h.rst_req(), "rollback released without escalation");
+  if (!released || h.rst_req()) {
+    check_bus(c, trace, ref, upset.shown);
+    c.take(h.errors);
+    return outcome;
+  }
+  uint64_t release = h.main_restart_cycles.back();
+  uint64_t e = first_edge(h, k);
+  c.expect(e == d + PIN_LATENCY, "first err_o edge in " + num(e) + ", D+3 is " + num(d + PIN_LATENCY));
+
+  // the read counts as issued when the bus saw it before the release
+  outcome.issued = fifo_presented(trace, ref.presented, release) > 0;
+  c.expect(outcome.issued == expect_issued,
+           std::string("target read ") + (outcome.issued ? "issued" : "dropped") + ", expected " +
+               (expect_issued ? "issued (the compare cleared its acceptance cycle " + num(ref.accepted) + ")"
+                              : "dropped (mismatch seen in " + num(s) + ", accepted in " + num(ref.accepted) + ")"));
+
+  // the re-run read: from the record, or issued anew
+  uint64_t answered = 0;
+  h.run_until(4000, [&] {
+    for (size_t i = 0; i < h.fifo_answer_index.size(); i++)
+      if (h.fifo_answer_cycles[i] > release && h.fifo_answer_index[i] == ref.index) {
+        answered = h.fifo_answer_cycles[i];
+        return true;
+      }
+    return false;
+  });
+  if (c.expect(answered != 0, "re-run read not answered after the release")) {
+    size_t anew = fifo_presented(trace, release, answered);
+    if (outcome.issued)
+      c.expect(anew == 0, "re-run read sent to the device again, its record should answer it");
+    else
+      c.expect(anew == 1, "re-run read presented " + num(anew) + " times on axi_req_o before its answer, expected once");
+  }
+  check_pops(c, h);
+  check_bus(c, trace, ref, upset.shown);
+  size_t target_taken = 0;
+  for (const TimedAr& b : trace.bus_taken)
+    if (in_fifo(b.ar.addr) && b.cycle >= ref.presented && (answered == 0 || b.cycle < answered)) target_taken++;
+  c.expect(target_taken == 1, "the device took the target read " + num(target_taken) + " times");
+  c.expect(counter(h, reg::CNT_MISMATCH) == 1, "CNT_MISMATCH is 1");
+  c.expect(counter(h, reg::CNT_ROLLBACK) == 1, "CNT_ROLLBACK is 1");
+  c.expect((h.read_reg(reg::FAULT_CAUSE) & 0xf) == CAUSE_NONE, "FAULT_CAUSE is CAUSE_NONE");
+  c.expect(!h.rst_req(), "no escalation");
+  c.take(h.errors);
+  return outcome;
+}
+
+// A rollback after the target read was issued leaves its record pending. The
+// re-run read is then presented with one AR field group upset.
+void replay_case(const HarnessOptions& options, const Reference& ref, Group group, Check& c) {
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return;
+  Trace trace;
+  trace.attach(h);
+  if (!start_mode(h, c, MODE_ROLLBACK)) return;
+  Reference again;
+  if (!c.expect(run_to_target(h, again, true) && again.presented == ref.presented, "run departs from the reference"))
+    return;
+  h.run(ref.issued + 1 - h.cycle());
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  uint64_t s = h.cycle() + SEEN;
+  h.run(SEEN + QUIESCE + 1);
+  ArUpset upset;
+  upset.cycle = h.cycle();
+  upset.at_presentation = true;
+  upset.group = group;
+  upset.variant = ref.accepted;
+  upset.attach(h);
+  h.run_until(8000, [&] { return h.rst_req(); });
+  h.run(200);
+  bool released = !trace.halt_falls.empty() && trace.halt_falls.back() > s;
+  c.expect(released, "the rollback released the main");
+  c.expect(upset.started, "re-run read presented");
+  uint64_t halt_fall = trace.halt_falls.empty() ? 0 : trace.halt_falls.back();
+  uint64_t presented = std::max(upset.first, halt_fall + 1);
+  c.expect(h.rst_req(), "the re-run read with an upset AR is fatal");
+  // the fatal pattern from c+2, whatever the recoverable pattern of the first event still does
+  bool pattern = true;
+  for (uint64_t e = presented + 2; e <= presented + 6; e += 2)
+    pattern &= std::find(h.err_edges.begin(), h.err_edges.end(), e) != h.err_edges.end();
+  c.expect(pattern, "no fatal err_o pattern from c+2 = " + num(presented + 2) + ", first edge from c in " +
+                        num(first_edge(h, presented)));
+  c.expect(h.rst_req_rise == presented + 2, "rst_req_o rises in " + num(h.rst_req_rise) + ", expected c+2");
+  c.expect((h.read_reg(reg::FAULT_CAUSE) & 0xf) == CAUSE_SE_REPLAY,
+           "FAULT_CAUSE is " + num(h.read_reg(reg::FAULT_CAUSE) & 0xf) + ", expected CAUSE_SE_REPLAY");
+  bool accepted = false;
+  for (const TimedAr& m : trace.main_taken) accepted |= m.cycle >= upset.first;
+  c.expect(!accepted, "the re-run read was accepted");
+  check_bus(c, trace, ref, upset.shown);
+  c.expect(h.device->pops.size() == ref.rank + 1,
+           "the device answered " + num(h.device->pops.size()) + " side-effecting reads, expected " + num(ref.rank + 1));
+  c.expect(counter(h, reg::CNT_ROLLBACK) == 1, "CNT_ROLLBACK is 1");
+  c.take(h.errors);
+}
+
+}  // namespace
+
+// SIDE-EFFECTING READ UNDER AR UPSETS
+SeResult se_read_upset(const HarnessOptions& options) {
+  Check c;
+  int cases = 0, failed = 0, issued = 0;
+  for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
+    c.prefix = mode == MODE_ROLLBACK ? "rollback: " : "fail-silent: ";
+    Reference ref = reference_run(options, mode, c);
+    if (!ref.found) continue;
+    for (uint64_t k = ref.presented; k <= ref.issued; k++) {
+      // While the read waits for its checkpoint every cycle is alike, so there one
+      // group per cycle is upset, in turn. Near the acceptance every group is.
+      bool near = k + NEAR >= ref.accepted;
+      for (int g = 0; g < NUM_GROUPS; g++) {
+        if (!near && g != int(k % NUM_GROUPS)) continue;
+        char label[96];
+        std::snprintf(label, sizeof label, "%s A%+d %s: ", mode == MODE_ROLLBACK ? "rollback" : "fail-silent",
+                      int(int64_t(k) - int64_t(ref.accepted)), GROUP_NAMES[g]);
+        c.prefix = label;
+        size_t before = c.result.failures.size();
+        CaseOutcome o = upset_case(options, mode, ref, k, Group(g), c);
+        cases++;
+        issued += o.issued;
+        if (c.result.failures.size() != before) failed++;
+      }
+    }
+    if (mode != MODE_ROLLBACK) continue;
+    for (int g = 0; g < NUM_GROUPS; g++) {
+      c.prefix = std::string("re-run ") + GROUP_NAMES[g] + ": ";
+      size_t before = c.result.failures.size();
+      replay_case(options, ref, Group(g), c);
+      cases++;
+      if (c.result.failures.size() != before) failed++;
+    }
+  }
+  c.prefix.clear();
+  c.result.detail = num(cases) + " cases, " + num(failed) + " failed, " + num(issued) + " reads issued before the fault";
+  return c.result;
+}
+
+// RESPONSES HELD ACROSS THE ROLLBACK START
+namespace {
+
+enum Held { HELD_R, HELD_B };
+
+// The main holds its ready low from before the response appears, and takes the
+// response in cycle S+offset. The checker does the same STAGGER cycles later, so
+// the ready itself never differs. A flipped checker retire bit starts the rollback,
+// or in fail-silent mode the fatal hold.
+void hold_case(const HarnessOptions& options, Mode mode, Held kind, int offset, Check& c, bool& taken) {
+  taken = false;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return;
+  Trace trace;
+  trace.attach(h);
+  if (!start_mode(h, c, mode)) return;
+  bool fatal = mode == MODE_FAIL_SILENT;
+  // a rollback needs a committed checkpoint
+  bool committed = fatal || h.run_until(20000, [&] { return h.commits.size() >= 2; });
+  if (!c.expect(committed, "two commits")) return;
+  uint32_t mismatches = counter(h, reg::CNT_MISMATCH), rollbacks = counter(h, reg::CNT_ROLLBACK);
+
+  // the main's request, then its ready held low from the next cycle
+  bool requested = h.run_until(20000, [&] {
+    const AxiReq& m = h.main->outputs().axi;
+    return kind == HELD_R ? m.ar_valid && in_periph(m.ar.addr) && !in_fifo(m.ar.addr)
+                          : m.aw_valid && in_periph(m.aw.addr);
+  });
+  if (!c.expect(requested, "request presented")) return;
+  auto hold = [&](CoreHalf& half, bool on) { half.hold_ready(kind == HELD_B && on, kind == HELD_R && on); };
+  uint64_t from = h.cycle();
+  hold(*h.main, true);
+  auto shown = [&] { return kind == HELD_R ? h.pins().main_axi.r_valid : h.pins().main_axi.b_valid; };
+  uint64_t v = 0;
+  bool appeared = false;
+  for (int i = 0; i < 3000 && !appeared; i++) {
+    if (h.cycle() == from + STAGGER) hold(*h.chk, true);
+    h.step();
+    if (shown()) {
+      appeared = true;
+      v = h.cycle() - 1;
+    }
+  }
+  if (!c.expect(appeared, "response shown to the main")) return;
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  uint64_t d = h.cycle();
+  uint64_t s = d + SEEN;
+  uint64_t take = s + offset;
+
+  // ready back to 1 in cycle take, main and then checker
+  while (h.cycle() < take + STAGGER + 1) {
+    if (h.cycle() + 1 == take) hold(*h.main, false);
+    if (h.cycle() + 1 == take + STAGGER) hold(*h.chk, false);
+    if (h.cycle() == from + STAGGER) hold(*h.chk, true);
+    h.step();
+  }
+  hold(*h.main, false);
+  hold(*h.chk, false);
+
+  bool released = h.run_until(fatal ? 300 : 8000, [&] {
+    return !fatal && (h.rst_req() || (!h.main_restart_cycles.empty() && h.main_restart_cycles.back() > s));
+  });
+  uint64_t reset = 0;
+  for (uint64_t f : trace.half_reset_falls)
+    if (f > v && reset == 0) reset = f;
+  uint64_t hold_end = fatal ? FATAL_RESET : QUIESCE;
+  c.expect(reset == s + hold_end,
+           "main_rst_no falls in " + num(reset) + ", expected S+" + num(hold_end) + " = " + num(s + hold_end));
+  if (fatal)
+    c.expect(h.rst_req() && h.rst_req_rise == d + PIN_LATENCY, "rst_req_o rises in D+3");
+  else
+    c.expect(released && !h.rst_req(), "rollback released without escalation");
+  taken = take < reset;
+  const std::vector<uint64_t>& handshakes = kind == HELD_R ? trace.main_r_taken : trace.main_b_taken;
+  std::vector<uint64_t> after;
+  for (uint64_t t : handshakes)
+    if (t >= v && t <= reset) after.push_back(t);
+  if (taken)
+    c.expect(after.size() == 1 && after[0] == take, "the main takes the response in S+" + num(offset) + " (" +
+                                                       num(take) + "), handshakes seen " + num(after.size()) +
+                                                       (after.empty() ? "" : ", first in " + num(after[0])));
+  else
+    c.expect(after.empty(), "no handshake before the half resets, first seen in " + num(after.empty() ? 0 : after[0]));
+  for (uint64_t e : h.err_edges)
+    if (e > v) {
+      c.expect(e == d + PIN_LATENCY, "first err_o edge in " + num(e) + ", D+3 is " + num(d + PIN_LATENCY));
+      break;
+    }
+  c.expect(h.response_hold_cycles.empty(), "response withdrawn or changed before its handshake in cycle " +
+                                               num(h.response_hold_cycles.empty() ? 0 : h.response_hold_cycles[0]));
+  h.run(2000);
+  c.expect(counter(h, reg::CNT_MISMATCH) == mismatches + 1, "CNT_MISMATCH counts one mismatch");
+  c.expect(counter(h, reg::CNT_ROLLBACK) == rollbacks + (fatal ? 0 : 1),
+           fatal ? "CNT_ROLLBACK unchanged" : "CNT_ROLLBACK counts one rollback");
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  c.expect(cause == (fatal ? CAUSE_MISMATCH : CAUSE_NONE), "FAULT_CAUSE is " + num(cause));
+  c.expect(h.rst_req() == fatal, fatal ? "fatal fault" : "no escalation");
+  c.take(h.errors);
+}
+
+}  // namespace
+
+SeResult ports_response_hold(const HarnessOptions& options) {
+  Check c;
+  int cases = 0, failed = 0;
+  for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT})
+    for (Held kind : {HELD_R, HELD_B}) {
+      int last = mode == MODE_ROLLBACK ? QUIESCE : FATAL_RESET;
+      for (int offset = 0; offset <= last; offset++) {
+        char label[64];
+        std::snprintf(label, sizeof label, "%s, %s taken in S+%d: ", mode == MODE_ROLLBACK ? "rollback" : "fatal",
+                      kind == HELD_R ? "R" : "B", offset);
+        c.prefix = label;
+        size_t before = c.result.failures.size();
+        bool taken = false;
+        hold_case(options, mode, kind, offset, c, taken);
+        cases++;
+        if (c.result.failures.size() != before) failed++;
+      }
+    }
+  c.prefix.clear();
+  c.result.detail = num(cases) + " cases, " + num(failed) + " failed";
+  return c.result;
+}
