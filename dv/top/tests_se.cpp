@@ -102,7 +102,7 @@ struct Trace {
   std::vector<TimedAr> bus_presented;  // each AR once, in its first cycle on axi_req_o
   std::vector<TimedAr> bus_taken;
   std::vector<TimedAr> main_taken;  // fields as the block saw them
-  std::vector<uint64_t> main_r_taken, main_b_taken;
+  std::vector<uint64_t> main_r_taken, main_b_taken, ar_ready_cycles;
   std::vector<uint64_t> half_reset_falls, halt_falls;
   bool bus_waiting = false, main_rst_n = false, halt = false;
 
@@ -112,6 +112,7 @@ struct Trace {
       bus_waiting = out.axi.ar_valid && !in.axi_rsp.ar_ready;
       if (out.axi.ar_valid && in.axi_rsp.ar_ready) bus_taken.push_back({cycle, out.axi.ar});
       if (in.main_axi.ar_valid && out.main_axi.ar_ready) main_taken.push_back({cycle, in.main_axi.ar});
+      if (out.main_axi.ar_ready) ar_ready_cycles.push_back(cycle);
       if (in.main_axi.r_ready && out.main_axi.r_valid) main_r_taken.push_back(cycle);
       if (in.main_axi.b_ready && out.main_axi.b_valid) main_b_taken.push_back(cycle);
       if (main_rst_n && !out.main_rst_n) half_reset_falls.push_back(cycle);
@@ -175,6 +176,9 @@ Reference reference_run(const HarnessOptions& options, Mode mode, Check& c) {
   c.expect(ref.issued >= ref.accepted + CLEARED + 2,
            "reference: read accepted in " + num(ref.accepted) + " presented on axi_req_o in " + num(ref.issued) +
                ", before t+6");
+  for (uint64_t r : trace.ar_ready_cycles)
+    if (r > ref.accepted && r <= ref.accepted + CLEARED)
+      c.expect(false, "reference: ar_ready is 1 in t+" + num(r - ref.accepted) + " of a side-effecting read");
   size_t answers = h.fifo_answer_cycles.size();
   h.run_until(2000, [&] { return h.fifo_answer_cycles.size() > answers; });
   ref.answered = h.fifo_answer_cycles.size() > answers ? h.fifo_answer_cycles[answers] : 0;
