@@ -415,7 +415,16 @@ void replay_case(const HarnessOptions& options, const Reference& ref, Group grou
 // SIDE-EFFECTING READ UNDER AR UPSETS
 SeResult se_read_upset(const HarnessOptions& options) {
   Check c;
-  int cases = 0, failed = 0, issued = 0;
+  int cases = 0, failed = 0, issued = 0, assertion_only = 0;
+  // cases whose only failure is an assertion of the block
+  auto count = [&](size_t before) {
+    if (c.result.failures.size() == before) return;
+    failed++;
+    bool only = true;
+    for (size_t i = before; i < c.result.failures.size(); i++)
+      only &= c.result.failures[i].find("an assertion of the block failed") != std::string::npos;
+    assertion_only += only;
+  };
   for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
     c.prefix = mode == MODE_ROLLBACK ? "rollback: " : "fail-silent: ";
     Reference ref = reference_run(options, mode, c);
@@ -434,7 +443,7 @@ SeResult se_read_upset(const HarnessOptions& options) {
         CaseOutcome o = upset_case(options, mode, ref, k, Group(g), c);
         cases++;
         issued += o.issued;
-        if (c.result.failures.size() != before) failed++;
+        count(before);
       }
     }
     if (mode != MODE_ROLLBACK) continue;
@@ -443,11 +452,12 @@ SeResult se_read_upset(const HarnessOptions& options) {
       size_t before = c.result.failures.size();
       replay_case(options, ref, Group(g), c);
       cases++;
-      if (c.result.failures.size() != before) failed++;
+      count(before);
     }
   }
   c.prefix.clear();
-  c.result.detail = num(cases) + " cases, " + num(failed) + " failed, " + num(issued) + " reads issued before the fault";
+  c.result.detail = num(cases) + " cases, " + num(failed) + " failed (" + num(assertion_only) +
+                    " by a block assertion alone), " + num(issued) + " reads issued before the fault";
   return c.result;
 }
 
