@@ -12,6 +12,7 @@
 #include "tests_held.h"
 #include "tests_ports.h"
 #include "tests_review.h"
+#include "tests_se.h"
 #include "tests_selftest.h"
 
 // COMMAND LINE
@@ -1997,6 +1998,8 @@ int main(int argc, char** argv) {
       {"release_bound_errors", [] { auto s = release_bound_errors(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"window_write_behind_read", [] { auto s = window_write_behind_read(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"cmd_ue_with_mismatch", [] { auto s = cmd_ue_with_mismatch(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"se_read_upset", [] { auto s = se_read_upset(options_for("sewrites")); return Result{s.failures, s.detail}; }},
+      {"ports_response_hold", [] { auto s = ports_response_hold(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
