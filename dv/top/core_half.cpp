@@ -1,5 +1,6 @@
 #include "core_half.h"
 
+#include <algorithm>
 #include <cstdio>
 
 CoreHalf::CoreHalf(const char* name, const SpikeLog& log, uint64_t seed)
@@ -46,6 +47,7 @@ void CoreHalf::reset_state() {
   w_beats_ = 0;
   retire_left_ = 0;
   outstanding_b_ = 0;
+  r_beats_left_ = 0;
   reads_.clear();
   stray_ = Stray::NONE;
   start_next_ = false;
@@ -126,6 +128,8 @@ void CoreHalf::issue(HalfEvents& ev) {
     aw_done_ = w_done_ = false;
     w_beats_ = 0;
     burst_beats_ = op_ == Op::AXI_WRITE && burst_max_ > 1 ? int(store_burst(*log_, index_, burst_max_)) : 1;
+    if (const BurstOverride* burst = burst_at(index_))
+      if (op_ == Op::AXI_WRITE) burst_beats_ = int(burst->ax.len) + 1;
   } else {
     op_ = Op::EXEC;
   }
@@ -168,8 +172,9 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
     if (op_start != Op::AXI_BWAIT) {
       ev.protocol_error = name_ + ": B without a write";
     } else {
+      bool single = burst_at(index_) != nullptr;
       complete(0, ev);
-      retire_left_ = burst_beats_ - 1;
+      retire_left_ = single ? 0 : burst_beats_ - 1;
       if (retire_left_ > 0) op_ = Op::RETIRE;
     }
   }
@@ -180,6 +185,9 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
     } else if (in.axi.r_id != reads_.front()) {
       ev.protocol_error = name_ + ": R with ID " + std::to_string(in.axi.r_id) + " for a read with ID " +
                           std::to_string(reads_.front());
+    } else if (r_beats_left_ > 0) {
+      r_beats_left_--;
+      if (in.axi.r_last) ev.protocol_error = name_ + ": RLAST before the last beat of the burst";
     } else {
       reads_.pop_front();
       ev.read_answer = true;
@@ -229,6 +237,7 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
     case Op::AXI_READ:
       if (out_.axi.ar_valid && in.axi.ar_ready) {
         const Insn& read = log_->insns[read_index()];
+        if (const BurstOverride* burst = burst_at(read_index())) r_beats_left_ = int(burst->ax.len);
         reads_.push_back(out_.axi.ar.id);
         ev.fifo_read = in_fifo(read.addr);
         // An ordinary read that was already waiting may be taken in the snap_ack
@@ -325,6 +334,12 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
   return ev;
 }
 
+const BurstOverride* CoreHalf::burst_at(size_t index) const {
+  if (!bursts_) return nullptr;
+  auto it = bursts_->find(index);
+  return it == bursts_->end() ? nullptr : &it->second;
+}
+
 bool CoreHalf::ready_low(int percent, uint64_t salt) const {
   if (percent <= 0) return false;
   uint64_t x = ready_clock_ * 4 + salt + seed_ * 0x9e3779b97f4a7c15ull;
@@ -370,11 +385,17 @@ void CoreHalf::drive() {
     o.axi.aw_valid = !aw_done_;
     // after the last beat its fields stay on the channel
     int beat = w_beats_ < burst_beats_ ? w_beats_ : burst_beats_ - 1;
-    const Insn& store = log_->insns[index_ + beat];
+    const Insn& store = log_->insns[std::min(index_ + size_t(beat), log_->insns.size() - 1)];
     o.axi.w_data = lane_data(store.addr, x_[store.rs2]);
     o.axi.w_strb = lane_strb(store.addr, store.size);
     o.axi.w_last = beat == burst_beats_ - 1;
     o.axi.w_valid = !w_done_;
+    if (const BurstOverride* burst = burst_at(index_)) {
+      o.axi.aw = burst->ax;
+      size_t k = size_t(beat);
+      o.axi.w_data = k < burst->data.size() ? burst->data[k] : 0;
+      o.axi.w_strb = k < burst->strb.size() ? burst->strb[k] : 0;
+    }
   }
   if (op_ == Op::AXI_READ && read_index() < log_->insns.size()) {
     const Insn& read = log_->insns[read_index()];
@@ -383,6 +404,7 @@ void CoreHalf::drive() {
     ar.addr = read.addr;
     ar.size = read.size == 8 ? 3 : read.size == 4 ? 2 : read.size == 2 ? 1 : 0;
     ar.burst = 1;
+    if (const BurstOverride* burst = burst_at(read_index())) ar = burst->ax;
     o.axi.ar = ar;
     o.axi.ar_valid = true;
   } else if (stray_ == Stray::PRESENTED) {

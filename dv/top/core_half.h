@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -20,6 +21,13 @@ using ArchState = std::array<uint64_t, STATE_WORDS>;
 // consecutive peripheral stores to consecutive doublewords of one 4 KiB page,
 // at most max_beats long
 size_t store_burst(const SpikeLog& log, size_t index, int max_beats);
+
+// A peripheral access of the program issued as a burst of the testbench's
+// choice: the AW or AR fields, and for a write the data and strobes of each beat
+struct BurstOverride {
+  AxiAx ax;
+  std::vector<uint64_t> data, strb;
+};
 
 // Inputs of a half in one cycle, as driven by the block
 struct HalfInputs {
@@ -121,6 +129,12 @@ class CoreHalf {
   }
   bool stray_presented() const { return stray_ == Stray::PRESENTED; }
 
+  // Peripheral stores and loads at these log indices are issued with the
+  // table's burst instead of their own single beat. A write retires its one
+  // instruction at the B, and a read at its last R beat, with one read
+  // outstanding at a time. The table must outlive the half.
+  void set_bursts(const std::map<size_t, BurstOverride>* table) { bursts_ = table; }
+
  private:
   // TCM_LOST: a load got no rvalid, and the half waits for its reset
   enum class Op { IDLE, EXEC, TCM_ISSUE, TCM_WAIT, TCM_LOST, AXI_WRITE, AXI_BWAIT, AXI_READ, AXI_WAIT, RETIRE };
@@ -161,6 +175,9 @@ class CoreHalf {
   Stray stray_ = Stray::NONE;
   AxiAx stray_ar_;
   bool start_next_ = false;  // released with a program switch armed
+  const std::map<size_t, BurstOverride>* bursts_ = nullptr;
+  const BurstOverride* burst_at(size_t index) const;
+  int r_beats_left_ = 0;  // R beats before the last one of an overridden read
 
   bool snap_ack_ = false;
   bool streaming_ = false;

@@ -123,7 +123,7 @@ void AxiPeripheral::drive() {
   o.aw_ready = aw_ready_ && !hold_aw;
   o.w_ready = w_ready_ && !aw_q_.empty();
   o.ar_ready = ar_ready_ && !hold_ar;
-  if (!b_q_.empty() && b_q_.front().due <= cycle_) {
+  if (!hold_b && !b_q_.empty() && b_q_.front().due <= cycle_) {
     o.b_valid = true;
     o.b_id = b_q_.front().id;
     o.b_resp = b_q_.front().resp;

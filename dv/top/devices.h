@@ -54,6 +54,7 @@ class AxiPeripheral {
   std::vector<uint64_t> reads;      // AR addresses in acceptance order
   bool hold_ar = false;             // keeps ar_ready at 0
   bool hold_aw = false;             // keeps aw_ready at 0
+  bool hold_b = false;              // keeps b_valid at 0
   std::string protocol_error;
   static uint64_t fifo_value(uint64_t n) { return 0xf1f0000000000000ull | n; }
 

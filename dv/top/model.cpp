@@ -367,3 +367,33 @@ HeldCommandModel::Release HeldCommandModel::release(const std::vector<int>& beat
   }
   return out;
 }
+
+// AXI4 BURSTS
+
+uint64_t axi_beat_addr(const AxiAx& ax, int beat) {
+  const uint64_t bytes = 1ull << ax.size;
+  const uint64_t aligned = ax.addr & ~(bytes - 1);
+  if (ax.burst == 0 || beat == 0) return ax.addr;
+  if (ax.burst == 2) {
+    const uint64_t total = bytes * (ax.len + 1);
+    const uint64_t boundary = ax.addr - ax.addr % total;
+    return boundary + (aligned - boundary + uint64_t(beat) * bytes) % total;
+  }
+  return aligned + uint64_t(beat) * bytes;
+}
+
+uint64_t axi_beat_lanes(const AxiAx& ax, int beat) {
+  const uint64_t bytes = 1ull << ax.size;
+  const uint64_t addr = axi_beat_addr(ax, beat);
+  const uint64_t lower = addr & 7;
+  const uint64_t upper = (addr & ~(bytes - 1) & 7) + bytes - 1;
+  uint64_t lanes = 0;
+  for (uint64_t lane = lower; lane <= upper && lane < 8; lane++) lanes |= 1ull << lane;
+  return lanes;
+}
+
+bool axi_wrap_legal(const AxiAx& ax) {
+  const uint64_t bytes = 1ull << ax.size;
+  const bool length = ax.len == 1 || ax.len == 3 || ax.len == 7 || ax.len == 15;
+  return ax.burst == 2 && length && ax.addr % bytes == 0;
+}

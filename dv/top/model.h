@@ -136,6 +136,14 @@ class SelftestModel {
 
 uint32_t slot_crc(const std::vector<uint64_t>& words, uint64_t header0);
 
+// AXI4 BURSTS
+// Address of beat n of a burst as AXI4 defines it for FIXED, INCR and WRAP, and
+// the byte lanes of a 64-bit bus that the beat may use. A WRAP burst must start
+// aligned to its size and have 2, 4, 8 or 16 beats.
+uint64_t axi_beat_addr(const AxiAx& ax, int beat);
+uint64_t axi_beat_lanes(const AxiAx& ax, int beat);
+bool axi_wrap_legal(const AxiAx& ax);
+
 // HELD WRITE BEATS
 // A peripheral write as the core halves issue it
 struct ProgramWrite {

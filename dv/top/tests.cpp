@@ -10,6 +10,7 @@
 #include "harness.h"
 #include "tests_beats.h"
 #include "tests_held.h"
+#include "tests_page.h"
 #include "tests_ports.h"
 #include "tests_selftest.h"
 
@@ -1992,6 +1993,9 @@ int main(int argc, char** argv) {
       {"selftest_checkpoints_seed2", [] { args.seed = 2; auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"page_upset", [] { auto s = page_upset(options_for("page"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"page_hold_bus", [] { auto s = page_hold_bus(options_for("page")); return Result{s.failures, s.detail}; }},
+      {"can_window_bursts", [] { auto s = can_window_bursts(options_for("canburst")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);

@@ -20,7 +20,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   ports_backpressure_rollback ports_backpressure_failsilent ports_backpressure_split ports_rollback_sweep \
   ports_same_doubleword ports_tcm_rollback ports_stall ports_registers ports_snap_ack_write ports_mode_change_write ports_held_reads ports_reset \
   release_bound held_cmd_upset cnt_corrected_clear entry_timeout_seed2 selftest_checkpoints_seed2 \
-  ports_registers_seed3
+  ports_registers_seed3 page_upset page_hold_bus can_window_bursts
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
