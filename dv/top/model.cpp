@@ -382,9 +382,8 @@ uint64_t axi_beat_addr(const AxiAx& ax, int beat) {
   return aligned + uint64_t(beat) * bytes;
 }
 
-uint64_t axi_beat_lanes(const AxiAx& ax, int beat) {
-  const uint64_t bytes = 1ull << ax.size;
-  const uint64_t addr = axi_beat_addr(ax, beat);
+uint64_t axi_lanes(uint64_t addr, uint64_t size) {
+  const uint64_t bytes = 1ull << size;
   const uint64_t lower = addr & 7;
   const uint64_t upper = (addr & ~(bytes - 1) & 7) + bytes - 1;
   uint64_t lanes = 0;
@@ -392,8 +391,18 @@ uint64_t axi_beat_lanes(const AxiAx& ax, int beat) {
   return lanes;
 }
 
+uint64_t axi_beat_lanes(const AxiAx& ax, int beat) { return axi_lanes(axi_beat_addr(ax, beat), ax.size); }
+
 bool axi_wrap_legal(const AxiAx& ax) {
   const uint64_t bytes = 1ull << ax.size;
   const bool length = ax.len == 1 || ax.len == 3 || ax.len == 7 || ax.len == 15;
   return ax.burst == 2 && length && ax.addr % bytes == 0;
+}
+
+uint64_t window_beat_addr(const AxiAx& ax, int beat) {
+  if (ax.burst == 0 || (ax.burst == 2 && axi_wrap_legal(ax))) return axi_beat_addr(ax, beat) & 0xfff;
+  const uint64_t bytes = 1ull << ax.size;
+  uint64_t addr = ax.addr & 0xfff;
+  for (int k = 0; k < beat; k++) addr = ((addr & ~(bytes - 1)) + bytes) & 0xfff;
+  return addr;
 }

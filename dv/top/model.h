@@ -143,6 +143,12 @@ uint32_t slot_crc(const std::vector<uint64_t>& words, uint64_t header0);
 uint64_t axi_beat_addr(const AxiAx& ax, int beat);
 uint64_t axi_beat_lanes(const AxiAx& ax, int beat);
 bool axi_wrap_legal(const AxiAx& ax);
+// Address bits 11:0 of beat n of a CAN window burst. A burst outside AXI4's
+// rules (reserved type 3, a WRAP of another length or unaligned) is stepped as
+// INCR, a SIZE above 3 as it stands, and the step wraps within the 4 KiB.
+uint64_t window_beat_addr(const AxiAx& ax, int beat);
+// Byte lanes of a 64-bit bus that a beat of 2^size bytes at addr may use
+uint64_t axi_lanes(uint64_t addr, uint64_t size);
 
 // HELD WRITE BEATS
 // A peripheral write as the core halves issue it

@@ -102,7 +102,8 @@ class PageBench {
   enum class Hold { NONE, AW, B, MANUAL };
   struct Plan {
     Hold hold = Hold::NONE;
-    int bit = -1;  // command word bit flipped in the target, -1 for none
+    int bit = -1;       // command word bit flipped, -1 for none
+    int position = -1;  // of the upset write in the round, -1 for the target
   };
   struct Seen {
     uint64_t presented = 0, accepted = 0, flipped = 0;
@@ -150,6 +151,7 @@ class PageBench {
     monitor_.clear();
     seen_.assign(plans.size(), Seen{});
     bus_b_.clear();
+    upsets_.clear();
     seen_writes_ = reads_ = 0;
     flip_at_ = release_at_ = halt_fall_ = 0;
     flips_ = 0;
@@ -206,7 +208,9 @@ class PageBench {
 
   // PAGE ORDERING
   // Every write to the read's page accepted before the read has its bus B at
-  // least READ_AFTER_B cycles before the read's acceptance.
+  // least READ_AFTER_B cycles before the read's acceptance. So does a write of
+  // another page whose stored page was flipped before the read was presented,
+  // because its failed page check holds every page.
   int check_order(size_t round, bool report = true) {
     const Round& r = rounds_[round];
     const Seen& s = seen_[round];
@@ -215,7 +219,10 @@ class PageBench {
     const auto& writes = monitor_.writes();
     for (size_t n = 0; n < writes.size(); n++) {
       const ReleaseMonitor::Write& w = writes[n];
-      if (w.accepted >= s.accepted || page_of(w.ax.addr) != page_of(r.read_addr) || w.dropped) continue;
+      auto upset = upsets_.find(n);
+      bool failed_check = upset != upsets_.end() && upset->second + 2 < s.presented;
+      bool same_page = page_of(w.ax.addr) == page_of(r.read_addr);
+      if (w.accepted >= s.accepted || w.dropped || (!same_page && !failed_check)) continue;
       uint64_t b = bus_b(n);
       if (b && s.accepted >= b + READ_AFTER_B) continue;
       late++;
@@ -223,13 +230,13 @@ class PageBench {
         check_.result.failures.push_back("round " + num(round) + ": read early " + when);
         continue;
       }
-      std::string upset = round < plans.size() && plans[round].bit >= 0 && n == r.target
-                              ? ", its command word bit " + num(plans[round].bit) + " flipped in " + num(s.flipped)
-                              : "";
+      std::string flipped = upset == upsets_.end() ? ""
+                            : ", its stored page flipped in " + num(upset->second) +
+                                  (same_page ? "" : ", so its page check fails and it holds every page");
       check_.expect(false, "round " + num(round) + ": read of " + hex(r.read_addr) + " presented in " +
                                num(s.presented) + " and accepted in " + num(s.accepted) + ", but write " + num(n) +
                                " (entry " + num(n % HeldCommandModel::ENTRIES) + ", " + hex(w.ax.addr) +
-                               ", accepted in " + num(w.accepted) + upset + ") has its bus B " +
+                               ", accepted in " + num(w.accepted) + flipped + ") has its bus B " +
                                (b ? "in " + num(b) + ", so not before " + num(b + READ_AFTER_B) : "not yet") + " " +
                                when);
     }
@@ -286,6 +293,7 @@ class PageBench {
       int entry = int(flip_write_ % HeldCommandModel::ENTRIES);
       check_.expect(store_.flip(entry, flip_bit_), "command entry " + num(entry) + " not flipped " + when);
       seen_[flip_round_].flipped = cycle;
+      upsets_[flip_write_] = cycle;
       flips_++;
     }
 
@@ -299,7 +307,8 @@ class PageBench {
         if (plan.hold == Hold::B) h.device->hold_b = true;
         else h.device->hold_aw = true;
       }
-      if (n == rounds_[r].target && plan.bit >= 0) {
+      size_t upset = plan.position < 0 ? rounds_[r].target : rounds_[r].first + size_t(plan.position);
+      if (n == upset && plan.bit >= 0) {
         flip_at_ = cycle + 1;
         flip_write_ = n;
         flip_bit_ = plan.bit;
@@ -334,6 +343,7 @@ class PageBench {
   std::vector<Round> rounds_;
   std::vector<Seen> seen_;
   std::vector<uint64_t> bus_b_;
+  std::map<size_t, uint64_t> upsets_;  // write and the cycle its stored page was flipped
   RamView store_;
   size_t seen_writes_ = 0, reads_ = 0;
   uint64_t flip_at_ = 0, release_at_ = 0, halt_fall_ = 0;
@@ -403,6 +413,30 @@ PageResult page_upset(const HarnessOptions& options, const std::string& store) {
     std::printf("  %s: %zu rounds, %d flips, %d reads early%s%s\n", name.c_str(), count, bench.flips(), late,
                 positions.empty() ? "" : ": ", positions.c_str());
     detail += (detail.empty() ? "" : ", ") + name + " " + num(count - size_t(late)) + "/" + num(count);
+  }
+
+  // the upset write is another one of the round, so the read waits only for
+  // its failed page check
+  const size_t others = size_t(PAGE_BITS);
+  bench.plans.assign(others, {});
+  for (size_t r = 0; r < others; r++) {
+    int target = bench.rounds()[r].position;
+    int position = (target + 1 + int(r % (ROUND_WRITES - 1))) % int(ROUND_WRITES);
+    bench.plans[r] = {PageBench::Hold::AW, CMD_ADDR + PAGE_LOW + int(r), position};
+  }
+  for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
+    std::string name = mode == MODE_ROLLBACK ? "rollback, other page" : "fail-silent, other page";
+    if (!bench.begin(mode, name)) continue;
+    bench.run(others);
+    h.run(600);
+    int late = 0;
+    for (size_t r = 0; r < others; r++) late += bench.check_order(r, late < 8) ? 1 : 0;
+    bench.check_writes();
+    bench.check_corrected(bench.flips());
+    bench.check_quiet();
+    bench.finish();
+    std::printf("  %s: %zu rounds, %d flips, %d reads early\n", name.c_str(), others, bench.flips(), late);
+    detail += ", " + name + " " + num(others - size_t(late)) + "/" + num(others);
   }
   check.result.detail = detail + " reads ordered";
   return check.result;
@@ -514,7 +548,7 @@ AxiAx burst(uint64_t offset, int size, int len, int type) {
   return ax;
 }
 
-constexpr int FIXED = 0, INCR = 1, WRAP = 2;
+constexpr int FIXED = 0, INCR = 1, WRAP = 2, RESERVED = 3;
 
 // A write and then a read of the same registers, each with its own burst.
 // Offsets are within the 4 KiB the copies decode, in page 0x50003.
@@ -536,6 +570,12 @@ std::vector<WindowCase> window_cases() {
       {burst(0xc00, 3, 15, INCR), burst(0xc40, 3, 7, WRAP)},
       {burst(0xd01, 0, 1, WRAP), burst(0xd00, 0, 3, WRAP)},
       {burst(0xe04, 2, 3, INCR), burst(0xe06, 1, 3, INCR)},
+      // outside AXI4, stepped as INCR within the 4 KiB
+      {burst(0xe40, 3, 2, RESERVED), burst(0xe40, 3, 2, RESERVED)},
+      {burst(0xe80, 3, 2, WRAP), burst(0xe88, 3, 2, WRAP)},
+      {burst(0xec2, 2, 3, WRAP), burst(0xec4, 3, 1, WRAP)},
+      {burst(0xff0, 3, 3, INCR), burst(0xff8, 3, 1, INCR)},
+      {burst(0xf00, 4, 1, INCR), burst(0xf00, 4, 1, INCR)},
   };
 }
 
@@ -578,7 +618,7 @@ PageResult can_window_bursts(const HarnessOptions& options) {
     BurstOverride o;
     o.ax = c.write;
     for (int beat = 0; beat <= int(o.ax.len); beat++) {
-      uint64_t lanes = axi_beat_lanes(o.ax, beat);
+      uint64_t lanes = axi_lanes(window_beat_addr(o.ax, beat), std::min<uint64_t>(o.ax.size, 3));
       uint64_t strb = beat % 3 == 2 ? lanes & (rng() | 1ull << __builtin_ctzll(lanes)) : lanes;
       o.data.push_back(rng());
       o.strb.push_back(strb);
@@ -593,15 +633,17 @@ PageResult can_window_bursts(const HarnessOptions& options) {
     const Insn& insn = h.main_log.insns[i];
     if ((insn.addr >> 16) != CAN_WINDOW) continue;
     if (insn.store && stores < cases.size()) {
-      table[i] = writes[stores++];
+      table[i] = writes[stores];
     } else if (insn.load && loads < cases.size()) {
       BurstOverride o;
-      o.ax = cases[loads++].read;
+      o.ax = cases[loads].read;
       table[i] = o;
     }
+    stores += insn.store;
+    loads += insn.load;
   }
   check.expect(stores == cases.size() && loads == cases.size(),
-               "the program has " + num(stores) + " window stores and " + num(loads) + " window loads, " +
+               "the program has " + num(stores) + " window stores and " + num(loads) + " window loads, exactly " +
                    num(cases.size()) + " of each needed");
   if (!check.result.failures.empty()) return check.result;
 
@@ -613,14 +655,14 @@ PageResult can_window_bursts(const HarnessOptions& options) {
     const WindowCase& c = cases[k];
     const BurstOverride& w = writes[k];
     for (int beat = 0; beat <= int(c.write.len); beat++) {
-      Access a{true, axi_beat_addr(c.write, beat) & 0xfff, w.data[beat], w.strb[beat]};
+      Access a{true, window_beat_addr(c.write, beat), w.data[beat], w.strb[beat]};
       expected.push_back(a);
       uint64_t mask = byte_mask(a.strb);
       uint64_t& word = regs[a.addr >> 3];
       word = (word & ~mask) | (a.data & mask);
     }
     for (int beat = 0; beat <= int(c.read.len); beat++) {
-      Access a{false, axi_beat_addr(c.read, beat) & 0xfff, 0, 0};
+      Access a{false, window_beat_addr(c.read, beat), 0, 0};
       expected.push_back(a);
       expected_r.push_back({regs[a.addr >> 3], 0, beat == int(c.read.len)});
     }

@@ -15,7 +15,7 @@ _start:
   addi  t6, t6, -1
   bnez  t6, 1b
 
-  # A write and a read of the window in each of sixteen rounds. The testbench
+  # A write and a read of the window in each of 21 rounds. The testbench
   # gives each access its own burst, so the addresses here are placeholders.
 loop:
   sd    t0, 0(s1)
@@ -30,10 +30,10 @@ loop:
   addi  t6, t6, -1
   bnez  t6, 2b
   addi  s0, s0, 8
-  li    t4, 16
+  li    t4, 21
   bltu  s3, t4, loop
 
-  # no window access after the sixteen rounds
+  # no window access after the last round
   la    s0, buffer
 done:
   sd    t0, 0(s0)
