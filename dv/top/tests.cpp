@@ -26,6 +26,7 @@ struct Args {
   int probe_mode = -1;
   std::string slot[2];
   std::string command_store;  // command words of the held writes, below flm_top
+  std::string page_parity;    // their page parity bits, below flm_top
 };
 
 static Args args;
@@ -1928,6 +1929,7 @@ int main(int argc, char** argv) {
     if (const char* v = value("+slot0=")) args.slot[0] = v;
     if (const char* v = value("+slot1=")) args.slot[1] = v;
     if (const char* v = value("+cmd=")) args.command_store = v;
+    if (const char* v = value("+parity=")) args.page_parity = v;
   }
   if (args.out.empty()) args.out = args.progs;
 
@@ -1993,7 +1995,7 @@ int main(int argc, char** argv) {
       {"selftest_checkpoints_seed2", [] { args.seed = 2; auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
-      {"page_upset", [] { auto s = page_upset(options_for("page"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"page_upset", [] { auto s = page_upset(options_for("page"), args.command_store, args.page_parity); return Result{s.failures, s.detail}; }},
       {"page_hold_bus", [] { auto s = page_hold_bus(options_for("page")); return Result{s.failures, s.detail}; }},
       {"can_window_bursts", [] { auto s = can_window_bursts(options_for("canburst")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},

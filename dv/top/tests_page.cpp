@@ -7,6 +7,7 @@
 #include <random>
 
 #include "tests_held.h"
+#include "vpi_user.h"
 
 namespace {
 
@@ -104,6 +105,7 @@ class PageBench {
     Hold hold = Hold::NONE;
     int bit = -1;       // command word bit flipped, -1 for none
     int position = -1;  // of the upset write in the round, -1 for the target
+    bool parity = false;  // the page parity bit is flipped instead of bit
   };
   struct Seen {
     uint64_t presented = 0, accepted = 0, flipped = 0;
@@ -140,6 +142,24 @@ class PageBench {
     bool readable = store_.read(HeldCommandModel::ENTRIES - 1, low, high);
     check_.expect(readable, "command store " + path + " has no entry " + num(HeldCommandModel::ENTRIES - 1));
     return readable;
+  }
+
+  // The page parity bits, as an array of one bit per entry or as one vector
+  bool attach_parity(const std::string& path) {
+    if (path.empty()) {
+      check_.expect(false, "the page parity bits are not named (TOP_PAGE_PARITY in dv/top/top.mk), so no parity "
+                           "bit can be flipped");
+      return false;
+    }
+    for (const std::string& name : {path, "TOP.flm_top." + path}) {
+      if (parity_.attach(name)) return true;
+      vpiHandle vector = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
+      parity_vector_ = vector;
+      if (vector && vpi_get(vpiSize, vector) == HeldCommandModel::ENTRIES) return true;
+      parity_vector_ = nullptr;
+    }
+    check_.expect(false, "page parity bits " + path + " not found, or not 32 bits readable through VPI");
+    return false;
   }
 
   bool begin(Mode mode, const std::string& name) {
@@ -220,7 +240,7 @@ class PageBench {
     for (size_t n = 0; n < writes.size(); n++) {
       const ReleaseMonitor::Write& w = writes[n];
       auto upset = upsets_.find(n);
-      bool failed_check = upset != upsets_.end() && upset->second + 2 < s.presented;
+      bool failed_check = upset != upsets_.end() && upset->second.first + 2 < s.presented;
       bool same_page = page_of(w.ax.addr) == page_of(r.read_addr);
       if (w.accepted >= s.accepted || w.dropped || (!same_page && !failed_check)) continue;
       uint64_t b = bus_b(n);
@@ -231,7 +251,8 @@ class PageBench {
         continue;
       }
       std::string flipped = upset == upsets_.end() ? ""
-                            : ", its stored page flipped in " + num(upset->second) +
+                            : std::string(upset->second.second ? ", its page parity" : ", its stored page") +
+                                  " flipped in " + num(upset->second.first) +
                                   (same_page ? "" : ", so its page check fails and it holds every page");
       check_.expect(false, "round " + num(round) + ": read of " + hex(r.read_addr) + " presented in " +
                                num(s.presented) + " and accepted in " + num(s.accepted) + ", but write " + num(n) +
@@ -291,10 +312,12 @@ class PageBench {
     if (flip_at_ && cycle == flip_at_) {
       flip_at_ = 0;
       int entry = int(flip_write_ % HeldCommandModel::ENTRIES);
-      check_.expect(store_.flip(entry, flip_bit_), "command entry " + num(entry) + " not flipped " + when);
+      bool flipped = flip_parity_ ? flip_parity(entry) : store_.flip(entry, flip_bit_);
+      check_.expect(flipped, std::string(flip_parity_ ? "page parity bit" : "command word") + " of entry " +
+                                 num(entry) + " not flipped " + when);
       seen_[flip_round_].flipped = cycle;
-      upsets_[flip_write_] = cycle;
-      flips_++;
+      upsets_[flip_write_] = {cycle, flip_parity_};
+      if (!flip_parity_) flips_++;
     }
 
     // writes of the rounds
@@ -308,8 +331,9 @@ class PageBench {
         else h.device->hold_aw = true;
       }
       size_t upset = plan.position < 0 ? rounds_[r].target : rounds_[r].first + size_t(plan.position);
-      if (n == upset && plan.bit >= 0) {
+      if (n == upset && (plan.bit >= 0 || plan.parity)) {
         flip_at_ = cycle + 1;
+        flip_parity_ = plan.parity;
         flip_write_ = n;
         flip_bit_ = plan.bit;
         flip_round_ = r;
@@ -338,13 +362,29 @@ class PageBench {
     }
   }
 
+  bool flip_parity(int entry) {
+    if (parity_.attached()) return parity_.flip(entry, 0);
+    if (!parity_vector_) return false;
+    s_vpi_value value;
+    value.format = vpiVectorVal;
+    vpi_get_value(static_cast<vpiHandle>(parity_vector_), &value);
+    s_vpi_vecval word = value.value.vector[0];
+    word.aval ^= 1u << entry;
+    word.bval = 0;
+    value.value.vector = &word;
+    vpi_put_value(static_cast<vpiHandle>(parity_vector_), &value, nullptr, vpiNoDelay);
+    return true;
+  }
+
   Check& check_;
   ReleaseMonitor monitor_;
   std::vector<Round> rounds_;
   std::vector<Seen> seen_;
   std::vector<uint64_t> bus_b_;
-  std::map<size_t, uint64_t> upsets_;  // write and the cycle its stored page was flipped
-  RamView store_;
+  std::map<size_t, std::pair<uint64_t, bool>> upsets_;  // write, the cycle of its flip, and whether of the parity
+  RamView store_, parity_;
+  void* parity_vector_ = nullptr;
+  bool flip_parity_ = false;
   size_t seen_writes_ = 0, reads_ = 0;
   uint64_t flip_at_ = 0, release_at_ = 0, halt_fall_ = 0;
   size_t flip_write_ = 0, flip_round_ = 0;
@@ -372,7 +412,7 @@ bool rounds_usable(Check& check, const PageBench& bench, size_t count) {
 
 // UPSET PAGE OF A HELD WRITE
 
-PageResult page_upset(const HarnessOptions& options, const std::string& store) {
+PageResult page_upset(const HarnessOptions& options, const std::string& store, const std::string& parity) {
   Check check;
   Harness h(options);
   if (!h.ok()) {
@@ -437,6 +477,30 @@ PageResult page_upset(const HarnessOptions& options, const std::string& store) {
     bench.finish();
     std::printf("  %s: %zu rounds, %d flips, %d reads early\n", name.c_str(), others, bench.flips(), late);
     detail += ", " + name + " " + num(others - size_t(late)) + "/" + num(others);
+  }
+
+  // a flipped page parity bit, of the write whose page is read and of another
+  // one, is not counted
+  if (bench.attach_parity(parity)) {
+    const size_t rounds = 6;
+    bench.plans.assign(rounds, {});
+    for (size_t r = 0; r < rounds; r++) bench.plans[r] = {PageBench::Hold::AW, -1, r < 3 ? -1 : int((r + 1) % 5), true};
+    for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
+      std::string name = mode == MODE_ROLLBACK ? "rollback, parity" : "fail-silent, parity";
+      if (!bench.begin(mode, name)) continue;
+      bench.run(rounds);
+      h.run(600);
+      int late = 0;
+      for (size_t r = 0; r < rounds; r++) late += bench.check_order(r) ? 1 : 0;
+      bench.check_writes();
+      bench.check_corrected(0);
+      check.expect(!(h.read_reg(reg::IRQ_STATUS) & IRQ_CORRECTED),
+                   "IRQ_CORRECTED set after parity flips alone " + bench.when);
+      bench.check_quiet();
+      bench.finish();
+      std::printf("  %s: %zu rounds, %d reads early\n", name.c_str(), rounds, late);
+      detail += ", " + name + " " + num(rounds - size_t(late)) + "/" + num(rounds);
+    }
   }
   check.result.detail = detail + " reads ordered";
   return check.result;

@@ -11,8 +11,9 @@ struct PageResult {
 };
 
 // A page bit of a held write upset in its command word, then a read of that
-// write's page, for every page bit and three places in the held set
-PageResult page_upset(const HarnessOptions& options, const std::string& store);
+// write's page, for every page bit and three places in the held set, and
+// flipped page parity bits. store and parity name the stored words and bits.
+PageResult page_upset(const HarnessOptions& options, const std::string& store, const std::string& parity);
 // A read of the page of a write whose bus B is held back, and a read right
 // after a change into split mode with committed writes still queued
 PageResult page_hold_bus(const HarnessOptions& options);

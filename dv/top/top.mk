@@ -10,6 +10,8 @@ TOP_SLOT0 ?= u_slots.gen_slot[0].u_ram.mem
 TOP_SLOT1 ?= u_slots.gen_slot[1].u_ram.mem
 # Command words of the held writes (32 x 80), as a path below flm_top, for top/held_cmd_upset
 TOP_CMD ?= u_commit_buf.u_write.u_cmd.cmd_word_q
+# Page parity bits of the held writes (32 x 1), as a path below flm_top, for top/page_upset
+TOP_PAGE_PARITY ?=
 TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent rollback_full stall \
   reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent can_checker_only \
   split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \
@@ -85,7 +87,7 @@ top-test: top-build
 	@pass=0; fail=0; \
 	for t in $(TOP_TESTS); do \
 	  ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$(TOP_SEED) \
-	    $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") > $(TOP_BUILD)/$$t.txt 2>&1; \
+	    $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") > $(TOP_BUILD)/$$t.txt 2>&1; \
 	  grep -E '^(mismatch-to-pin|rollback with|undo-logging|guardian flag|release bound)' $(TOP_BUILD)/$$t.txt; \
 	  line=$$(grep "^top/$$t:" $(TOP_BUILD)/$$t.txt | tail -1); \
 	  if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
@@ -101,7 +103,7 @@ top-seeds: top-build
 	  for t in $(TOP_SEED_TESTS); do \
 	    log=$(TOP_BUILD)/$$t.seed$$s.txt; \
 	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s \
-	      $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") > $$log 2>&1; \
+	      $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") > $$log 2>&1; \
 	    line=$$(grep "^top/$$t:" $$log | tail -1); \
 	    if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
 	    echo "seed $$s $$line"; \
