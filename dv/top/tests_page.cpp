@@ -547,10 +547,10 @@ PageResult page_hold_bus(const HarnessOptions& options) {
 
   // a read right after a change into split mode, with the writes of its page
   // committed in the lockstep interval and still queued at the bus
-  const size_t round = 2;
+  const size_t round = 2, after = 3;  // the read after the change, and split rounds after it
   for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
     std::string name = mode == MODE_ROLLBACK ? "rollback to split" : "fail-silent to split";
-    bench.plans.assign(round + 1, {});
+    bench.plans.assign(round + 1 + after, {});
     bench.plans[round].hold = PageBench::Hold::MANUAL;
     if (!bench.begin(mode, name)) continue;
     size_t writes = bench.rounds()[round].first + ROUND_WRITES;
@@ -569,7 +569,7 @@ PageResult page_hold_bus(const HarnessOptions& options) {
     } else {
       bench.release();
     }
-    bench.run(round + 1);
+    bench.run(round + 1 + after);
     h.run(600);
     const PageBench::Seen& s = bench.seen()[round];
     const Round& r = bench.rounds()[round];
@@ -580,6 +580,7 @@ PageResult page_hold_bus(const HarnessOptions& options) {
       if (page_of(w.ax.addr) == page_of(r.read_addr) && released && (!b || b > bench.halt_fall())) queued++;
     }
     int late = bench.check_order(round);
+    for (size_t k = round + 1; k < round + 1 + after; k++) bench.check_order(k);
     check.expect(!released || s.accepted > bench.halt_fall(),
                  "the read was accepted in " + num(s.accepted) + ", before the release into split mode in " +
                      num(bench.halt_fall()) + " " + bench.when);
@@ -646,6 +647,7 @@ std::vector<WindowCase> window_cases() {
 struct Access {
   bool write = false;
   uint64_t addr = 0, data = 0, strb = 0;
+  uint64_t cycle = 0;
 };
 
 struct ReadBeat {
@@ -750,11 +752,14 @@ PageResult can_window_bursts(const HarnessOptions& options) {
 
     std::vector<Access> seen;
     std::vector<ReadBeat> seen_r;
+    std::vector<uint64_t> read_accepted;  // window reads at the main's port
     size_t chk_seen = 0;
-    h.cycle_hook = [&](uint64_t, const BlockIn& in, const BlockOut& out) {
+    h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
       if (!in.rst_n) return;
       CanReg m = unpack_can_reg(out.main_can_reg);
-      if (m.valid) seen.push_back({m.write, m.addr, m.write ? m.wdata : 0, m.write ? m.strb : 0});
+      if (m.valid) seen.push_back({m.write, m.addr, m.write ? m.wdata : 0, m.write ? m.strb : 0, cycle});
+      if (in.main_axi.ar_valid && out.main_axi.ar_ready && (in.main_axi.ar.addr >> 16) == CAN_WINDOW)
+        read_accepted.push_back(cycle);
       if (unpack_can_reg(out.chk_can_reg).valid) chk_seen++;
       if (in.main_axi.r_ready && out.main_axi.r_valid)
         seen_r.push_back({out.main_axi.r_data, out.main_axi.r_resp, out.main_axi.r_last});
@@ -787,6 +792,22 @@ PageResult can_window_bursts(const HarnessOptions& options) {
                                                       num(expected.size()) + " expected " + when);
     check.expect(chk_seen == seen.size(),
                  "chk_can_reg_o carried " + num(chk_seen) + " accesses, main_can_reg_o " + num(seen.size()) + " " + when);
+
+    // Page ordering: the read of case k is accepted at the earliest three
+    // cycles after the last access of the write of case k, which holds its page
+    size_t at = 0;
+    for (size_t k = 0; k < cases.size() && at < seen.size(); k++) {
+      at += size_t(cases[k].write.len) + 1;
+      uint64_t last = at <= seen.size() ? seen[at - 1].cycle : 0;
+      at += size_t(cases[k].read.len) + 1;
+      if (k >= read_accepted.size() || !last) break;
+      if (read_accepted[k] < last + READ_AFTER_B) {
+        check.expect(false, "window read " + num(k) + " accepted in " + num(read_accepted[k]) +
+                                ", the last access of the write to its page was in " + num(last) + ", so not before " +
+                                num(last + READ_AFTER_B) + " " + when);
+        break;
+      }
+    }
 
     // R beats toward the main
     int bad = 0;
