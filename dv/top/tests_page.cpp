@@ -735,8 +735,8 @@ PageResult can_window_bursts(const HarnessOptions& options) {
   }
 
   std::string detail;
-  for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
-    std::string name = mode == MODE_ROLLBACK ? "rollback" : "fail-silent";
+  for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT, MODE_SPLIT}) {
+    std::string name = mode == MODE_ROLLBACK ? "rollback" : mode == MODE_SPLIT ? "split" : "fail-silent";
     std::string when = "(" + name + ")";
     h.set_reset(true);
     h.run(8);
