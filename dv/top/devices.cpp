@@ -133,7 +133,7 @@ void AxiPeripheral::drive() {
       break;
     }
   }
-  if (!b_q_.empty() && b_q_[b_pick_].due <= cycle_) {
+  if (!hold_b && !b_q_.empty() && b_q_[b_pick_].due <= cycle_) {
     o.b_valid = true;
     o.b_id = b_q_[b_pick_].id;
     o.b_resp = b_q_[b_pick_].resp;

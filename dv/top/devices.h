@@ -59,6 +59,7 @@ class AxiPeripheral {
   bool b_any_order = false;
   int slow_b_id = -1;
   int slow_b_extra = 0;
+  bool hold_b = false;              // keeps b_valid at 0
   std::string protocol_error;
   static uint64_t fifo_value(uint64_t n) { return 0xf1f0000000000000ull | n; }
 

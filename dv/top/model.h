@@ -158,6 +158,19 @@ class SlotModel {
   int slot_ = 0;
   size_t position_ = 0;
 };
+// AXI4 BURSTS
+// Address of beat n of a burst as AXI4 defines it for FIXED, INCR and WRAP, and
+// the byte lanes of a 64-bit bus that the beat may use. A WRAP burst must start
+// aligned to its size and have 2, 4, 8 or 16 beats.
+uint64_t axi_beat_addr(const AxiAx& ax, int beat);
+uint64_t axi_beat_lanes(const AxiAx& ax, int beat);
+bool axi_wrap_legal(const AxiAx& ax);
+// Address bits 11:0 of beat n of a CAN window burst. A burst outside AXI4's
+// rules (reserved type 3, a WRAP of another length or unaligned) is stepped as
+// INCR, a SIZE above 3 as it stands, and the step wraps within the 4 KiB.
+uint64_t window_beat_addr(const AxiAx& ax, int beat);
+// Byte lanes of a 64-bit bus that a beat of 2^size bytes at addr may use
+uint64_t axi_lanes(uint64_t addr, uint64_t size);
 
 // HELD WRITE BEATS
 // A peripheral write as the core halves issue it

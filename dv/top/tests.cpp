@@ -10,6 +10,7 @@
 #include "harness.h"
 #include "tests_beats.h"
 #include "tests_held.h"
+#include "tests_page.h"
 #include "tests_ports.h"
 #include "tests_review.h"
 #include "tests_se.h"
@@ -27,6 +28,7 @@ struct Args {
   int probe_mode = -1;
   std::string slot[2];
   std::string command_store;  // command words of the held writes, below flm_top
+  std::string page_parity;    // their page parity bits, below flm_top
 };
 
 static Args args;
@@ -1929,6 +1931,7 @@ int main(int argc, char** argv) {
     if (const char* v = value("+slot0=")) args.slot[0] = v;
     if (const char* v = value("+slot1=")) args.slot[1] = v;
     if (const char* v = value("+cmd=")) args.command_store = v;
+    if (const char* v = value("+parity=")) args.page_parity = v;
   }
   if (args.out.empty()) args.out = args.progs;
 
@@ -2000,6 +2003,9 @@ int main(int argc, char** argv) {
       {"cmd_ue_with_mismatch", [] { auto s = cmd_ue_with_mismatch(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
       {"se_read_upset", [] { auto s = se_read_upset(options_for("sewrites")); return Result{s.failures, s.detail}; }},
       {"ports_response_hold", [] { auto s = ports_response_hold(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"page_upset", [] { auto s = page_upset(options_for("page"), args.command_store, args.page_parity); return Result{s.failures, s.detail}; }},
+      {"page_hold_bus", [] { auto s = page_hold_bus(options_for("page")); return Result{s.failures, s.detail}; }},
+      {"can_window_bursts", [] { auto s = can_window_bursts(options_for("canburst")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
