@@ -986,7 +986,11 @@ write has finished when its bus B has been absorbed, an error burst when the rel
 passed it, a write to the CAN window when its last access to the controller copies has been
 answered, and a dropped write when it is dropped. An entry becomes free only once its own
 write and every older write have finished, so the writes that the ``aw_ready`` rule counts
-are every write from the oldest unfinished one to the newest accepted one. Its beats occupy
+are every write from the oldest unfinished one to the newest accepted one. A bus B taken
+from ``axi_req_o`` in cycle b passes the B queue in b+1 and frees the entry at the end of
+b+2, so a write counts until the end of b+2, and a full buffer freed by that B raises
+``aw_ready`` in b+3 at the earliest. The last access of a window write takes the same two
+cycles. A read held only by the page of that write is accepted from b+3 too. Its beats occupy
 the beat RAM from its AW acceptance until they are read for the held beat check (see `Held
 beat check`_).
 
@@ -1983,7 +1987,7 @@ Fault classes
 
 A fatal fault, in the cycle after fault collection sees it:
 
-- asserts both half resets and ``halt``, until ``rst_ni``,
+- asserts ``halt``, and both half resets one cycle later, until ``rst_ni``,
 - drops every write not yet released and discards every response (see
   `The system master at a rollback or fatal fault`_),
 - stops the tap from accepting requests (stores already accepted finish),

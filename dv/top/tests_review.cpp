@@ -441,9 +441,12 @@ ReviewResult b_out_of_order(const HarnessOptions& options) {
             }
         }
       }
-      while (oldest < finished.size() && finished[oldest]) oldest++;
+      // A write counts until the end of the second cycle after its bus B
+      uint64_t freeing_b = 0;
+      while (oldest < finished.size() && finished[oldest] && finished[oldest] + 2 <= cycle)
+        freeing_b = finished[oldest++];
       size_t count = master.accepted.size() - oldest;
-      if (count_before > ENTRY_LIMIT && count <= ENTRY_LIMIT && !out.main_ctrl.snap_req) freed_by = cycle;
+      if (count_before > ENTRY_LIMIT && count <= ENTRY_LIMIT && !out.main_ctrl.snap_req) freed_by = freeing_b;
       most = std::max(most, count);
       if (count > ENTRY_LIMIT) full_cycles++;
 
@@ -745,7 +748,8 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
     check.expect(rises.size() == 1 && rises.front() == seen + 1,
                  "rst_req_o rises in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
                      ", expected E+1 = " + num(seen + 1) + " " + bench.when);
-    uint64_t resets_due = mismatch_seen < seen ? std::min(mismatch_seen + 8, seen + 1) : seen + 1;
+    // the half resets follow a fatal fault one cycle after halt (Fault classes)
+    uint64_t resets_due = mismatch_seen < seen ? std::min(mismatch_seen + 8, seen + 2) : seen + 2;
     check.expect(resets_low == resets_due, "main_rst_no falls in " + num(resets_low) + ", expected " +
                                                num(resets_due) + " " + bench.when);
     check.expect(h.restore_cycles.size() == restores, "the halves were restored after the fatal fault " + bench.when);
