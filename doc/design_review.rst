@@ -11,8 +11,10 @@ added eight rows, one for each of those faults and one for each case it found. T
 rows come from a review of the change that drives every port from a register, protects held
 write commands and changes the TCM write tap. The first form of that change put two-entry
 register slices on the main's request channels and held a load after a store to the same
-doubleword for one cycle. The last seven rows come from a review of the held command check
-and the release bound in the specification. The specification states the resulting rule of
+doubleword for one cycle. The next seven rows come from a review of the held command check
+and the release bound in the specification. The last eight rows come from a review of the
+response slice and page compare changes (the first five) and from faults found by reading
+the RTL and by the top-level tests of those changes. The specification states the resulting rule of
 every row. The last column names the test or run that covers the case. A unit testbench is
 named by its folder, with the case in parentheses, a top-level test by its result name, and
 a protocol model by its file, which ``make model`` runs.
@@ -298,16 +300,14 @@ a protocol model by its file, which ``make model`` runs.
        every older write have finished (B absorbed, error burst passed, window accesses
        answered, or dropped), so ``aw_ready`` counts every write from the oldest unfinished
        one to the newest.
-     - No directed test of B responses out of order across IDs yet (listed in the README's
-       known issues). ``top/ports_held_reads`` covers the page rule in order.
+     - ``top/b_out_of_order``, ``top/ports_held_reads``
    * - 31 error bursts and then w with AWLEN 0 committed in one cycle put w's AW in C+38,
        while the bound without an earlier bus write gave C+9. It was also unclear whether
        error bursts, which never leave, had to leave before the first limit applied.
      - lesser
      - Every error burst taken in or after R(w), or P(v) if that is earlier, adds one
        cycle, and the first limit needs every older bus or window write to have left.
-     - No test yet: the programs of ``top/release_bound`` have no error bursts (listed in
-       the README's known issues).
+     - ``top/release_bound_errors``
    * - A window read with ARLEN 255 put 256 accesses on ``main_can_reg_o`` while a
        committed window write waited behind it. The text gave neither the order of the
        two nor a term in the bound for the wait.
@@ -315,16 +315,14 @@ a protocol model by its file, which ``make model`` runs.
      - Bursts on ``main_can_reg_o`` are never interleaved, and the write goes first when
        both would start in one cycle. Every cycle in which a window read holds
        ``main_can_reg_o`` adds one cycle to the bound of a window write.
-     - No directed test yet of a window write behind a long window read (listed in the
-       README's known issues). ``top/release_bound`` measures window writes.
+     - ``top/window_write_behind_read``, ``top/release_bound``
    * - An uncorrectable command in the E of a recoverable mismatch had no stated outcome,
        so a test could not tell whether a rollback started.
      - lesser
      - The row for an uncorrectable held beat and a recoverable mismatch in one cycle
        covers a beat or command. One fatal event with CAUSE_CB_UE, and no rollback.
-     - No test puts a command UE into the cycle of a recoverable mismatch yet (listed in the
-       README's known issues). ``top/held_cmd_upset`` covers a mismatch after command
-       upsets.
+     - ``top/cmd_ue_with_mismatch`` (mismatch seen one cycle before, in and one cycle after
+       the command's E), ``top/held_cmd_upset``
    * - Two changes of the commit buffer gave different beat read cycles for one paragraph.
        One read beat i in R+i and presented the AW in R+AWLEN+4, the other read it in R+2+i
        after the command decode, so ``err_o`` for a beat UE moved by two cycles.
@@ -340,3 +338,78 @@ a protocol model by its file, which ``make model`` runs.
        hierarchical path that the testbench configuration names. The path is not part of
        the port interface.
      - ``top/held_cmd_upset``, ``dv/unit/commit_buf`` (command SECDED)
+   * - A side-effecting read of a FIFO pop waits at the port while a checkpoint streams.
+       An upset flips an address bit in the main two cycles before ARREADY rises, so the
+       read pops an interrupt-clear register before the error pin shows the divergence.
+       After the rollback the re-run read of the FIFO is answered from the record of the
+       wrong register, and both halves agree.
+     - serious
+     - A read that starts in a window enters the read queue at the end of t+4 only if fault
+       collection saw no fault in t+1 to t+4, in both lockstep modes, and is presented from
+       t+6. A fault in those cycles drops it with no record and no discard count. The
+       record keeps every AR field, and a re-run read whose AR differs is never accepted
+       and is fatal (CAUSE_SE_REPLAY).
+     - ``top/se_read_upset``, ``dv/unit/commit_buf`` (side-effecting read compare wait,
+       drop and record compare), ``dv/model/interval.m``
+   * - The main takes a response held in the R or B register just before its reset, while
+       the checker sees it two cycles later in another state. A comparator re-armed too
+       early would turn that difference into fail-silent. The earlier rule withdrew the
+       response in S+1 instead, against the AXI4 rule that a valid stays until its
+       handshake.
+     - lesser
+     - From S nothing new is loaded into R or B. A response shown in S stays, with its
+       payload, until its handshake or the end of the cycle before ``main_rst_no`` falls
+       (S+7 after a rollback start, S+1 after a fatal fault), and a handshake from S on
+       changes nothing. The comparator is re-armed only after both halves have held reset
+       through the delay line and both compare stages.
+     - ``top/ports_response_hold``, ``top/ports_rollback_sweep``, the response hold check of
+       every top-level test, ``dv/unit/commit_buf``, ``dv/model/interval.m``
+   * - A read to the page of a write whose AW is accepted in the same cycle, or whose AW
+       has left but whose B has not come back, passes ahead of it.
+     - serious
+     - The hit set runs from the AW handshake to the cycle after the bus B (or the last
+       window access). The acceptance cycle is compared with the AWADDR at the port, and
+       the parity covers every stored page in the set.
+     - ``top/page_hold_bus``, ``top/ports_held_reads``, ``dv/unit/commit_buf``,
+       ``formal/cb_write`` (``p_page_hit``)
+   * - A read of a status register passes a committed control write that is still queued
+       when the halves restart in split mode. Split mode accepted reads on room alone.
+     - serious
+     - The page rule holds reads in every mode. Split writes take entries behind the
+       queued ones and hold their pages until their bus B.
+     - ``top/page_hold_bus`` (changes into split mode with writes stuck at the bus),
+       ``dv/unit/commit_buf`` (split reads behind queued and split writes)
+   * - An upset holds the checker's RREADY low after the main took the beat, so the checker
+       sees RVALID fall with no handshake. A handshake assertion on the checker's port
+       would fire on every such injection.
+     - lesser
+     - The stable-valid rule and its assertions are on the main's port only. The checker's
+       R and B are the main's, delayed by STAGGER cycles, and a difference of its readies
+       is a mismatch of the ready slice.
+     - ``top/ports_response_hold``
+   * - One flipped bit in a held write's stored page makes the undecoded page compare miss.
+       A driver's status read then overtakes its control write in both halves alike, and
+       nothing is detected.
+     - serious
+     - A parity bit per entry, written at AW acceptance from AWADDR 31:12 outside the
+       command's SECDED code, is checked every cycle for every write that holds a page. A
+       failed check holds every page until that write's B.
+     - ``top/page_upset``, ``dv/unit/commit_buf`` (every page bit and the parity bit of the
+       oldest, youngest and loading write), ``formal/cb_write`` (one flipped stored page
+       bit per held entry)
+   * - A FIXED burst of four beats to a window FIFO register at 0x040 reached 0x040, 0x048,
+       0x050 and 0x058. A WRAP from 0x018 ran on past its boundary, and an unaligned INCR
+       start carried its offset into every beat, so legal bursts wrote or popped the wrong
+       controller registers.
+     - serious
+     - Window beats take the address AXI4 defines for the burst type, from a step mask
+       and a size mask registered at acceptance. Bursts that AXI4 forbids are stepped as
+       INCR, as the bus gets them.
+     - ``top/can_window_bursts``, the address assertions of the CAN register bridge
+   * - An upset of a waiting side-effecting AR in the main fired the block's assertion that
+       the main holds a waiting request stable, although the block handles exactly that
+       case.
+     - lesser
+     - The block asserts no stability of the main's waiting requests. The comparator
+       reports a change, and the side-effecting read is dropped.
+     - ``top/se_read_upset``
