@@ -524,6 +524,8 @@ SelftestResult selftest_checkpoints(const HarnessOptions& options) {
   check.expect(h.slots_attached(), "slot RAMs reachable for the CRC check");
   size_t committed = h.commits.empty() ? 0 : h.commits.back().index;
   size_t due = h.model->writes_before(committed).size();
+  // The last commit can fall in the final cycles of the run, so its writes are given time to leave.
+  h.run_until(2000, [&] { return h.device->writes.size() >= due; });
   check.expect(h.device->writes.size() >= due, "device saw " + std::to_string(h.device->writes.size()) +
                                                    " writes, committed intervals hold " + std::to_string(due));
   size_t frames = 0;
