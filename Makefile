@@ -149,12 +149,19 @@ PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
   WORK_HOME=$(PNR_WORK) PNR_SIZE=$(PNR_SIZE)
 
-.PHONY: pnr pnr-check pnr-clean
+.PHONY: pnr pnr-grt pnr-check pnr-clean
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FAIL (FLOW_HOME is not set)"; exit 1; }
 	$(PNR_FLOW) finish
 	$(PYTHON) syn/pnr/check_reports.py $(PNR_LOGS) $(PNR_REPORTS)
+
+# pnr-grt stops after global routing, so its congestion can be read by layer
+# before the detailed route. make pnr continues from its results.
+pnr-grt:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-grt: FAIL (FLOW_HOME is not set)"; exit 1; }
+	$(PNR_FLOW) grt
+	@sed -n '/^Final congestion report/,/^Total/p' $(PNR_LOGS)/5_1_grt.log
 
 pnr-check:
 	$(PYTHON) syn/pnr/check_reports.py $(PNR_LOGS) $(PNR_REPORTS)

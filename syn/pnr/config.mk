@@ -54,25 +54,24 @@ export ADDITIONAL_GDS = $(foreach macro,$(FLM_MACROS),$(FLM_SRAM)/gds/$(macro).g
 export CORNERS = slow fast
 
 # FLOORPLAN
-# The utilization is taken from the synthesized area, which still holds the
-# buffers of abc, so the placed design fills less of the core than this.
-# The core ring sits in the margin, so the core keeps 20 um from the die edge.
-# At 70 % the global route overflowed next to the pins of the east edge.
-export CORE_UTILIZATION = 55
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 20
-export MACRO_PLACE_HALO = 25 25
+# The outline is set by the edges, not by a utilization. About 2,700 signal
+# pins three tracks apart take 3,900 um of edge, and the macro rows of
+# macros.tcl take the north-west, south-west and part of the east edge, so
+# the core is 2,360 um square. The cells and macros fill about a third of
+# it. The core ring sits in the 20 um margin.
+export DIE_AREA = 0 0 2400 2400
+export CORE_AREA = 20 20 2380 2380
+export MACRO_PLACEMENT_TCL = $(FLM_ROOT)/syn/pnr/macros.tcl
 export PDN_TCL = $(FLM_ROOT)/syn/pnr/pdn.tcl
 export IO_CONSTRAINTS = $(FLM_ROOT)/syn/pnr/io.tcl
-# The block has about 2,600 signal pins. Four tracks between pins spread them
-# along the edges instead of packing them where their logic sits.
-export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 
 # PLACEMENT AND TIMING REPAIR
-export PLACE_DENSITY = 0.55
+export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN = 0.2
 export PRE_GLOBAL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/global_route.tcl
 
-export NUM_CORES := $(shell nproc)
+# The machine is shared, so the flow gets four threads, not all of them.
+export NUM_CORES ?= 4
 
 export POST_FINAL_REPORT_TCL = $(FLM_ROOT)/syn/pnr/final_corners.tcl

@@ -1,23 +1,117 @@
-# CLOCK PIN
-# The clock enters at the middle of the south edge, so the path from the pin
-# to the root of the tree at the core center is as short as any edge allows.
-set die [[ord::get_db_block] getDieArea]
-set middle [ord::dbu_to_microns [expr {([$die xMin] + [$die xMax]) / 2}]]
-place_pin -pin_name clk_i -layer Metal2 -location [list $middle 0] -force_to_die_boundary
-
-# TCM DATA PINS
-# The TCM read data reaches the core's response port and the TCM write data
-# in the same cycle, within 0.5 ns and 1.75 ns of the port budgets. The pins
-# of each data bit are placed together, so the logic between them stays short.
-# The write data sits above the strobes in the TCM request.
-set data_width [llength [get_ports {tcm_mem_rsp_i[*]}]]
-set strobe_width [expr {$data_width / 8}]
-set main_pins {}
-set checker_pins {}
-for {set bit 0} {$bit < $data_width} {incr bit} {
-  lappend main_pins "tcm_mem_rsp_i\[$bit\]" "main_tcm_rsp_o\[$bit\]" \
-    "tcm_mem_req_o\[[expr {$strobe_width + $bit}]\]"
-  lappend checker_pins "chk_tcm_mem_rsp_i\[$bit\]" "chk_tcm_rsp_o\[$bit\]"
+# PORT LOOKUP
+# Bits of the ports whose names match any of the patterns
+proc flm_ports {args} {
+  set names {}
+  foreach bterm [[ord::get_db_block] getBTerms] {
+    set name [$bterm getName]
+    regsub {\[[0-9]+\]$} $name {} port
+    foreach pattern $args {
+      if {[string match $pattern $port]} {
+        lappend names $name
+        break
+      }
+    }
+  }
+  if {[llength $names] == 0} {
+    error "io.tcl: no port matches $args"
+  }
+  return $names
 }
-set_io_pin_constraint -group -order -pin_names $main_pins
-set_io_pin_constraint -group -order -pin_names $checker_pins
+
+# One ordered group per block in a region of its own, because groups of a
+# few pins each leave gaps that no later group fits.
+proc flm_block {region names} {
+  set_io_pin_constraint -region $region -pin_names $names
+  set_io_pin_constraint -group -order -pin_names $names
+}
+
+# PIN REGIONS
+# Regions are in microns along the edges of the 2,400 um die of config.mk and
+# keep 20 um or more from the halos of the macros in macros.tcl. The pins are
+# placed again after global placement, and the constraints are stored in the
+# database, so both placements keep them.
+
+# Field offsets of the packed request structs, lowest field first
+set strb_w 8
+set data_w 64
+set tcm_aw 15
+set req_wdata $strb_w
+set req_addr [expr {$strb_w + $data_w}]
+set req_write [expr {$req_addr + $tcm_aw}]
+set req_valid [expr {$req_write + 1}]
+set mem_waddr [expr {$strb_w + $data_w}]
+set mem_we [expr {$mem_waddr + $tcm_aw}]
+set mem_raddr [expr {$mem_we + 1}]
+set mem_re [expr {$mem_raddr + $tcm_aw}]
+
+# WEST EDGE: AXI4 SLAVES
+# The main's slave port sits below the checker's, next to the commit buffer.
+# Above it, the checker's slave port and its split-mode pass-through to the
+# system, each output bit beside the input bit that drives it.
+set_io_pin_constraint -region left:200-700 \
+  -pin_names [flm_ports main_axi_req_i main_axi_rsp_o]
+set block {}
+for {set bit 0} {$bit < 200} {incr bit} {
+  lappend block "chk_axi_req_i\[$bit\]" "chk_axi_req_o\[$bit\]"
+}
+flm_block left:720-1360 $block
+set block {}
+for {set bit 0} {$bit < 82} {incr bit} {
+  lappend block "chk_axi_rsp_i\[$bit\]" "chk_axi_rsp_o\[$bit\]"
+}
+flm_block left:1380-1700 $block
+
+# NORTH EDGE: TCM PORTS
+# East of the undo log macros, next to the write tap. Each data bit keeps the
+# macro read data, the core's read data and both write data bits together,
+# because the read data reaches the core's response port through one gate in
+# the cycle it arrives, with 0.5 ns of logic budget. The checker's split-mode
+# port is laid out the same way.
+foreach {region core_req core_rsp mem_req mem_rsp} {
+  top:1430-1900 main_tcm_req_i main_tcm_rsp_o tcm_mem_req_o tcm_mem_rsp_i
+  top:1900-2370 chk_tcm_req_i chk_tcm_rsp_o chk_tcm_mem_req_o chk_tcm_mem_rsp_i
+} {
+  set block {}
+  for {set bit 0} {$bit < $data_w} {incr bit} {
+    set field [expr {$req_wdata + $bit}]
+    lappend block "$mem_rsp\[$bit\]" "$core_rsp\[$bit\]" "$core_req\[$field\]" \
+      "$mem_req\[$field\]"
+  }
+  for {set bit 0} {$bit < $strb_w} {incr bit} {
+    lappend block "$core_req\[$bit\]" "$mem_req\[$bit\]"
+  }
+  for {set bit 0} {$bit < $tcm_aw} {incr bit} {
+    lappend block "$core_req\[[expr {$req_addr + $bit}]\]" \
+      "$mem_req\[[expr {$mem_raddr + $bit}]\]" "$mem_req\[[expr {$mem_waddr + $bit}]\]"
+  }
+  lappend block "$core_req\[$req_valid\]" "$core_req\[$req_write\]" "$mem_req\[$mem_re\]" \
+    "$mem_req\[$mem_we\]" "$core_rsp\[$data_w\]" "$core_rsp\[[expr {$data_w + 1}]\]"
+  flm_block $region $block
+}
+
+# SOUTH EDGE: SYSTEM AXI4 MASTER
+# East of the beat RAM macros, beside the commit buffer that drives it.
+set_io_pin_constraint -region bottom:1910-2370 -pin_names [flm_ports axi_req_o axi_rsp_i]
+
+# EAST EDGE: CAN, RETIRE TRACES AND CHECKPOINT STREAMS
+# The CAN pins wrap the south-east corner with the system master. TXD is
+# gated by the checker copy's TX in the same cycle, so each pair sits side by
+# side. The retire traces, the checkpoint and restore streams and the other
+# core status and control sit below the checkpoint slot macros, next to the
+# comparator and the checkpoint controller.
+set block {}
+for {set bit 0} {$bit < 4} {incr bit} {
+  lappend block "chk_can_tx_i\[$bit\]" "can_txd_o\[$bit\]"
+}
+flm_block right:40-80 $block
+set_io_pin_constraint -region right:90-500 \
+  -pin_names [flm_ports main_can_* chk_can_rx_o chk_can_ctl_o chk_can_reg_o can_rxd_i]
+set_io_pin_constraint -region right:520-1400 \
+  -pin_names [flm_ports main_retire_i chk_retire_i main_stat_i chk_stat_i main_ctrl_o \
+    chk_ctrl_o]
+
+# The clock, the resets, APB and the safety outputs take the stretch above
+# the slot macros.
+set_io_pin_constraint -region right:1800-2360 \
+  -pin_names [flm_ports clk_i rst_ni main_rst_no chk_rst_no main_irq_o chk_irq_o irq_i \
+    apb_req_i apb_rsp_o err_o irq_o rst_req_o]
