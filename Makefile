@@ -146,10 +146,11 @@ $(error PNR_SIZE must be full or reduced, not $(PNR_SIZE))
 endif
 PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/$(PNR_DESIGN)/base
+PNR_RESULTS = $(PNR_WORK)/results/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
   WORK_HOME=$(PNR_WORK) PNR_SIZE=$(PNR_SIZE)
 
-.PHONY: pnr pnr-grt pnr-check pnr-clean
+.PHONY: pnr pnr-grt pnr-check pnr-gl pnr-clean
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FAIL (FLOW_HOME is not set)"; exit 1; }
@@ -165,6 +166,11 @@ pnr-grt:
 
 pnr-check:
 	$(PYTHON) syn/pnr/check_reports.py $(PNR_LOGS) $(PNR_REPORTS)
+
+# The gate-level checks on the routed netlist, with their own models folder
+pnr-gl:
+	$(MAKE) gl-sim GL_NETLIST=$(PNR_RESULTS)/6_final.v GL_BUILD=$(PNR_WORK)/gl
+	$(MAKE) gl-reset GL_NETLIST=$(PNR_RESULTS)/6_final.v GL_BUILD=$(PNR_WORK)/gl
 
 pnr-clean:
 	rm -rf $(PNR_WORK)

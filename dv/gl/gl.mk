@@ -1,7 +1,8 @@
 # GATE-LEVEL CHECKS (outside CI)
 # gl-sim runs one top-level test on a netlist in Verilator, and gl-reset
 # starts the netlist from X in Icarus. GL_NETLIST names the netlist, by
-# default the one of make synth.
+# default the one of make synth. The routed netlist of make pnr is the flow's
+# 6_final.v (make pnr-gl runs both checks on it).
 GL_BUILD ?= $(BUILD)/gl
 GL_NETLIST ?= $(BUILD)/synth/flm_top.v
 GL_TEST ?= lockstep
@@ -28,9 +29,17 @@ $(GL_BUILD)/netlist.path: gl-force
 	@mkdir -p $(@D)
 	@echo '$(abspath $(GL_NETLIST))' | cmp -s - $@ || echo '$(abspath $(GL_NETLIST))' > $@
 
+# The testbenches instantiate flm_top, and the layout of the reduced size has
+# a top of its own name with the same ports, so the netlist is read through a
+# copy whose top is renamed.
+GL_TOP_NETLIST = $(GL_BUILD)/netlist/flm_top.v
+$(GL_TOP_NETLIST): $(GL_NETLIST) $(GL_BUILD)/netlist.path
+	@mkdir -p $(@D)
+	sed 's/^module flm_top_reduced *(/module flm_top(/' $(GL_NETLIST) > $@
+
 # VERILATOR
-$(GL_BUILD)/flm_top_netlist.v: $(GL_NETLIST) $(GL_BUILD)/netlist.path dv/gl/gl_netlist.tcl
-	GL_NETLIST=$(GL_NETLIST) GL_OUT=$(GL_BUILD) $(YOSYS) -q -l $(GL_BUILD)/netlist.log -c dv/gl/gl_netlist.tcl
+$(GL_BUILD)/flm_top_netlist.v: $(GL_TOP_NETLIST) dv/gl/gl_netlist.tcl
+	GL_NETLIST=$(GL_TOP_NETLIST) GL_OUT=$(GL_BUILD) $(YOSYS) -q -l $(GL_BUILD)/netlist.log -c dv/gl/gl_netlist.tcl
 
 $(GL_BUILD)/pkg_regs.h: rtl/flm_pkg.sv dv/top/pkg_regs.sh
 	@mkdir -p $(@D)
@@ -73,9 +82,9 @@ $(GL_BUILD)/reset_x_fields.svh: $(GL_BUILD)/fields/reset_x_fields
 	$< > $@.log
 	grep '^localparam' $@.log > $@
 
-gl-reset: $(GL_NETLIST) $(GL_BUILD)/reset_x_fields.svh
+gl-reset: $(GL_TOP_NETLIST) $(GL_BUILD)/reset_x_fields.svh
 	iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GL_BUILD)/tb_reset_x.vvp -I $(GL_BUILD) -s tb_reset_x \
-	  dv/gl/tb_reset_x.sv $(GL_NETLIST) $(GL_STDCELL_V)/sg13g2_stdcell.v $(GL_STDCELL_V)/sg13g2_udp.v \
+	  dv/gl/tb_reset_x.sv $(GL_TOP_NETLIST) $(GL_STDCELL_V)/sg13g2_stdcell.v $(GL_STDCELL_V)/sg13g2_udp.v \
 	  $(GL_SRAM_MODELS) -y $(GL_SRAM_V) -Y .v > $(GL_BUILD)/iverilog.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(GL_BUILD)/iverilog.log | head -20; exit 1; }
 	@if grep -E 'expects [0-9]+ bit' $(GL_BUILD)/iverilog.log; then \

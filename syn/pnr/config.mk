@@ -67,7 +67,13 @@ export IO_CONSTRAINTS = $(FLM_ROOT)/syn/pnr/io.tcl
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 
 # PLACEMENT AND TIMING REPAIR
-export PLACE_DENSITY = 0.50
+# At a density of 0.50 the cells crowded the south-east quarter up to 60 %
+# and left the middle of the core empty, and the global route overflowed.
+export PLACE_DENSITY = 0.35
+# The TCM read data reaches the core's read data through one gate with 0.5 ns
+# of budget, and port buffers on both pins took half of it. The pins of each
+# such path sit side by side, so the gate drives its pin directly.
+export DONT_BUFFER_PORTS = 1
 export HOLD_SLACK_MARGIN = 0.2
 export PRE_GLOBAL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/global_route.tcl
 
