@@ -68,7 +68,7 @@ export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 
 # PLACEMENT AND TIMING REPAIR
 # At a density of 0.50 the cells crowded the south-east quarter up to 60 %
-# and left the middle of the core empty, and the global route overflowed.
+# and left the middle of the core empty.
 export PLACE_DENSITY = 0.35
 # The TCM read data reaches the core's read data through one gate with 0.5 ns
 # of budget, and port buffers on both pins took half of it. The pins of each
