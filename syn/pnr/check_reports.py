@@ -9,6 +9,7 @@ import sys
 SLACK = re.compile(r"^slack (\S+) (setup|hold) wns (-?[0-9.]+) tns (-?[0-9.]+)$")
 UNROUTED_NET = re.compile(r"^unrouted net \S+$")
 UNROUTED_COUNT = re.compile(r"^unrouted nets ([0-9]+)$")
+CHECKS = (("slow", "setup"), ("slow", "hold"), ("fast", "setup"), ("fast", "hold"))
 
 
 class CheckError(Exception):
@@ -54,7 +55,7 @@ def read_corners(path):
             if UNROUTED_NET.match(line):
                 continue
             raise CheckError(f"{path}:{number}: cannot parse '{line}'")
-    for corner, check in (("slow", "setup"), ("fast", "hold")):
+    for corner, check in CHECKS:
         if (corner, check) not in slack:
             raise CheckError(f"{path}: no {check} slack at the {corner} corner")
     if unrouted is None:
@@ -90,10 +91,9 @@ def main():
     drc = int(route["detailedroute__route__drc_errors"])
 
     failures = []
-    if setup_wns < 0:
-        failures.append("setup slack at the slow corner")
-    if hold_wns < 0:
-        failures.append("hold slack at the fast corner")
+    for corner, check in CHECKS:
+        if slack[(corner, check)][0] < 0:
+            failures.append(f"{check} slack at the {corner} corner")
     if drc != 0:
         failures.append("router DRC violations")
     if unrouted != 0:
