@@ -2,21 +2,57 @@
 set -u
 
 # Exit status 0 is a pass, 1 a test failure, 2 a build error and 3 a wall-clock time-out.
+# Given a data file, the testbench is built with line coverage and cover points and
+# writes its coverage there.
 unit=$1
 seed=${2:-1}
 build=${3:-build/unit}
+coverage=${4:-}
 limit=${UNIT_TIMEOUT:-900}
+reuse=${UNIT_REUSE:-}
 dir=$build/$unit
 mkdir -p "$dir"
 
-if ! verilator --binary --timing --assert -Wall -Wno-fatal -j 2 \
-    -CFLAGS "-I$PWD/include" --Mdir "$dir" -o "tb_$unit" --top-module "tb_$unit" \
-    rtl/lint_waivers.vlt -f "dv/unit/$unit/files.f" > "$dir/build.log" 2>&1; then
+build_flags=()
+run_flags=()
+if [ -n "$coverage" ]; then
+  build_flags=(--coverage-line --coverage-user "$PWD/scripts/coverage_hook.cpp"
+    -LDFLAGS "-Wl,--wrap=_ZN16VerilatedContext11commandArgsEiPPKc")
+  run_flags=("+verilator+coverage+file+$coverage")
+  rm -f "$coverage"
+fi
+
+# An earlier build of the same testbench in UNIT_REUSE lends its objects. Generated
+# files that came out the same get its time stamps back, so only the changed ones
+# are compiled again. The include path is relative, so that the generated makefile
+# does not name the tree.
+build() {
+  verilator --cc --exe --main --timing --assert -Wall -Wno-fatal "${build_flags[@]}" \
+    -CFLAGS "-I$(realpath --relative-to="$dir" include)" --Mdir "$dir" -o "tb_$unit" \
+    --top-module "tb_$unit" rtl/lint_waivers.vlt -f "dv/unit/$unit/files.f" || return
+  if [ -n "$reuse" ]; then
+    for file in "$dir"/*.cpp "$dir"/*.h "$dir"/*.mk; do
+      cmp -s "$file" "$reuse/${file##*/}" && touch -r "$reuse/${file##*/}" "$file"
+    done
+  fi
+  # a parallel make's job slots, or two
+  if [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
+    make -C "$dir" -f "Vtb_$unit.mk"
+  else
+    make -C "$dir" -f "Vtb_$unit.mk" -j 2
+  fi
+}
+
+if [ -n "$reuse" ] && ! cp -a "$reuse/." "$dir/"; then
+  echo "unit/$unit: FAIL (no build to reuse in $reuse)"
+  exit 2
+fi
+if ! build > "$dir/build.log" 2>&1; then
   echo "unit/$unit: FAIL (build error, $dir/build.log)"
   exit 2
 fi
 
-timeout "$limit" "$dir/tb_$unit" +seed="$seed" > "$dir/run.log" 2>&1
+timeout "$limit" "$dir/tb_$unit" +seed="$seed" "${run_flags[@]}" > "$dir/run.log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   echo "unit/$unit: FAIL (wall-clock time-out after $limit s)"
