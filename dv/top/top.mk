@@ -36,8 +36,7 @@ TOP_SPIKE ?= spike
 # TCM at 0x8000_0000, peripherals at 0x4000_0000 and the CAN window at 0x5000_0000
 TOP_SPIKE_MEM := -m0x80000000:0x40000,0x40000000:0x10000,0x50000000:0x1000
 
-.PHONY: top-progs top-build top-test top-seeds top-selftest
-.SECONDARY: $(foreach p,$(TOP_PROGS),$(TOP_PROG_DIR)/$(p).elf)
+.PHONY: top-progs top-build top-test top-seeds top-selftest top-force
 
 $(TOP_PROG_DIR)/%.elf: $(TOP_CASES)/%.S $(TOP_CASES)/link.ld
 	@mkdir -p $(@D)
@@ -56,36 +55,59 @@ $(TOP_BUILD)/pkg_regs.h: rtl/flm_pkg.sv dv/top/pkg_regs.sh
 	@mkdir -p $(@D)
 	sh dv/top/pkg_regs.sh $< > $@
 
-$(TOP_BIN): $(TOP_CPP) $(wildcard dv/top/*.h) dv/top/top.vlt $(TOP_BUILD)/pkg_regs.h \
+# HARNESS
+# One build with assertions, line coverage and cover points gives the test results
+# and the coverage data. A run writes its data only where COVERAGE_DAT names a
+# folder. Verilator only writes the C++ here, so that the compile shares the job
+# slots of a parallel make and takes JOBS slots otherwise.
+TOP_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/top -I$(abspath $(TOP_BUILD)) -I$(CURDIR)/include
+TOP_VERILATE = verilator --cc --exe --assert --vpi -Wno-fatal -O2 --x-assign unique --x-initial unique \
+  --top-module flm_top -o tb_top dv/top/top.vlt $(TOP_CPP)
+TOP_COMPILE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+TOP_DEPS = $(TOP_CPP) $(wildcard dv/top/*.h) dv/top/top.vlt $(TOP_BUILD)/pkg_regs.h \
   $(wildcard rtl/*.sv rtl/*.f)
-	verilator --cc --exe --build --assert --vpi -j 2 -Wno-fatal -O2 --x-assign unique --x-initial unique \
-	  --top-module flm_top --Mdir $(TOP_BUILD)/obj -o tb_top \
-	  $(TOP_RTL) dv/top/top.vlt $(TOP_CPP) \
-	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/$(TOP_BUILD) -I$(CURDIR)/include" \
-	  -LDFLAGS "-lz"
 
-top-build: $(TOP_BIN) top-progs
+$(TOP_BUILD)/obj/Vflm_top.mk: $(TOP_DEPS) scripts/coverage_hook.cpp
+	$(TOP_VERILATE) --coverage-line --coverage-user --Mdir $(@D) $(TOP_RTL) scripts/coverage_hook.cpp \
+	  -CFLAGS "$(TOP_CFLAGS) -DCOVERAGE_WRAP_FINAL" -LDFLAGS "-lz -Wl,--wrap=_ZN8Vflm_top5finalEv"
 
-# A copy of the design with one compare bit stuck at 0, for top/selftest_stuck_bit
+$(TOP_BIN): $(TOP_BUILD)/obj/Vflm_top.mk top-force
+	+$(MAKE) --no-print-directory -C $(@D) -f Vflm_top.mk $(TOP_COMPILE_JOBS)
+
+# A copy of the design with one compare bit stuck at 0, for top/selftest_stuck_bit.
+# It is built without coverage, so that run adds no coverage data.
 TOP_STUCK := $(TOP_BUILD)/stuck
 TOP_STUCK_BIN := $(TOP_STUCK)/obj/tb_top
 
-$(TOP_STUCK_BIN): $(TOP_CPP) $(wildcard dv/top/*.h) dv/top/top.vlt dv/top/stuck_copy.sh \
-  $(TOP_BUILD)/pkg_regs.h $(wildcard rtl/*.sv rtl/*.f)
+$(TOP_STUCK)/obj/Vflm_top.mk: $(TOP_DEPS) dv/top/stuck_copy.sh
 	sh dv/top/stuck_copy.sh $(TOP_STUCK)
-	verilator --cc --exe --build --assert --vpi -j 2 -Wno-fatal -O2 --x-assign unique --x-initial unique \
-	  --top-module flm_top --Mdir $(TOP_STUCK)/obj -o tb_top \
-	  -f $(TOP_STUCK)/rtl/flm_top.f dv/top/top.vlt $(TOP_CPP) \
-	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/$(TOP_BUILD) -I$(CURDIR)/include" \
-	  -LDFLAGS "-lz"
+	$(TOP_VERILATE) --Mdir $(@D) -f $(TOP_STUCK)/rtl/flm_top.f -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "-lz"
 
-top-build: $(TOP_STUCK_BIN)
+$(TOP_STUCK_BIN): $(TOP_STUCK)/obj/Vflm_top.mk top-force
+	+$(MAKE) --no-print-directory -C $(@D) -f Vflm_top.mk $(TOP_COMPILE_JOBS)
 
-top-test: top-build
+top-build: $(TOP_BIN) $(TOP_STUCK_BIN) top-progs
+
+# RUNS
+# Every test writes its own log and data folder, so the tests can run in parallel
+# (make -j). A log without a result line gets a FAIL line.
+TOP_TIMEOUT ?= 900
+TOP_DAT := $(TOP_BUILD)/dat
+TOP_LOGS := $(TOP_TESTS:%=$(TOP_BUILD)/%.txt)
+TOP_RUN_DEPS ?= top-build
+TOP_RUN = ./$(TOP_BIN) +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) \
+  $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)")
+
+$(TOP_LOGS): $(TOP_BUILD)/%.txt: $(TOP_RUN_DEPS)
+	@rm -rf $(TOP_DAT)/$* && mkdir -p $(TOP_DAT)/$*
+	@COVERAGE_DAT=$(TOP_DAT)/$* timeout $(TOP_TIMEOUT) $(TOP_RUN) +test=$* +seed=$(TOP_SEED) > $@ 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 124 ]; then echo "top/$*: FAIL (wall-clock time-out after $(TOP_TIMEOUT) s)" >> $@; \
+	elif ! grep -q "^top/$*:" $@; then echo "top/$*: FAIL no result line (exit status $$status)" >> $@; fi
+
+top-test: $(TOP_LOGS)
 	@pass=0; fail=0; \
 	for t in $(TOP_TESTS); do \
-	  ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$(TOP_SEED) \
-	    $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") > $(TOP_BUILD)/$$t.txt 2>&1; \
 	  grep -E '^(mismatch-to-pin|rollback with|undo-logging|guardian flag|release bound)' $(TOP_BUILD)/$$t.txt; \
 	  line=$$(grep "^top/$$t:" $(TOP_BUILD)/$$t.txt | tail -1); \
 	  if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
