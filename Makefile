@@ -50,25 +50,49 @@ TOP_BUILD ?= $(BUILD)/top
 # GATE-LEVEL CHECKS (outside CI)
 -include dv/gl/gl.mk
 
-test:
-	@mkdir -p $(TEST_DIR)
-	@: > $(TEST_DIR)/results.txt
-	@printf '%s\n' $(UNITS) | xargs -P $(JOBS) -I{} scripts/unit_test.sh {} $(SEED) $(BUILD)/unit \
-	  | tee -a $(TEST_DIR)/results.txt; true
-	@if [ -f dv/top/top.mk ]; then \
-	  if $(MAKE) --no-print-directory top-build > $(TEST_DIR)/top-build.log 2>&1; then \
-	    $(MAKE) --no-print-directory top-test 2>&1 | tee $(TEST_DIR)/top.log \
-	      | grep -v '^top: ' | grep -E '^(top/[^:]+: |mismatch-to-pin|rollback with|undo-logging|release bound)'; \
-	    grep -E '^top/[^:]+: ' $(TEST_DIR)/top.log >> $(TEST_DIR)/results.txt; \
-	  else \
-	    echo "top/build: FAIL (build error, $(TEST_DIR)/top-build.log)" \
-	      | tee -a $(TEST_DIR)/results.txt; \
-	  fi; \
-	fi; true
+# One build per testbench, with assertions, line coverage and cover points, gives the
+# results of the test target and the data of the coverage target. Units and top-level
+# tests share JOBS slots. Result lines go to $(TEST_DIR)/results.txt in a fixed order,
+# with the measurement lines of the top-level tests.
+UNIT_LOGS := $(UNITS:%=$(TEST_DIR)/unit/%.txt)
+TOP_TEST_LINES := ^(mismatch-to-pin|rollback with|undo-logging|release bound)
+
+.PHONY: test-run test-results
+test-run:
+	@rm -rf $(TEST_DIR) $(TOP_DAT) $(TOP_LOGS)
+	@mkdir -p $(TEST_DIR)/unit $(TEST_DIR)/dat
+	@$(MAKE) --no-print-directory -k -j $(JOBS) test-results \
+	  TOP_RUN_DEPS=$(TEST_DIR)/top-build.ok > $(TEST_DIR)/make.log 2>&1; true
+	@for u in $(UNITS); do \
+	  cat $(TEST_DIR)/unit/$$u.txt 2>/dev/null || echo "unit/$$u: FAIL no result line"; \
+	done > $(TEST_DIR)/results.txt
+	@if [ -f $(TEST_DIR)/top-build.ok ]; then \
+	  for t in $(TOP_TESTS); do \
+	    grep -E '$(TOP_TEST_LINES)' $(TOP_BUILD)/$$t.txt; \
+	    line=$$(grep "^top/$$t:" $(TOP_BUILD)/$$t.txt | tail -1); \
+	    echo "$${line:-top/$$t: FAIL no result line}"; \
+	  done; \
+	else \
+	  echo "top/build: FAIL (build error, $(TEST_DIR)/top-build.log)"; \
+	fi >> $(TEST_DIR)/results.txt 2>/dev/null
+
+# Longest first: the harness, then the unit testbenches, then the top-level tests
+test-results: $(TEST_DIR)/top-build.ok $(UNIT_LOGS) $(TOP_LOGS)
+
+$(TEST_DIR)/top-build.ok:
+	+@$(MAKE) --no-print-directory top-build > $(TEST_DIR)/top-build.log 2>&1
+	@touch $@
+
+$(UNIT_LOGS): $(TEST_DIR)/unit/%.txt:
+	+@scripts/unit_test.sh $* $(SEED) $(BUILD)/unit $(TEST_DIR)/dat/unit_$*.dat > $@; true
+
+test: test-run
+	@cat $(TEST_DIR)/results.txt
 	@scripts/test_summary.sh $(TEST_DIR)/results.txt $(KNOWN_FAILURES)
 
 unit-%:
-	scripts/unit_test.sh $* $(SEED) $(BUILD)/unit
+	@mkdir -p $(TEST_DIR)/dat
+	scripts/unit_test.sh $* $(SEED) $(BUILD)/unit $(TEST_DIR)/dat/unit_$*.dat
 
 # PROTOCOL MODELS (outside CI)
 model:
@@ -163,9 +187,14 @@ pnr-clean:
 	rm -rf $(PNR_WORK)
 
 # COVERAGE
-coverage:
-	TOP_TESTS="$(TOP_TESTS)" TOP_SEED=$(TOP_SEED) TOP_SLOT0='$(TOP_SLOT0)' TOP_SLOT1='$(TOP_SLOT1)' TOP_CMD='$(TOP_CMD)' \
-	  SEED=$(SEED) COVERAGE_BUILD=$(BUILD)/coverage scripts/coverage.sh
+# The report reads the data of the test run, and fails on the figure, on a step that
+# cannot run and on a failed test that is not a known failure.
+.PHONY: coverage-report
+coverage: test-run
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@scripts/coverage.sh $(TEST_DIR) $(TOP_DAT) $(BUILD)/coverage $(KNOWN_FAILURES)
 
 # MUTANTS
 mutants:

@@ -1,17 +1,16 @@
 #!/bin/bash
 set -u -o pipefail
 
-# A failed test still adds its data. The target fails on the figure or on a step
-# that cannot run.
-build=${COVERAGE_BUILD:-build/coverage}
-seed=${SEED:-1}
+# A failed test still adds its data. The target fails on the figure, on a step that
+# cannot run or on a failed test that is not a known failure.
+tests=$1
+top_dat=$2
+build=$3
+known=${4:-/dev/null}
 exclusions=${COVERAGE_EXCLUSIONS:-dv/coverage_exclusions.txt}
 target=90
-limit=${UNIT_TIMEOUT:-900}
-top_build=$build/top
-top_bin=$top_build/obj/tb_top
-dat=$build/dat
 broken=0
+tests_failed=0
 
 step_failed() {
   echo "coverage: step failed: $*"
@@ -19,107 +18,25 @@ step_failed() {
 }
 
 mkdir -p "$build"
-rm -rf "$dat" "$build/merged.dat"
-mkdir -p "$dat"
-: > "$build/tests.txt"
-cov_flags=(--coverage-line --coverage-user)
+rm -rf "$build/merged.dat"
 
-# COVERAGE DUMP HOOK
-# The top harness deletes its model without writing coverage, so the model's
-# final() is wrapped at link time to write it while the counters still exist. A unit
-# testbench that ends in $fatal skips the write of the generated main, so an
-# exit callback writes it there. The callback is registered from the wrapped
-# commandArgs because a static constructor runs before the runtime's own.
-hook=$build/coverage_hook.cpp
-cat > "$hook" << 'EOF'
-#include <cstdlib>
-#include <string>
-#include <unistd.h>
-#include "verilated.h"
-#include "verilated_cov.h"
-
-#ifdef COVERAGE_WRAP_FINAL
-static int dumps = 0;
-extern "C" void __real__ZN8Vflm_top5finalEv(VerilatedModel* model);
-extern "C" void __wrap__ZN8Vflm_top5finalEv(VerilatedModel* model) {
-  __real__ZN8Vflm_top5finalEv(model);
-  const char* dir = std::getenv("COVERAGE_DAT");
-  if (dir) {
-    model->contextp()->coveragep()->write(std::string(dir) + "/top_" + std::to_string(getpid()) +
-                                          "_" + std::to_string(dumps++) + ".dat");
-  }
-}
-#else
-static void write_at_exit(void*) { Verilated::threadContextp()->coveragep()->write(); }
-extern "C" void __real__ZN16VerilatedContext11commandArgsEiPPKc(VerilatedContext* context,
-                                                                int argc, const char** argv);
-extern "C" void __wrap__ZN16VerilatedContext11commandArgsEiPPKc(VerilatedContext* context,
-                                                                int argc, const char** argv) {
-  Verilated::addExitCb(write_at_exit, nullptr);
-  __real__ZN16VerilatedContext11commandArgsEiPPKc(context, argc, argv);
-}
-#endif
-EOF
-
-# TOP-LEVEL HARNESS
-if ! make --no-print-directory TOP_BUILD="$top_build" top-progs "$top_build/pkg_regs.h" \
-    > "$build/top-progs.log" 2>&1; then
-  step_failed "top-level programs ($build/top-progs.log)"
-elif ! verilator --cc --exe --build --assert --vpi -j 2 -Wno-fatal -O2 --x-assign unique \
-    --x-initial unique "${cov_flags[@]}" --top-module flm_top --Mdir "$top_build/obj" -o tb_top \
-    -f rtl/flm_top.f dv/top/top.vlt dv/top/*.cpp "$PWD/$hook" \
-    -CFLAGS "-O2 -std=c++17 -DCOVERAGE_WRAP_FINAL -I$PWD/dv/top -I$PWD/$top_build -I$PWD/include" \
-    -LDFLAGS "-lz -Wl,--wrap=_ZN8Vflm_top5finalEv" > "$build/top-build.log" 2>&1; then
-  step_failed "top-level build ($build/top-build.log)"
-else
-  mkdir -p "$dat/top"
-  slot0=${TOP_SLOT0:+"+slot0=$TOP_SLOT0"}
-  slot1=${TOP_SLOT1:+"+slot1=$TOP_SLOT1"}
-  command_store=${TOP_CMD:+"+cmd=$TOP_CMD"}
-
-  # Two tests at a time, each writing its own data files
-  printf '%s\n' ${TOP_TESTS:?TOP_TESTS is not set} | COVERAGE_DAT=$dat/top xargs -P 2 -I{} \
-    sh -c 'timeout "$1" "$2" +test="$0" +progs="$3/progs" +out="$3" +seed="$4" "$5" "$6" "$7" \
-      > "$3/$0.txt" 2>&1' {} "$limit" "./$top_bin" "$top_build" "${TOP_SEED:-$seed}" "$slot0" "$slot1" \
-      "$command_store"
-  for t in $TOP_TESTS; do
-    line=$(grep "^top/$t:" "$top_build/$t.txt" | tail -1)
-    echo "${line:-top/$t: FAIL no result line}" >> "$build/tests.txt"
-  done
-  if ! ls "$dat"/top/*.dat > /dev/null 2>&1; then
-    step_failed "no coverage data from the top-level harness"
-  fi
+# DATA OF THE TEST RUN
+if [ ! -s "$tests/results.txt" ]; then
+  step_failed "no test results in $tests/results.txt"
 fi
-
-# UNIT TESTBENCHES
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
-  out=$build/unit/$unit
-  mkdir -p "$out"
-  if ! verilator --binary --timing --assert -Wall -Wno-fatal -j 2 "${cov_flags[@]}" \
-      -CFLAGS "-I$PWD/include" -LDFLAGS "-Wl,--wrap=_ZN16VerilatedContext11commandArgsEiPPKc" \
-      --Mdir "$out" -o "tb_$unit" --top-module "tb_$unit" \
-      rtl/lint_waivers.vlt -f "$dir/files.f" "$PWD/$hook" > "$out/build.log" 2>&1; then
-    step_failed "unit/$unit build ($out/build.log)"
-    continue
-  fi
-  timeout "$limit" "$out/tb_$unit" +seed="$seed" \
-    "+verilator+coverage+file+$dat/unit_$unit.dat" > "$out/run.log" 2>&1
-  status=$?
-  line=$(grep -E "^$unit: [0-9]+ passed, [0-9]+ failed" "$out/run.log" | tail -1)
-  if [ $status -eq 0 ] && [[ "$line" == *", 0 failed" ]]; then
-    echo "unit/$unit: PASS ($line)" >> "$build/tests.txt"
-  else
-    echo "unit/$unit: FAIL (${line:-no result line}, exit status $status)" >> "$build/tests.txt"
-  fi
-  [ -s "$dat/unit_$unit.dat" ] || step_failed "no coverage data from unit/$unit"
+  [ -s "$tests/dat/unit_$unit.dat" ] || step_failed "no coverage data from unit/$unit"
 done
+if ! ls "$top_dat"/*/*.dat > /dev/null 2>&1; then
+  step_failed "no coverage data from the top-level harness"
+fi
+dat=$(find "$tests/dat" "$top_dat" -name '*.dat' 2> /dev/null | sort)
 
 # MERGE
-dats=$(find "$dat" -name '*.dat' | sort)
-if [ -z "$dats" ]; then
+if [ -z "$dat" ]; then
   step_failed "no coverage data"
-elif ! verilator_coverage --write "$build/merged.dat" $dats > "$build/merge.log" 2>&1; then
+elif ! verilator_coverage --write "$build/merged.dat" $dat > "$build/merge.log" 2>&1; then
   step_failed "verilator_coverage merge ($build/merge.log)"
 else
   rm -rf "$build/annotated"
@@ -130,7 +47,15 @@ fi
 # TESTS
 [ -d "$build/annotated" ] && echo "coverage: annotated sources in $build/annotated"
 echo "coverage: tests run while collecting (a failed test still contributes its data)"
-sed 's/^/  /' "$build/tests.txt"
+grep -E '^(unit|top)/' "$tests/results.txt" | sed 's/^/  /'
+# The stuck copy of top/selftest_stuck_bit is built without coverage.
+for folder in "$top_dat"/*/; do
+  ls "$folder"*.dat > /dev/null 2>&1 || echo "  no data from top/$(basename "$folder")"
+done
+if ! scripts/test_summary.sh "$tests/results.txt" "$known" > /dev/null; then
+  echo "coverage: FAIL, a test failed that is not a known failure"
+  tests_failed=1
+fi
 
 # REPORT
 [ -s "$build/merged.dat" ] || exit 1
@@ -138,7 +63,8 @@ if [ ! -f "$exclusions" ]; then
   step_failed "no exclusion file $exclusions"
   exclusions=/dev/null
 fi
-python3 - "$build/merged.dat" "$exclusions" "$target" "$broken" "$build/uncovered.txt" << 'EOF'
+python3 - "$build/merged.dat" "$exclusions" "$target" "$((broken | tests_failed))" \
+  "$build/uncovered.txt" << 'EOF'
 import fnmatch
 import re
 import sys
