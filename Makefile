@@ -147,11 +147,14 @@ synth:
 # Every proof prints one result line. An undecided proof fails like a refuted one.
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
+# Half the job slots, at least one. The proofs run beside the tests in make ci, and the
+# commit buffer's two long tasks then start together on four slots or more.
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 formal:
 	@mkdir -p $(BUILD)/formal
-	@printf '%s\n' $(FORMAL_PROOFS) \
-	  | VERILATOR=$(VERILATOR) xargs -P 2 -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal \
-	  | tee $(BUILD)/formal/results.txt; true
+	@FORMAL_JOBS=$(FORMAL_JOBS) VERILATOR=$(VERILATOR) formal/run_proof.sh $(abspath $(BUILD))/formal \
+	  $(FORMAL_PROOFS) | tee $(BUILD)/formal/results.txt
 	@test "$$(grep -c ': PASS' $(BUILD)/formal/results.txt)" -eq $(words $(FORMAL_PROOFS))
 
 # LAYOUT (outside CI)

@@ -1,11 +1,13 @@
 #!/bin/bash
 set -u
 
-# Runs every task of one proof and the Verilator build of its concurrent assertions, and
-# prints one result line. An undecided task, a missing status and a time-out all fail.
-name=$1
-build=$2
-# The commit buffer bmc at depth 21 takes about 8 minutes on a busy 8-core machine.
+# Runs every task of the named proofs, FORMAL_JOBS tasks at a time, and the Verilator
+# build of each proof's concurrent assertions, and prints one result line a proof. An
+# undecided task, a missing status and a time-out all fail.
+build=$1
+shift
+jobs=${FORMAL_JOBS:-2}
+# The commit buffer cover at depth 21 takes about 9 minutes on a busy 8-core machine.
 limit=${FORMAL_TIMEOUT:-1200}
 sby=${SBY:-sby}
 verilator=${VERILATOR:-verilator}
@@ -14,39 +16,56 @@ root=$(dirname "$here")
 mkdir -p "$build"
 
 section() {
-  sed -n "/^\[$1\]/,/^\[/p" "$here/$name.sby" | grep -v '^\[' | grep -v '^$'
+  sed -n "/^\[$2\]/,/^\[/p" "$here/$1.sby" | grep -v '^\[' | grep -v '^$'
 }
 
-kinds=()
-result=PASS
-for task in $(section tasks); do
-  dir=$build/${name}_$task
-  (cd "$here" && timeout "$limit" "$sby" -f -d "$dir" "$name.sby" "$task") > "$dir.log" 2>&1
-  status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
-  if [ "$status" != PASS ]; then
+# TASKS
+run_task() {
+  rm -rf "$build/$1_$2"
+  (cd "$here" && timeout "$limit" "$sby" -f -d "$build/$1_$2" "$1.sby" "$2") > "$build/$1_$2.log" 2>&1
+}
+export -f run_task
+export here build limit sby
+for name in "$@"; do
+  for task in $(section "$name" tasks); do
+    echo "$name $task"
+  done
+done | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' run_task
+
+# RESULTS
+failed=0
+for name in "$@"; do
+  kinds=()
+  result=PASS
+  for task in $(section "$name" tasks); do
+    dir=$build/${name}_$task
+    status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
+    if [ "$status" != PASS ]; then
+      result=FAIL
+      echo "formal/$name: task $task ${status:-ERROR}, see $dir.log"
+    fi
+    mode=$(sed -n "s/^$task: mode //p" "$here/$name.sby")
+    depth=$(sed -n "s/^$task: depth //p" "$here/$name.sby")
+    case $mode in
+      prove) kinds+=("$task: proved") ;;
+      bmc) kinds+=("$task: bounded $depth") ;;
+    esac
+  done
+
+  # The same properties in their concurrent form, elaborated by Verilator with assertions on
+  files=$(section "$name" files | sed "s#^#$here/#")
+  if ! "$verilator" --lint-only -Wall --assert --top-module "flm_formal_$name" \
+      "$root/rtl/lint_waivers.vlt" $files > "$build/${name}_verilator.log" 2>&1; then
     result=FAIL
-    echo "formal/$name: task $task ${status:-ERROR}, see $dir.log" >&2
+    echo "formal/$name: Verilator build failed, see $build/${name}_verilator.log"
   fi
-  mode=$(sed -n "s/^$task: mode //p" "$here/$name.sby")
-  depth=$(sed -n "s/^$task: depth //p" "$here/$name.sby")
-  case $mode in
-    prove) kinds+=("$task: proved") ;;
-    bmc) kinds+=("$task: bounded $depth") ;;
-  esac
+
+  if [ "$result" = PASS ] && [ ${#kinds[@]} -gt 0 ]; then
+    summary=$(printf '%s, ' "${kinds[@]}")
+    echo "formal/$name: PASS (${summary%, })"
+  else
+    echo "formal/$name: FAIL"
+    failed=1
+  fi
 done
-
-# The same properties in their concurrent form, elaborated by Verilator with assertions on
-files=$(section files | sed "s#^#$here/#")
-if ! "$verilator" --lint-only -Wall --assert --top-module "flm_formal_$name" \
-    "$root/rtl/lint_waivers.vlt" $files > "$build/${name}_verilator.log" 2>&1; then
-  result=FAIL
-  echo "formal/$name: Verilator build failed, see $build/${name}_verilator.log" >&2
-fi
-
-if [ "$result" = PASS ] && [ ${#kinds[@]} -gt 0 ]; then
-  summary=$(printf '%s, ' "${kinds[@]}")
-  echo "formal/$name: PASS (${summary%, })"
-  exit 0
-fi
-echo "formal/$name: FAIL"
-exit 1
+exit $failed
