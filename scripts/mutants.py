@@ -26,12 +26,10 @@ SHARES = {"tcm_log": 3, "rollback": 7, "can_guardian": 3, "regs": 2, "commit_buf
           "comparator": 6}
 # Files that more than one unit testbench compiles belong to one unit.
 OWNER = {"rtl/flm_secded_enc.sv": "tcm_log", "rtl/flm_secded_dec.sv": "tcm_log"}
-# The model is compiled without optimisation, which halves the build of the larger
-# testbenches. The runtime objects do not depend on the design, so every mutant links those
-# of its unit's base build, compiled once with the default optimisation.
-RUNTIME = ["verilated", "verilated_timing", "verilated_threads"]
-FAST_BUILD = "OPT_FAST=-O0 OPT_SLOW=-O0"
-REUSE = " ".join(f"--old-file={name}.o" for name in RUNTIME)
+# Every mutant starts from the objects of its unit's base build and compiles again only
+# the generated files that its change alters. The model is optimised lightly, because a
+# mutant that stalls its testbench runs on to the watchdog.
+BUILD_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 SKIP = re.compile(
     r"^\s*($|`|\.|\)|end\s*(:\s*\w+)?$|end\s+else\s+begin|else\s+begin|end(case|module|function)|"
@@ -210,14 +208,14 @@ def apply(row, tree):
     return number + 1
 
 
-def test(tree, kind, name, limit, flags=FAST_BUILD):
+def test(tree, kind, name, limit, flags=BUILD_FLAGS, reuse=""):
     """Runs one test in tree and returns its exit status (3 is a time-out) and output."""
     if kind == "unit":
         command = ["scripts/unit_test.sh", name, "1", "build/unit"]
     else:
         command = ["make", "--no-print-directory", "top-test", f"TOP_TESTS={name}"]
     # The test script takes no build options, so they reach Verilator's make as MAKEFLAGS.
-    env = dict(os.environ, MAKEFLAGS=flags, UNIT_TIMEOUT=str(limit))
+    env = dict(os.environ, MAKEFLAGS=flags, UNIT_TIMEOUT=str(limit), UNIT_REUSE=reuse)
     try:
         result = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
                                 timeout=TIMEOUT)
@@ -235,13 +233,8 @@ def run_base(unit):
     start = time.time()
     status, output = test(BASE, "unit", unit, TIMEOUT)
     seconds = time.time() - start
-    # A testbench that simulates for long is worth an optimised model, all the more as a
-    # mutant that stalls it runs on to its watchdog.
-    log = os.path.join(BASE, "build", "unit", unit, "run.log")
-    simulation = os.path.exists(log) and re.search(r"walltime ([0-9.]+) s", open(log).read())
-    optimise = "-O1" if simulation and float(simulation.group(1)) > 10 else "-O0"
-    flags = f"OPT_FAST={optimise} OPT_SLOW=-O0 {REUSE}"
-    return unit, status == 0, (max(120, int(5 * seconds)), flags), seconds, output.strip()
+    setting = (max(120, int(5 * seconds)), BUILD_FLAGS, os.path.join(BASE, "build", "unit", unit))
+    return unit, status == 0, setting, seconds, output.strip()
 
 
 def run_one(row, settings):
@@ -254,11 +247,8 @@ def run_one(row, settings):
         return row, "removed", "line gone"
     kind, name = row["test"].split("/", 1)
     if kind == "unit":
-        build = os.path.join(tree, "build", "unit", name)
-        os.makedirs(build)
-        for obj in RUNTIME:
-            shutil.copy2(os.path.join(BASE, "build", "unit", name, obj + ".o"), build)
-        status, _ = test(tree, kind, name, *settings[name])
+        limit, flags, objects = settings[name]
+        status, _ = test(tree, kind, name, limit, flags, reuse=objects)
     else:
         status, _ = test(tree, kind, name, TIMEOUT)
     notes = [f"at line {line}"] if line != int(row["line"]) else []
@@ -291,8 +281,10 @@ def run(args):
             shutil.copy(source, BASE)
     units = sorted({row["test"][5:] for row in rows if row["test"].startswith("unit/")})
     settings = {}
+    seconds_of = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for unit, passed, setting, seconds, line in pool.map(run_base, units):
+            seconds_of[unit] = seconds
             print(f"base {line} in {seconds:.0f} s, mutants with {setting[1].split()[0]}")
             if not passed:
                 print(f"mutants: the unmutated unit/{unit} does not pass, no mutant was run")
@@ -300,7 +292,12 @@ def run(args):
             settings[unit] = setting
         killed = survived = unwaived = 0
         removed = []
-        for row, outcome, reason in pool.map(lambda row: run_one(row, settings), rows):
+        # The mutants of the slowest units start first, and the lines come out in table order.
+        slowest = sorted(rows, key=lambda row: -seconds_of.get(row["test"][5:], 0))
+        done = {row["id"]: result for row, *result in
+                pool.map(lambda row: run_one(row, settings), slowest)}
+        for row in rows:
+            outcome, reason = done[row["id"]]
             note = f" ({reason})" if reason else ""
             if outcome == "killed":
                 killed += 1
@@ -333,7 +330,7 @@ def main():
     draw_parser.add_argument("--seed", default="fulmar")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--id", nargs="+")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     os.chdir(ROOT)
     if args.command == "draw":
