@@ -23,7 +23,7 @@ TEST_DIR := $(BUILD)/test
 .PHONY: all lint lint-verilator lint-slang elab test unit-tests top-tests model synth mutants \
   mutants-draw clean
 .PHONY: formal
-.PHONY: coverage
+.PHONY: coverage ci
 
 all: lint test elab
 
@@ -201,7 +201,30 @@ coverage-report:
 
 # MUTANTS
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+# CI
+# The proofs start first and run beside the other stages. Every stage prints its own
+# lines and its time, and the run fails at the end if any stage failed.
+CI_STAGES := lint elab test mutants coverage-report
+
+ci:
+	@mkdir -p $(BUILD)/ci
+	@start=$$(date +%s); \
+	{ $(MAKE) --no-print-directory formal; status=$$?; \
+	  echo "ci: formal took $$(( $$(date +%s) - start )) s, beside the other stages"; \
+	  exit $$status; } > $(BUILD)/ci/formal.log 2>&1 & formal=$$!; \
+	failed=; \
+	for stage in $(CI_STAGES); do \
+	  begin=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$stage || failed="$$failed $$stage"; \
+	  echo "ci: $$stage took $$(( $$(date +%s) - begin )) s"; \
+	done; \
+	wait $$formal || failed="$$failed formal"; \
+	cat $(BUILD)/ci/formal.log; \
+	echo "ci: $$(( $$(date +%s) - start )) s on $(JOBS) job slots"; \
+	if [ -n "$$failed" ]; then echo "ci: FAIL in$$failed"; exit 1; fi; \
+	echo "ci: PASS"
 
 clean:
 	rm -rf $(BUILD)
