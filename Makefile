@@ -204,8 +204,10 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 # CI
-# The proofs start first and run beside the other stages. Every stage prints its own
-# lines and its time, and the run fails at the end if any stage failed.
+# The proofs start first and run beside the other stages. The other stages run at a
+# lower priority, so that a proof keeps its share of the cores and its time-out
+# still means what it says on two cores. Every stage prints its own lines and its
+# time, and the run fails at the end if any stage failed.
 CI_STAGES := lint elab test mutants coverage-report
 
 ci:
@@ -217,7 +219,7 @@ ci:
 	failed=; \
 	for stage in $(CI_STAGES); do \
 	  begin=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$stage || failed="$$failed $$stage"; \
+	  nice -n 10 $(MAKE) --no-print-directory $$stage || failed="$$failed $$stage"; \
 	  echo "ci: $$stage took $$(( $$(date +%s) - begin )) s"; \
 	done; \
 	wait $$formal || failed="$$failed formal"; \

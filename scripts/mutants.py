@@ -27,8 +27,9 @@ SHARES = {"tcm_log": 3, "rollback": 7, "can_guardian": 3, "regs": 2, "commit_buf
 # Files that more than one unit testbench compiles belong to one unit.
 OWNER = {"rtl/flm_secded_enc.sv": "tcm_log", "rtl/flm_secded_dec.sv": "tcm_log"}
 # Every mutant starts from the objects of its unit's base build and compiles again only
-# the generated files that its change alters. The model is optimised lightly, because a
-# mutant that stalls its testbench runs on to the watchdog.
+# the generated files that its change alters, so the files are not merged into groups.
+# The model is optimised lightly, because a mutant that stalls its testbench runs on to
+# the watchdog.
 BUILD_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 SKIP = re.compile(
@@ -215,7 +216,8 @@ def test(tree, kind, name, limit, flags=BUILD_FLAGS, reuse=""):
     else:
         command = ["make", "--no-print-directory", "top-test", f"TOP_TESTS={name}"]
     # The test script takes no build options, so they reach Verilator's make as MAKEFLAGS.
-    env = dict(os.environ, MAKEFLAGS=flags, UNIT_TIMEOUT=str(limit), UNIT_REUSE=reuse)
+    env = dict(os.environ, MAKEFLAGS=flags, UNIT_TIMEOUT=str(limit), UNIT_REUSE=reuse,
+               UNIT_GROUPS="0")
     try:
         result = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
                                 timeout=TIMEOUT)

@@ -25,9 +25,11 @@ fi
 # An earlier build of the same testbench in UNIT_REUSE lends its objects. Generated
 # files that came out the same get its time stamps back, so only the changed ones
 # are compiled again. The include path is relative, so that the generated makefile
-# does not name the tree.
+# does not name the tree. UNIT_GROUPS is the number of files the generated C++ is
+# merged into (0 keeps every file apart), because the merged files compile faster.
 build() {
   verilator --cc --exe --main --timing --assert -Wall -Wno-fatal "${build_flags[@]}" \
+    --output-groups "${UNIT_GROUPS:-2}" \
     -CFLAGS "-I$(realpath --relative-to="$dir" include)" --Mdir "$dir" -o "tb_$unit" \
     --top-module "tb_$unit" rtl/lint_waivers.vlt -f "dv/unit/$unit/files.f" || return
   if [ -n "$reuse" ]; then

@@ -62,7 +62,7 @@ $(TOP_BUILD)/pkg_regs.h: rtl/flm_pkg.sv dv/top/pkg_regs.sh
 # slots of a parallel make and takes JOBS slots otherwise.
 TOP_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/top -I$(abspath $(TOP_BUILD)) -I$(CURDIR)/include
 TOP_VERILATE = verilator --cc --exe --assert --vpi -Wno-fatal -O2 --x-assign unique --x-initial unique \
-  --top-module flm_top -o tb_top dv/top/top.vlt $(TOP_CPP)
+  --output-groups $(JOBS) --top-module flm_top -o tb_top dv/top/top.vlt $(TOP_CPP)
 TOP_COMPILE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 TOP_DEPS = $(TOP_CPP) $(wildcard dv/top/*.h) dv/top/top.vlt $(TOP_BUILD)/pkg_regs.h \
   $(wildcard rtl/*.sv rtl/*.f)
