@@ -48,9 +48,15 @@ fi
 [ -d "$build/annotated" ] && echo "coverage: annotated sources in $build/annotated"
 echo "coverage: tests run while collecting (a failed test still contributes its data)"
 grep -E '^(unit|top)/' "$tests/results.txt" | sed 's/^/  /'
-# The stuck copy of top/selftest_stuck_bit is built without coverage.
 for folder in "$top_dat"/*/; do
-  ls "$folder"*.dat > /dev/null 2>&1 || echo "  no data from top/$(basename "$folder")"
+  name=top/$(basename "$folder")
+  ls "$folder"*.dat > /dev/null 2>&1 && continue
+  if [ "$name" = top/selftest_stuck_bit ]; then
+    echo "  no data from $name, which simulates only the copy with a stuck compare bit," \
+      "built without coverage"
+  else
+    echo "  no data from $name"
+  fi
 done
 if ! scripts/test_summary.sh "$tests/results.txt" "$known" > /dev/null; then
   echo "coverage: FAIL, a test failed that is not a known failure"
