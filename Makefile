@@ -23,7 +23,7 @@ TEST_DIR := $(BUILD)/test
 .PHONY: all lint lint-verilator lint-slang elab test unit-tests top-tests model synth mutants \
   mutants-draw clean
 .PHONY: formal
-.PHONY: coverage
+.PHONY: coverage ci
 
 all: lint test elab
 
@@ -50,25 +50,49 @@ TOP_BUILD ?= $(BUILD)/top
 # GATE-LEVEL CHECKS (outside CI)
 -include dv/gl/gl.mk
 
-test:
-	@mkdir -p $(TEST_DIR)
-	@: > $(TEST_DIR)/results.txt
-	@printf '%s\n' $(UNITS) | xargs -P $(JOBS) -I{} scripts/unit_test.sh {} $(SEED) $(BUILD)/unit \
-	  | tee -a $(TEST_DIR)/results.txt; true
-	@if [ -f dv/top/top.mk ]; then \
-	  if $(MAKE) --no-print-directory top-build > $(TEST_DIR)/top-build.log 2>&1; then \
-	    $(MAKE) --no-print-directory top-test 2>&1 | tee $(TEST_DIR)/top.log \
-	      | grep -v '^top: ' | grep -E '^(top/[^:]+: |mismatch-to-pin|rollback with|undo-logging|release bound)'; \
-	    grep -E '^top/[^:]+: ' $(TEST_DIR)/top.log >> $(TEST_DIR)/results.txt; \
-	  else \
-	    echo "top/build: FAIL (build error, $(TEST_DIR)/top-build.log)" \
-	      | tee -a $(TEST_DIR)/results.txt; \
-	  fi; \
-	fi; true
+# One build per testbench, with assertions, line coverage and cover points, gives the
+# results of the test target and the data of the coverage target. Units and top-level
+# tests share JOBS slots. Result lines go to $(TEST_DIR)/results.txt in a fixed order,
+# with the measurement lines of the top-level tests.
+UNIT_LOGS := $(UNITS:%=$(TEST_DIR)/unit/%.txt)
+TOP_TEST_LINES := ^(mismatch-to-pin|rollback with|undo-logging|release bound)
+
+.PHONY: test-run test-results
+test-run:
+	@rm -rf $(TEST_DIR) $(TOP_DAT) $(TOP_LOGS)
+	@mkdir -p $(TEST_DIR)/unit $(TEST_DIR)/dat
+	@$(MAKE) --no-print-directory -k -j $(JOBS) test-results \
+	  TOP_RUN_DEPS=$(TEST_DIR)/top-build.ok > $(TEST_DIR)/make.log 2>&1; true
+	@for u in $(UNITS); do \
+	  cat $(TEST_DIR)/unit/$$u.txt 2>/dev/null || echo "unit/$$u: FAIL no result line"; \
+	done > $(TEST_DIR)/results.txt
+	@if [ -f $(TEST_DIR)/top-build.ok ]; then \
+	  for t in $(TOP_TESTS); do \
+	    grep -E '$(TOP_TEST_LINES)' $(TOP_BUILD)/$$t.txt; \
+	    line=$$(grep "^top/$$t:" $(TOP_BUILD)/$$t.txt | tail -1); \
+	    echo "$${line:-top/$$t: FAIL no result line}"; \
+	  done; \
+	else \
+	  echo "top/build: FAIL (build error, $(TEST_DIR)/top-build.log)"; \
+	fi >> $(TEST_DIR)/results.txt 2>/dev/null
+
+# Longest first: the harness, then the unit testbenches, then the top-level tests
+test-results: $(TEST_DIR)/top-build.ok $(UNIT_LOGS) $(TOP_LOGS)
+
+$(TEST_DIR)/top-build.ok:
+	+@$(MAKE) --no-print-directory top-build > $(TEST_DIR)/top-build.log 2>&1
+	@touch $@
+
+$(UNIT_LOGS): $(TEST_DIR)/unit/%.txt:
+	+@scripts/unit_test.sh $* $(SEED) $(BUILD)/unit $(TEST_DIR)/dat/unit_$*.dat > $@; true
+
+test: test-run
+	@cat $(TEST_DIR)/results.txt
 	@scripts/test_summary.sh $(TEST_DIR)/results.txt $(KNOWN_FAILURES)
 
 unit-%:
-	scripts/unit_test.sh $* $(SEED) $(BUILD)/unit
+	@mkdir -p $(TEST_DIR)/dat
+	scripts/unit_test.sh $* $(SEED) $(BUILD)/unit $(TEST_DIR)/dat/unit_$*.dat
 
 # PROTOCOL MODELS (outside CI)
 model:
@@ -123,11 +147,14 @@ synth:
 # Every proof prints one result line. An undecided proof fails like a refuted one.
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
+# Half the job slots, at least one. The proofs run beside the tests in make ci, and the
+# commit buffer's two long tasks then start together on four slots or more.
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 formal:
 	@mkdir -p $(BUILD)/formal
-	@printf '%s\n' $(FORMAL_PROOFS) \
-	  | VERILATOR=$(VERILATOR) xargs -P 2 -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal \
-	  | tee $(BUILD)/formal/results.txt; true
+	@FORMAL_JOBS=$(FORMAL_JOBS) VERILATOR=$(VERILATOR) formal/run_proof.sh $(abspath $(BUILD))/formal \
+	  $(FORMAL_PROOFS) | tee $(BUILD)/formal/results.txt
 	@test "$$(grep -c ': PASS' $(BUILD)/formal/results.txt)" -eq $(words $(FORMAL_PROOFS))
 
 # LAYOUT (outside CI)
@@ -176,13 +203,43 @@ pnr-clean:
 	rm -rf $(PNR_WORK)
 
 # COVERAGE
-coverage:
-	TOP_TESTS="$(TOP_TESTS)" TOP_SEED=$(TOP_SEED) TOP_SLOT0='$(TOP_SLOT0)' TOP_SLOT1='$(TOP_SLOT1)' TOP_CMD='$(TOP_CMD)' \
-	  SEED=$(SEED) COVERAGE_BUILD=$(BUILD)/coverage scripts/coverage.sh
+# The report reads the data of the test run, and fails on the figure, on a step that
+# cannot run and on a failed test that is not a known failure.
+.PHONY: coverage-report
+coverage: test-run
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@scripts/coverage.sh $(TEST_DIR) $(TOP_DAT) $(BUILD)/coverage $(KNOWN_FAILURES)
 
 # MUTANTS
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+# CI
+# The proofs start first and run beside the other stages. The other stages run at a
+# lower priority, so that a proof keeps its share of the cores and its time-out
+# still means what it says on two cores. Every stage prints its own lines and its
+# time, and the run fails at the end if any stage failed.
+CI_STAGES := lint elab test mutants coverage-report
+
+ci:
+	@mkdir -p $(BUILD)/ci
+	@start=$$(date +%s); \
+	{ $(MAKE) --no-print-directory formal; status=$$?; \
+	  echo "ci: formal took $$(( $$(date +%s) - start )) s, beside the other stages"; \
+	  exit $$status; } > $(BUILD)/ci/formal.log 2>&1 & formal=$$!; \
+	failed=; \
+	for stage in $(CI_STAGES); do \
+	  begin=$$(date +%s); \
+	  nice -n 10 $(MAKE) --no-print-directory $$stage || failed="$$failed $$stage"; \
+	  echo "ci: $$stage took $$(( $$(date +%s) - begin )) s"; \
+	done; \
+	wait $$formal || failed="$$failed formal"; \
+	cat $(BUILD)/ci/formal.log; \
+	echo "ci: $$(( $$(date +%s) - start )) s on $(JOBS) job slots"; \
+	if [ -n "$$failed" ]; then echo "ci: FAIL in$$failed"; exit 1; fi; \
+	echo "ci: PASS"
 
 clean:
 	rm -rf $(BUILD)
