@@ -156,6 +156,17 @@ def unit_files(unit):
             and os.path.basename(path) not in SHARED and OWNER.get(path, unit) == unit]
 
 
+def added_lines(path, since):
+    """Line numbers of path that were added or changed since the given revision."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", path],
+                          check=True, capture_output=True, text=True).stdout
+    lines = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(start)
+        lines.update(range(first, first + int(count or "1")))
+    return lines
+
+
 def draw(args):
     rows = read_table()
     test = args.test or f"unit/{args.unit}"
@@ -165,6 +176,8 @@ def draw(args):
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [c for path in (args.files or unit_files(args.unit)) for c in candidates(path)
             if (c[0], c[2].strip()) not in taken]
+    if args.since:
+        pool = [c for c in pool if c[1] in added_lines(c[0], args.since)]
     control = [c for c in pool if c[4]]
     data = [c for c in pool if not c[4]]
     # Half of the whole table is control logic, so this draw makes up the balance.
@@ -330,6 +343,7 @@ def main():
     draw_parser.add_argument("--files", nargs="+")
     draw_parser.add_argument("--test")
     draw_parser.add_argument("--seed", default="fulmar")
+    draw_parser.add_argument("--since", help="draw only lines added or changed since this revision")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--id", nargs="+")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
