@@ -45,21 +45,22 @@ set mem_raddr [expr {$mem_we + 1}]
 set mem_re [expr {$mem_raddr + $tcm_aw}]
 
 # WEST EDGE: AXI4 SLAVES
-# The main's slave port sits below the checker's, next to the commit buffer.
-# Above it, the checker's slave port and its split-mode pass-through to the
-# system, each output bit beside the input bit that drives it.
-set_io_pin_constraint -region left:200-700 \
+# The main's slave port sits lowest, next to the commit buffer. The checker's
+# slave port and its split-mode pass-through to the system follow, each
+# output bit beside the input bit that drives it, responses below the
+# checkpoint slot macros and requests above them.
+set_io_pin_constraint -region left:200-640 \
   -pin_names [flm_ports main_axi_req_i main_axi_rsp_o]
 set block {}
 for {set bit 0} {$bit < 200} {incr bit} {
   lappend block "chk_axi_req_i\[$bit\]" "chk_axi_req_o\[$bit\]"
 }
-flm_block left:720-1360 $block
+flm_block left:1240-1900 $block
 set block {}
 for {set bit 0} {$bit < 82} {incr bit} {
   lappend block "chk_axi_rsp_i\[$bit\]" "chk_axi_rsp_o\[$bit\]"
 }
-flm_block left:1380-1700 $block
+flm_block left:660-920 $block
 
 # NORTH EDGE: TCM PORTS
 # East of the undo log macros, next to the write tap. Each data bit keeps the
@@ -97,8 +98,8 @@ set_io_pin_constraint -region bottom:1910-2370 -pin_names [flm_ports axi_req_o a
 # The CAN pins wrap the south-east corner with the system master. TXD is
 # gated by the checker copy's TX in the same cycle, so each pair sits side by
 # side. The retire traces, the checkpoint and restore streams and the other
-# core status and control sit below the checkpoint slot macros, next to the
-# comparator and the checkpoint controller.
+# core status and control sit next to the comparator and the checkpoint
+# controller.
 set block {}
 for {set bit 0} {$bit < 4} {incr bit} {
   lappend block "chk_can_tx_i\[$bit\]" "can_txd_o\[$bit\]"
@@ -106,12 +107,11 @@ for {set bit 0} {$bit < 4} {incr bit} {
 flm_block right:40-80 $block
 set_io_pin_constraint -region right:90-500 \
   -pin_names [flm_ports main_can_* chk_can_rx_o chk_can_ctl_o chk_can_reg_o can_rxd_i]
-set_io_pin_constraint -region right:520-1400 \
+set_io_pin_constraint -region right:520-1700 \
   -pin_names [flm_ports main_retire_i chk_retire_i main_stat_i chk_stat_i main_ctrl_o \
     chk_ctrl_o]
 
-# The clock, the resets, APB and the safety outputs take the stretch above
-# the slot macros.
+# The clock, the resets, APB and the safety outputs take the rest.
 set_io_pin_constraint -region right:1800-2360 \
   -pin_names [flm_ports clk_i rst_ni main_rst_no chk_rst_no main_irq_o chk_irq_o irq_i \
     apb_req_i apb_rsp_o err_o irq_o rst_req_o]

@@ -66,25 +66,25 @@ foreach tile $beat_tiles {
 }
 
 # CHECKPOINT SLOTS
-# Against the east edge, back to back, slot 0 with its pins facing south and
-# slot 1 with its pins facing north. Slots facing each other across a channel
-# that opened only to the west overflowed the global route, because their
-# logic was placed north and south of the pair and no vertical track crosses
-# a macro. The 8 bit tile sits 40 um west of the 64 bit tile, with the pin
-# edges in line, so that the nets between the two halves cross there.
+# Against the west edge, back to back, slot 0 with its pins facing south and
+# slot 1 with its pins facing north, in the middle of the core where no pin
+# traffic runs north and south. Against the east edge, the pair stood between
+# the TCM logic and the comparator, and the nets that crossed it overflowed
+# the global route, because no vertical track crosses a macro. The 8 bit tile
+# sits 40 um east of the 64 bit tile, with the pin edges in line, so that the
+# nets between the two halves cross there.
 set slot_gap 40.0
-set slot0_bottom [expr {$bottom + 1400.0}]
+set slot0_bottom [expr {$bottom + 940.0}]
 foreach slot {0 1} {
   set wide [flm_macro "u_slots\\.gen_slot\\\[$slot\\\]\\.u_ram\\.gen_wide\\\[0\\\]\\.u_macro\\.gen_256x64\\.u_sram"]
   set tail [flm_macro "u_slots\\.gen_slot\\\[$slot\\\]\\.u_ram\\.gen_tail8\\.u_macro\\.gen_256x8\\.u_sram"]
-  set wide_x [expr {$right - [flm_width $wide]}]
-  set tail_x [expr {$wide_x - $slot_gap - [flm_width $tail]}]
+  set tail_x [expr {$left + [flm_width $wide] + $slot_gap}]
   if {$slot == 0} {
-    flm_place $wide $wide_x $slot0_bottom R0
+    flm_place $wide $left $slot0_bottom R0
     flm_place $tail $tail_x $slot0_bottom R0
   } else {
     set edge [expr {$slot0_bottom + 2 * [flm_height $wide] + $gap}]
-    flm_place $wide $wide_x [expr {$edge - [flm_height $wide]}] MX
+    flm_place $wide $left [expr {$edge - [flm_height $wide]}] MX
     flm_place $tail $tail_x [expr {$edge - [flm_height $tail]}] MX
   }
 }
