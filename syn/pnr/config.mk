@@ -56,7 +56,7 @@ export CORNERS = slow fast
 # FLOORPLAN
 # The outline is set by the edges, not by a utilization. About 2,700 signal
 # pins three tracks apart take 3,900 um of edge, and the macro rows of
-# macros.tcl take the north-west, south-west and part of the east edge, so
+# macros.tcl take the north-west, south-west and part of the west edge, so
 # the core is 2,360 um square. The cells and macros fill about a third of
 # it. The core ring sits in the 20 um margin.
 export DIE_AREA = 0 0 2400 2400
