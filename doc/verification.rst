@@ -130,18 +130,31 @@ minutes with two threads.
      - 2 doublewords, data values 0 to 2, 2 log entries (high water 1), 1 held write,
        2 stream words, 6 program operations, up to 3 mismatches, RB_LIMIT 2, up to 2
        voluntary checkpoints, up to 2 uncorrectable upsets of held commands or beats with
-       at most 3 mismatches and upsets together, one reset per run
-     - 9,801,339
-     - 76 s
+       at most 3 mismatches and upsets together, the side-effecting read's AR fields as
+       programmed or upset (an upset counts among the 3 mismatches), one reset per run
+     - 11,170,935
+     - 129 s
    * - ``tap.m``
      - 2 doublewords of two one-bit byte lanes, every strobe pattern, 2 log entries,
        sequence numbers modulo 4, up to 4 stores and one rollback per run
      - 519,384
-     - 54 s
+     - 55 s
 
-The interval model time is from one run with two threads next to a layout run on an
-8-core machine. The ``tap.m`` figures are from the release 1.0 run, and that model has not
-changed since.
+Both figures are from one ``make model`` run with two threads (``RUMUR="rumur --threads
+2"``), next to other builds on an 8-core machine. It took 203 s in all and found no error,
+and every liveness constraint held. The tap model has not changed since release 1.0.
+
+The interval model issues a side-effecting read only once the comparator has cleared it,
+and a mismatch in the wait drops it with no record. The record keeps the AR, and a re-run
+read with an upset AR escalates to fail-silent, before or after the record is filled. A
+response shown at the rollback start or at a fatal fault stays shown until the main's
+handshake or the half reset, and a handshake in that window answers nothing. Its
+invariants say that a waiting read has no record and is not on the bus, that the record
+keeps the AR as programmed, that nothing is shown to a main in reset and that no read with
+an upset AR reaches the device. Two weakened copies, not in the repository, show that these
+checks bite. A copy that issues the read before the compare fails the record invariant
+after 378,944 states, and a copy that takes a handshake after the rollback start as the
+answer lets the device see the read twice after 3,658,392 states.
 
 The interval model fires its rules one at a time, so two requests in one cycle appear in
 both orders. The cycle-level collisions of the store path are left to the tap model.
@@ -158,7 +171,10 @@ fatal state with a cause. Cover statements show that each of these meets a rollb
 fatal fault and an older write whose beats are still checked, and that a rollback drops
 writes with an uncorrectable word before they are read.
 
-We had to decide two things the model needs and the specification leaves open:
+We had to decide these things the model needs and the specification leaves open:
+
+- A re-run read with a differing AR escalates whether or not the record has been filled.
+  Both orders are safe, and the model allows either.
 
 - A fatal fault drops every write not yet released. The model drops uncommitted writes at
   once, and it lets the committed writes whose command has not been taken either be
@@ -179,7 +195,13 @@ The models leave out the following, which the tests cover instead:
 - single upsets of held commands and beats, which change only a count,
 - the replay's SECDED stage, which lengthens the replay pipeline without adding a
   forwarding path,
-- the timing of the error pin, the interrupt, the registers and the release stages.
+- the timing of the error pin, the interrupt, the registers and the release stages,
+- the cycle timing of the compare wait of a side-effecting read (an upset AR is taken to be
+  flagged before the clear, and the tests check that the wait covers the pin latency),
+- upsets of AR fields inside the buffer after acceptance, and a re-run read to another
+  address that is not an upset, which a one-bit AR cannot tell apart from an upset,
+- the B register form of the response hold, because the model answers writes at
+  acceptance, and the checker's delayed copy of responses.
 
 Directed tests from the models
 ------------------------------
@@ -246,6 +268,14 @@ table says so, and "none yet" marks a case that no test covers.
        that write.
      - interval
      - ``top/se_read_after_writes``, ``top/se_read_after_writes_rollback``
+   * - Side-effecting read issued before its compare, on a copy. A read with an upset AR
+       reaches the device and its record keeps the upset AR.
+     - interval
+     - ``top/se_read_upset``
+   * - A handshake of the main after the rollback start taken as the read's answer, on a
+       copy. The record is freed at the next commit and the device sees the read twice.
+     - interval
+     - ``top/ports_response_hold`` (a handshake in each cycle from S to the half reset)
 
 Formal proofs
 -------------
