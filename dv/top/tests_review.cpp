@@ -771,9 +771,10 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
                    "a mismatch after the fatal fault was taken: CNT_MISMATCH " + num(mismatches) + ", CNT_ROLLBACK " +
                        num(rollbacks) + ", IRQ_STATUS " + hex(irq) + " " + bench.when);
     } else {
-      // the specification leaves these open for one cycle, so they are printed only
-      std::printf("  same cycle: CNT_MISMATCH %u, CNT_ROLLBACK %u, IRQ_STATUS %x, STATUS %x\n", mismatches, rollbacks,
-                  irq, status);
+      // one fatal event, no rollback, nothing counted (Requests that meet)
+      check.expect(mismatches == 0 && rollbacks == 0,
+                   "a mismatch in the cycle of the fatal fault was counted: CNT_MISMATCH " + num(mismatches) +
+                       ", CNT_ROLLBACK " + num(rollbacks) + " " + bench.when);
       detail += "same cycle: CNT_MISMATCH " + num(mismatches) + ", CNT_ROLLBACK " + num(rollbacks) +
                 ", IRQ_RECOVERABLE " + num((irq & FLM_IRQ_RECOVERABLE) != 0);
     }
