@@ -38,9 +38,11 @@ notes are `doc/verification.rst`.
 - Rollback that quiesces the pair by reset, replays the log at one entry per cycle and hides
   the slot check and restore under the replay.
 - Output commit buffer of 32 writes and 128 beats, released once and in order at commit, with
-  side-effecting read records and 4 KiB page ordering.
+  side-effecting reads issued only after their compare, their records, and 4 KiB page
+  ordering in every mode under a parity check of each stored page.
 - Four CAN guardians with their own bit timing up to 1 Mbit/s, an active error flag and
-  delimiter, and a CAN register window that feeds both controller copies two cycles apart.
+  delimiter, and a CAN register window that feeds both controller copies two cycles apart,
+  with AXI4 beat addresses for FIXED, INCR and WRAP bursts.
 - Latent-fault self-test of every comparator slice and guardian at each checkpoint, through
   the same XOR gates and disagreement registers that report a real divergence. In rollback
   mode a miss rolls back, and a second miss of the same bit is fatal.
@@ -60,21 +62,28 @@ Debian package, so it is installed from the PyPI package `spike`, which carries 
 binary. `.ci/run` installs every package and runs the test command:
 
 ```
-make lint test elab formal mutants coverage
+make ci
 ```
+
+`make ci` starts the proofs first and runs lint, elab, test, mutants and the coverage report
+beside them, on `JOBS` job slots (by default the core count from `nproc`). Every stage
+prints its result lines and its time, and the run fails at its end if any stage failed. The
+same checks also run one by one with `make lint test elab formal mutants coverage`.
 
 | Target | What it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang over `rtl/flm_top.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
-| `test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/top/` |
+| `test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/top/`, each testbench built once with assertions, line coverage and cover points |
 | `elab` | Yosys elaboration, failing on latches, logic loops and undriven or multiply driven nets |
 | `formal` | SymbiYosys proofs in `formal/` |
 | `mutants` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs, each applied to a copy) |
-| `coverage` | line and branch coverage of the RTL from the unit and top-level tests |
+| `coverage` | line and branch coverage of the RTL and the cover points, from the data of the test run; it fails on a failed test that is not a known failure |
+| `ci` | every CI stage above, with the proofs beside the others |
 | `model` | the Rumur protocol models in `dv/model/` (not part of CI) |
 | `synth` | Yosys synthesis to SG13G2 cells and SRAM macros, hold repair of the unplaced netlist in OpenROAD, static timing at both corners, and the port-path check against the specification's table; fails on negative slack or an unlisted path |
 | `pnr` | the stock OpenROAD flow, at full size or with `PNR_SIZE=reduced` (`syn/pnr/flm_top_reduced.sv`, the same ports with 4 held writes and 32 beats), then `syn/pnr/check_reports.py` on its reports (not part of CI) |
-| `gl-sim`, `gl-reset` | `top/lockstep` on the synthesized netlist, and the netlist from X in Icarus (not part of CI) |
+| `pnr-grt` | the same flow up to global routing, with its congestion table by layer (not part of CI) |
+| `gl-sim`, `gl-reset` | `top/lockstep` on the synthesized netlist, and the netlist from X in Icarus; `GL_NETLIST` names another netlist, and `pnr-gl` runs both on the routed one (not part of CI) |
 | `top-seeds` | a few top-level tests at seeds 2 to 5 (not part of CI) |
 
 `make test SEED=n` changes the seed of every unit test. A single unit testbench runs with
@@ -125,6 +134,19 @@ the known issues). Against the earlier 1.0 RTL the block now has the following.
   register reads 0 while the slot is not valid.
 - The SDC references the port delays to the clock as it arrives at the neighbours, and
   `make synth` repairs hold on the unplaced netlist and fails on negative slack.
+- A read that starts in a side-effecting window goes to the system only once the comparator
+  has cleared the cycle in which the main's port accepted it, in both lockstep modes, and a
+  fault before then drops it. The read record keeps every AR field, and a re-run read whose
+  AR differs from the record is fatal (CAUSE_SE_REPLAY).
+- A B or R response shown to the main stays shown, with its payload, until its handshake or
+  the half reset, also across a rollback start or a fatal fault.
+- Every stored page of a held write has a parity bit, and a failed check holds reads to
+  every page until that write's B. The page rule holds reads in every mode, split mode
+  included.
+- Beats of a CAN register window burst take the address AXI4 defines for FIXED, INCR and
+  WRAP bursts and for an unaligned start.
+- The commit buffer's write side is split into the fill side (`flm_cb_write`) and the
+  release side (`flm_cb_release`).
 
 ## Measured results
 
