@@ -501,8 +501,9 @@ master from the ports alone. Two scoreboards follow every cycle of these tests:
 - The AXI4 board checks the main's port against the handshake table of the specification:
   no ready while the port is closed (R0, S+1 to H+1, after a fatal fault), ``w_ready``
   exactly while an AW of an earlier cycle owes beats, no AW or AR taken while
-  ``snap_req`` is 1, B and R held until their ready except for the withdrawal in S+1,
-  and no request taken and no response shown from S+1 to the release. Each AR on
+  ``snap_req`` is 1, B and R held with their payload until their ready or the main's
+  reset, nothing newly shown from S+1, and no response shown while ``main_rst_no`` is 0.
+  The harness checks the same hold rule toward the main in every top-level test. Each AR on
   ``axi_req_o`` is matched to the main's AR in acceptance order, and each R beat to the
   main to a bus beat of a read accepted since the last rollback start, one cycle later at
   the earliest. Without a rollback, bus AW and W are matched to the main's as well, and a
@@ -576,6 +577,64 @@ checkpoint issues it again, so the device sees its four beats twice.
 On the 1.0 RTL the tests fail on the old timing (W taken in its AW's cycle, the merged
 doubleword written under every strobe, a TCM request taken in S, ``irq_o`` one cycle
 early), which shows that the scoreboards see it.
+
+Side-effecting reads, held responses, pages and window bursts
+-------------------------------------------------------------
+
+These top-level tests were written from the specification, and each of them failed on the
+RTL before the change it covers.
+
+- ``top/se_read_upset`` flips each AR field group of a waiting side-effecting read in the
+  main (address, ID, size and burst, and the other AR fields), in each cycle from its
+  presentation to its issue, one run per case, in both lockstep modes. From eight cycles
+  before the acceptance every group is flipped in every cycle, and before that one group
+  per cycle in turn. It checks that the device never sees an upset read and sees the read
+  exactly once, that the read is dropped exactly when the fault is seen by t+4, that
+  ``ar_ready`` is 0 from t+1 to t+4, and that the re-run read is answered from the record
+  or issued again. Four more cases upset the re-run read while the record is pending and
+  expect CAUSE_SE_REPLAY. Before the change 165 of 182 cases failed, and the upset read
+  reached the device from t-3 to t.
+- ``top/ports_response_hold`` holds RREADY or BREADY low across a rollback start or a fatal
+  fault and takes the response in each cycle from S to the half reset (S+8 after a
+  rollback start, S+2 after a fatal fault), 24 cases, with no escalation in rollback mode.
+- ``top/page_upset`` flips each of the 20 stored page bits of the oldest, a middle and the
+  youngest of five held writes in both lockstep modes, and checks that a read of that page
+  is accepted no earlier than three cycles after the write's bus B, that the command check
+  corrects the flip once and that the write leaves unchanged. A second sweep shows that a
+  failed page check holds reads of other pages too, and a third flips the parity bit.
+- ``top/page_hold_bus`` holds bus B back under page-hit reads, and reads a page right after
+  a change into split mode while committed writes to it are stuck at a stalled bus.
+- ``top/can_window_bursts`` checks every window access, R beat and controller copy
+  register for FIXED, INCR and WRAP bursts of several sizes, unaligned INCR starts and the
+  bursts that AXI4 forbids, in all three modes, against the model's beat addresses.
+- ``top/b_out_of_order`` lets the bus answer ID 0 150 cycles late and other IDs out of
+  order, in both lockstep modes. It checks every beat once and in order, B to the main in
+  acceptance order, ``aw_ready`` in every cycle against the writes from the oldest
+  unfinished one, ``ar_ready`` against the page holds, and the release bound.
+- ``top/release_bound_errors`` mixes error bursts of AWLEN 16 to 255 into the released
+  stream in both lockstep modes, with a ready bus and with backpressure. The bound holds,
+  every error burst gets SLVERR in its B order and none reaches the bus, and the
+  specification's example of 31 error bursts and a one-beat write presents that write in
+  C+38.
+- ``top/window_write_behind_read`` releases a window write while a 16-beat window read
+  holds ``main_can_reg_o``, with the main slow and with it ready. The write's accesses
+  follow the read's last access in consecutive cycles, and the bound with the wait
+  included holds.
+- ``top/cmd_ue_with_mismatch`` puts an uncorrectable command at the head of the release
+  against a checker mismatch seen one cycle before, in and one cycle after its E, and
+  checks the ``err_o`` edges, ``rst_req_o``, the half resets, FAULT_CAUSE and the counters.
+
+Two of these tests first failed on a difference between the RTL and the specification that
+we settled in the specification, because the RTL's extra register stages were intended. A
+bus B frees its command entry two cycles later, so ``aw_ready`` rises in b+3, the cycle in
+which a page-held read is accepted too. The half resets follow a fatal fault one cycle
+after ``halt``, which the held response rule already assumed.
+
+``top/ports_registers_seed3`` failed because its model took the slot in progress as torn
+once any stream word was written into it. At seed 3 the first four stream words were 0 in
+the slot's old checkpoint too, so the slot kept a matching header and rightly stayed
+valid. The Sequence section now gives the exact rule, the model tracks each slot's words,
+and the test passes on unchanged RTL.
 
 Counter clear with corrections waiting
 --------------------------------------
