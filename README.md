@@ -195,39 +195,33 @@ checks.
 
 ## Known issues
 
-- The layout does not close. Two runs of `make pnr PNR_SIZE=reduced` on the new RTL stopped
-  in global routing with congestion (GRT-0116), with 631 overflows at 70 % utilization and
-  3,537 at 55 % with the pins spread four tracks apart. The overflow sits where the pins
-  meet the SRAM macros, which the macro placer puts against the core edges. The nets of
-  pins behind a macro must cross it, and the macros block Metal2 to Metal4. A macro
-  placement that leaves edges free for the pins, or pin regions clear of the macros, is the
-  next step. After the clock tree the second run missed setup by 0.05 ns on the checker's
-  split-mode TCM read data, which has 0.5 ns of logic budget between its input and output
-  delays, and met hold. No routed netlist exists, so the gate-level checks ran on the
-  synthesized netlist only.
-- Some cases of the held command review have no directed test yet: B responses out of
-  order across IDs with in-order entry freeing, error bursts inside the release bound (the
-  programs of `top/release_bound` have none), a window write behind a long window read, and
-  an uncorrectable command in the cycle of a recoverable mismatch.
+- The layout does not close. With the floorplan planned from the interfaces (2,400 um
+  die, pins grouped by interface on the edges nearest their logic and never behind a
+  macro, macros at fixed positions, 35 % utilization after the clock tree), the log and
+  beat RAM macros no longer congest, but the global route still overflowed at the two
+  checkpoint slot RAMs: 6,093 overflows with the slots facing each other across a channel
+  and 3,188 with them back to back at the east edge, on Metal2 and Metal4. The macros block
+  Metal1 to Metal4, so the 1,060 um wide slot bank is a wall for vertical routing.
+  LAYOUT_LAST_RUN
+  No routed netlist exists, so the gate-level checks ran on the synthesized netlist only.
+  The next step is to place the 8-bit slot tiles apart from the 64-bit ones, or to give the
+  slot bank an edge of its own.
 - The global route uses a workaround for a crash of OpenROAD's 3D maze router (GRT-0183) in
   `syn/pnr/global_route.tcl`.
 - The TCM read data reaches `main_tcm_rsp_o` through the forward mux in the cycle it leaves
   the macro. Under the 8.0 ns TCM budget and the 3.75 ns output budget only 0.5 ns is left
-  for the block, so this path has the least setup slack of the design (+0.222 ns before
-  layout).
+  for the block, so this path has the least setup slack of the design. After the clock tree
+  of the layout runs it had +0.17 ns with the port buffers left out, and no routed figure
+  exists.
 - `make synth` repairs hold on a netlist without placement, so wires are not counted. The
   layout repairs hold again on its own clock tree.
-- A write to the CAN register window steps its beat addresses as an INCR burst whatever its
-  burst type, while the specification gives the address as AXI4 defines it for the burst
-  type. FIXED and WRAP bursts to the window, and unaligned INCR bursts, therefore reach the
-  wrong controller registers. No test issues such a burst.
 - Held command words, the decoded AW fields in the AW queue, checked beats in the staging
   registers, and the per-entry copies of AWLEN, ID, the error-burst flag and the split flag
   that the fill side uses are not covered by a code while they wait. The pointers and
-  counters of the commit buffer are unprotected control state.
-- At a rollback start a B or R response already shown to the main half stays shown in the
-  start cycle S and is withdrawn from S+1, before its handshake, a deliberate exception to
-  the AXI4 stable-valid rule toward the halves, which are reset a few cycles later.
+  counters of the commit buffer are unprotected control state. An upset of the error-burst
+  flag or the split flag of an entry can take its write out of the page rule.
+- The page parity finds one flipped bit of a stored page. Two flipped page bits of one held
+  write can let a read to its page pass it, and are not detected.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
   that latent fault is not covered.
 - A guardian self-test miss cannot be made from the ports, so it is tested in
@@ -236,21 +230,25 @@ checks.
 - The commit buffer write-side proof is bounded (depth 21 at two writes and four beats), and
   the undo log's induction cuts the SECDED decoder. The decoder's round trip is proved for the
   zero payload and every one-bit payload, and the extension to every payload is an argument
-  of linearity written in the verification notes, not machine-checked.
+  of linearity written in the verification notes, not machine-checked. Two cut points of the
+  write-side proof (the beat and command decoders) match no net after read_slang flattens
+  the design, so they have no effect, and the decoder assumption constrains the real
+  decoders instead.
 - The bound SVA copies check only while a unit test stays inside its proof's environment, and
   the detection latency in rollback mode is proved but not checked in simulation.
-- `rtl/flm_cb_write.sv` still holds about 640 lines of logic, above the house guide of about
-  600 lines for one module.
-- `top/ports_registers_seed3` fails: CNT_TORN reads 0 where the test predicts one torn slot
-  at a rollback start. The likely cause, not yet confirmed, is the test's model, which takes
-  a slot as torn once any stream word was written into it. A slot whose written words equal
-  its old ones keeps a matching header and stays valid, which the interface specification
-  (Sequence) does not allow for yet.
-- The top-level tests run at seed 1 in CI. Each of them ran once at seeds 2 to 5 outside CI
-  (see the verification notes), where only `top/ports_registers` failed, at seed 3.
-- `.ci/run` took 50 minutes in a clean clone, well past the ten minutes it aims at. The
-  commit buffer proof (about 15 minutes), the mutants (11) and coverage (13) take most of
-  it.
+- The block asserts no stability of the main's waiting AXI4 requests, because an upset main
+  breaks that rule by design and the comparator reports it. The unit testbench's own
+  driver keeps its requests stable.
+- `rtl/flm_cb_read.sv` holds about 577 lines of logic, close to the house guide of about 600.
+- The top-level tests run at seed 1 in CI. The runs at seeds 2 to 5 in the verification
+  notes were made on the RTL before the side-effecting read compare, the held responses and
+  the page parity, and were not repeated on the current RTL. The commit buffer's unit
+  testbench passes at seeds 1 to 4 on the current RTL. On the RTL before those changes it
+  failed at seed 3 with wrong R data in random rollback traffic with corrected beats and
+  commands. A lost R beat that the R register dropped when the main took the head in the
+  cycle of a locally answered beat was found and fixed, but it did not account for that
+  failure alone, and the cause was not found.
+- CI_TIME_LINE
 - The Rumur models were written alongside the RTL of the memory path, not ahead of it.
-- The RTL holds about 9,000 lines, against the 15,000 to 20,000 lines the requirements give
+- The RTL holds about 9,500 lines, against the 15,000 to 20,000 lines the requirements give
   as a guide.
