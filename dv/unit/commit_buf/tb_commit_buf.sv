@@ -2549,6 +2549,54 @@ module tb_commit_buf;
     finish_test("held writes drain ahead of split writes after a mode change");
   endtask
 
+  // An error burst leaves its entry flagged after it is passed. Split writes accepted in
+  // consecutive cycles reach that entry again, and the one loaded into it must still go to
+  // the bus with its beats and get its B.
+  task automatic t_split_after_error_burst();
+    int last = Writes - 1;
+    Wr split_writes[3];
+    Wr first;
+    Wr second;
+    do_reset();
+    mode = MODE_FAIL_SILENT;
+    set_defaults();
+    p_awready = 100;
+    p_wready  = 100;
+
+    // error burst in entry 0
+    begin
+      Wr w = new_write(MemBase + 32'h000, MaxBurst, 4'd1);
+      w.aw_delay = 0;
+      push_write(w);
+      drain();
+      if (w.entry != 0) fail($sformatf("error burst loaded into entry %0d", w.entry));
+    end
+
+    // tail up to the last entry
+    for (int i = 1; i < last; i++) begin
+      Wr w = new_write(MemBase + 32'(i * 8), 0, 4'(i % 4));
+      w.aw_delay = 0;
+      push_write(w);
+    end
+    drain();
+
+    mode = MODE_SPLIT;
+    tick(2);
+    foreach (split_writes[i]) begin
+      split_writes[i] = new_write(MemBase + 32'h800 + 32'(i * 'h100), 3, 4'(i));
+      split_writes[i].aw_delay = 0;
+      push_write(split_writes[i]);
+    end
+    drain();
+    first  = split_writes[0];
+    second = split_writes[1];
+    if (first.entry != last || second.entry != 0)
+      fail($sformatf("split writes loaded into entries %0d and %0d", first.entry, second.entry));
+    if (second.aw_cycle != first.aw_cycle + 1)
+      fail($sformatf("split AWs accepted in cycles %0d and %0d", first.aw_cycle, second.aw_cycle));
+    finish_test("split writes reload the entry of a passed error burst back to back");
+  endtask
+
   // Consecutive 16-beat writes leave at one beat per cycle, corrections included.
   task automatic t_release_throughput();
     int count = 7;
@@ -3292,6 +3340,7 @@ module tb_commit_buf;
     t_fs_fault_gate(5);
     t_split_long();
     t_split_after_held();
+    t_split_after_error_burst();
     t_can_win_change();
     t_mode_change_entry();
     t_mode_change_full();
