@@ -4,32 +4,37 @@ Verification notes
 Runs of the current RTL
 -----------------------
 
-We ran the following on the RTL with every port from a flop and SECDED on held commands, on
-an 8-core machine that was also running a layout:
+We ran the following on the RTL with side-effecting reads issued after their compare, held
+responses, page parity and window burst addresses, on an 8-core machine that was also
+running a layout, synthesis and a second CI run:
 
-- ``make test``: 63 passed (6 unit testbenches and 57 top-level tests at seed 1), before
-  ``top/ports_registers_seed3`` was added.
-- ``make formal``: 4 proofs passed. The commit buffer proof took 429 s for its BMC and 556 s
-  for its cover, so the time-out of a task is now 20 minutes.
-- ``make mutants``: the whole table with 2 jobs (1,083 s), then the new rows and the rows of
-  the testbenches that gained a case. 47 rows, 45 killed and 2 waived with their reasons,
-  after 10 rows left the table because their lines are gone.
-- ``make coverage``: line 98.0 % and branch 98.1 %, with the cover point of a same-address
-  read and write in the one-read-one-write RAM missed.
-- ``.ci/run`` in a clean clone, after the layout runs had ended: passed in 50 minutes, of
-  which formal took about 15 (the commit buffer's BMC and cover about 7 and 8), mutants 11
-  and coverage about 13. That is well past the ten minutes CI aims at.
-- ``make synth``: 62,652 cells and 10 macros. Setup is met at the slow corner with ideal
+- ``make ci`` in a clean clone, without the package installs: passed in 1,649 s on 8 job
+  slots. The stages took lint 12 s, elab 75 s, test 696 s (73 passed, 0 failed), mutants
+  860 s (59 rows, 57 killed, 2 waived), the coverage report 6 s (line 98.0 %, branch
+  98.1 %, one cover point missed), and formal 597 s beside them (4 proofs passed).
+- ``make ci`` in another clean clone confined to 2 cores with ``taskset -c 0,1``:
+  CI2_NOTE
+- The new mutant rows M061 to M073 were drawn over the lines added or changed since the
+  previous release with ``scripts/mutants.py draw --since``, committed, and then run. M061
+  did not build and left the table. M063 survived, and a commit buffer case now kills it:
+  an error burst passes from entry 0, then split writes are accepted back to back into
+  entries 31 and 0, and the stale error-burst flag would make the release skip the split
+  write (``a_skip_error_burst`` fires).
+- The nine new top-level tests at seeds 2 and 3 with the command line of ``make
+  top-seeds``: all passed. The commit buffer's unit testbench at seeds 2, 3 and 4: passed.
+- ``make synth``: 63,838 cells and 10 macros. Setup is met at the slow corner with ideal
   clocks (+0.222 ns). Hold is met at the fast corner (+0.021 ns) after the repair of the
-  unplaced netlist inserted 1,389 delay buffers. The port-path check found no violation in
+  unplaced netlist inserted 1,381 delay buffers. The port-path check found no violation in
   1,289 output bits.
-- ``make gl-sim gl-reset`` on that synthesized netlist: both passed, with the same counts
-  as the RTL run of ``top/lockstep``.
-- ``make pnr PNR_SIZE=reduced``, twice. Both runs stopped in global routing with congestion
-  (see the README). No routed netlist exists, so the gate-level checks have not run on one.
+- ``make gl-sim gl-reset`` on that synthesized netlist: both passed. ``top/lockstep`` gave
+  5,784 retired, 260 commits and 458 device writes, the same counts as the RTL run, and 80
+  control bits were known from reset cycle 3.
+- ``make model``: both models passed (see `Protocol models`_).
+- ``make pnr-grt PNR_SIZE=reduced`` with the floorplan planned from the interfaces, three
+  times, each ending in congestion at the checkpoint slot macros (see the README). No
+  routed netlist exists, so the gate-level checks have not run on one.
 
-We did not run ``make model`` on the final RTL. The interval model was last run with the
-held command and held beat events, and the tap model with the registered write port.
+We did not run ``make top-seeds`` over every top-level test on the current RTL.
 
 Synthesis checks
 ----------------
@@ -104,11 +109,10 @@ the 23 failures, 22 come from tests that fail at seed 1 as well:
 failure that is seen only at a seed other than 1 is ``top/entry_timeout`` at seed 2, the
 duplicated write above.
 
-On the current RTL ``top/ports_registers`` failed at seed 3 alone. CNT_TORN read 0 where the
-test predicts one torn slot at a rollback start. The test takes the slot in progress as torn
-once any stream word was written into it. A slot whose written words equal its old ones
-keeps a matching header and stays valid, which is the likely cause, not yet confirmed.
-``top/ports_registers_seed3`` keeps the seed and is listed as a known failure.
+On the RTL before the side-effecting read compare ``top/ports_registers`` failed at seed 3
+alone. CNT_TORN read 0 where the test predicted one torn slot at a rollback start. The cause
+was the test's model, as described under `Side-effecting reads, held responses, pages and
+window bursts`_, and ``top/ports_registers_seed3`` keeps the seed and now passes.
 ``top/selftest_stuck_bit`` ran with the build folder of its stuck copy.
 
 Protocol models

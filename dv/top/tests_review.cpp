@@ -444,7 +444,7 @@ ReviewResult b_out_of_order(const HarnessOptions& options) {
       // A write counts until the end of the second cycle after its bus B
       uint64_t freeing_b = 0;
       while (oldest < finished.size() && finished[oldest] && finished[oldest] + 2 <= cycle)
-        freeing_b = finished[oldest++];
+        freeing_b = std::max(freeing_b, finished[oldest++]);
       size_t count = master.accepted.size() - oldest;
       if (count_before > ENTRY_LIMIT && count <= ENTRY_LIMIT && !out.main_ctrl.snap_req) freed_by = freeing_b;
       most = std::max(most, count);

@@ -108,9 +108,10 @@ the mode controller, the latent-fault self-test and the APB4 registers. The ID r
 0x464C4D10, which carries the release number 1.0 in its low byte (`FLM_ID_MAJOR` and
 `FLM_ID_MINOR` in the C header).
 
-Layout sign-off is still open. Two layout runs of the new RTL at the reduced size stopped in
-global routing with congestion, so no routed netlist exists (see the measured results and
-the known issues). Against the earlier 1.0 RTL the block now has the following.
+Layout sign-off is still open. Every layout run at the reduced size, with the earlier
+floorplans and with the floorplan planned from the interfaces, stopped in global routing
+with congestion, so no routed netlist exists (see the measured results and the known
+issues). Against the earlier 1.0 RTL the block now has the following.
 
 - Every output of `flm_top` comes from a flop, at most through one 2:1 mux with a registered
   select. The only input-to-output paths are the guardian's TXD gate, the TCM read request,
@@ -160,30 +161,32 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Guardian error flag after a disagreement | first bit boundary after it | next bit start, offset 0, at 1 Mbit/s, 500 kbit/s and 125 kbit/s | `make test` (top/can_1m, top/can_500k, top/can_125k) |
 | Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % on the store stream, 0.06 % on a stream with loads and stores right after stores to the same doubleword | `make test` (top/stall, top/ports_stall) |
 | Release of committed writes | the specification's Release bound | no write over the limit in 998 writes (bus and window writes, both lockstep modes, ready bus and backpressure); first write on an idle port at R+AWLEN+6 | `make test` (top/release_bound) |
-| Cells and area, full size, after synthesis | | 62,652 cells with 10 SRAM macros, 2.09 mm2 (commit buffer 35,650 cells) | `make synth` |
+| Cells and area, full size, after synthesis | | 63,838 cells with 10 SRAM macros, 2.11 mm2 (commit buffer 36,779 cells) | `make synth` |
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux) | `make synth` |
-| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,389 hold buffers (-0.905 ns before the repair) | `make synth` |
-| Port paths | only the specification's table | 1,289 output bits, 0 violations | `make synth` |
-| Layout, reduced size (4 held writes, 32 beats, 10 macros) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | not reached: global route ended with congestion (631 overflows in the first run, 3,537 in the second), so no detailed route; after clock tree synthesis setup WNS -0.05 ns at the slow corner (checker's split-mode TCM read data) and no hold violation, with 6,404 hold buffers (second run) | `make pnr PNR_SIZE=reduced` |
-| Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,832 retired, 262 commits, 462 device writes), the same counts as RTL | `make gl-sim` |
+| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,381 hold buffers (-0.905 ns before the repair) | `make synth` |
+| Port paths | only the specification's table | 1,289 output bits, 3,447 paths checked, 0 violations | `make synth` |
+| Layout, reduced size (4 held writes, 32 beats, 10 macros) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | not reached: with the interface floorplan (2,400 um die, 36 % utilization after the clock tree) the global route overflowed at the checkpoint slot macros in all three runs, best 3,188 overflows (slots back to back at the east edge, RTL before the commit buffer changes of this release), 5,642 on the RTL that lands; after the clock tree of that run setup worst slack +0.01 ns at the slow corner, no hold violation, 5.57 m of global route wire | `make pnr-grt PNR_SIZE=reduced` |
+| Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
-The first reduced run was made on the RTL before the held command check and the last commit
-buffer fixes, at 70 % core utilization, and missed setup after the clock tree by 0.11 ns on
-the TCM forward mux, which the RTL has since turned into one AND-OR gate. The second run was
-made on the RTL that lacks only the commit buffer's closed port at a mode change and its
-window write release, at 55 % utilization with the pins spread four tracks apart. It had
-44,301 standard cells at floorplan. Full size (62,652 cells after synthesis) was not laid
-out, because the requirements allow reduced sizes past 40,000 cells.
+The interface floorplan sets a 2,400 um die from the pin perimeter (about 2,700 pins three
+tracks apart) and places the pins of each interface on the edge nearest its logic, each
+pass-through pair side by side (`syn/pnr/io.tcl`). The undo log macros sit in the north-west
+corner and the beat RAM macros in the south-west corner, with their pins facing the core,
+and no pin sits behind a macro (`syn/pnr/macros.tcl`). The port buffers are left out, which
+gave the TCM forward path +0.17 ns after the clock tree in place of 0.00 ns. Two earlier
+runs with utilization-based floorplans stopped in global routing too (631 overflows at 70 %
+utilization and 3,537 at 55 %). Full size (63,838 cells after synthesis) was not laid out,
+because the requirements allow reduced sizes past 40,000 cells.
 
 ## Verification gates
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 63 passed, 0 failed, 1 known failure (6 unit testbenches, 58 top-level tests, seed 1; `top/ports_registers_seed3` runs at seed 3 and is listed in `dv/known_failures.txt`) | `make test` |
-| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store bounded at depth 21 at two writes and four beats | `make formal` |
+| Unit and top-level tests | 73 passed, 0 failed, no known failure (6 unit testbenches, 67 top-level tests, seed 1) | `make test` |
+| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped stored page bit per held write bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
-| Mutants | 47 rows, 45 killed, 2 waived with reasons (M052, M054); 10 rows left the table because their lines are gone | `make mutants` |
+| Mutants | 59 rows, 57 killed, 2 waived with reasons (M052, M054); 10 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
 | Coverage with exclusions | line 98.0 %, branch 98.1 % (target 90 %), one RTL cover point missed | `make coverage` |
 | Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
@@ -202,7 +205,12 @@ checks.
   checkpoint slot RAMs: 6,093 overflows with the slots facing each other across a channel
   and 3,188 with them back to back at the east edge, on Metal2 and Metal4. The macros block
   Metal1 to Metal4, so the 1,060 um wide slot bank is a wall for vertical routing.
-  LAYOUT_LAST_RUN
+  The last run, on the RTL that lands, put the slots back to back at the west edge with
+  the checker's AXI4 pins around them and overflowed 5,642 times (Metal4 5,186, Metal2 449,
+  Metal3 7). The overflow figures were read from a global route run by hand on each run's
+  clock tree database with five congestion iterations, because the flow's repair loop had
+  not ended after 30 minutes. After the clock tree of the last run, setup had +0.01 ns of
+  worst slack at the slow corner and no hold path failed.
   No routed netlist exists, so the gate-level checks ran on the synthesized netlist only.
   The next step is to place the 8-bit slot tiles apart from the 64-bit ones, or to give the
   slot bank an edge of its own.
@@ -248,7 +256,11 @@ checks.
   commands. A lost R beat that the R register dropped when the main took the head in the
   cycle of a locally answered beat was found and fixed, but it did not account for that
   failure alone, and the cause was not found.
-- CI_TIME_LINE
+- `make ci` took 27.5 minutes (1,649 s) on the 8 cores of this machine and CI2_FIGURE
+  confined to 2 cores with taskset, without the package installs. Both runs shared the
+  machine with a layout run, a synthesis run and each other (load average 8 to 22), so
+  they are upper bounds. The 2-core figure stays under the CI limit of 120 minutes with
+  little margin to spare if the suite grows.
 - The Rumur models were written alongside the RTL of the memory path, not ahead of it.
 - The RTL holds about 9,500 lines, against the 15,000 to 20,000 lines the requirements give
   as a guide.
