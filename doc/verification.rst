@@ -13,7 +13,11 @@ running a layout, synthesis and a second CI run:
   860 s (59 rows, 57 killed, 2 waived), the coverage report 6 s (line 98.0 %, branch
   98.1 %, one cover point missed), and formal 597 s beside them (4 proofs passed).
 - ``make ci`` in another clean clone confined to 2 cores with ``taskset -c 0,1``:
-  CI2_NOTE
+  4,929 s (82 minutes). The stages took lint 48 s, elab 108 s, test 2,756 s, mutants
+  2,010 s, the coverage report 7 s, and formal 1,233 s beside them. This clone was made
+  before the unit case that kills M063 and while M061 was still in the table, so its mutant
+  stage reported M063 as a survivor and removed M061, and the run failed on that stage
+  alone. Every other stage passed.
 - The new mutant rows M061 to M073 were drawn over the lines added or changed since the
   previous release with ``scripts/mutants.py draw --since``, committed, and then run. M061
   did not build and left the table. M063 survived, and a commit buffer case now kills it:

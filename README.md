@@ -256,8 +256,8 @@ checks.
   commands. A lost R beat that the R register dropped when the main took the head in the
   cycle of a locally answered beat was found and fixed, but it did not account for that
   failure alone, and the cause was not found.
-- `make ci` took 27.5 minutes (1,649 s) on the 8 cores of this machine and CI2_FIGURE
-  confined to 2 cores with taskset, without the package installs. Both runs shared the
+- `make ci` took 27.5 minutes (1,649 s) on the 8 cores of this machine and 82 minutes
+  (4,929 s) confined to 2 cores with taskset, without the package installs. Both runs shared the
   machine with a layout run, a synthesis run and each other (load average 8 to 22), so
   they are upper bounds. The 2-core figure stays under the CI limit of 120 minutes with
   little margin to spare if the suite grows.
