@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <functional>
 
+#include "check.h"
 #include "verilated.h"
 #include "verilated_vpi.h"
 
@@ -805,10 +806,6 @@ void Harness::watch_ports() {
   if (settled) {
     const AxiReq& p = last_axi_;
     const AxiRsp& pr = last_axi_rsp_;
-    auto same_ax = [](const AxiAx& a, const AxiAx& b) {
-      return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
-             a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
-    };
     if (p.ar_valid && !pr.ar_ready && (!o.axi.ar_valid || !same_ax(p.ar, o.axi.ar)))
       fail("axi_req_o AR withdrawn or changed before the bus accepted it");
     if (p.aw_valid && !pr.aw_ready && (!o.axi.aw_valid || !same_ax(p.aw, o.axi.aw)))

@@ -1,8 +1,9 @@
 #include "tests_beats.h"
 
-#include <cinttypes>
 #include <algorithm>
 #include <cstdio>
+
+#include "check.h"
 
 namespace {
 
@@ -18,28 +19,7 @@ constexpr int BEAT_DATA = 0;
 constexpr int BEAT_STRB = HeldBeatModel::STRB_BIT;
 constexpr int BEAT_CHECK = HeldBeatModel::CHECK_BIT;
 
-struct Check {
-  BeatsResult result;
-  void expect(bool condition, const std::string& text) {
-    if (!condition) {
-      result.failures.push_back(text);
-      std::printf("  FAIL: %s\n", text.c_str());
-    }
-  }
-};
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%" PRIx64, value);
-  return text;
-}
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-bool same_ax(const AxiAx& a, const AxiAx& b) {
-  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
-         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
-}
+using Check = ResultCheck<BeatsResult>;
 
 std::string ax_text(const AxiAx& a) {
   return "addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " + num(a.burst) +

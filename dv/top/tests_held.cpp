@@ -1,9 +1,10 @@
 #include "tests_held.h"
 
 #include <algorithm>
-#include <cinttypes>
 #include <cstdio>
 #include <map>
+
+#include "check.h"
 
 namespace {
 
@@ -67,28 +68,7 @@ constexpr int ROUND_BEATS[ROUND_WRITES] = {4, 1, 8, 1, 16, 3};
 constexpr int BEAT_DATA = 0;
 constexpr int BEAT_CHECK = HeldBeatModel::CHECK_BIT;
 
-struct Check {
-  HeldResult result;
-  void expect(bool condition, const std::string& text) {
-    if (!condition) {
-      result.failures.push_back(text);
-      std::printf("  FAIL: %s\n", text.c_str());
-    }
-  }
-};
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%" PRIx64, value);
-  return text;
-}
-
-bool same_ax(const AxiAx& a, const AxiAx& b) {
-  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
-         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
-}
+using Check = ResultCheck<HeldResult>;
 
 std::string ax_text(const AxiAx& a) {
   return "addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " + num(a.burst) +

@@ -1,11 +1,11 @@
 #include "tests_page.h"
 
 #include <algorithm>
-#include <cinttypes>
 #include <cstdio>
 #include <map>
 #include <random>
 
+#include "check.h"
 #include "tests_held.h"
 #include "vpi_user.h"
 
@@ -29,30 +29,9 @@ constexpr size_t ROUND_WRITES = 5;
 constexpr uint64_t HOLD_CYCLES = 400;
 constexpr uint64_t READ_LIMIT = 20000;
 
-struct Check {
-  PageResult result;
-  void expect(bool condition, const std::string& text) {
-    if (!condition) {
-      result.failures.push_back(text);
-      std::printf("  FAIL: %s\n", text.c_str());
-    }
-  }
-};
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%" PRIx64, value);
-  return text;
-}
+using Check = ResultCheck<PageResult>;
 
 uint64_t page_of(uint64_t addr) { return (addr >> PAGE_LOW) & ((1ull << PAGE_BITS) - 1); }
-
-bool same_ax(const AxiAx& a, const AxiAx& b) {
-  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
-         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
-}
 
 void take_errors(Check& check, Harness& h, const std::string& when) {
   for (size_t i = 0; i < h.errors.size() && i < 5; i++) check.expect(false, h.errors[i] + " " + when);

@@ -1,7 +1,6 @@
 #include "tests_ports.h"
 
 #include <algorithm>
-#include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -9,6 +8,7 @@
 #include <memory>
 #include <random>
 
+#include "check.h"
 #include "flm_regs.h"
 
 namespace {
@@ -17,35 +17,7 @@ constexpr int QUIESCE = 8;        // rb_quiesce, S to the half resets
 constexpr int MAX_READS = 15;     // reads outstanding at the main's port
 constexpr int PAGE_AFTER_B = 3;   // a read held by a page is accepted from b+3
 
-struct Check {
-  PortsResult result;
-  void expect(bool condition, const std::string& text) {
-    if (!condition) {
-      result.failures.push_back(text);
-      std::printf("  FAIL: %s\n", text.c_str());
-    }
-  }
-  void take(const std::vector<std::string>& errors, const std::string& prefix = "") {
-    for (size_t i = 0; i < errors.size() && i < 10; i++) {
-      result.failures.push_back(prefix + errors[i]);
-      std::printf("  FAIL: %s%s\n", prefix.c_str(), errors[i].c_str());
-    }
-    if (errors.size() > 10) result.failures.push_back(prefix + std::to_string(errors.size() - 10) + " further errors");
-  }
-};
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%" PRIx64, value);
-  return text;
-}
-
-bool same_ax(const AxiAx& a, const AxiAx& b) {
-  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
-         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
-}
+using Check = ResultCheck<PortsResult>;
 
 uint64_t byte_mask(uint64_t strb) {
   uint64_t mask = 0;

@@ -1,12 +1,12 @@
 #include "tests_review.h"
 
 #include <algorithm>
-#include <cinttypes>
 #include <cstdio>
 #include <deque>
 #include <functional>
 #include <map>
 
+#include "check.h"
 #include "flm_regs.h"
 #include "tests_held.h"
 
@@ -23,28 +23,7 @@ constexpr uint64_t RESP_OKAY = 0, RESP_SLVERR = 2;
 constexpr int UE_FIRST_BIT = 28;
 constexpr int UE_SECOND_BIT = 40;
 
-struct Check {
-  ReviewResult result;
-  void expect(bool condition, const std::string& text) {
-    if (!condition) {
-      result.failures.push_back(text);
-      std::printf("  FAIL: %s\n", text.c_str());
-    }
-  }
-};
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%" PRIx64, value);
-  return text;
-}
-
-bool same_ax(const AxiAx& a, const AxiAx& b) {
-  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
-         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
-}
+using Check = ResultCheck<ReviewResult>;
 
 uint64_t beat_data(size_t write, int beat) {
   return (0x9e3779b97f4a7c15ull * (uint64_t(write) * 512 + uint64_t(beat) + 1)) ^ (uint64_t(write) << 52);

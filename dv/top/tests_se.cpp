@@ -1,10 +1,11 @@
 #include "tests_se.h"
 
 #include <algorithm>
-#include <cinttypes>
 #include <cstdio>
 #include <functional>
 #include <memory>
+
+#include "check.h"
 
 namespace {
 
@@ -18,34 +19,7 @@ constexpr uint32_t CAUSE_NONE = 0;
 constexpr uint32_t CAUSE_MISMATCH = 1;
 constexpr uint32_t CAUSE_SE_REPLAY = 11;
 
-struct Check {
-  SeResult result;
-  std::string prefix;
-  bool expect(bool condition, const std::string& text) {
-    if (!condition) {
-      result.failures.push_back(prefix + text);
-      std::printf("  FAIL: %s%s\n", prefix.c_str(), text.c_str());
-    }
-    return condition;
-  }
-  void take(const std::vector<std::string>& errors) {
-    for (size_t i = 0; i < errors.size() && i < 5; i++) expect(false, errors[i]);
-    if (errors.size() > 5) expect(false, std::to_string(errors.size() - 5) + " further scoreboard errors");
-  }
-};
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%" PRIx64, value);
-  return text;
-}
-
-bool same_ax(const AxiAx& a, const AxiAx& b) {
-  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
-         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
-}
+using Check = ResultCheck<SeResult>;
 
 std::string ax_text(const AxiAx& a) {
   return "id " + num(a.id) + " addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " +

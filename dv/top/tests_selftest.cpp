@@ -8,6 +8,7 @@
 #include <functional>
 #include <sstream>
 
+#include "check.h"
 #include "vpi_user.h"
 
 namespace {
@@ -217,15 +218,7 @@ class Watch {
 };
 
 // HELPERS
-struct Check {
-  SelftestResult& result;
-  void expect(bool condition, const std::string& text) {
-    if (!condition) {
-      result.failures.push_back(text);
-      std::printf("  FAIL: %s\n", text.c_str());
-    }
-  }
-};
+using Check = ResultCheck<SelftestResult&>;
 
 std::string cycles_text(const std::vector<uint64_t>& list) {
   std::string text = "{";
