@@ -14,8 +14,9 @@ register slices on the main's request channels and held a load after a store to 
 doubleword for one cycle. The next seven rows come from a review of the held command check
 and the release bound in the specification. The last eight rows come from a review of the
 response slice and page compare changes (the first five) and from faults found by reading
-the RTL and by the top-level tests of those changes. The specification states the resulting rule of
-every row. The last column names the test or run that covers the case. A unit testbench is
+the RTL and by the top-level tests of those changes. The last row comes from following
+every path to the ports of the beat RAM for a read and a write of one word in one cycle.
+The specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench is
 named by its folder, with the case in parentheses, a top-level test by its result name, and
 a protocol model by its file, which ``make model`` runs.
 
@@ -413,3 +414,17 @@ a protocol model by its file, which ``make model`` runs.
      - The block asserts no stability of the main's waiting requests. The comparator
        reports a change, and the side-effecting read is dropped.
      - ``top/se_read_upset``
+   * - The two-port macro behind the commit buffer's beat RAM has no conflict handling, so
+       a read and a write of one word in one cycle return undefined data. The RAM wrapper
+       only covered that case, and no test reached it. The paths followed were W beats
+       stored into freed words, the release's beat reads, split writes, error bursts,
+       window writes, and the drops of a rollback or fatal fault.
+     - none
+     - No user can make that access. A beat is read only after its write has been accepted
+       in full, and a store stays inside the at most 128 words reserved from the oldest word
+       not yet read, so the written word lies 1 to 127 words after the read one. The cover
+       point is now an assertion in the wrapper, the write side asserts that a read word
+       was stored earlier, and the specification states the rule.
+     - ``dv/unit/commit_buf`` (a write one word behind the read in a full RAM, a window
+       write one word ahead past an error burst, a write one word ahead after a rollback
+       drop)

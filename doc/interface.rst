@@ -1459,6 +1459,15 @@ from word 0 after reset. When a rollback or a fatal fault drops writes, the next
 write starts at the first word of the oldest dropped write that took words. If none of
 them took words, the next write starts where it would have without the drop.
 
+The beat RAM is never read and written at one word in the same cycle, because its macro
+leaves that access undefined. A beat is read only after the last beat of its write has been
+accepted, so the word read was stored in an earlier cycle. A beat is stored in the next word
+reserved for the write being filled, and at most 128 words are reserved counting from the
+oldest word not yet read. The word written in a cycle therefore lies 1 to 127 words after
+the word read in it, modulo 128. Error bursts and split writes store nothing, window writes are stored
+and read like bus writes, and a drop moves the next store back only as far as the word
+after the last committed write.
+
 Held command check
 ~~~~~~~~~~~~~~~~~~
 
@@ -2827,6 +2836,8 @@ order is stated to be free.
        ``chk_can_reg_o``.
    * - Upset in a held beat of a write that a rollback drops
      - The beat is never read. Nothing is counted or reported.
+   * - Beat RAM read and write in one cycle
+     - Never of one word (see `Held beat check`_).
    * - Uncorrectable held beat or command during a rollback
      - Fatal (CAUSE_CB_UE). The writes before it leave in full, and the halves are not
        released.

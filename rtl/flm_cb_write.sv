@@ -667,6 +667,10 @@ module flm_cb_write
   assert property (b_ptr_q - head_q <= fill_q - head_q && fill_q - head_q <= tail_q - head_q);
   a_write_space :
   assert property (w_store |-> beat_wr_q != beat_alloc_q || !fill_open);
+  // A beat is read only after its store, and a store stays inside the allocated words, so
+  // the beat RAM never sees a read and a write of one word in a cycle.
+  a_read_after_store :
+  assert property (rd_issue |-> beat_wr_q != beat_rd);
   a_b_ready_lockstep :
   assert property (mode_i != MODE_SPLIT && $past(mode_i != MODE_SPLIT) |-> mst_b_ready);
   a_pop_released :

@@ -118,10 +118,10 @@ module flm_ram_1r1w #(
   a_ctrl_known :
   assert property (@(posedge clk_i) !$isunknown({re_i, we_i}));
 
-  // The macro datasheet leaves a read and a write of one address in the same
-  // cycle undefined, so the old data seen in the model is not guaranteed there.
-  c_same_address :
-  cover property (@(posedge clk_i) re_i && we_i && raddr_i == waddr_i);
+  // The macro has no conflict handling, so a read and a write of one address in
+  // the same cycle return undefined data. Every user keeps them apart.
+  a_no_same_address :
+  assert property (@(posedge clk_i) !(re_i && we_i && raddr_i == waddr_i));
 `endif
 
 endmodule

@@ -3282,6 +3282,172 @@ module tb_commit_buf;
     finish_test("B shown at the rollback start kept until the half resets");
   endtask
 
+  // BEAT RAM READ AND WRITE IN ONE CYCLE
+  // The macro leaves a read and a write of one word in a cycle undefined. Every such
+  // cycle is checked here, and while meet_on is set it is recorded with the distance from
+  // the read word forward to the write word, modulo the RAM depth.
+  localparam int unsigned BeatAddrW = $clog2(BeatWords);
+  bit meet_on = 1'b0;
+  longint meet_cycles[$];
+  int meet_ahead[$];
+  logic [BeatAddrW-1:0] meet_distance;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_write.u_release.u_beats.u_beat_ram.we_i) begin
+      if (mode == MODE_SPLIT) fail("beat RAM written in split mode");
+      if (u_dut.u_write.u_release.u_beats.u_beat_ram.re_i) begin
+        meet_distance = u_dut.u_write.u_release.u_beats.u_beat_ram.waddr_i
+            - u_dut.u_write.u_release.u_beats.u_beat_ram.raddr_i;
+        if (meet_distance == '0)
+          fail($sformatf(
+               "beat RAM word %0d read and written in one cycle",
+               u_dut.u_write.u_release.u_beats.u_beat_ram.raddr_i
+               ));
+        if (meet_on) begin
+          meet_cycles.push_back(longint'(cycle));
+          meet_ahead.push_back(int'(meet_distance));
+        end
+      end
+    end
+  end
+
+  task automatic meet_setup(bit window);
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 40;
+    stream_max = 40;
+    p_awready = 100;
+    w_ready_free = 1'b1;
+    cfg.can_win_en = window;
+    meet_cycles.delete();
+    meet_ahead.delete();
+    meet_on = 1'b1;
+  endtask
+
+  // The writes pushed after the snap_ack belong to the next interval.
+  task automatic meet_snap();
+    ck_force = 1'b1;
+    for (int n = 0; n < 200 && ck_state != CK_STREAM; n++) tick();
+    if (ck_state != CK_STREAM) fail("checkpoint never acknowledged");
+  endtask
+
+  task automatic meet_aw_taken();
+    for (int n = 0; n < 200 && aw_todo.size() != 0; n++) tick();
+    if (aw_todo.size() != 0) fail("AW not accepted");
+  endtask
+
+  task automatic meet_commit(output longint at);
+    longint start = longint'(cycle);
+    for (int n = 0; n < 200 && commit_cycle < start; n++) tick();
+    if (commit_cycle < start) fail("checkpoint never committed");
+    at = commit_cycle;
+  endtask
+
+  // The next W beat is presented in this cycle, ahead of the main driver, which is paused.
+  task automatic meet_beat();
+    Wr w = w_todo[0];
+    if (!main_rsp.w_ready) fail($sformatf("W not ready for the beat timed in cycle %0d", cycle));
+    main_req.w_valid = 1'b1;
+    main_req.w.data  = w.data[w.w_sent];
+    main_req.w.strb  = w.strb[w.w_sent];
+    main_req.w.last  = w.w_sent == w.len;
+    tick();
+  endtask
+
+  task automatic meet_at(longint at);
+    while (longint'(cycle) < at) tick();
+    if (longint'(cycle) != at) fail($sformatf("cycle %0d passed before the timed beat", at));
+    meet_beat();
+    w_pause = 1'b0;
+  endtask
+
+  task automatic meet_finish(longint at, int ahead, string name);
+    bit hit = 1'b0;
+    int nearest = BeatWords;
+    drain();
+    meet_on = 1'b0;
+    foreach (meet_cycles[i]) begin
+      if (meet_cycles[i] == at && meet_ahead[i] == ahead) hit = 1'b1;
+      if (meet_ahead[i] < nearest) nearest = meet_ahead[i];
+      if (BeatWords - meet_ahead[i] < nearest) nearest = BeatWords - meet_ahead[i];
+    end
+    $display("  beat RAM read and write in one cycle: %0d times, nearest %0d words apart",
+             meet_cycles.size(), nearest);
+    if (!hit) fail($sformatf("no write %0d words ahead of the read in cycle %0d", ahead, at));
+    cfg.can_win_en = 1'b0;
+    finish_test(name);
+  endtask
+
+  // Beat 0 of the oldest committed write is read in commit+3. In the first case the last
+  // word of a full RAM is written then, one word behind the read, into the word that the
+  // reads of the interval before freed last. In the second the next stored beat lands one
+  // word ahead, past an error burst that takes no words, in a window write. In the third the
+  // first beat after a rollback drop is written into the word after the last one read.
+  task automatic t_beat_ram_meet();
+    Wr w;
+    longint c;
+
+    meet_setup(1'b0);
+    for (int i = 0; i < BeatWords / MaxBurst - 1; i++) begin
+      w = new_write(MemBase + 32'(i * 'h100), MaxBurst - 1, 4'(i % 4));
+      w.aw_delay = 0;
+      push_write(w);
+    end
+    wait_accepted();
+    meet_snap();
+    w_pause = 1'b1;
+    w = new_write(MemBase + 32'h1000, MaxBurst - 1, 4'd3);
+    w.aw_delay = 0;
+    push_write(w);
+    meet_aw_taken();
+    repeat (MaxBurst - 1) meet_beat();
+    meet_commit(c);
+    meet_at(c + 3);
+    meet_finish(c + 3, BeatWords - 1, "beat RAM write one word behind the read of a full RAM");
+
+    meet_setup(1'b1);
+    w = new_write(MemBase, 0, 4'd0);
+    w.aw_delay = 0;
+    push_write(w);
+    wait_accepted();
+    meet_snap();
+    w_pause = 1'b1;
+    w = new_write(MemBase + 32'h200, MaxBurst, 4'd1);
+    w.aw_delay = 0;
+    push_write(w);
+    w = new_write(CanBase + 32'h40, 0, 4'd2);
+    w.aw_delay = 0;
+    push_write(w);
+    meet_aw_taken();
+    repeat (MaxBurst + 1) meet_beat();
+    meet_commit(c);
+    meet_at(c + 3);
+    meet_finish(c + 3, 1, "beat RAM window write one word ahead of the read, past an error burst");
+
+    meet_setup(1'b0);
+    w = new_write(MemBase, MaxBurst - 1, 4'd0);
+    w.aw_delay = 0;
+    push_write(w);
+    wait_accepted();
+    meet_snap();
+    w = new_write(MemBase + 32'h400, 1, 4'd1);
+    w.aw_delay = 0;
+    push_write(w);
+    wait_accepted();
+    meet_commit(c);
+    rollback_now(3);
+    w_pause = 1'b1;
+    w = new_write(MemBase + 32'h800, 0, 4'd2);
+    w.aw_delay = 0;
+    push_write(w);
+    meet_aw_taken();
+    meet_at(c + 2 + longint'(MaxBurst));
+    meet_finish(c + 2 + longint'(MaxBurst), 1,
+                "beat RAM write after a rollback drop one word ahead of the last read");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
     void'($urandom(seed));
@@ -3368,6 +3534,7 @@ module tb_commit_buf;
     t_page_upset_all();
     t_split_page_hold();
     t_b_kept_at_start();
+    t_beat_ram_meet();
 
     $display("commit_buf: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "commit_buf unit test failed");
