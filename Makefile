@@ -203,8 +203,9 @@ pnr-clean:
 	rm -rf $(PNR_WORK)
 
 # COVERAGE
-# The report reads the data of the test run, and fails on the figure, on a step that
-# cannot run and on a failed test that is not a known failure.
+# The report reads the data of the test run, and fails on the figure, on a missed cover
+# point that the verification notes do not allow, on a step that cannot run and on a
+# failed test that is not a known failure.
 .PHONY: coverage-report
 coverage: test-run
 	@$(MAKE) --no-print-directory coverage-report

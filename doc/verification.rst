@@ -459,6 +459,20 @@ done faults below.
      - ``a_w_order`` and ``a_w_stable`` fail, after the design's own
        ``a_staged_before_w``
 
+Cover points
+------------
+
+The test plan's cover points are the ``cover property`` statements of the RTL, and every one
+must be hit by the tests of ``make test``. ``make coverage`` fails on a missed cover point
+unless the list below names it with its reason. It also fails on a listed point that gives
+no reason or that the RTL does not have. An item gives the file and the label, each as a
+literal, then a comma and the reason.
+
+The list is empty. The RTL has no cover point at present. The one it had, a read and a
+write of one beat RAM word in one cycle, is now an assertion of the RAM wrapper
+(``a_no_same_address``), because no user of the beat RAM can make that access (see `Held
+beat check` in the interface specification).
+
 Self-test against stuck nets
 ----------------------------
 

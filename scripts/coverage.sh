@@ -1,13 +1,15 @@
 #!/bin/bash
 set -u -o pipefail
 
-# A failed test still adds its data. The target fails on the figure, on a step that
-# cannot run or on a failed test that is not a known failure.
+# A failed test still adds its data. The target fails on the figure, on a missed cover
+# point that the verification notes do not allow, on a step that cannot run or on a
+# failed test that is not a known failure.
 tests=$1
 top_dat=$2
 build=$3
 known=${4:-/dev/null}
 exclusions=${COVERAGE_EXCLUSIONS:-dv/coverage_exclusions.txt}
+notes=${COVERAGE_NOTES:-doc/verification.rst}
 target=90
 broken=0
 tests_failed=0
@@ -70,13 +72,13 @@ if [ ! -f "$exclusions" ]; then
   exclusions=/dev/null
 fi
 python3 - "$build/merged.dat" "$exclusions" "$target" "$((broken | tests_failed))" \
-  "$build/uncovered.txt" << 'EOF'
+  "$build/uncovered.txt" "$notes" << 'EOF'
 import fnmatch
 import re
 import sys
 from collections import defaultdict
 
-merged, exclusion_file, target, broken, uncovered_file = sys.argv[1:]
+merged, exclusion_file, target, broken, uncovered_file, notes_file = sys.argv[1:]
 failed = broken == "1"
 
 # Exclusion forms: file:line, file:first-last, file:/regex/ (lines that match) and
@@ -197,11 +199,64 @@ for index, (path, first, last, pattern, end, reason) in enumerate(rules):
     count, hit = used[index]
     print(f"  {path}:{where}: {count} points ({hit} hit), {reason}")
 
+# Missed cover points that the verification notes allow: the items of the list in their
+# section "Cover points", each "- ``rtl/file.sv`` ``label``, reason", wrapped lines indented
+allowed = {}
+cover_failed = False
+try:
+    notes = open(notes_file).read().split("\n")
+except OSError:
+    notes = []
+start = next((i + 2 for i in range(len(notes) - 1) if notes[i] == "Cover points"
+              and re.match(r"^[-=~^]{4,}$", notes[i + 1])), None)
+if start is None:
+    print(f"coverage: no section Cover points in {notes_file}")
+    failed = True
+    start = len(notes)
+items = []
+inside = False
+for number in range(start, len(notes)):
+    text = notes[number]
+    if number + 1 < len(notes) and re.match(r"^[-=~^]{4,}$", notes[number + 1]):
+        break
+    if text.startswith("- "):
+        items.append(text)
+        inside = True
+    elif inside and text.startswith("  "):
+        items[-1] += " " + text.strip()
+    elif text.strip():
+        inside = False
+for item in items:
+    match = re.match(r"^- ``(rtl/\S+\.sv)`` ``(\w+)``(?:, *(\S.*))?$", item)
+    if not match:
+        print(f"coverage: {notes_file}: cover point item not understood: {item}")
+        cover_failed = True
+    elif not match.group(3):
+        print(f"coverage: {notes_file}: {match.group(1)} {match.group(2)} is listed with no reason")
+        cover_failed = True
+    else:
+        allowed[match.group(1, 2)] = match.group(3)
+
 print("coverage: cover properties")
 if not covers:
     print("  none found")
+hits = defaultdict(int)
 for path, line, comment, count in covers:
-    print(f"  {path}:{line} {comment}: {'hit ' + str(count) if count else 'MISSED'}")
+    hits[(path, comment)] += count
+for (path, comment), count in sorted(hits.items()):
+    if count:
+        print(f"  {path} {comment}: hit {count}")
+    elif (path, comment) in allowed:
+        print(f"  {path} {comment}: missed, allowed because {allowed[(path, comment)]}")
+    else:
+        print(f"  {path} {comment}: MISSED")
+        cover_failed = True
+for path, comment in sorted(set(allowed) - set(hits)):
+    print(f"coverage: {notes_file} allows {path} {comment}, which the RTL does not have")
+    cover_failed = True
+if cover_failed:
+    print("coverage: FAIL, a cover point missed or listed wrongly")
+    failed = True
 
 line_figure = percent(total[1], total[0])
 branch_figure = percent(total[3], total[2])

@@ -77,7 +77,7 @@ same checks also run one by one with `make lint test elab formal mutants coverag
 | `elab` | Yosys elaboration, failing on latches, logic loops and undriven or multiply driven nets |
 | `formal` | SymbiYosys proofs in `formal/` |
 | `mutants` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs, each applied to a copy) |
-| `coverage` | line and branch coverage of the RTL and the cover points, from the data of the test run; it fails on a failed test that is not a known failure |
+| `coverage` | line and branch coverage of the RTL and the cover points, from the data of the test run; it fails on a failed test that is not a known failure, and on a missed cover point that the verification notes (Cover points) do not list with its reason |
 | `ci` | every CI stage above, with the proofs beside the others |
 | `model` | the Rumur protocol models in `dv/model/` (not part of CI) |
 | `synth` | Yosys synthesis to SG13G2 cells and SRAM macros, hold repair of the unplaced netlist in OpenROAD, static timing at both corners, and the port-path check against the specification's table; fails on negative slack or an unlisted path |
