@@ -34,6 +34,11 @@ running a layout, synthesis and a second CI run:
   5,784 retired, 260 commits and 458 device writes, the same counts as the RTL run, and 80
   control bits were known from reset cycle 3.
 - ``make model``: both models passed (see `Protocol models`_).
+- After the same-word cover point of the beat RAM became an assertion, ``make test`` with 3
+  job slots: 73 passed, 0 failed, in 1,632 s on the loaded machine. The coverage report
+  on that data passed with line 98.0 % and branch 98.1 %, and found no cover point in the
+  RTL. The commit buffer's unit testbench passed at seeds 1 to 4, and ``make lint`` and
+  ``make elab`` were clean.
 - ``make pnr-grt PNR_SIZE=reduced`` with the floorplan planned from the interfaces, three
   times, each ending in congestion at the checkpoint slot macros (see the README). No
   routed netlist exists, so the gate-level checks have not run on one.
