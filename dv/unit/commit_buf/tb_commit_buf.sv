@@ -3381,15 +3381,19 @@ module tb_commit_buf;
   endtask
 
   // Beat 0 of the oldest committed write is read in commit+3. In the first case the last
-  // word of a full RAM is written then, one word behind the read, into the word that the
-  // reads of the interval before freed last. In the second the next stored beat lands one
-  // word ahead, past an error burst that takes no words, in a window write. In the third the
-  // first beat after a rollback drop is written into the word after the last one read.
+  // word of a full RAM is written then, one word behind the read, into the word freed by
+  // the latest read before. In the second the next stored beat lands one word ahead, past an
+  // error burst that takes no words, in a window write. In the third the first beat after a
+  // rollback drop is written into the word after the last one read.
   task automatic t_beat_ram_meet();
     Wr w;
     longint c;
 
     meet_setup(1'b0);
+    w = new_write(MemBase + 32'h2000, 0, 4'd0);
+    w.aw_delay = 0;
+    push_write(w);
+    drain();
     for (int i = 0; i < BeatWords / MaxBurst - 1; i++) begin
       w = new_write(MemBase + 32'(i * 'h100), MaxBurst - 1, 4'(i % 4));
       w.aw_delay = 0;
