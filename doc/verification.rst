@@ -34,6 +34,11 @@ running a layout, synthesis and a second CI run:
   5,784 retired, 260 commits and 458 device writes, the same counts as the RTL run, and 80
   control bits were known from reset cycle 3.
 - ``make model``: both models passed (see `Protocol models`_).
+- After the same-word cover point of the beat RAM became an assertion, ``make test`` with 3
+  job slots: 73 passed, 0 failed, in 1,632 s on the loaded machine. The coverage report
+  on that data passed with line 98.0 % and branch 98.1 %, and found no cover point in the
+  RTL. The commit buffer's unit testbench passed at seeds 1 to 4, and ``make lint`` and
+  ``make elab`` were clean.
 - ``make pnr-grt PNR_SIZE=reduced`` with the floorplan planned from the interfaces, three
   times, each ending in congestion at the checkpoint slot macros (see the README). No
   routed netlist exists, so the gate-level checks have not run on one.
@@ -458,6 +463,20 @@ done faults below.
      - Stage FIFO read by the write index instead of the read index
      - ``a_w_order`` and ``a_w_stable`` fail, after the design's own
        ``a_staged_before_w``
+
+Cover points
+------------
+
+The test plan's cover points are the ``cover property`` statements of the RTL, and every one
+must be hit by the tests of ``make test``. ``make coverage`` fails on a missed cover point
+unless the list below names it with its reason. It also fails on a listed point that gives
+no reason or that the RTL does not have. An item gives the file and the label, each as a
+literal, then a comma and the reason.
+
+The list is empty. The RTL has no cover point at present. The one it had, a read and a
+write of one beat RAM word in one cycle, is now an assertion of the RAM wrapper
+(``a_no_same_address``), because no user of the beat RAM can make that access (see `Held
+beat check` in the interface specification).
 
 Self-test against stuck nets
 ----------------------------
