@@ -707,7 +707,8 @@ the cycle after that edge R0, the first cycle out of reset. Then:
 - The system AXI4 master and the TCM macro ports are idle until the main half issues
   requests. ``axi_req_o.b_ready`` and ``axi_req_o.r_ready`` are 1 from R0 (see `Reads`_).
 - The mode is fail-silent lockstep.
-- The slot check starts in R0 and ends within 128 cycles (see `Slot check`_).
+- The slot check starts in R0 and ends within 240 cycles (see `Slot check`_). No
+  checkpoint starts before it has ended.
 
 RAM contents (TCM macros, undo log, slots, commit buffer beats) are not changed by
 ``rst_ni``. The testbench must not assume that any RAM is cleared. The commit buffer reads
@@ -1751,7 +1752,11 @@ software request is not repeated. A trigger that arrives after the ``snap_ack``,
 rollback, is remembered and starts the next checkpoint after the current one commits or the
 rollback releases. The level triggers (log, buffer, held reads) stay raised only while a
 commit would help, so that they cannot start checkpoint after checkpoint while committed
-writes drain. After reset no checkpoint starts before the slot check has ended.
+writes drain.
+
+After reset no checkpoint starts before the slot check has ended. A trigger that arrives
+earlier, a mode change included, stays pending and starts the first checkpoint in the cycle
+after the check ends, with the slot and sequence number that the check chose.
 
 Sequence
 ~~~~~~~~
@@ -1759,7 +1764,8 @@ Sequence
 1. The block raises ``snap_req`` to the main, and the checker gets it STAGGER cycles later.
    The checkpoint takes the next 32-bit checkpoint sequence number in this cycle, and a
    number taken by a checkpoint that is later abandoned is not reused. The target is the
-   slot that does not hold the newest committed checkpoint.
+   slot that does not hold the newest checkpoint (the last commit since reset, or after
+   reset the newest valid slot of the slot check).
 2. At the main's ``snap_ack`` the interval closes. The target's STATUS valid bit clears
    one cycle later.
 3. The main's stream is written word by word into the target slot as it is accepted. The
@@ -1783,13 +1789,13 @@ A mismatch with D up to L+5 is detected before the commit and abandons the check
 self-test miss always comes before the commit, because the commit waits for every check.
 A mismatch with D at L+6 or later is detected in or after the commit cycle, and the commit
 stands, because every compared cycle of the closed interval has already been cleared. A
-rollback before the commit abandons the checkpoint. Every word accepted from the stream has
-been written into the target slot by then, and header word 1 has not. The slot check of the
-rollback applies the rule of `Slot layout`_ to the slot as it stands. Until header word 0 is
-written, a slot whose written words all equal the words they replaced still matches its old
-header and stays valid. This happens when a rollback comes after a few words that have not
-changed since that checkpoint (for example zero registers). A slot in which a written word
-differs, whose header word 0 has been written, or which held no valid checkpoint, is torn.
+rollback before the commit abandons the checkpoint. Every word accepted from the stream is
+written into the target slot, and header word 1 is not. When the rollback starts after the
+main's ``snap_ack``, the target slot counts once as torn (CNT_TORN and IRQ_TORN, reported
+in S+1), whatever it holds, and its STATUS valid bit stays 0. A
+rollback that starts before ``snap_ack`` leaves the target slot untouched and counts
+nothing. A checkpoint abandoned by a fatal fault or a self-test miss in fail-silent mode
+counts nothing.
 
 A mode-change checkpoint out of split mode reads the main alone. It compares nothing and
 runs no self-test, because the checker is reset and restored from the main's slot
@@ -1799,9 +1805,16 @@ both halves stop at the boundary and stay halted after the stream.
 Slot layout
 ~~~~~~~~~~~
 
-Each slot is a RAM of 128 words of 72 bits, {check[7:0], data[63:0]}. State words 0 to N-1
-are at addresses 0 to N-1. Header word 0 is at address 96 and header word 1 at 97. The
-other addresses are unused.
+Both slots share one single-port RAM of 256 words of 72 bits, {check[7:0], data[63:0]}.
+Slot 0 takes addresses 0 to 127 and slot 1 addresses 128 to 255. Within a slot, state words
+0 to N-1 are at offsets 0 to N-1, header word 0 is at offset 96 and header word 1 at 97. The
+other offsets are unused. The testbench reaches the RAM model as ``u_slots.u_ram.mem``
+below ``flm_top``.
+
+The RAM's address and write data come from registers without reset, and only its enables
+are reset. A slot write issued in cycle t reaches the RAM at the end of t+1. A reset
+asserted in mid-write can therefore spoil at most the addressed word of the slot being
+written and never a word of the other slot. A slot read waits for a write in flight.
 
 .. list-table:: Header words
    :header-rows: 1
@@ -1860,16 +1873,18 @@ words of the commit buffer as `Held command check`_ describes.
 Slot check
 ~~~~~~~~~~
 
-After reset both slots are checked in parallel and the result appears in STATUS within 128
-cycles of R0. The next checkpoint sequence number is the newest valid slot's plus 1, and
-the first checkpoint goes to the other slot. With no valid slot, the sequence restarts at
-1 in slot 0. Every invalid slot counts once in CNT_TORN and raises IRQ_TORN. A slot with at
-least one corrected word counts once in CNT_CORRECTED. A rollback checks both slots in the
-same way and counts them by the same rules, once per slot. A rescan of the other slot after
-a fallback counts nothing more.
+After reset the block reads slot 0 and then slot 1, each once, and checks each by the
+rule of `Slot layout`_. The check starts in R0 and ends within 240 cycles, and STATUS and
+SLOTn_SEQ show its result from the cycle after it ends. The next checkpoint sequence number
+is the newest valid slot's plus 1, and the first checkpoint goes to the other slot. With no
+valid slot, the sequence restarts at 1 in slot 0. Every invalid slot counts once in
+CNT_TORN and raises IRQ_TORN. A slot with at least one corrected word counts once in
+CNT_CORRECTED.
 
-Reset leaves the block in fail-silent mode, and rollback mode can only be entered at a
-committed checkpoint, so a rollback never restores a checkpoint from before a reset.
+The check only sets the valid flags and the sequence. It never makes a slot a restore
+target. Reset leaves the block in fail-silent mode, and rollback mode can only be entered
+at a committed checkpoint, so a rollback or a lockstep entry restores only a checkpoint
+committed since the last reset.
 
 Detection
 ---------
@@ -1952,7 +1967,7 @@ Fault classes
    * - Uncorrectable or out-of-sequence log entry
      - fatal
      - CAUSE_LOG_UE.
-   * - No usable slot at a rollback
+   * - Committed slot fails its check at a rollback or lockstep entry
      - fatal
      - CAUSE_NO_SLOT.
    * - Rollback not released within FTTI cycles of its start
@@ -2116,17 +2131,17 @@ injection in cycle T). The sequence is:
    * - after S+8
      - The tap finishes the stores it had accepted. The comparator is re-armed, at the
        latest when ``main_rst_no`` rises. The log is replayed newest first at one entry per
-       cycle down to the chosen slot's mark. Both slots are checked. The halves leave
-       reset, main first and checker STAGGER cycles later, with ``halt`` = 1. The replay
-       starts only once no accepted store is left in the tap, because the log RAM has a
-       single port and the last append must land before the first replay read.
-   * - during the replay
-     - The chosen slot is streamed into the main through the restore port, and into the
-       checker STAGGER cycles later.
+       cycle down to base, the mark of the committed checkpoint. The halves leave reset,
+       main first and checker STAGGER cycles later, with ``halt`` = 1. The replay starts
+       only once no accepted store is left in the tap, because the log RAM has a single
+       port and the last append must land before the first replay read.
+   * - from S, during the replay
+     - The committed slot is read once (see `Restored slot`_). Its words are streamed into
+       the main through the restore port, and into the checker STAGGER cycles later.
    * - release
      - When the replay and the restore are done, ``halt`` falls for the main, and for the
-       checker STAGGER cycles later. next is set to the chosen mark. IRQ_RB_DONE is
-       raised and the FTTI timer stops.
+       checker STAGGER cycles later. next is set to base. IRQ_RB_DONE is raised and the
+       FTTI timer stops.
 
 The budget is measured from ``err_o``'s first edge (D+3) to the cycle in which the main's
 ``halt`` falls. It is at most 1,300 cycles with 1,024 live entries and 96 words.
@@ -2141,39 +2156,40 @@ The budget is measured from ``err_o``'s first edge (D+3) to the cycle in which t
      - at most 32 (8 to the resets)
    * - Replay of 1,024 entries with pipeline fill
      - about 1,030
-   * - Header read, slot checks and restore
-     - hidden under the replay
+   * - One read pass of the committed slot, with its check and the restore
+     - about 110, hidden under the replay
    * - Release
      - a few
    * - Total, ``err_o`` edge to main release
      - about 1,045, limit 1,300
 
-Slot choice
-~~~~~~~~~~~
+Restored slot
+~~~~~~~~~~~~~
 
-The *candidate* is the newer of the slots whose two sequence copies agree. A header word
-with an uncorrectable error counts as not agreeing. The replay runs down to the candidate's
-mark while both slots are checked. If the candidate is valid it is restored.
+A rollback restores the checkpoint of the last commit since reset. The block keeps its slot,
+sequence number and mark in registers from the commit cycle on, and the headers in the RAM
+are checked but never used to choose the slot. Choosing by header could restore an older
+checkpoint whose interval's writes have already been released, for example when an upset
+header makes the newest slot look invalid, or when a slot holds a header from before a
+reset. The replay runs down to base, which is the committed mark.
 
-If the candidate is not valid, the block falls back to the other slot only when the
-candidate is not the committed checkpoint (the newest slot that was valid before the
-rollback) and the other slot's sequence copies agree. The other slot is then checked and
-streamed, and the replay continues down to its mark. A committed candidate never falls
-back, because its commit moved base past the older slot's mark and released that
-interval's writes, which must not leave twice. With no usable slot the rollback is fatal
-(CAUSE_NO_SLOT). A single upset in a committed slot is corrected, so that case needs two
-upsets in one word.
+The committed slot is read once: header word 0, header word 1 and then state words 0 to
+N-1. The read starts in S+1, later only while a slot write is in flight, and takes about
+110 cycles with 96 words. Its words go to the restore port as they are read and corrected.
+The slot passes its check when it is valid by the rule of `Slot layout`_ and both sequence
+copies equal the committed sequence number. The last word is presented only once the check
+has passed. A slot with at least one corrected word counts once in CNT_CORRECTED.
 
-Without upsets the candidate of a rollback is always the last committed checkpoint, because
-header word 1 is the commit and the slot in progress keeps its older header until then. A
-torn write is therefore survived by never choosing the slot in progress. The fallback
-serves a candidate that was never committed but whose header agrees, such as stale
-content from before power-up.
+A slot that fails its check, through an uncorrectable word, a CRC mismatch or a sequence
+number that differs from the committed one, makes the rollback fatal (CAUSE_NO_SLOT) in the
+cycle after the check ends. The slot is reported torn in that cycle, the last word is
+never presented and the halves are not released. The other slot is never used, because
+its interval's writes were released at the commit that followed it and must not leave
+twice. A single upset in a committed slot is corrected, so this takes two upsets in one
+word.
 
-The restore stream runs while the slot is checked, but its last word is presented only
-once the check has ended. On a fallback the failed slot's stream is completed and then
-replaced by the other slot's full stream. The halves are released only after the stream
-of a good slot, and with no usable slot the last word is never presented.
+A lockstep entry from split mode restores the committed slot of its mode-change
+checkpoint by the same read pass and the same check.
 
 Second fault and repeats
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2661,7 +2677,9 @@ IRQ_LOCKED_WR.
      - CNT_TORN
      - counter
      - 0
-     - Invalid slots found by a slot check.
+     - Invalid slots found by the slot check after reset, target slots of checkpoints
+       abandoned by a rollback after ``snap_ack``, and committed slots that fail the
+       check of a rollback.
    * - 0x08C
      - CNT_CORRECTED
      - counter
@@ -2690,8 +2708,9 @@ added in consecutive cycles, and none is lost. A clear in cycle C discards the c
 that still wait to be added, because they are from C-1 or earlier. The corrections of cycle
 C itself are kept and added from C+1, one per cycle. An IRQ_STATUS bit whose event
 comes in the cycle of a W1C write that clears it stays set. STATUS, SLOTn_SEQ and the slot
-valid bits change at the slot check after reset, one cycle after every ``snap_ack`` (the
-target's valid bit clears), at every commit and at every slot check of a rollback. The
+valid bits change at the end of the slot check after reset, one cycle after every
+``snap_ack`` (the target's valid bit clears) and at every commit. A rollback changes none
+of them. The
 FAULT_CAUSE codes are:
 
 .. list-table:: Fatal causes
@@ -2715,7 +2734,7 @@ FAULT_CAUSE codes are:
      - uncorrectable or out-of-sequence log entry
    * - 4
      - CAUSE_NO_SLOT
-     - no usable checkpoint slot
+     - the committed slot failed its check at a rollback or lockstep entry
    * - 5
      - CAUSE_FTTI
      - recovery overran the FTTI
@@ -2775,8 +2794,11 @@ order is stated to be free.
    * - Commit and mismatch detected in one cycle
      - The commit stands. A rollback restores the new checkpoint.
    * - Mismatch detected before the commit cycle
-     - The checkpoint is abandoned and its slot left torn. The rollback restores the
-       previous committed checkpoint.
+     - The checkpoint is abandoned and its slot left torn, counted once in CNT_TORN when
+       the rollback starts after ``snap_ack``. The rollback restores the previous
+       committed checkpoint from the other slot.
+   * - Rollback and a slot write in flight
+     - The write lands first. The read of the committed slot waits for it.
    * - Timer or software trigger during a checkpoint, before its ``snap_ack``
      - Served by that checkpoint.
    * - Trigger during a checkpoint, after its ``snap_ack``
@@ -2920,9 +2942,14 @@ order is stated to be free.
    * - Write to CNT_CORRECTED while corrections wait to be added
      - The waiting corrections are discarded. Corrections of the write's own access cycle
        and later are counted (see `Registers`_).
-   * - Reset during a checkpoint
-     - The slot in progress is torn. The slot check after reset counts it and uses the other
-       slot.
+   * - Reset during a checkpoint, up to the cycle after its commit
+     - The slot in progress is torn, because header word 1 reaches the RAM at the end of
+       the cycle after the commit. The slot check after reset counts it and continues the
+       sequence from the other slot, which keeps its checkpoint. A reset asserted in
+       mid-write spoils at most the addressed word of the target slot.
+   * - Trigger or mode request during the slot check after reset
+     - Pending. The first checkpoint starts in the cycle after the check ends and goes to
+       the slot and sequence that the check chose.
    * - Reset during a rollback
      - The TCM may be partly replayed. The block starts in fail-silent mode and never
        restores a checkpoint from before the reset.
@@ -2978,7 +3005,8 @@ The models led to these rules, which are stated in the sections above:
 - The ready flop must be set from the live count that includes the store accepted in its
   own cycle. Set from the count at the start of the cycle, it lets back-to-back stores make
   1,025 live entries.
-- Without slot upsets the rollback candidate is always the last committed checkpoint.
+- The rollback restores the last commit since reset, held in registers. A slot choice
+  read from the headers is not safe, and the models do not cover it.
 
 We also had to decide the following, where the earlier descriptions of the design were
 silent:
@@ -2992,8 +3020,9 @@ silent:
   and a read dropped before then has none.
 - RB_LIMIT counts completed rollbacks to one checkpoint, and the fault after the last
   allowed one escalates one cycle after its rollback start.
-- The torn and corrected counters count per slot check, so a torn slot seen by two
-  rollbacks counts twice.
+- The torn counter counts a slot at the slot check after reset, at a rollback that
+  abandons a checkpoint after its ``snap_ack``, and when the committed slot fails the check
+  of a rollback.
 - The TCM write port carries the store's own data and strobes from flops, and the macro
   merges the bytes. The merged doubleword exists only in the forwarding register, and the
   old doubleword only in the log entry register.
