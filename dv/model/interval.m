@@ -184,11 +184,6 @@ begin
          slot[s].h0_seq = slot[s].h1_seq;
 end;
 
-function slot_agree(s: slot_t): boolean;
-begin
-  return slot[s].h0_seq != 0 & slot[s].h0_seq = slot[s].h1_seq;
-end;
-
 function held_uncommitted(): boolean;
 var found: boolean;
 begin
@@ -858,30 +853,18 @@ begin
   undefine core_r_data;
 end;
 
-rule "rollback chooses a slot once the tap is empty and the halves are in reset"
+rule "rollback takes the committed slot once the tap is empty and the halves are in reset"
   phase = PH_RUN & rb = RB_DRAIN & tap_count = 0 & core = CORE_RESET
 ==>
-var cand: slot_t;
-var other: slot_t;
 begin
-  if slot_agree(0) & (!slot_agree(1) | slot[0].h0_seq > slot[1].h0_seq) then
-    cand := 0;
-  else
-    cand := 1;
-  endif;
-  other := 1 - cand;
-  if slot_agree(cand) & slot_valid(cand) then
-    assert slot[cand].h0_seq = committed_seq "candidate is not the last committed checkpoint";
-    rb_slot := cand;
-    rb_mark := slot[cand].h0_mark;
-    rb := RB_REPLAY;
-  elsif slot_valid(other) & slot[other].h0_mark >= base_seq &
-        slot[other].h0_mark <= next_seq then
-    rb_slot := other;
-    rb_mark := slot[other].h0_mark;
+  -- the slot, sequence and mark of the last commit are kept in registers
+  if slot_valid(newest) & slot[newest].h0_seq = committed_seq then
+    assert slot[newest].h0_mark = base_seq "committed mark is not the log base";
+    rb_slot := newest;
+    rb_mark := base_seq;
     rb := RB_REPLAY;
   else
-    error "no usable slot although a checkpoint was committed";
+    error "the committed slot fails its check";
   endif;
 end;
 
