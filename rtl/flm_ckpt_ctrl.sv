@@ -49,7 +49,9 @@ module flm_ckpt_ctrl
   // COMMITTED STATE
   output logic [  NumSlots-1:0]                 slot_valid_o,
   output logic                                  newest_slot_o,
+  output logic                                  committed_o,       // a commit since reset
   output logic [CKPT_SEQ_W-1:0]                 committed_seq_o,
+  output logic [     SEQ_W-1:0]                 committed_mark_o,
   output logic [  NumSlots-1:0][CKPT_SEQ_W-1:0] slot_seq_o,
   output logic                                  slot_torn_o,
 
@@ -323,11 +325,14 @@ module flm_ckpt_ctrl
   // COMMITTED STATE
   logic [NumSlots-1:0] slot_valid_q;
   logic newest_q;
+  logic committed_q;
   logic [CKPT_SEQ_W-1:0] committed_seq_q;
+  logic [SEQ_W-1:0] committed_mark_q;
   logic [NumSlots-1:0][CKPT_SEQ_W-1:0] slot_seq_q;
   logic [NumSlots-1:0] torn_q;
   logic [NumSlots-1:0] init_valid;
   logic init_newest;
+  logic abort_torn;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -341,11 +346,16 @@ module flm_ckpt_ctrl
     endcase
   end
 
+  // A rollback after the snapshot leaves the target torn, whatever it holds.
+  assign abort_torn = abort && rb_start_i && (state_q != CkptSnap || main_stat_i.snap_ack);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
       newest_q <= 1'b1;
+      committed_q <= 1'b0;
       committed_seq_q <= '0;
+      committed_mark_q <= '0;
       next_seq_q <= 32'd1;
       started_q <= 1'b0;
       slot_seq_q <= '0;
@@ -360,9 +370,10 @@ module flm_ckpt_ctrl
           slot_seq_q[s] <= status_i[s].seq;
         end
         if (init_valid != '0) begin
-          committed_seq_q <= status_i[init_newest].seq;
           next_seq_q <= status_i[init_newest].seq + 1'b1;
         end
+      end else if (abort_torn) begin
+        torn_q[slot_q] <= 1'b1;
       end else begin
         torn_q <= torn_q & (torn_q - 1'b1);
       end
@@ -380,7 +391,9 @@ module flm_ckpt_ctrl
       if (state_q == CkptCommit) begin
         slot_valid_q[slot_q] <= 1'b1;
         newest_q <= slot_q;
+        committed_q <= 1'b1;
         committed_seq_q <= seq_q;
+        committed_mark_q <= log_mark_i;
         slot_seq_q[slot_q] <= seq_q;
       end
     end
@@ -399,7 +412,9 @@ module flm_ckpt_ctrl
   assign ckpt_abort_o = abort;
   assign slot_valid_o = slot_valid_q;
   assign newest_slot_o = newest_q;
+  assign committed_o = committed_q;
   assign committed_seq_o = committed_seq_q;
+  assign committed_mark_o = committed_mark_q;
   assign slot_seq_o = slot_seq_q;
   assign slot_torn_o = |torn_q;
 
@@ -429,6 +444,8 @@ module flm_ckpt_ctrl
   assert property (st_commit_o |-> ckpt_commit_o);
   a_no_start_after_start :
   assert property (started_q |-> !start);
+  a_no_commit_in_rollback :
+  assert property (ckpt_commit_o |-> !rb_active_i);
   a_no_checkpoint_in_split :
   assert property (start && !lockstep |-> mode_ckpt_main_only_i && mode_ckpt_req_i);
 `endif

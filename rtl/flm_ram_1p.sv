@@ -1,7 +1,8 @@
 // Single-port RAM with registered read data.
 module flm_ram_1p #(
-  parameter  int unsigned Depth = 128,
-  parameter  int unsigned Width = 72,
+  parameter int unsigned Depth = 128,
+  parameter int unsigned Width = 72,
+  parameter bit HeldInputs = 1'b0,  // address and data come from flops without reset
   localparam int unsigned AddrW = $clog2(Depth)
 ) (
   input  logic             clk_i,
@@ -135,6 +136,29 @@ module flm_ram_1p #(
   end
 
   assign rdata_o = rdata_q;
+
+  // INPUT TIMING CHECK
+  // Inputs from flops change only in the clock's high phase after a rising edge. A
+  // change in the low phase comes from an asynchronous reset or from logic, and a macro
+  // would see it inside its setup window.
+`ifndef SYNTHESIS
+  if (HeldInputs) begin : gen_held_check
+    logic [AddrW-1:0] addr_low;
+    logic [Width-1:0] wdata_low;
+    bit low_seen;  // no low phase before the first rising edge
+
+    initial low_seen = 1'b0;
+
+    always @(negedge clk_i) begin
+      addr_low  <= addr_i;
+      wdata_low <= wdata_i;
+      low_seen  <= 1'b1;
+    end
+
+    a_inputs_after_edge :
+    assert property (@(posedge clk_i) low_seen |-> addr_i == addr_low && wdata_i == wdata_low);
+  end
+`endif
 
 `endif
 

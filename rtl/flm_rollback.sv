@@ -32,15 +32,9 @@ module flm_rollback
   input  logic             log_ue_i,
 
   // SLOT STORE
-  output logic                        hdr_req_o,
   output logic                        scan_req_o,
   output logic                        scan_slot_o,
-  output logic                        scan_stream_o,
   input  logic                        store_busy_i,
-  input  logic                        hdr_valid_i,
-  input  slot_hdr0_t   [NumSlots-1:0] hdr0_i,
-  input  slot_hdr1_t   [NumSlots-1:0] hdr1_i,
-  input  logic         [NumSlots-1:0] hdr_ue_i,
   input  logic                        scan_done_i,
   input  slot_status_t [NumSlots-1:0] status_i,
   input  logic                        stream_valid_i,
@@ -54,10 +48,11 @@ module flm_rollback
   output logic              restore_last_o,
   input  logic              restore_ready_i,
 
-  // CHECKPOINT STATE
-  input logic [  NumSlots-1:0] slot_valid_i,
-  input logic                  newest_slot_i,
+  // LAST COMMIT SINCE RESET
+  input logic                  committed_i,
+  input logic                  committed_slot_i,
   input logic [CKPT_SEQ_W-1:0] committed_seq_i,
+  input logic [     SEQ_W-1:0] committed_mark_i,
   input logic                  ckpt_commit_i,
 
   // EVENTS
@@ -78,7 +73,6 @@ module flm_rollback
 
   typedef enum logic [1:0] {
     RbIdle,
-    RbHeader,
     RbRun,
     RbStop
   } rb_phase_e;
@@ -108,21 +102,13 @@ module flm_rollback
   scan_state_e scan_q;
   logic [CountW-1:0] count_q;
   logic restore_only_q;
-  logic hdr_sent_q;
-  logic second_replay_q;
-  logic fallback_q;
   logic restored_q;
-  logic target_q;
-  logic [CKPT_SEQ_W-1:0] target_seq_q;
-  logic [SEQ_W-1:0] target_mark_q;
   logic [CKPT_SEQ_W-1:0] restored_seq_q;
   logic [RepeatW-1:0] repeat_q;
   logic rb_done_q;
   logic restore_done_q;
   logic no_slot_q;
   logic repeat_hit_q;
-  logic first_check_q;
-  logic [NumSlots-1:0] torn_q;
   logic rearm_q;
   logic restore_offer;
   logic restore_free;
@@ -130,35 +116,13 @@ module flm_rollback
   logic restore_last_q;
   logic [DATA_W-1:0] restore_data_q;
 
-  // CANDIDATE CHOICE
-  logic [NumSlots-1:0] agree;
-  logic [NumSlots-1:0] slot_bad;
-  logic candidate;
-  logic other;
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      agree[s] = !hdr_ue_i[s] && hdr0_i[s].seq == hdr1_i[s].seq;
-      slot_bad[s] = !status_i[s].hdr_agree || !status_i[s].crc_ok || status_i[s].ue;
-    end
-    unique case (agree)
-      2'b11:   candidate = $signed(hdr0_i[1].seq - hdr0_i[0].seq) > 0;
-      2'b10:   candidate = 1'b1;
-      default: candidate = 1'b0;
-    endcase
-  end
-
-  assign other = !target_q;
-
   // STEP CONDITIONS
   logic start_rb;
   logic repeat_hit;
   logic start_restore;
   logic stop;
-  logic hdr_choose;
   logic scan_check;
-  logic target_good;
-  logic fall_back;
+  logic slot_good;
   logic replay_issue;
   logic scan_issue;
   logic restore_end;
@@ -168,23 +132,18 @@ module flm_rollback
   assign repeat_hit = cfg_i.rb_limit != '0 && repeat_q >= RepeatW'(cfg_i.rb_limit);
   assign start_rb = phase_q == RbIdle && rb_start_i;
   assign start_restore = phase_q == RbIdle && !rb_start_i && restore_req_i;
-  assign stop = phase_q inside {RbHeader, RbRun} && (fatal_i || log_ue_i);
-  assign hdr_choose = phase_q == RbHeader && hdr_sent_q && hdr_valid_i;
+  assign stop = phase_q == RbRun && (fatal_i || log_ue_i);
   assign scan_check = phase_q == RbRun && scan_q == ScanBusy && scan_done_i;
-  assign target_good = status_i[target_q].hdr_agree && status_i[target_q].crc_ok &&
-      !status_i[target_q].ue && status_i[target_q].seq == target_seq_q;
 
-  // A candidate that was committed cannot fall back, because its commit moved the log
-  // base past the other slot's mark and released that interval's writes.
-  assign fall_back = !fallback_q && agree[other] &&
-      !(slot_valid_i[newest_slot_i] && target_seq_q == committed_seq_i);
+  // The committed slot is the only target. Its headers are checked against the
+  // committed sequence number and never used to choose.
+  assign slot_good = committed_i && status_i[committed_slot_i].hdr_agree &&
+      status_i[committed_slot_i].crc_ok && !status_i[committed_slot_i].ue &&
+      status_i[committed_slot_i].seq == committed_seq_i;
 
   assign replay_issue = phase_q == RbRun && replay_q == ReplayPending && reset_q != ResetWait &&
       tap_idle_i;
-  // A new scan waits until the last word of the stream before it has left the output
-  // register, so that word is never presented while its successor's slot is being checked.
-  assign scan_issue = phase_q == RbRun && scan_q == ScanPending && !store_busy_i &&
-      !(restore_valid_q && restore_last_q);
+  assign scan_issue = phase_q == RbRun && scan_q == ScanPending && !store_busy_i;
   assign restore_end = restore_valid_o && restore_ready_i && restore_last_o;
   assign reset_end = reset_q == ResetOn && count_q >= CountW'(ResetHold) && tap_idle_i;
   assign release_now = phase_q == RbRun && reset_q == ResetOff && replay_q == ReplayDone &&
@@ -196,18 +155,13 @@ module flm_rollback
     unique case (phase_q)
       RbIdle: begin
         if (start_rb) begin
-          phase_d = repeat_hit ? RbStop : RbHeader;
+          phase_d = repeat_hit ? RbStop : RbRun;
         end else if (start_restore) begin
-          phase_d = RbHeader;
-        end
-      end
-      RbHeader: begin
-        if (hdr_choose) begin
-          phase_d = agree == '0 ? RbStop : RbRun;
+          phase_d = RbRun;
         end
       end
       RbRun: begin
-        if (scan_check && !target_good && !fall_back) begin
+        if (scan_check && !slot_good) begin
           phase_d = RbStop;
         end else if (release_now) begin
           phase_d = RbIdle;
@@ -225,7 +179,6 @@ module flm_rollback
     if (!rst_ni) begin
       phase_q <= RbIdle;
       restore_only_q <= 1'b0;
-      hdr_sent_q <= 1'b0;
     end else begin
       phase_q <= phase_d;
       if (start_rb) begin
@@ -233,20 +186,14 @@ module flm_rollback
       end else if (start_restore) begin
         restore_only_q <= 1'b1;
       end
-      if (phase_q == RbIdle) begin
-        hdr_sent_q <= 1'b0;
-      end else if (phase_q == RbHeader && !hdr_sent_q && !store_busy_i) begin
-        hdr_sent_q <= 1'b1;
-      end
     end
   end
 
   // RESTORE OUTPUT REGISTER
   // Slot words pass one register on their way to the core port. The register is emptied
   // when the rollback leaves RbRun, which happens with a word in it only on a fatal stop.
-  // The last word waits for the slot verdict, so a slot that fails with no fallback never
-  // completes a restore. After a fallback the failed stream is finished and then replaced by
-  // the other slot's stream, because a restore stream has no start marker.
+  // The last word waits for the slot verdict, so a slot that fails never completes a
+  // restore.
   assign restore_offer = phase_q == RbRun && stream_valid_i &&
       (!stream_last_i || scan_q != ScanBusy);
   assign restore_free = !restore_valid_q || restore_ready_i;
@@ -279,7 +226,7 @@ module flm_rollback
       if (start_rb || start_restore) begin
         reset_q <= start_restore ? ResetOn : ResetWait;
         count_q <= '0;
-      end else if (phase_q inside {RbHeader, RbRun}) begin
+      end else if (phase_q == RbRun) begin
         unique case (reset_q)
           ResetWait: begin
             if (count_q >= CountW'(Cfg.rb_quiesce - 3)) begin
@@ -303,73 +250,33 @@ module flm_rollback
     end
   end
 
-  // TARGET, REPLAY AND SCAN
+  // REPLAY AND SLOT READ
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_q <= ReplayDone;
       scan_q <= ScanGood;
-      second_replay_q <= 1'b0;
-      fallback_q <= 1'b0;
       restored_q <= 1'b0;
-      target_q <= 1'b0;
-      target_seq_q <= '0;
-      target_mark_q <= '0;
-      first_check_q <= 1'b0;
-      torn_q <= '0;
     end else begin
-      // Every invalid slot of the first check counts once, and a fallback scan counts nothing.
-      if (scan_check && first_check_q) begin
-        torn_q <= slot_bad;
-      end else begin
-        torn_q <= torn_q & (torn_q - 1'b1);
-      end
-      if (scan_check) begin
-        first_check_q <= 1'b0;
-      end
-
-      if (hdr_choose) begin
-        first_check_q <= 1'b1;
-        target_q <= candidate;
-        target_seq_q <= hdr0_i[candidate].seq;
-        target_mark_q <= hdr0_i[candidate].mark;
-        replay_q <= restore_only_q ? ReplayDone : ReplayPending;
+      if (start_rb || start_restore) begin
+        replay_q <= start_restore ? ReplayDone : ReplayPending;
         scan_q <= ScanPending;
-        second_replay_q <= 1'b0;
-        fallback_q <= 1'b0;
+        restored_q <= 1'b0;
       end
 
       if (replay_issue) begin
         replay_q <= ReplayBusy;
       end else if (replay_q == ReplayBusy && replay_done_i) begin
-        replay_q <= second_replay_q ? ReplayPending : ReplayDone;
-        second_replay_q <= 1'b0;
+        replay_q <= ReplayDone;
       end
 
       if (scan_issue) begin
         scan_q <= ScanBusy;
-        restored_q <= 1'b0;
-      end else if (restore_end) begin
-        restored_q <= 1'b1;
+      end else if (scan_check && slot_good) begin
+        scan_q <= ScanGood;
       end
 
-      // Fallback to the other slot
-      if (scan_check) begin
-        if (target_good) begin
-          scan_q <= ScanGood;
-        end else if (fall_back) begin
-          scan_q <= ScanPending;
-          target_q <= other;
-          target_seq_q <= hdr0_i[other].seq;
-          target_mark_q <= hdr0_i[other].mark;
-          fallback_q <= 1'b1;
-          if (!restore_only_q) begin
-            if (replay_q == ReplayBusy && !replay_done_i) begin
-              second_replay_q <= 1'b1;
-            end else if (replay_q != ReplayPending) begin
-              replay_q <= ReplayPending;
-            end
-          end
-        end
+      if (restore_end) begin
+        restored_q <= 1'b1;
       end
     end
   end
@@ -386,15 +293,15 @@ module flm_rollback
     end else begin
       rb_done_q <= release_now && !restore_only_q;
       restore_done_q <= release_now && restore_only_q;
-      no_slot_q <= (hdr_choose && agree == '0) || (scan_check && !target_good && !fall_back);
+      no_slot_q <= scan_check && !slot_good;
       repeat_hit_q <= start_rb && repeat_hit;
       if (release_now) begin
-        restored_seq_q <= target_seq_q;
+        restored_seq_q <= committed_seq_i;
       end
       if (ckpt_commit_i) begin
         repeat_q <= '0;
       end else if (release_now && !restore_only_q) begin
-        if (repeat_q != '0 && target_seq_q == restored_seq_q) begin
+        if (repeat_q != '0 && committed_seq_i == restored_seq_q) begin
           repeat_q <= repeat_q + RepeatW'(repeat_q != '1);
         end else begin
           repeat_q <= RepeatW'(1);
@@ -407,15 +314,12 @@ module flm_rollback
   assign rb_active_o = phase_q != RbIdle;
   assign rb_halt_o = phase_q != RbIdle;
   assign rb_halt_next_o = phase_d != RbIdle;
-  assign half_rst_req_o = phase_q == RbStop ||
-      (phase_q inside {RbHeader, RbRun} && reset_q == ResetOn);
+  assign half_rst_req_o = phase_q == RbStop || (phase_q == RbRun && reset_q == ResetOn);
   assign cmp_rearm_o = rearm_q;
   assign replay_req_o = replay_issue;
-  assign replay_mark_o = target_mark_q;
-  assign hdr_req_o = phase_q == RbHeader && !hdr_sent_q && !store_busy_i;
+  assign replay_mark_o = committed_mark_i;
   assign scan_req_o = scan_issue;
-  assign scan_slot_o = target_q;
-  assign scan_stream_o = 1'b1;
+  assign scan_slot_o = committed_slot_i;
   assign restore_valid_o = restore_valid_q;
   assign restore_data_o = restore_data_q;
   assign restore_last_o = restore_last_q;
@@ -425,7 +329,7 @@ module flm_rollback
   assign restore_done_o = restore_done_q;
   assign rb_no_slot_o = no_slot_q;
   assign rb_repeat_o = repeat_hit_q;
-  assign rb_slot_torn_o = |torn_q;
+  assign rb_slot_torn_o = no_slot_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -461,7 +365,15 @@ module flm_rollback
   a_last_after_verdict :
   assert property (restore_valid_o && restore_last_o |-> scan_q != ScanBusy);
   a_release_after_good_slot :
-  assert property (release_now |-> target_good);
+  assert property (release_now |-> slot_good);
+  a_start_after_commit :
+  assert property (start_rb || start_restore |-> committed_i);
+  a_target_stable :
+  assert property (phase_q == RbRun && !ckpt_commit_i |=> $stable(
+      committed_slot_i
+  ) && $stable(
+      committed_mark_i
+  ));
 `endif
 
 endmodule

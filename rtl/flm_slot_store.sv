@@ -1,4 +1,4 @@
-// Two checkpoint slots with their read and check pipeline.
+// Checkpoint slot RAM with its read and check pipeline.
 module flm_slot_store
   import flm_pkg::*;
 #(
@@ -14,19 +14,13 @@ module flm_slot_store
   input logic [SLOT_AW-1:0] wr_addr_i,
   input logic [ DATA_W-1:0] wr_data_i,
 
-  // COMMANDS
-  input  logic hdr_req_i,
+  // RESTORE READ
   input  logic scan_req_i,
   input  logic scan_slot_i,
-  input  logic scan_stream_i,
   output logic busy_o,
 
   // RESULTS
   output logic                        init_done_o,
-  output logic                        hdr_valid_o,
-  output slot_hdr0_t   [NumSlots-1:0] hdr0_o,
-  output slot_hdr1_t   [NumSlots-1:0] hdr1_o,
-  output logic         [NumSlots-1:0] hdr_ue_o,
   output logic                        scan_done_o,
   output slot_status_t [NumSlots-1:0] status_o,
   output logic                        slot_ce_o,
@@ -38,7 +32,9 @@ module flm_slot_store
   input  logic              stream_ready_i
 );
 
-  localparam int unsigned FifoDepth = 8;  // covers the four-cycle read latency
+  localparam int unsigned RamDepth = NumSlots * SLOT_DEPTH;
+  localparam int unsigned RamAw = $clog2(RamDepth);
+  localparam int unsigned FifoDepth = 8;  // covers the five-cycle read latency
   localparam int unsigned FifoAw = $clog2(FifoDepth);
   localparam int unsigned CountW = 16;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
@@ -64,10 +60,10 @@ module flm_slot_store
   } tag_kind_e;
 
   typedef struct packed {
-    tag_kind_e          kind;
-    logic [SLOT_AW-1:0] addr;
-    logic               stream;  // word goes to the stream
-    logic               last;
+    tag_kind_e kind;
+    logic      slot;
+    logic      stream;  // word goes to the stream
+    logic      last;    // last streamed word, or end of the operation
   } tag_t;
 
   typedef struct packed {
@@ -78,52 +74,57 @@ module flm_slot_store
   // OPERATION STATE
   issue_state_e state_q, state_d;
   logic init_pending_q;
-  logic op_scan_q;
   logic op_init_q;
   logic op_stream_q;
   logic op_slot_q;
-  logic op_count_q;  // counts corrected slots at its end
-  logic hdr_seen_q;
   logic hdr_ready_q;
   logic [SLOT_AW-1:0] addr_q;
   logic [SLOT_AW-1:0] word_limit_q;
-  logic [NumSlots-1:0] count_ok_q;
-  logic start_scan;
-  logic start_hdr;
-  logic [NumSlots-1:0] count_ok;
-  logic [SLOT_AW-1:0] word_limit;
+  logic start_op;
+  logic next_pass;
+  logic count_ok;
 
   // PIPELINE
   tag_t issue_tag;
   logic issue_read;
+  logic [SLOT_AW-1:0] issue_addr;
+  tag_t tag_ram_q;
   tag_t tag_rd_q;
   tag_t tag_raw_q;
   tag_t tag_dec_q;
-  logic [NumSlots-1:0][SLOT_WORD_W-1:0] ram_rdata;
-  logic [NumSlots-1:0][SLOT_WORD_W-1:0] raw_q;
-  logic [NumSlots-1:0][DATA_W-1:0] dec_data;
-  logic [NumSlots-1:0] dec_ce;
-  logic [NumSlots-1:0] dec_ue;
-  logic [NumSlots-1:0][DATA_W-1:0] dec_q;
-  logic [NumSlots-1:0] ce_q;
-  logic [NumSlots-1:0] ue_q;
-  logic [NumSlots-1:0] word_used;
+  logic [SLOT_WORD_W-1:0] ram_rdata;
+  logic [SLOT_WORD_W-1:0] raw_q;
+  logic [DATA_W-1:0] dec_data;
+  logic dec_ce;
+  logic dec_ue;
+  logic [DATA_W-1:0] dec_q;
+  logic ce_q;
+  logic ue_q;
   logic pipe_empty;
 
-  // SLOT RESULTS
-  slot_hdr0_t [NumSlots-1:0] hdr0_q;
-  slot_hdr1_t [NumSlots-1:0] hdr1_q;
-  logic [NumSlots-1:0] hdr_ue_q;
-  logic [NumSlots-1:0] word_ue_q;
-  logic [NumSlots-1:0][31:0] crc_q;
-  logic [NumSlots-1:0][31:0] crc_next;
-  logic [NumSlots-1:0][DATA_W-1:0] crc_data;
+  // RAM PORT
+  logic ram_en_d;
+  logic [RamAw-1:0] ram_addr_d;
+  logic [SLOT_CHECK_W-1:0] wr_check;
+  logic ram_en_q;
+  logic ram_we_q;
+  logic [RamAw-1:0] ram_addr_q;
+  logic [SLOT_WORD_W-1:0] ram_wdata_q;
+
+  // PASS RESULTS
+  slot_hdr0_t hdr0_q;
+  slot_hdr1_t hdr1_q;
+  logic hdr_ue_q;
+  logic word_ue_q;
+  logic ce_seen_q;
+  logic [31:0] crc_q;
+  logic [31:0] crc_next;
+  logic [DATA_W-1:0] crc_data;
+  slot_status_t pass_status;
   slot_status_t [NumSlots-1:0] status_q;
-  logic hdr_valid_q;
   logic scan_done_q;
   logic init_done_q;
-  logic [NumSlots-1:0] ce_seen_q;
-  logic [NumSlots-1:0] ce_count_q;
+  logic slot_ce_q;
 
   // STREAM FIFO
   fifo_entry_t fifo_q[FifoDepth];
@@ -133,50 +134,57 @@ module flm_slot_store
   logic fifo_push;
   logic fifo_pop;
   logic fifo_empty;
-  logic issue_stream;
   logic credit_ok;
 
-  assign start_scan = state_q == IssueIdle && (init_pending_q || scan_req_i);
-  assign start_hdr = state_q == IssueIdle && !init_pending_q && !scan_req_i && hdr_req_i;
-
   // ISSUE SEQUENCE
-  assign issue_stream = op_stream_q && count_ok_q[op_slot_q] &&
-      (CountW'(addr_q) < hdr0_q[op_slot_q].count);
-  assign credit_ok = !issue_stream || (outstanding_q < (FifoAw + 1)'(FifoDepth));
+  // The reset check reads slot 0 and then slot 1. A restore read takes one slot and
+  // streams its words. No read is issued in a cycle with a write, so a read waits for
+  // the controller's write in flight.
+  assign start_op  = state_q == IssueIdle && (init_pending_q || scan_req_i);
+  assign next_pass = op_init_q && !op_slot_q;
+  assign credit_ok = !op_stream_q || (outstanding_q < (FifoAw + 1)'(FifoDepth));
+
+  // A count outside the slot is never used, so a torn header cannot run the read past
+  // the state words.
+  assign count_ok  = !hdr_ue_q && hdr0_q.count != '0 && hdr0_q.count <= CountW'(Cfg.ckpt_words);
 
   always_comb begin
     state_d = state_q;
     issue_tag = '0;
     issue_read = 1'b0;
+    issue_addr = addr_q;
     unique case (state_q)
       IssueIdle: begin
-        if (start_scan || start_hdr) begin
+        if (start_op) begin
           state_d = IssueHdr0;
         end
       end
       IssueHdr0: begin
-        issue_tag.kind = TagHdr0;
-        issue_tag.addr = SLOT_AW'(SLOT_HDR0_ADDR);
-        issue_read = 1'b1;
-        state_d = IssueHdr1;
+        if (!wr_en_i) begin
+          issue_tag.kind = TagHdr0;
+          issue_addr = SLOT_AW'(SLOT_HDR0_ADDR);
+          issue_read = 1'b1;
+          state_d = IssueHdr1;
+        end
       end
       IssueHdr1: begin
-        issue_tag.kind = TagHdr1;
-        issue_tag.addr = SLOT_AW'(SLOT_HDR1_ADDR);
-        issue_read = 1'b1;
-        state_d = op_scan_q ? IssueHdrWait : IssueDrain;
+        if (!wr_en_i) begin
+          issue_tag.kind = TagHdr1;
+          issue_addr = SLOT_AW'(SLOT_HDR1_ADDR);
+          issue_read = 1'b1;
+          state_d = IssueHdrWait;
+        end
       end
       IssueHdrWait: begin
         if (hdr_ready_q) begin
-          state_d = (count_ok == '0) ? IssueFinal : IssueWords;
+          state_d = count_ok ? IssueWords : IssueFinal;
         end
       end
       IssueWords: begin
-        if (credit_ok) begin
+        if (!wr_en_i && credit_ok) begin
           issue_tag.kind = TagWord;
-          issue_tag.addr = addr_q;
-          issue_tag.stream = issue_stream;
-          issue_tag.last = CountW'(addr_q) == hdr0_q[op_slot_q].count - 1'b1;
+          issue_tag.stream = op_stream_q;
+          issue_tag.last = addr_q == word_limit_q;
           issue_read = 1'b1;
           if (addr_q == word_limit_q) begin
             state_d = IssueFinal;
@@ -189,7 +197,8 @@ module flm_slot_store
       end
       IssueEnd: begin
         issue_tag.kind = TagEnd;
-        state_d = IssueDrain;
+        issue_tag.last = !next_pass;
+        state_d = next_pass ? IssueHdr0 : IssueDrain;
       end
       IssueDrain: begin
         if (pipe_empty && fifo_empty && outstanding_q == '0) begin
@@ -198,124 +207,109 @@ module flm_slot_store
       end
       default: state_d = IssueIdle;
     endcase
-  end
-
-  // Valid counts are checked before the word phase so that a torn header cannot
-  // run the scan past the state words.
-  always_comb begin
-    word_limit = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      count_ok[s] = !hdr_ue_q[s] && hdr0_q[s].count != '0 &&
-          hdr0_q[s].count <= CountW'(Cfg.ckpt_words);
-      if (count_ok[s] && SLOT_AW'(hdr0_q[s].count - 1'b1) > word_limit) begin
-        word_limit = SLOT_AW'(hdr0_q[s].count - 1'b1);
-      end
-    end
+    issue_tag.slot = op_slot_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= IssueIdle;
       init_pending_q <= 1'b1;
-      op_scan_q <= 1'b0;
       op_init_q <= 1'b0;
       op_stream_q <= 1'b0;
       op_slot_q <= 1'b0;
-      op_count_q <= 1'b0;
-      hdr_seen_q <= 1'b0;
       addr_q <= '0;
       word_limit_q <= '0;
-      count_ok_q <= '0;
     end else begin
       state_q <= state_d;
-      if (start_scan) begin
+      if (start_op) begin
         init_pending_q <= 1'b0;
-        op_scan_q <= 1'b1;
         op_init_q <= init_pending_q;
-        op_stream_q <= !init_pending_q && scan_stream_i;
+        op_stream_q <= !init_pending_q;
         op_slot_q <= !init_pending_q && scan_slot_i;
-        op_count_q <= init_pending_q || hdr_seen_q;
-        hdr_seen_q <= 1'b0;
-      end else if (start_hdr) begin
-        op_scan_q   <= 1'b0;
-        op_init_q   <= 1'b0;
-        op_stream_q <= 1'b0;
-        hdr_seen_q  <= 1'b1;
+      end else if (state_q == IssueEnd && next_pass) begin
+        op_slot_q <= 1'b1;
       end
       if (state_q == IssueHdrWait && hdr_ready_q) begin
         addr_q <= '0;
-        word_limit_q <= word_limit;
-        count_ok_q <= count_ok;
-      end else if (state_q == IssueWords && credit_ok) begin
+        word_limit_q <= SLOT_AW'(hdr0_q.count - 1'b1);
+      end else if (issue_tag.kind == TagWord) begin
         addr_q <= addr_q + 1'b1;
       end
     end
   end
 
-  // SLOT RAMS
-  for (genvar s = 0; s < NumSlots; s++) begin : gen_slot
-    logic [SLOT_CHECK_W-1:0] wr_check;
-    logic ram_en;
-    logic ram_we;
-    logic [SLOT_AW-1:0] ram_addr;
+  // RAM PORT REGISTERS
+  // Address and write data have no reset and only the enables do, so a reset asserted
+  // in mid-write can spoil at most the addressed word. A reset-cleared address could
+  // otherwise move the write into the other slot inside the macro's setup window.
+  assign ram_en_d   = wr_en_i || issue_read;
+  assign ram_addr_d = wr_en_i ? {wr_slot_i, wr_addr_i} : {op_slot_q, issue_addr};
 
-    flm_secded_enc #(
-      .DataW(DATA_W)
-    ) u_enc (
-      .data_i (wr_data_i),
-      .check_o(wr_check)
-    );
+  flm_secded_enc #(
+    .DataW(DATA_W)
+  ) u_enc (
+    .data_i (wr_data_i),
+    .check_o(wr_check)
+  );
 
-    assign ram_we   = wr_en_i && wr_slot_i == s;
-    assign ram_en   = ram_we || issue_read;
-    assign ram_addr = ram_we ? wr_addr_i : issue_tag.addr;
-
-    flm_ram_1p #(
-      .Depth(SLOT_DEPTH),
-      .Width(SLOT_WORD_W)
-    ) u_ram (
-      .clk_i  (clk_i),
-      .en_i   (ram_en),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i({wr_check, wr_data_i}),
-      .rdata_o(ram_rdata[s])
-    );
-
-    flm_secded_dec #(
-      .DataW(DATA_W)
-    ) u_dec (
-      .data_i (raw_q[s][DATA_W-1:0]),
-      .check_i(raw_q[s][SLOT_WORD_W-1:DATA_W]),
-      .data_o (dec_data[s]),
-      .ce_o   (dec_ce[s]),
-      .ue_o   (dec_ue[s])
-    );
-
-    assign word_used[s] = count_ok_q[s] && CountW'(tag_dec_q.addr) < hdr0_q[s].count;
-    assign crc_data[s]  = (tag_dec_q.kind == TagFinal) ? hdr0_q[s] : dec_q[s];
-
-    flm_crc32_64 u_crc (
-      .crc_i (crc_q[s]),
-      .data_i(crc_data[s]),
-      .crc_o (crc_next[s])
-    );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_en_q <= 1'b0;
+      ram_we_q <= 1'b0;
+    end else begin
+      ram_en_q <= ram_en_d;
+      ram_we_q <= wr_en_i;
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_en_d) begin
+      ram_addr_q <= ram_addr_d;
+    end
+    if (wr_en_i) begin
+      ram_wdata_q <= {wr_check, wr_data_i};
+    end
+  end
+
+  flm_ram_1p #(
+    .Depth     (RamDepth),
+    .Width     (SLOT_WORD_W),
+    .HeldInputs(1'b1)
+  ) u_ram (
+    .clk_i  (clk_i),
+    .en_i   (ram_en_q),
+    .we_i   (ram_we_q),
+    .addr_i (ram_addr_q),
+    .wdata_i(ram_wdata_q),
+    .rdata_o(ram_rdata)
+  );
 
   // READ PIPELINE
   // The RAM output is registered before decode, and the decoded word is registered
   // before the CRC, because the macro's clock to output takes most of the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tag_ram_q <= '0;
       tag_rd_q  <= '0;
       tag_raw_q <= '0;
       tag_dec_q <= '0;
     end else begin
-      tag_rd_q  <= issue_tag;
+      tag_ram_q <= issue_tag;
+      tag_rd_q  <= tag_ram_q;
       tag_raw_q <= tag_rd_q;
       tag_dec_q <= tag_raw_q;
     end
   end
+
+  flm_secded_dec #(
+    .DataW(DATA_W)
+  ) u_dec (
+    .data_i (raw_q[DATA_W-1:0]),
+    .check_i(raw_q[SLOT_WORD_W-1:DATA_W]),
+    .data_o (dec_data),
+    .ce_o   (dec_ce),
+    .ue_o   (dec_ue)
+  );
 
   always_ff @(posedge clk_i) begin
     if (tag_rd_q.kind inside {TagHdr0, TagHdr1, TagWord}) begin
@@ -328,75 +322,78 @@ module flm_slot_store
     end
   end
 
-  assign pipe_empty = tag_rd_q.kind == TagNone && tag_raw_q.kind == TagNone &&
-      tag_dec_q.kind == TagNone;
+  assign pipe_empty = tag_ram_q.kind == TagNone && tag_rd_q.kind == TagNone &&
+      tag_raw_q.kind == TagNone && tag_dec_q.kind == TagNone;
 
   // HEADERS, CRC AND STATUS
+  assign crc_data = (tag_dec_q.kind == TagFinal) ? hdr0_q : dec_q;
+
+  flm_crc32_64 u_crc (
+    .crc_i (crc_q),
+    .data_i(crc_data),
+    .crc_o (crc_next)
+  );
+
+  always_comb begin
+    pass_status.hdr_agree = !hdr_ue_q && hdr0_q.seq == hdr1_q.seq;
+    pass_status.crc_ok = count_ok && ~crc_q == hdr1_q.crc;
+    pass_status.ue = hdr_ue_q || word_ue_q;
+    pass_status.seq = hdr0_q.seq;
+    pass_status.mark = hdr0_q.mark;
+    pass_status.count = hdr0_q.count;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr0_q <= '0;
       hdr1_q <= '0;
-      hdr_ue_q <= '0;
-      word_ue_q <= '0;
-      crc_q <= '0;
+      hdr_ue_q <= 1'b0;
+      word_ue_q <= 1'b0;
+      ce_seen_q <= 1'b0;
+      crc_q <= CrcInit;
       status_q <= '0;
       hdr_ready_q <= 1'b0;
-      hdr_valid_q <= 1'b0;
       scan_done_q <= 1'b0;
       init_done_q <= 1'b0;
-      ce_seen_q <= '0;
-      ce_count_q <= '0;
+      slot_ce_q <= 1'b0;
     end else begin
-      hdr_valid_q <= 1'b0;
       scan_done_q <= 1'b0;
       init_done_q <= 1'b0;
-      ce_count_q  <= ce_count_q & (ce_count_q - 1'b1);
-      if (state_q == IssueIdle) begin
+      slot_ce_q   <= 1'b0;
+      if (issue_tag.kind == TagHdr0) begin
         hdr_ready_q <= 1'b0;
       end
       unique case (tag_dec_q.kind)
         TagHdr0: begin
           hdr0_q <= dec_q;
           hdr_ue_q <= ue_q;
-          word_ue_q <= '0;
-          crc_q <= {NumSlots{CrcInit}};
+          word_ue_q <= 1'b0;
           ce_seen_q <= ce_q;
+          crc_q <= CrcInit;
         end
         TagHdr1: begin
           hdr1_q <= dec_q;
           hdr_ue_q <= hdr_ue_q | ue_q;
-          hdr_ready_q <= 1'b1;
-          hdr_valid_q <= 1'b1;
           ce_seen_q <= ce_seen_q | ce_q;
+          hdr_ready_q <= 1'b1;
         end
         TagWord: begin
-          for (int s = 0; s < NumSlots; s++) begin
-            if (word_used[s]) begin
-              crc_q[s] <= crc_next[s];
-              word_ue_q[s] <= word_ue_q[s] | ue_q[s];
-            end
-          end
-          ce_seen_q <= ce_seen_q | (ce_q & word_used);
+          crc_q <= crc_next;
+          word_ue_q <= word_ue_q | ue_q;
+          ce_seen_q <= ce_seen_q | ce_q;
         end
         TagFinal: begin
           crc_q <= crc_next;
         end
         TagEnd: begin
-          for (int s = 0; s < NumSlots; s++) begin
-            status_q[s].hdr_agree <= !hdr_ue_q[s] && hdr0_q[s].seq == hdr1_q[s].seq;
-            status_q[s].crc_ok <= count_ok_q[s] && ~crc_q[s] == hdr1_q[s].crc;
-            status_q[s].ue <= hdr_ue_q[s] || word_ue_q[s];
-            status_q[s].seq <= hdr0_q[s].seq;
-            status_q[s].mark <= hdr0_q[s].mark;
-            status_q[s].count <= hdr0_q[s].count;
+          for (int slot = 0; slot < NumSlots; slot++) begin
+            if (tag_dec_q.slot == 1'(slot)) begin
+              status_q[slot] <= pass_status;
+            end
           end
-          scan_done_q <= 1'b1;
-          init_done_q <= op_init_q;
-          // A slot with corrected words counts once per check, and a rescan without a
-          // header read before it is the fallback of the same check.
-          if (op_count_q) begin
-            ce_count_q <= ce_seen_q;
-          end
+          slot_ce_q <= ce_seen_q;
+          scan_done_q <= tag_dec_q.last && !op_init_q;
+          init_done_q <= tag_dec_q.last && op_init_q;
         end
         default: ;
       endcase
@@ -410,7 +407,7 @@ module flm_slot_store
 
   always_ff @(posedge clk_i) begin
     if (fifo_push) begin
-      fifo_q[fifo_wr_q[FifoAw-1:0]] <= '{last: tag_dec_q.last, data: dec_q[op_slot_q]};
+      fifo_q[fifo_wr_q[FifoAw-1:0]] <= '{last: tag_dec_q.last, data: dec_q};
     end
   end
 
@@ -433,13 +430,9 @@ module flm_slot_store
   // OUTPUTS
   assign busy_o = state_q != IssueIdle || init_pending_q;
   assign init_done_o = init_done_q;
-  assign hdr_valid_o = hdr_valid_q;
-  assign hdr0_o = hdr0_q;
-  assign hdr1_o = hdr1_q;
-  assign hdr_ue_o = hdr_ue_q;
   assign scan_done_o = scan_done_q;
   assign status_o = status_q;
-  assign slot_ce_o = |ce_count_q;
+  assign slot_ce_o = slot_ce_q;
   assign stream_valid_o = !fifo_empty;
   assign stream_data_o = fifo_q[fifo_rd_q[FifoAw-1:0]].data;
   assign stream_last_o = !fifo_empty && fifo_q[fifo_rd_q[FifoAw-1:0]].last;
@@ -448,12 +441,24 @@ module flm_slot_store
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_no_read_write_clash :
+  default disable iff (!rst_ni);
+
+  // Copies of the RAM inputs at the reset assertion, compared at the first clock edge in
+  // reset
+  logic [RamAw-1:0] addr_at_reset;
+  logic [SLOT_WORD_W-1:0] wdata_at_reset;
+
+  always_ff @(negedge rst_ni) begin
+    addr_at_reset  <= ram_addr_q;
+    wdata_at_reset <= ram_wdata_q;
+  end
+
+  a_no_read_write_clash :
   assert property (!(wr_en_i && issue_read));
-  a_no_write_while_init :
-  assert property (init_pending_q || op_init_q && busy_o |-> !wr_en_i);
+  a_no_write_during_check :
+  assert property ((init_pending_q || op_init_q && busy_o) |-> !wr_en_i);
   a_cmd_when_idle :
-  assert property ((hdr_req_i || scan_req_i) |-> state_q == IssueIdle && !init_pending_q);
+  assert property (scan_req_i |-> state_q == IssueIdle && !init_pending_q);
   a_fifo_no_overflow :
   assert property (fifo_push |-> (fifo_wr_q - fifo_rd_q) < (FifoAw + 1)'(FifoDepth));
   a_stream_stable :
@@ -464,6 +469,12 @@ module flm_slot_store
   ));
   a_outstanding_bound :
   assert property (outstanding_q <= (FifoAw + 1)'(FifoDepth));
+  a_ram_inputs_hold_at_reset :
+  assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni && $past(
+      rst_ni
+  ) |-> ram_addr_q == addr_at_reset && ram_wdata_q == wdata_at_reset);
+  a_ram_idle_in_reset :
+  assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |-> !ram_en_q && !ram_we_q);
 `endif
 
 endmodule

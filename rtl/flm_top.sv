@@ -185,7 +185,9 @@ module flm_top
   logic ckpt_abort;
   logic [1:0] slot_valid;
   logic newest_slot;
+  logic committed;
   logic [CKPT_SEQ_W-1:0] committed_seq;
+  logic [SEQ_W-1:0] committed_mark;
   logic [1:0][CKPT_SEQ_W-1:0] slot_seq;
   logic ckpt_slot_torn;
   logic slot_wr_en;
@@ -195,14 +197,8 @@ module flm_top
   logic slot_init_done;
   slot_status_t [1:0] slot_status;
   logic slot_busy;
-  logic slot_hdr_req;
-  logic slot_hdr_valid;
-  slot_hdr0_t [1:0] slot_hdr0;
-  slot_hdr1_t [1:0] slot_hdr1;
-  logic [1:0] slot_hdr_ue;
   logic slot_scan_req;
   logic slot_scan_slot;
-  logic slot_scan_stream;
   logic slot_scan_done;
   logic slot_ce;
   logic slot_stream_valid;
@@ -582,7 +578,9 @@ module flm_top
     .ckpt_abort_o         (ckpt_abort),
     .slot_valid_o         (slot_valid),
     .newest_slot_o        (newest_slot),
+    .committed_o          (committed),
     .committed_seq_o      (committed_seq),
+    .committed_mark_o     (committed_mark),
     .slot_seq_o           (slot_seq),
     .slot_torn_o          (ckpt_slot_torn),
     .wr_en_o              (slot_wr_en),
@@ -602,16 +600,10 @@ module flm_top
     .wr_slot_i     (slot_wr_slot),
     .wr_addr_i     (slot_wr_addr),
     .wr_data_i     (slot_wr_data),
-    .hdr_req_i     (slot_hdr_req),
     .scan_req_i    (slot_scan_req),
     .scan_slot_i   (slot_scan_slot),
-    .scan_stream_i (slot_scan_stream),
     .busy_o        (slot_busy),
     .init_done_o   (slot_init_done),
-    .hdr_valid_o   (slot_hdr_valid),
-    .hdr0_o        (slot_hdr0),
-    .hdr1_o        (slot_hdr1),
-    .hdr_ue_o      (slot_hdr_ue),
     .scan_done_o   (slot_scan_done),
     .status_o      (slot_status),
     .slot_ce_o     (slot_ce),
@@ -641,15 +633,9 @@ module flm_top
     .replay_mark_o    (replay_mark),
     .replay_done_i    (replay_done),
     .log_ue_i         (log_ue),
-    .hdr_req_o        (slot_hdr_req),
     .scan_req_o       (slot_scan_req),
     .scan_slot_o      (slot_scan_slot),
-    .scan_stream_o    (slot_scan_stream),
     .store_busy_i     (slot_busy),
-    .hdr_valid_i      (slot_hdr_valid),
-    .hdr0_i           (slot_hdr0),
-    .hdr1_i           (slot_hdr1),
-    .hdr_ue_i         (slot_hdr_ue),
     .scan_done_i      (slot_scan_done),
     .status_i         (slot_status),
     .stream_valid_i   (slot_stream_valid),
@@ -660,9 +646,10 @@ module flm_top
     .restore_data_o   (restore_data),
     .restore_last_o   (restore_last),
     .restore_ready_i  (main_stat_i.restore_ready),
-    .slot_valid_i     (slot_valid),
-    .newest_slot_i    (newest_slot),
+    .committed_i      (committed),
+    .committed_slot_i (newest_slot),
     .committed_seq_i  (committed_seq),
+    .committed_mark_i (committed_mark),
     .ckpt_commit_i    (ckpt_commit),
     .rb_done_o        (rb_done),
     .rb_restored_seq_o(rb_restored_seq),

@@ -65,6 +65,15 @@ close $unit_map
 # GENERIC SYNTHESIS
 yosys synth -top flm_top -flatten
 
+# SLOT RAM INPUT REGISTERS
+# The slot RAM's address and write data flops must have no reset, so that a reset
+# asserted in mid-write cannot move the write into the other slot. Every flop that
+# drives them must be of a type without reset, and all 80 must be found.
+set held {flm_slot_store/w:ram_addr_q flm_slot_store/w:ram_wdata_q %u %ci1:+[Q] flm_slot_store/t:* %i}
+set no_reset {t:$_DFF_P_ t:$_DFFE_PP_ t:$_DFFE_PN_ %u %u}
+yosys select -assert-count 80 {*}$held
+yosys select -assert-none {*}$held {*}$no_reset %d
+
 # TECHNOLOGY MAPPING
 yosys dfflibmap -liberty $stdcell {*}$dont_use_args
 # The script buffers high fanout, register outputs included, and sizes

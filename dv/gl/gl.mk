@@ -56,14 +56,13 @@ $(GL_BIN): $(GL_BUILD)/flm_top_netlist.v dv/gl/flm_top.sv dv/gl/gl.vlt rtl/flm_p
 	  || { tail -20 $(GL_BUILD)/verilator.log; exit 1; }
 
 gl-sim: $(GL_BIN) top-progs
-	@slot0=$$(sed 's|.*|TOP.flm_top.u_netlist.&.$(GL_TILE_ARRAY)|' $(GL_BUILD)/slot0.txt | paste -sd+); \
-	slot1=$$(sed 's|.*|TOP.flm_top.u_netlist.&.$(GL_TILE_ARRAY)|' $(GL_BUILD)/slot1.txt | paste -sd+); \
-	if [ -z "$$slot0" ] || [ -z "$$slot1" ]; then \
+	@slots=$$(sed 's|.*|TOP.flm_top.u_netlist.&.$(GL_TILE_ARRAY)|' $(GL_BUILD)/slots.txt | paste -sd+); \
+	if [ -z "$$slots" ]; then \
 	  echo "gl-sim: $(GL_TEST): FAIL no checkpoint slot macros found in $(GL_NETLIST)"; exit 1; \
 	fi; \
 	start=$$(date +%s); \
 	timeout $(GL_TIMEOUT) ./$(GL_BIN) +test=$(GL_TEST) +progs=$(TOP_PROG_DIR) +out=$(GL_BUILD) +seed=$(GL_SEED) \
-	  "+slot0=$$slot0" "+slot1=$$slot1" > $(GL_BUILD)/$(GL_TEST).txt 2>&1; \
+	  "+slots=$$slots" > $(GL_BUILD)/$(GL_TEST).txt 2>&1; \
 	status=$$?; \
 	line=$$(grep "^top/$(GL_TEST):" $(GL_BUILD)/$(GL_TEST).txt | tail -1); \
 	if [ -z "$$line" ]; then line="top/$(GL_TEST): FAIL no result line (exit status $$status)"; fi; \

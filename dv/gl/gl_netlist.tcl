@@ -51,29 +51,27 @@ close $macros
 yosys cd
 
 # SLOT TILES
-# The tiles of each checkpoint slot RAM, lowest bits first in the order of the
+# The tiles of the checkpoint slot RAM, lowest bits first in the order of the
 # RAM wrapper: the 64-bit tiles, then the 32, 16 and 8 bit tails.
-foreach slot {0 1} {
-  set tiles {}
-  foreach entry $renamed {
-    lassign $entry plain original
-    if {[string first "gen_slot\[$slot\]" $original] < 0} {
-      continue
-    }
-    if {[regexp {gen_wide\[([0-9]+)\]} $original -> index]} {
-      set rank $index
-    } elseif {[regexp {gen_tail(32|16|8|64)} $original -> tail]} {
-      set rank [dict get {32 1000 16 1001 8 1002 64 1003} $tail]
-    } else {
-      error "gl_netlist: tile of $original not recognized"
-    }
-    lappend tiles [list $rank $plain]
+set tiles {}
+foreach entry $renamed {
+  lassign $entry plain original
+  if {![regexp {(^|\.)u_slots\.u_ram\.} $original]} {
+    continue
   }
-  set list [open $out/slot$slot.txt w]
-  foreach tile [lsort -integer -index 0 $tiles] {
-    puts $list [lindex $tile 1]
+  if {[regexp {gen_wide\[([0-9]+)\]} $original -> index]} {
+    set rank $index
+  } elseif {[regexp {gen_tail(32|16|8|64)} $original -> tail]} {
+    set rank [dict get {32 1000 16 1001 8 1002 64 1003} $tail]
+  } else {
+    error "gl_netlist: tile of $original not recognized"
   }
-  close $list
+  lappend tiles [list $rank $plain]
 }
+set list [open $out/slots.txt w]
+foreach tile [lsort -integer -index 0 $tiles] {
+  puts $list [lindex $tile 1]
+}
+close $list
 
 yosys write_verilog -noattr $out/flm_top_netlist.v

@@ -4,10 +4,9 @@ TOP_SEED ?= 1
 TOP_SEEDS ?= 2 3 4 5
 TOP_SEED_TESTS ?= lockstep faults_rollback rollback_full can_window
 TOP_INSNS ?= 100000
-# Slot RAM arrays for the CRC check, as paths below flm_top. When empty, the two
-# 128 x 72 arrays with "slot" in their path are used.
-TOP_SLOT0 ?= u_slots.gen_slot[0].u_ram.mem
-TOP_SLOT1 ?= u_slots.gen_slot[1].u_ram.mem
+# Slot RAM array for the CRC check (256 x 72, slot 0 in the lower half), as a path below
+# flm_top. When empty, the one 256 x 72 array with "slot" in its path is used.
+TOP_SLOTS ?= u_slots.u_ram.mem
 # Command words of the held writes (32 x 80), as a path below flm_top, for top/held_cmd_upset
 TOP_CMD ?= u_commit_buf.u_write.u_cmd.cmd_word_q
 # Page parity bits of the held writes (32 x 1), as a path below flm_top, for top/page_upset
@@ -100,7 +99,7 @@ TOP_DAT := $(TOP_BUILD)/dat
 TOP_LOGS := $(TOP_TESTS:%=$(TOP_BUILD)/%.txt)
 TOP_RUN_DEPS ?= top-build
 TOP_RUN = ./$(TOP_BIN) +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) \
-  $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") \
+  $(if $(TOP_SLOTS),"+slots=$(TOP_SLOTS)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") \
   $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)")
 
 $(TOP_LOGS): $(TOP_BUILD)/%.txt: $(TOP_RUN_DEPS)
@@ -128,7 +127,7 @@ top-seeds: top-build
 	  for t in $(TOP_SEED_TESTS); do \
 	    log=$(TOP_BUILD)/$$t.seed$$s.txt; \
 	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s \
-	      $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") > $$log 2>&1; \
+	      $(if $(TOP_SLOTS),"+slots=$(TOP_SLOTS)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") > $$log 2>&1; \
 	    line=$$(grep "^top/$$t:" $$log | tail -1); \
 	    if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
 	    echo "seed $$s $$line"; \

@@ -113,7 +113,9 @@ module tb_rollback;
   logic ckpt_abort;
   logic [1:0] slot_valid;
   logic newest_slot;
+  logic committed;
   logic [CKPT_SEQ_W-1:0] committed_seq;
+  logic [SEQ_W-1:0] committed_mark;
   logic [1:0][CKPT_SEQ_W-1:0] slot_seq;
   logic slot_torn;
   logic wr_en;
@@ -122,15 +124,9 @@ module tb_rollback;
   logic [DATA_W-1:0] wr_data;
   logic init_done;
   slot_status_t [1:0] status;
-  logic hdr_req;
   logic scan_req;
   logic scan_slot;
-  logic scan_stream;
   logic store_busy;
-  logic hdr_valid;
-  slot_hdr0_t [1:0] hdr0;
-  slot_hdr1_t [1:0] hdr1;
-  logic [1:0] hdr_ue;
   logic scan_done;
   logic slot_ce;
   logic stream_valid;
@@ -162,16 +158,10 @@ module tb_rollback;
       .wr_slot_i     (wr_slot),
       .wr_addr_i     (wr_addr),
       .wr_data_i     (wr_data),
-      .hdr_req_i     (hdr_req),
       .scan_req_i    (scan_req),
       .scan_slot_i   (scan_slot),
-      .scan_stream_i (scan_stream),
       .busy_o        (store_busy),
       .init_done_o   (init_done),
-      .hdr_valid_o   (hdr_valid),
-      .hdr0_o        (hdr0),
-      .hdr1_o        (hdr1),
-      .hdr_ue_o      (hdr_ue),
       .scan_done_o   (scan_done),
       .status_o      (status),
       .slot_ce_o     (slot_ce),
@@ -208,7 +198,9 @@ module tb_rollback;
       .ckpt_abort_o         (ckpt_abort),
       .slot_valid_o         (slot_valid),
       .newest_slot_o        (newest_slot),
+      .committed_o          (committed),
       .committed_seq_o      (committed_seq),
+      .committed_mark_o     (committed_mark),
       .slot_seq_o           (slot_seq),
       .slot_torn_o          (slot_torn),
       .wr_en_o              (wr_en),
@@ -235,15 +227,9 @@ module tb_rollback;
       .replay_mark_o    (replay_mark),
       .replay_done_i    (replay_done),
       .log_ue_i         (log_ue),
-      .hdr_req_o        (hdr_req),
       .scan_req_o       (scan_req),
       .scan_slot_o      (scan_slot),
-      .scan_stream_o    (scan_stream),
       .store_busy_i     (store_busy),
-      .hdr_valid_i      (hdr_valid),
-      .hdr0_i           (hdr0),
-      .hdr1_i           (hdr1),
-      .hdr_ue_i         (hdr_ue),
       .scan_done_i      (scan_done),
       .status_i         (status),
       .stream_valid_i   (stream_valid),
@@ -254,9 +240,10 @@ module tb_rollback;
       .restore_data_o   (restore_data),
       .restore_last_o   (restore_last),
       .restore_ready_i  (main_stat.restore_ready),
-      .slot_valid_i     (slot_valid),
-      .newest_slot_i    (newest_slot),
+      .committed_i      (committed),
+      .committed_slot_i (newest_slot),
       .committed_seq_i  (committed_seq),
+      .committed_mark_i (committed_mark),
       .ckpt_commit_i    (ckpt_commit),
       .rb_done_o        (rb_done),
       .rb_restored_seq_o(rb_restored_seq),
@@ -267,16 +254,13 @@ module tb_rollback;
   );
 
   // SLOT RAM ACCESS
+  // Slot 0 is the lower half of the one slot RAM and slot 1 the upper half.
   function automatic logic [SLOT_WORD_W-1:0] ram_peek(input bit slot, input int addr);
-    return slot ? u_store.gen_slot[1].u_ram.mem[addr] : u_store.gen_slot[0].u_ram.mem[addr];
+    return u_store.u_ram.mem[int'(slot)*int'(SLOT_DEPTH)+addr];
   endfunction
 
   task automatic ram_poke(input bit slot, input int addr, input logic [SLOT_WORD_W-1:0] word);
-    if (slot) begin
-      u_store.gen_slot[1].u_ram.mem[addr] = word;
-    end else begin
-      u_store.gen_slot[0].u_ram.mem[addr] = word;
-    end
+    u_store.u_ram.mem[int'(slot)*int'(SLOT_DEPTH)+addr] = word;
   endtask
 
   // MODEL STATE
@@ -311,7 +295,7 @@ module tb_rollback;
   int torn_seen;
   int replay_reqs;
   int restore_streams;
-  bit check_pending;
+  int check_pending;
   bit check_slot;
   logic [CKPT_SEQ_W-1:0] check_seq;
   logic [CKPT_SEQ_W-1:0] exp_next_seq;
@@ -383,13 +367,15 @@ module tb_rollback;
       st_done <= 1'b0;
       st_pass <= 1'b0;
       st_count = 0;
-      check_pending = 1'b0;
+      check_pending = 0;
       idle_count = 0;
     end else begin
-      // Slot check a cycle after the commit wrote header word 1
-      if (check_pending) begin
-        check_committed_slot(check_slot, check_seq);
-        check_pending = 1'b0;
+      // Slot check once header word 1 has reached the RAM, a cycle after the commit
+      if (check_pending > 0) begin
+        check_pending--;
+        if (check_pending == 0) begin
+          check_committed_slot(check_slot, check_seq);
+        end
       end
 
       // Commit
@@ -403,7 +389,7 @@ module tb_rollback;
         check_slot = !exp_newest;
         exp_newest = !exp_newest;
         check_seq = ckpt_commit_seq;
-        check_pending = 1'b1;
+        check_pending = 2;
       end
 
       // Release after a rollback
@@ -542,7 +528,6 @@ module tb_rollback;
   always @(posedge clk) begin
     if (st_start) st_starts++;
     if ($test$plusargs("trace")) begin
-      if (hdr_valid) $display("%0d hdr0 %p hdr1 %p ue %b", cycle, hdr0, hdr1, hdr_ue);
       if (scan_done) $display("%0d scan status %p", cycle, status);
       if (replay_req) $display("%0d replay_req mark %0d next %0d", cycle, replay_mark, next_seq);
       if (rb_start) $display("%0d rb_start", cycle);
@@ -550,18 +535,24 @@ module tb_rollback;
     end
   end
 
+  longint unsigned init_done_cycle;
   always @(posedge clk) begin
     if (slot_ce) ce_seen++;
     if (slot_torn || rb_slot_torn) torn_seen++;
+    if (init_done) init_done_cycle = cycle;
   end
 
   // Sequence numbers are taken when snap_req rises, and the commit is at L+8
+  bit slot_check_ended;
   always @(posedge clk) begin
     if (!rst_n) begin
       snap_req_q <= 1'b0;
+      slot_check_ended = 1'b0;
     end else begin
       snap_req_q <= snap_req;
+      if (init_done) slot_check_ended = 1'b1;
       if (snap_req && !snap_req_q) begin
+        check(slot_check_ended, "no snapshot before the slot check after reset has ended");
         exp_cur_seq = exp_next_seq;
         exp_next_seq = exp_next_seq + 1'b1;
         snap_rise_cycle = cycle;
@@ -600,10 +591,11 @@ module tb_rollback;
   task automatic expect_power_up(input int torn);
     int valid_count;
     bit newest;
-    while (ckpt_busy) cycles(1);
-    check(cycle - release_cycle < 128, $sformatf(
+    while (!init_done) cycles(1);
+    cycles(1);
+    check(cycle - release_cycle < 240, $sformatf(
           "slot check took %0d cycles", cycle - release_cycle));
-    cycles(3);
+    cycles(2);
     check(torn_seen == torn, $sformatf("torn slots %0d, expected %0d", torn_seen, torn));
     check(slot_valid == {exp_valid[1], exp_valid[0]}, $sformatf(
           "slot valid %b after power-up check", slot_valid));
@@ -616,14 +608,21 @@ module tb_rollback;
     exp_newest = newest;
     exp_next_seq = valid_count != 0 ? exp_seq[newest] + 1'b1 : 32'd1;
     if (valid_count != 0) begin
-      check(newest_slot == newest && committed_seq == exp_seq[newest], $sformatf(
-            "newest slot %0d with sequence %0d after power-up check", newest_slot, committed_seq));
+      check(newest_slot == newest && slot_seq[newest] == exp_seq[newest], $sformatf(
+            "newest slot %0d with sequence %0d after power-up check", newest_slot,
+            slot_seq[newest]));
     end
+    check(!committed, "no commit since reset after the power-up check");
   endtask
+
+  // Sequence of the newest valid slot, 0 with none
+  function automatic logic [CKPT_SEQ_W-1:0] newest_seq();
+    return slot_valid[newest_slot] ? slot_seq[newest_slot] : '0;
+  endfunction
 
   task automatic checkpoint();
     logic [CKPT_SEQ_W-1:0] previous;
-    previous = committed_seq;
+    previous = committed ? committed_seq : newest_seq();
     cfg.ckpt_sw_req = 1'b1;
     cycles(1);
     cfg.ckpt_sw_req = 1'b0;
@@ -742,8 +741,10 @@ module tb_rollback;
     cycles(1);
     cfg.ckpt_sw_req = 1'b0;
     while (!(wr_en && wr_addr == SLOT_AW'(SLOT_HDR0_ADDR))) cycles(1);
-    cycles(1);
-    check(ram_peek(!newest_slot, SLOT_HDR0_ADDR) != 0, "header word 0 written previous the wait");
+    h0 = wr_data;
+    cycles(2);
+    check(ram_peek(!newest_slot, SLOT_HDR0_ADDR) == {ref_check(h0), h0},
+          "header word 0 in the RAM a cycle after its write");
     expect_rollback(seq, "mismatch after header word 0");
 
     // Mismatch in the commit cycle: the commit stands
@@ -767,7 +768,7 @@ module tb_rollback;
     // Reset in mid-checkpoint, then one torn slot
     do_reset();
     expect_power_up(0);
-    seq = committed_seq;
+    seq = newest_seq();
     cycles(100);
     cfg.ckpt_sw_req = 1'b1;
     cycles(1);
@@ -775,7 +776,7 @@ module tb_rollback;
     wait_stream_words(30);
     do_reset();
     expect_power_up(1);
-    check(committed_seq == seq, "sequence continues from the newest valid slot");
+    check(newest_seq() == seq, "sequence continues from the newest valid slot");
     checkpoint();
     check(ckpt_commit_seq == seq + 1 && newest_slot == exp_newest, "next checkpoint after reset");
 
@@ -789,7 +790,7 @@ module tb_rollback;
     expect_rollback(committed_seq, "rollback with corrected slot words");
     check(ce_seen == 1, $sformatf("a slot with corrected words counts once (%0d)", ce_seen));
 
-    // Torn candidate falls back to the older slot
+    // A newer agreeing header in the other slot is never restored
     checkpoint();
     seq = committed_seq;
     cycles(150);
@@ -799,11 +800,12 @@ module tb_rollback;
     ram_poke(!newest_slot, SLOT_HDR1_ADDR, {ref_check(h1), h1});
     torn_seen   = 0;
     replay_reqs = 0;
-    expect_rollback(seq, "fallback from a torn candidate");
-    check(torn_seen == 1 && replay_reqs == 2, $sformatf(
-          "fallback replays twice (%0d) and counts the torn slot (%0d)", replay_reqs, torn_seen));
+    expect_rollback(seq, "newer header in the other slot");
+    check(torn_seen == 0 && replay_reqs == 1, $sformatf(
+          "one replay (%0d) and no torn slot (%0d) with the other slot unread", replay_reqs,
+          torn_seen));
 
-    // Slot 0 is the candidate when the header copies of slot 1 disagree
+    // Disagreeing header copies in the other slot change nothing
     checkpoint();
     if (newest_slot != 1'b0) checkpoint();
     seq = committed_seq;
@@ -908,7 +910,7 @@ module tb_rollback;
     high_water_on = 1'b1;
     do_reset();
     expect_power_up(0);
-    seq = committed_seq;
+    seq = newest_seq();
     checkpoint();
     check(ckpt_commit_seq == seq + 1, "sequence continues after reset in mid-replay");
 
@@ -940,6 +942,24 @@ module tb_rollback;
     do_reset();
     expect_power_up(1);
 
+    // Uncorrectable header word of the committed slot, with the older slot valid
+    checkpoint();
+    checkpoint();
+    cycles(100);
+    word = ram_peek(newest_slot, SLOT_HDR0_ADDR);
+    ram_poke(newest_slot, SLOT_HDR0_ADDR, word ^ (72'd1 << 40) ^ (72'd1 << 2));
+    exp_valid[newest_slot] = 1'b0;
+    torn_seen = 0;
+    replay_reqs = 0;
+    rollback(result, latency);
+    cycles(1);
+    check(result == 2 && torn_seen == 1, $sformatf(
+          "uncorrectable committed header ends in rb_no_slot (%0d) and one torn slot (%0d)",
+          result, torn_seen));
+    check(replay_reqs <= 1, "the replay never runs toward the older slot's mark");
+    do_reset();
+    expect_power_up(1);
+
     // Power-up noise in slot 1 that reads as an agreeing header of checkpoint 1
     // Checkpoint 1 goes to slot 0 after an empty check, so slot 1 still holds the noise when
     // the rollback compares the two headers.
@@ -958,6 +978,21 @@ module tb_rollback;
           "checkpoint 1 goes to slot 0 after an empty check");
     cycles(100);
     expect_rollback(32'd1, "noise header with the committed sequence in the other slot");
+
+    // Software trigger during the slot check after reset waits for its end
+    do_reset();
+    cycles(2);
+    cfg.ckpt_sw_req = 1'b1;
+    cycles(1);
+    cfg.ckpt_sw_req = 1'b0;
+    check(!snap_req && ckpt_busy, "trigger pending while the slot check runs");
+    expect_power_up(1);
+    seq = newest_seq();
+    while (!ckpt_commit) cycles(1);
+    check(snap_rise_cycle > init_done_cycle && ckpt_commit_seq == seq + 1, $sformatf(
+          "pending checkpoint %0d after the slot check (snap_req %0d, check end %0d)",
+          ckpt_commit_seq, snap_rise_cycle, init_done_cycle));
+    cycles(5);
 
     $display("rollback: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rollback failed");
