@@ -12,9 +12,11 @@ rows come from a review of the change that drives every port from a register, pr
 write commands and changes the TCM write tap. The first form of that change put two-entry
 register slices on the main's request channels and held a load after a store to the same
 doubleword for one cycle. The next seven rows come from a review of the held command check
-and the release bound in the specification. The last eight rows come from a review of the
+and the release bound in the specification. The next eight rows come from a review of the
 response slice and page compare changes (the first five) and from faults found by reading
-the RTL and by the top-level tests of those changes. The specification states the resulting rule of
+the RTL and by the top-level tests of those changes. The last three rows come from a review
+of the change that puts both checkpoint slots in one single-port RAM. Its first form still
+chose the rollback's slot from the headers in the RAM. The specification states the resulting rule of
 every row. The last column names the test or run that covers the case. A unit testbench is
 named by its folder, with the case in parentheses, a top-level test by its result name, and
 a protocol model by its file, which ``make model`` runs.
@@ -100,10 +102,10 @@ a protocol model by its file, which ``make model`` runs.
        failed its CRC the older slot's entries were gone, and one upset in a slot reset
        the zone. Keeping two intervals would send the older interval's writes twice.
      - serious
-     - Slot words carry SECDED, so a single upset is corrected and counted. The other slot
-       is used only for a slot that was never committed. An uncorrectable committed slot
-       is fatal.
-     - ``dv/unit/rollback`` (slot upsets, mismatch in mid-stream, torn candidate),
+     - Slot words carry SECDED, so a single upset is corrected and counted. An
+       uncorrectable committed slot is fatal, and the other slot is never restored in its
+       place.
+     - ``dv/unit/rollback`` (slot upsets, mismatch in mid-stream),
        ``top/slot_upset_single``, ``top/slot_upset_double``, ``top/reset_mid_ckpt``
    * - In fail-silent mode a channel that disagreed was told both to flag and to go
        recessive at the same bit boundary.
@@ -413,3 +415,40 @@ a protocol model by its file, which ``make model`` runs.
      - The block asserts no stability of the main's waiting requests. The comparator
        reports a change, and the side-effecting read is dropped.
      - ``top/se_read_upset``
+   * - Boot code asks for rollback mode within the first 200 cycles after reset. The
+       mode-change checkpoint writes slot B with a reset-value sequence while the reset
+       check still reads the RAM, so the check counts B as torn or old, the next
+       checkpoint overwrites the only commit since reset, and a rollback before it commits
+       restores a checkpoint from before the reset.
+     - serious
+     - No snapshot is taken until the reset check has read both slots. Triggers that
+       arrive earlier, a mode change included, stay pending and start the first
+       checkpoint after it, with the slot and sequence that the check chose.
+     - ``top/ckpt_after_reset_check``, ``dv/unit/rollback`` (software trigger during the
+       slot check)
+   * - Slot B holds the newest commit 42, and a double-bit upset hits its first header
+       word. A choice by header takes slot A (41), whose CRC is good, replays past base
+       toward mark 41, and the re-run interval sends the writes released at commit 42 a
+       second time, with no fault raised.
+     - serious
+     - The controller keeps the slot, sequence and mark of the last commit since reset in
+       flops. The rollback restores that slot alone, replays to base, and escalates with
+       CAUSE_NO_SLOT when the slot fails its check. The headers are checked and never
+       choose, and the fallback pass is gone. A rollback during a checkpoint counts the
+       abandoned slot as torn.
+     - ``top/slot_ue_header``, ``top/slot_ue_word``, ``top/rollback_ckpt_phases``,
+       ``top/rollback_one_entry``, ``dv/unit/rollback`` (uncorrectable committed header,
+       newer header in the other slot), ``dv/model/interval.m``
+   * - ``rst_ni`` asserts just before a clock edge while slot B is written. The
+       reset-cleared address register drops its top bit inside the macro's setup window
+       before the write enable falls, and a word of B lands in slot A, so neither slot is
+       valid after reset.
+     - serious
+     - The slot RAM's address and write data come from flops without reset, and only its
+       enables are reset, so a reset spoils at most the addressed word of the slot being
+       written.
+     - Not visible in RTL simulation. The RAM wrapper's model checks that held inputs
+       change only after a rising edge, the slot store asserts that its address and data
+       registers hold across a reset assertion (``top/reset_ckpt_phases``,
+       ``top/reset_mid_ckpt``, ``top/reset_each``), and ``make synth`` fails when those
+       registers have a reset.

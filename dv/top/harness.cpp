@@ -93,16 +93,21 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   dut_->eval();
   context_->gotError(false);
   context_->assertOn(assertions);
-  // a given path is below flm_top (u_slots.u_ram.mem) or a complete VPI name
-  if (!options.slot_path.empty() && !slot_ram_.attach(options.slot_path))
-    slot_ram_.attach("TOP.flm_top." + options.slot_path);
+  // given paths are below flm_top (u_ckpt.u_slot0.mem) or complete VPI names
+  for (int s = 0; s < 2; s++)
+    if (!options.slot_path[s].empty() && !slot_view_[s].attach(options.slot_path[s]))
+      slot_view_[s].attach("TOP.flm_top." + options.slot_path[s]);
   if (!slots_attached()) {
-    // Without a given path, the one 256 x 72 array whose path names the slots is taken.
+    // Without given paths, the two 128 x 72 arrays whose path names a slot are taken.
     std::vector<std::string> slots;
     for (const RamInfo& ram : find_rams())
-      if (ram.depth == 2 * SLOT_DEPTH && ram.width == 72 && ram.path.find("slot") != std::string::npos)
+      if (ram.depth == 128 && ram.width == 72 && ram.path.find("slot") != std::string::npos)
         slots.push_back(ram.path);
-    if (slots.size() == 1) slot_ram_.attach(slots[0]);
+    std::sort(slots.begin(), slots.end());
+    if (slots.size() == 2) {
+      slot_view_[0].attach(slots[0]);
+      slot_view_[1].attach(slots[1]);
+    }
   }
 }
 
@@ -519,11 +524,11 @@ void Harness::watch_slots() {
   if (!slots_attached()) return;
   for (int s = 0; s < 2; s++) {
     uint64_t low, high;
-    slot_read(s, 97, low, high);
+    slot_view_[s].read(97, low, high);
     if (low == slot_h1_[s]) continue;
     slot_h1_[s] = low;
     uint64_t h0, h0_high;
-    slot_read(s, 96, h0, h0_high);
+    slot_view_[s].read(96, h0, h0_high);
     uint32_t seq = uint32_t(low);
     uint32_t crc = uint32_t(low >> 32);
     uint32_t count = uint32_t(h0 & 0xffff);
@@ -531,7 +536,7 @@ void Harness::watch_slots() {
     std::vector<uint64_t> words(count);
     ArchState state{};
     for (uint32_t i = 0; i < count; i++) {
-      slot_read(s, int(i), low, high);
+      slot_view_[s].read(int(i), low, high);
       words[i] = low;
       state[i] = low;
     }
@@ -560,12 +565,8 @@ void Harness::watch_slots() {
   }
 }
 
-bool Harness::slot_read(int slot, int word, uint64_t& low, uint64_t& high) const {
-  return slot_ram_.read(slot * SLOT_DEPTH + word, low, high);
-}
-
 void Harness::flip_slot_bit(int slot, int word, int bit) {
-  if (!slot_ram_.flip(slot * SLOT_DEPTH + word, bit)) fail("slot RAM not reachable for a bit flip");
+  if (!slot_view_[slot].flip(word, bit)) fail("slot RAM not reachable for a bit flip");
 }
 
 // CAN PINS AND GUARDIAN

@@ -24,7 +24,6 @@
 constexpr int CAN_CHANNELS = 4;
 constexpr int STAGGER = 2;
 constexpr int PIN_LATENCY = 3;
-constexpr int SLOT_DEPTH = 128;  // words of one slot in the slot RAM
 
 enum Slice { S_AW, S_AR, S_W, S_READY, S_TCM, S_RETIRE, S_CAN, S_CKPT, S_STATE, NUM_FAULT_SLICES };
 extern const char* const SLICE_NAMES[NUM_FAULT_SLICES];
@@ -60,7 +59,7 @@ struct HarnessOptions {
   std::string chk_image;  // with chk_log, the checker's own program for split mode
   uint64_t seed = 1;
   std::string vcd;
-  std::string slot_path;  // the slot RAM, slot 0 in the lower half and slot 1 in the upper
+  std::string slot_path[2];
   std::string log_path;
   int can_bit_clocks = 80;
   int axi_max_delay = 8;
@@ -178,7 +177,7 @@ class Harness {
   std::vector<BusRead> bus_reads;
   std::vector<uint64_t> bus_b_cycles;
   uint64_t bus_r_count = 0;
-  bool slots_attached() const { return slot_ram_.attached(); }
+  bool slots_attached() const { return slot_view_[0].attached() && slot_view_[1].attached(); }
 
   // MODELS
   SpikeLog main_log, chk_log;
@@ -242,8 +241,7 @@ class Harness {
   BlockIn in_;
   BlockOut out_;
   Loopback loopback_;
-  RamView slot_ram_;
-  bool slot_read(int slot, int word, uint64_t& low, uint64_t& high) const;
+  RamView slot_view_[2];
   uint64_t slot_h1_[2] = {~0ull, ~0ull};
 
   // CAN pins

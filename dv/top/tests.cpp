@@ -26,7 +26,7 @@ struct Args {
   std::string program;
   uint64_t probe_cycles = 200;
   int probe_mode = -1;
-  std::string slot_ram;
+  std::string slot[2];
   std::string command_store;  // command words of the held writes, below flm_top
   std::string page_parity;    // their page parity bits, below flm_top
 };
@@ -38,7 +38,8 @@ static HarnessOptions options_for(const std::string& program, const std::string&
   o.main_log = args.progs + "/" + program + ".log";
   o.image = args.progs + "/" + program + ".bin";
   o.seed = args.seed;
-  o.slot_path = args.slot_ram;
+  o.slot_path[0] = args.slot[0];
+  o.slot_path[1] = args.slot[1];
   if (!vcd.empty()) o.vcd = args.out + "/" + vcd;
   return o;
 }
@@ -1927,7 +1928,8 @@ int main(int argc, char** argv) {
     if (const char* v = value("+program=")) args.program = v;
     if (const char* v = value("+cycles=")) args.probe_cycles = std::strtoull(v, nullptr, 0);
     if (const char* v = value("+mode=")) args.probe_mode = std::atoi(v);
-    if (const char* v = value("+slots=")) args.slot_ram = v;
+    if (const char* v = value("+slot0=")) args.slot[0] = v;
+    if (const char* v = value("+slot1=")) args.slot[1] = v;
     if (const char* v = value("+cmd=")) args.command_store = v;
     if (const char* v = value("+parity=")) args.page_parity = v;
   }

@@ -705,7 +705,8 @@ SelftestResult selftest_stuck_bit(const HarnessOptions& options, const std::stri
   }
   std::string command = binary + " +test=selftest_stuck_copy +progs=" + progs + " +out=" + out +
                         " +seed=" + std::to_string(options.seed);
-  if (!options.slot_path.empty()) command += " '+slots=" + options.slot_path + "'";
+  if (!options.slot_path[0].empty())
+    command += " '+slot0=" + options.slot_path[0] + "' '+slot1=" + options.slot_path[1] + "'";
   FILE* pipe = popen((command + " 2>&1").c_str(), "r");
   if (!pipe) {
     check.expect(false, "cannot run " + binary);

@@ -19,7 +19,7 @@ notes are `doc/verification.rst`.
                  |                                           v                      |
  main TCM   ---->| write tap ---> undo log RAM         rollback engine              |--> TCM macro
  main AXI4  ---->| commit buffer ---> CAN register bridge ---------------------------|--> AXI4 master, CAN copies
- ckpt port  ---->| checkpoint ctrl ---> slot RAM 0 / 1 <--+                          |
+ ckpt port  ---->| checkpoint ctrl ---> slot RAM (0, 1) <-+                          |
  CAN TX x2  ---->| CAN guardians x4 -------------------------------------------------|--> CAN TXD
  APB4       ---->| registers, mode controller                                        |
                  +-------------------------------------------------------------------+
@@ -34,9 +34,11 @@ notes are `doc/verification.rst`.
   held.
 - Undo log of 1,024 entries under SECDED, one store per cycle, with a forced checkpoint at 768
   live entries.
-- Two alternating checkpoint slots of 96 words under SECDED, with a CRC-32 header written last.
-- Rollback that quiesces the pair by reset, replays the log at one entry per cycle and hides
-  the slot check and restore under the replay.
+- Two alternating checkpoint slots of 96 words under SECDED in the two halves of one RAM, with
+  a CRC-32 header written last.
+- Rollback that quiesces the pair by reset, replays the log at one entry per cycle and
+  restores the slot of the last commit since reset, with its check and restore in one read
+  pass under the replay.
 - Output commit buffer of 32 writes and 128 beats, released once and in order at commit, with
   side-effecting reads issued only after their compare, their records, and 4 KiB page
   ordering in every mode under a parity check of each stored page.
