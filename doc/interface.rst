@@ -1792,10 +1792,10 @@ stands, because every compared cycle of the closed interval has already been cle
 rollback before the commit abandons the checkpoint. Every word accepted from the stream is
 written into the target slot, and header word 1 is not. When the rollback starts after the
 main's ``snap_ack``, the target slot counts once as torn (CNT_TORN and IRQ_TORN, reported
-in S+1), whatever it holds, and its STATUS valid bit stays 0. A
-rollback that starts before ``snap_ack`` leaves the target slot untouched and counts
-nothing. A checkpoint abandoned by a fatal fault or a self-test miss in fail-silent mode
-counts nothing.
+in S+1), whatever it holds, and its STATUS valid bit stays 0. A rollback that starts
+before ``snap_ack``, or in its cycle, leaves the target slot untouched and counts nothing,
+because a ``snap_ack`` in S is discarded. A checkpoint abandoned by a fatal fault or a
+self-test miss in fail-silent mode counts nothing.
 
 A mode-change checkpoint out of split mode reads the main alone. It compares nothing and
 runs no self-test, because the checker is reset and restored from the main's slot
