@@ -346,8 +346,9 @@ module flm_ckpt_ctrl
     endcase
   end
 
-  // A rollback after the snapshot leaves the target torn, whatever it holds.
-  assign abort_torn = abort && rb_start_i && (state_q != CkptSnap || main_stat_i.snap_ack);
+  // A rollback after the snapshot leaves the target torn, whatever it holds. A snap_ack in
+  // the rollback start cycle is discarded and leaves the target as it was.
+  assign abort_torn = abort && rb_start_i && state_q != CkptSnap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -385,7 +386,7 @@ module flm_ckpt_ctrl
       if (started_q) begin
         next_seq_q <= seq_q + 1'b1;
       end
-      if (snap_done) begin
+      if (snap_done && !abort) begin
         slot_valid_q[slot_q] <= 1'b0;
       end
       if (state_q == CkptCommit) begin
