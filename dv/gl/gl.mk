@@ -62,7 +62,7 @@ gl-sim: $(GL_BIN) top-progs
 	fi; \
 	start=$$(date +%s); \
 	timeout $(GL_TIMEOUT) ./$(GL_BIN) +test=$(GL_TEST) +progs=$(TOP_PROG_DIR) +out=$(GL_BUILD) +seed=$(GL_SEED) \
-	  "+slots=$$slots" > $(GL_BUILD)/$(GL_TEST).txt 2>&1; \
+	  "+slot0=$$slots:0" "+slot1=$$slots:128" > $(GL_BUILD)/$(GL_TEST).txt 2>&1; \
 	status=$$?; \
 	line=$$(grep "^top/$(GL_TEST):" $(GL_BUILD)/$(GL_TEST).txt | tail -1); \
 	if [ -z "$$line" ]; then line="top/$(GL_TEST): FAIL no result line (exit status $$status)"; fi; \

@@ -31,8 +31,9 @@ bool read_word(vpiHandle array, int index, int width, uint64_t parts[4]) {
 
 }  // namespace
 
-bool RamView::attach(const std::string& path) {
+bool RamView::attach(const std::string& path, int offset) {
   path_ = path;
+  offset_ = offset;
   handle_ = nullptr;
   width_ = 0;
   std::vector<Tile> tiles;
@@ -62,7 +63,7 @@ bool RamView::read(int index, uint64_t& low, uint64_t& high) const {
   int offset = 0;
   for (const Tile& tile : tiles_of(handle_)) {
     uint64_t parts[4] = {0, 0, 0, 0};
-    if (!read_word(tile.array, index, tile.width, parts)) return false;
+    if (!read_word(tile.array, offset_ + index, tile.width, parts)) return false;
     for (int bit = 0; bit < tile.width; bit++) {
       uint64_t value = (parts[bit / 32] >> (bit % 32)) & 1;
       int target = offset + bit;
@@ -78,7 +79,7 @@ bool RamView::write(int index, uint64_t low, uint64_t high) {
   if (!handle_) return false;
   int offset = 0;
   for (const Tile& tile : tiles_of(handle_)) {
-    vpiHandle word = vpi_handle_by_index(tile.array, index);
+    vpiHandle word = vpi_handle_by_index(tile.array, offset_ + index);
     if (!word) return false;
     std::vector<s_vpi_vecval> vec((tile.width + 31) / 32);
     for (s_vpi_vecval& chunk : vec) {
