@@ -129,10 +129,11 @@ module flm_ckpt_ctrl
       end else if (!timer_fired_q) begin
         timer_q <= timer_q + 1'b1;
       end
-      // Requests up to the snapshot are served by it, later ones by the next checkpoint.
+      // Requests up to the snapshot are served by it, later ones by the next checkpoint. A
+      // checkpoint abandoned before its snapshot drops the requests it was serving.
       if (lockstep && (timer_fire || cfg_i.ckpt_sw_req)) begin
         pending_q <= 1'b1;
-      end else if (snap_done || !lockstep) begin
+      end else if (snap_done || abort || !lockstep) begin
         pending_q <= 1'b0;
       end
     end

@@ -673,6 +673,7 @@ module tb_rollback;
     slot_hdr1_t h1;
     byte unsigned probe[$];
     int streams;
+    longint unsigned rise;
     static string text = "123456789";
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -746,6 +747,20 @@ module tb_rollback;
     check(ram_peek(!newest_slot, SLOT_HDR0_ADDR) == {ref_check(h0), h0},
           "header word 0 in the RAM a cycle after its write");
     expect_rollback(seq, "mismatch after header word 0");
+
+    // Rollback before snap_ack: the software request is not repeated
+    cycles(50);
+    cfg.ckpt_sw_req = 1'b1;
+    cycles(1);
+    cfg.ckpt_sw_req = 1'b0;
+    while (!snap_req) cycles(1);
+    rise = cycle;
+    torn_seen = 0;
+    expect_rollback(seq, "rollback in the snap_req cycle");
+    cycles(300);
+    check(snap_rise_cycle == rise && torn_seen == 0, $sformatf(
+          "abandoned software request not repeated (snap_req at %0d after %0d), torn %0d",
+          snap_rise_cycle, rise, torn_seen));
 
     // Mismatch in the commit cycle: the commit stands
     cycles(50);
