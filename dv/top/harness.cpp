@@ -139,6 +139,11 @@ void Harness::fail(const std::string& text) {
   errors.push_back(text);
 }
 
+bool Harness::read_slot_word(int slot, int word, uint64_t& data) const {
+  uint64_t high = 0;
+  return slot_view_[slot].read(word, data, high);
+}
+
 // FAULT INJECTION
 void Harness::apply_faults(BitVec& bits, bool is_main, Slice slice, bool active, int lo, int hi,
                            int valid_bit) {
@@ -581,11 +586,6 @@ void Harness::watch_slots() {
 
 void Harness::flip_slot_bit(int slot, int word, int bit) {
   if (!slot_view_[slot].flip(word, bit)) fail("slot RAM not reachable for a bit flip");
-}
-
-bool Harness::read_slot_word(int slot, int word, uint64_t& data) const {
-  uint64_t high = 0;
-  return slot_view_[slot].read(word, data, high);
 }
 
 // CAN PINS AND GUARDIAN
