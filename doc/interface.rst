@@ -1755,8 +1755,9 @@ commit would help, so that they cannot start checkpoint after checkpoint while c
 writes drain.
 
 After reset no checkpoint starts before the slot check has ended. A trigger that arrives
-earlier, a mode change included, stays pending and starts the first checkpoint in the cycle
-after the check ends, with the slot and sequence number that the check chose.
+earlier, a mode change included, stays pending. Its ``snap_req`` rises in the second cycle
+after the check ends, one cycle after STATUS first shows the result, and the checkpoint
+takes the slot and sequence number that the check chose.
 
 Sequence
 ~~~~~~~~
@@ -1874,7 +1875,9 @@ Slot check
 ~~~~~~~~~~
 
 After reset the block reads slot 0 and then slot 1, each once, and checks each by the
-rule of `Slot layout`_. The check starts in R0 and ends within 240 cycles, and STATUS and
+rule of `Slot layout`_. Both header words of a slot are read first. A slot with an
+uncorrectable header word, or with a word count outside 1 to 96, is invalid, and its state
+words are not read. The check starts in R0 and ends within 240 cycles, and STATUS and
 SLOTn_SEQ show its result from the cycle after it ends. The next checkpoint sequence number
 is the newest valid slot's plus 1, and the first checkpoint goes to the other slot. With no
 valid slot, the sequence restarts at 1 in slot 0. Every invalid slot counts once in
@@ -2174,11 +2177,12 @@ header makes the newest slot look invalid, or when a slot holds a header from be
 reset. The replay runs down to base, which is the committed mark.
 
 The committed slot is read once: header word 0, header word 1 and then state words 0 to
-N-1. The read starts in S+1, later only while a slot write is in flight, and takes about
-110 cycles with 96 words. Its words go to the restore port as they are read and corrected.
-The slot passes its check when it is valid by the rule of `Slot layout`_ and both sequence
-copies equal the committed sequence number. The last word is presented only once the check
-has passed. A slot with at least one corrected word counts once in CNT_CORRECTED.
+N-1, which are skipped as in the slot check after reset when a header word is
+uncorrectable or the count is outside 1 to 96. The read starts in S+1, later only while a
+slot write is in flight, and takes about 110 cycles with 96 words. Its words go to the
+restore port as they are read and corrected. The slot passes its check when it is valid by
+the rule of `Slot layout`_ and both sequence copies equal the committed sequence number.
+The last word is presented only once the check has passed. A slot with at least one corrected word counts once in CNT_CORRECTED.
 
 A slot that fails its check, through an uncorrectable word, a CRC mismatch or a sequence
 number that differs from the committed one, makes the rollback fatal (CAUSE_NO_SLOT) in the
@@ -2948,8 +2952,9 @@ order is stated to be free.
        sequence from the other slot, which keeps its checkpoint. A reset asserted in
        mid-write spoils at most the addressed word of the target slot.
    * - Trigger or mode request during the slot check after reset
-     - Pending. The first checkpoint starts in the cycle after the check ends and goes to
-       the slot and sequence that the check chose.
+     - Pending. The first ``snap_req`` rises one cycle after STATUS first shows the
+       result of the check, and the checkpoint goes to the slot and sequence that the
+       check chose.
    * - Reset during a rollback
      - The TCM may be partly replayed. The block starts in fail-silent mode and never
        restores a checkpoint from before the reset.
