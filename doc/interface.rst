@@ -3010,8 +3010,8 @@ The models led to these rules, which are stated in the sections above:
 - The ready flop must be set from the live count that includes the store accepted in its
   own cycle. Set from the count at the start of the cycle, it lets back-to-back stores make
   1,025 live entries.
-- The rollback restores the last commit since reset, held in registers. A slot choice
-  read from the headers is not safe, and the models do not cover it.
+- The rollback restores the slot of the last commit since reset, which the block holds in
+  registers. The interval model takes that slot and checks that its mark is the log base.
 
 We also had to decide the following, where the earlier descriptions of the design were
 silent:
