@@ -1134,17 +1134,41 @@ in the same way.
 
 In the AW acceptance cycle of a write, a read is compared with the AW at the main's port.
 From the next cycle the write's page is compared as stored with its command (see `Held
-command check`_), without a decode. Each stored page has a parity bit of its own, formed in
-the acceptance cycle from AWADDR bits 31:12 at the port and kept next to the command word.
-The parity over the 20 stored page bits and that bit is checked in every cycle for every
-write that holds a page. While the check of a write fails, the write holds every page for
-reads, until it would have stopped holding its own. One flipped stored page bit, or a
-flipped parity bit, therefore never lets a read pass a write to its page. It can only hold
-reads to other pages until that write's B.
+command check`_), without a decode. Besides the page, these stored bits of an entry decide
+whether its write holds a page, and none of them is decoded for the page rule:
 
-A failed page check is not counted and raises no fault or interrupt, because it can only
-delay reads. An upset of a stored page bit that is still there when the command is taken
-is seen by the command check like an upset of any other command bit.
+- the error-burst flag and the split flag of the fill side (see `Held command check`_),
+- the finished flag, which is cleared in the acceptance cycle and set when the write
+  finishes, and which is kept twice, as the flag and its complement,
+- the decoded error-burst flag of the release, which frees the entry of an error burst.
+
+Each entry has a page parity bit of its own, formed in the acceptance cycle over AWADDR
+bits 31:12 at the port, the error-burst flag and the split flag, and kept next to the
+command word. Two checks run in every cycle for every entry from the cycle after its
+acceptance until its entry is freed:
+
+- The *parity check* is the parity over the 20 stored page bits, the two stored flags and
+  the parity bit. While it fails, the write holds every page for reads until its finished
+  flag is set or its entry is freed, whichever comes first, also when its error-burst flag
+  is set.
+- The *finished check* compares the two copies of the finished flag. While they differ,
+  the write holds every page for reads until they agree again or its entry is freed.
+
+An entry whose write has left on the bus or to the window waits for its bus B or its last
+window access. The decoded error-burst flag frees an entry only while it waits for neither.
+Where the two copies of the finished flag differ, the entry counts as finished for freeing
+once its write has left in full and waits for neither.
+
+One flipped bit of any of these, the page parity bit included, therefore never lets a read
+pass a write to its page. It can only hold reads to other pages, until that write's B or,
+when the flipped bit is a finished flag of a write that has already finished, until its
+entry is freed. A write whose decoded error-burst flag is flipped after it has left holds
+its own page until its B as before. A split write whose split flag is flipped has its bus B
+absorbed on arrival and not given to the main, and it holds every page until that bus B.
+
+A failed parity or finished check is not counted and raises no fault or interrupt, because
+it can only delay reads. An upset of a stored page bit that is still there when the command
+is taken is seen by the command check like an upset of any other command bit.
 
 Side-effecting reads
 ~~~~~~~~~~~~~~~~~~~~
@@ -1530,11 +1554,11 @@ apply.
 
 Bits 60:0 are the AW as a packed ``axi_ax_t``. The command store holds 32 such words, one
 per entry, in flops of the commit buffer's write side. Next to each word it keeps the page
-parity bit of `Page ordering`_, outside the SECDED code. The testbench flips bits in them
-through hierarchical paths that its configuration names, one for the words and one for
-the parity bits. Those paths are not part of the port interface. A bit flipped before the
-end of the acceptance cycle is overwritten by the new word, and a bit flipped at any later
-time is an upset of the stored word.
+parity bit of `Page ordering`_, outside the SECDED code. The testbench flips bits in them,
+and in the other per-entry bits that `Page ordering`_ lists, through hierarchical paths
+that its configuration names, one for each array. Those paths are not part of the port
+interface. A bit flipped before the end of the acceptance cycle is overwritten by the new
+word, and a bit flipped at any later time is an upset of the stored word.
 
 Entries are taken and freed in acceptance order, from entry 0 after reset, modulo 32. A
 write has *finished* when one of these holds:
@@ -1636,18 +1660,19 @@ The check has these limits:
   check does not cover that wait. The stored word is not read again, so an upset in it
   after T(w) is not counted.
 - The commit buffer's pointers and counters (entry and beat pointers, the boundary of the
-  committed writes, the beats received per write, the writes waiting for a B response and
-  the read record) are control state without a code. An upset there can drop, repeat or
-  reorder writes and is not detected by this check.
+  committed writes, the beats received per write, the writes waiting for a B response or a
+  window access with their AWIDs, the bus B register stage and the read record) are
+  control state without a code. An upset there can drop, repeat or reorder writes, or
+  finish the wrong write and so end a page hold early, and is not detected by this check.
 - The fill side and the B toward the main use their own per-entry copies of AWLEN, AWID,
   the error-burst flag and the split flag, written in the acceptance cycle. These copies
-  are control state without a code too. An upset in them can take the wrong number of
-  beats for a write, answer the main with a wrong ID or response, or take a write out of
-  the page rule, and is not detected.
+  have no code. An upset in them can take the wrong number of beats for a write, answer
+  the main with a wrong ID or response, or disturb the release, and is not detected. The
+  page parity bit covers the two flags for the page rule alone.
 - The page rule (see `Page ordering`_) compares a read with the held writes' pages as
-  stored, without a decode, and relies on the page parity bit instead. One flipped page or
-  parity bit holds reads to every page until that write's B. Two flipped page bits of one
-  write can let a read pass it and are not detected by the page check.
+  stored, without a decode, and relies on the parity and finished checks instead. Two
+  flipped bits among the page, the two flags and the parity bit of one write, or both
+  copies of its finished flag flipped, can let a read pass it and are not detected.
 
 Release bound
 ~~~~~~~~~~~~~
