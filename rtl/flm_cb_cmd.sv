@@ -12,6 +12,7 @@ module flm_cb_cmd
   input  logic                            store_i,
   input  logic    [EntryW-1:0]            store_idx_i,
   input  cb_cmd_t                         store_cmd_i,
+  input  logic                            store_split_i,
   input  logic    [EntryW-1:0]            raw_idx_i,    // entry of a split write at the AW pointer
   output axi_ax_t                         raw_aw_o,
   output logic                            raw_can_o,
@@ -45,13 +46,15 @@ module flm_cb_cmd
   end
 
   // PAGE PARITY
-  // Kept apart from the word and outside its code. The page rule reads the stored pages
-  // without a decode and checks each against its bit.
+  // Kept apart from the word and outside its code. The page rule reads the stored pages and
+  // the fill side's error-burst and split flags without a decode and checks them against it.
   logic page_par_q[Writes];
 
   always_ff @(posedge clk_i) begin
     if (store_i) begin
-      page_par_q[store_idx_i] <= ^store_cmd_i.aw.addr[AXI_ADDR_W-1-:PageW];
+      page_par_q[store_idx_i] <= ^{
+        store_cmd_i.aw.addr[AXI_ADDR_W-1-:PageW], store_cmd_i.error_burst, store_split_i
+      };
     end
   end
 

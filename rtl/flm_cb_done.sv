@@ -24,7 +24,9 @@ module flm_cb_done
   output logic                  b_hit_o,
   output logic   [  EntryW-1:0] b_hit_idx_o,
   input  logic                  b_pop_i,
-  output logic   [  Writes-1:0] done_o
+  output logic   [  Writes-1:0] done_o,
+  output logic   [  Writes-1:0] done_n_o,       // complement copy of done_o
+  output logic   [  Writes-1:0] waiting_o       // a released write waits for its completion
 );
 
   typedef logic [EntryW-1:0] entry_idx_t;
@@ -69,8 +71,12 @@ module flm_cb_done
   end
 
   // ENTRY STATE
+  // The finished flag is kept twice, the copy as its complement, so the page check can
+  // compare them and synthesis cannot merge the two registers.
   logic [Writes-1:0] done_q;
+  logic [Writes-1:0] done_n_q;
   logic [Writes-1:0] done_d;
+  logic [Writes-1:0] done_n_d;
   logic [Writes-1:0] b_wait_q;  // AW left, B not yet back
   logic [Writes-1:0] b_wait_d;
   logic [Writes-1:0] local_wait_q;  // window write released, last access not yet made
@@ -129,14 +135,17 @@ module flm_cb_done
   // UPDATE
   always_comb begin
     done_d = done_q;
+    done_n_d = done_n_q;
     b_wait_d = b_wait_q;
     local_wait_d = local_wait_q;
     if (b_pop_i && b_hit_o) begin
       done_d[b_hit_idx_o]   = 1'b1;
+      done_n_d[b_hit_idx_o] = 1'b0;
       b_wait_d[b_hit_idx_o] = 1'b0;
     end
     if (local_done_q && local_hit) begin
       done_d[local_idx] = 1'b1;
+      done_n_d[local_idx] = 1'b0;
       local_wait_d[local_idx] = 1'b0;
     end
     if (sent_i) begin
@@ -145,6 +154,7 @@ module flm_cb_done
     end
     if (clear_i) begin
       done_d[clear_idx_i] = 1'b0;
+      done_n_d[clear_idx_i] = 1'b1;
       b_wait_d[clear_idx_i] = 1'b0;
       local_wait_d[clear_idx_i] = 1'b0;
     end
@@ -153,16 +163,20 @@ module flm_cb_done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q <= '0;
+      done_n_q <= '1;
       b_wait_q <= '0;
       local_wait_q <= '0;
     end else begin
       done_q <= done_d;
+      done_n_q <= done_n_d;
       b_wait_q <= b_wait_d;
       local_wait_q <= local_wait_d;
     end
   end
 
   assign done_o = done_q;
+  assign done_n_o = done_n_q;
+  assign waiting_o = b_wait_q | local_wait_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -67,8 +67,6 @@ module flm_cb_write
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     logic [LenW-1:0]     len;
-    logic                bad;  // burst too long, answered SLVERR
-    logic                fwd;  // accepted in split mode, bus B goes to the main
   } port_t;
 
   // A position in the entry order together with the beat RAM word that belongs to it
@@ -92,9 +90,14 @@ module flm_cb_write
 
   // ENTRY STATE
   port_t port_q[Writes];
+  logic error_burst_q[Writes];  // burst too long, answered SLVERR
+  logic split_q[Writes];  // accepted in split mode, bus B goes to the main
+  logic [Writes-1:0] error_burst_flags;
   logic [Writes-1:0] fwd;  // split write
   logic [Writes-1:0] rel_bad;  // decoded error burst
-  logic [Writes-1:0] bdone_q;  // write finished
+  logic [Writes-1:0] done;  // write finished
+  logic [Writes-1:0] done_n;  // complement copy of done
+  logic [Writes-1:0] waiting;  // write left, completion not yet seen
 
   // Queue order: head <= commit <= tail, head <= b_ptr <= fill <= tail. The release
   // pointers run from head to commit.
@@ -177,12 +180,9 @@ module flm_cb_write
 
   always_ff @(posedge clk_i) begin
     if (aw_accept) begin
-      port_q[tail_idx] <= '{
-          id: slv_req_i.aw.id,
-          len: slv_req_i.aw.len,
-          bad: error_burst,
-          fwd: split
-      };
+      port_q[tail_idx] <= '{id: slv_req_i.aw.id, len: slv_req_i.aw.len};
+      error_burst_q[tail_idx] <= error_burst;
+      split_q[tail_idx] <= split;
     end
   end
 
@@ -209,8 +209,8 @@ module flm_cb_write
 
   assign fill_idx = fill_q[EntryW-1:0];
   assign fill_open = fill_q != tail_q;
-  assign target_bad = port_q[fill_idx].bad;
-  assign target_fwd = port_q[fill_idx].fwd;
+  assign target_bad = error_burst_q[fill_idx];
+  assign target_fwd = split_q[fill_idx];
   assign w_accept = slv_req_i.w_valid && w_ready_q && w_en_i;
   assign w_store = w_accept && !target_bad && !target_fwd;
   assign w_bypass = w_accept && target_fwd;
@@ -233,23 +233,24 @@ module flm_cb_write
   flm_cb_cmd #(
     .Cfg(Cfg)
   ) u_cmd (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .store_i    (aw_accept),
-    .store_idx_i(tail_idx),
-    .store_cmd_i(store_cmd),
-    .raw_idx_i  (raw_idx),
-    .raw_aw_o   (raw_aw),
-    .raw_can_o  (raw_can),
-    .page_o     (page),
-    .page_par_o (page_par),
-    .take_i     (take),
-    .take_idx_i (take_idx),
-    .dec_valid_o(dec_valid),
-    .dec_idx_o  (dec_idx),
-    .dec_cmd_o  (dec_cmd),
-    .dec_ce_o   (dec_ce),
-    .dec_ue_o   (dec_ue)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .store_i      (aw_accept),
+    .store_idx_i  (tail_idx),
+    .store_cmd_i  (store_cmd),
+    .store_split_i(split),
+    .raw_idx_i    (raw_idx),
+    .raw_aw_o     (raw_aw),
+    .raw_can_o    (raw_can),
+    .page_o       (page),
+    .page_par_o   (page_par),
+    .take_i       (take),
+    .take_idx_i   (take_idx),
+    .dec_valid_o  (dec_valid),
+    .dec_idx_o    (dec_idx),
+    .dec_cmd_o    (dec_cmd),
+    .dec_ce_o     (dec_ce),
+    .dec_ue_o     (dec_ue)
   );
 
   // RELEASE
@@ -267,7 +268,8 @@ module flm_cb_write
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
-      fwd[i] = port_q[i].fwd;
+      fwd[i] = split_q[i];
+      error_burst_flags[i] = error_burst_q[i];
     end
   end
 
@@ -364,7 +366,9 @@ module flm_cb_write
     .b_hit_o      (b_hit),
     .b_hit_idx_o  (b_hit_idx),
     .b_pop_i      (bq_pop),
-    .done_o       (bdone_q)
+    .done_o       (done),
+    .done_n_o     (done_n),
+    .waiting_o    (waiting)
   );
 
   // B TOWARD THE MAIN
@@ -382,7 +386,7 @@ module flm_cb_write
 
   assign b_idx = b_ptr_q[EntryW-1:0];
   assign b_pend = b_ptr_q != fill_q;
-  assign b_skip = b_pend && port_q[b_idx].fwd && !port_q[b_idx].bad;
+  assign b_skip = b_pend && split_q[b_idx] && !error_burst_q[b_idx];
   assign b_now = (b_pend && !b_skip) || (!b_pend && w_done && !target_fwd);
   assign b_slot_free = !b_valid_q || slv_req_i.b_ready;
   assign early_load = b_now && b_slot_free && !ignore_i;
@@ -390,7 +394,7 @@ module flm_cb_write
   // Only split mode forwards bus responses. Early responses are older than forwarded
   // ones and go first. In the lockstep modes every response is absorbed in the cycle
   // after it arrives, so b_ready stays 1 there.
-  assign b_fwd = bq_valid && port_q[b_hit_idx].fwd && split && !ignore_i;
+  assign b_fwd = bq_valid && split_q[b_hit_idx] && split && !ignore_i;
   assign fwd_load = b_fwd && !b_now && b_slot_free;
   assign bq_pop = bq_valid && (!b_fwd || fwd_load);
 
@@ -406,7 +410,7 @@ module flm_cb_write
     end else if (early_load) begin
       b_valid_q <= 1'b1;
       b_q.id <= port_q[b_idx].id;
-      b_q.resp <= port_q[b_idx].bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      b_q.resp <= error_burst_q[b_idx] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end else if (fwd_load) begin
       b_valid_q <= 1'b1;
       b_q <= bq_head;
@@ -465,11 +469,18 @@ module flm_cb_write
   end
 
   // POINTER UPDATE
+  // The head entry is freed on its finished flag, or as an error burst that never left. The
+  // decoded flag and the two copies of the finished flag are unprotected, so a flag that
+  // would free a write still waiting for its completion is not trusted, and copies that
+  // differ are settled by the wait.
   logic pop;
+  logic head_finished;
   entry_idx_t head_idx;
 
   assign head_idx = head_q[EntryW-1:0];
-  assign pop = head_q != b_ptr_q && head_q != w_ptr && (rel_bad[head_idx] || bdone_q[head_idx]);
+  assign head_finished = done[head_idx] == done_n[head_idx] ? !waiting[head_idx] : done[head_idx];
+  assign pop = head_q != b_ptr_q && head_q != w_ptr
+      && ((rel_bad[head_idx] && !waiting[head_idx]) || head_finished);
 
   always_comb begin
     head_d = head_q + entry_ptr_t'(pop);
@@ -586,39 +597,39 @@ module flm_cb_write
   end
 
   // PAGE LOOKUP AND DRAIN STATE
-  // The presented read is compared with every held write and with an AW accepted in this
-  // cycle, whose page is held from the next cycle on. The stored pages are compared
-  // without a decode, so a write whose page fails its parity check holds every page.
   logic [Writes-1:0] live;
   logic [Writes-1:0] open;
-  logic [Writes-1:0] busy;
-  logic [Writes-1:0] page_bad;
-  logic [Writes-1:0] page_match;
-  logic aw_page_match;
 
   assign live = entry_range(head_q, tail_q);
   assign open = entry_range(commit_q, tail_q);
-  assign aw_page_match = aw_accept && !error_burst
-      && slv_req_i.aw.addr[AXI_ADDR_W-1:AXI_ADDR_W-PageW] == page_addr_i[AXI_ADDR_W-1:AXI_ADDR_W-PageW];
 
-  always_comb begin
-    for (int unsigned i = 0; i < Writes; i++) begin
-      busy[i] = live[i] && !port_q[i].bad && !bdone_q[i];
-      page_bad[i] = ^{page[i], page_par[i]};
-      page_match[i] = page[i] == page_addr_i[AXI_ADDR_W-1:AXI_ADDR_W-PageW] || page_bad[i];
-    end
-  end
-
-  assign page_hit_o = |(busy & page_match) || aw_page_match;
-  assign page_open_o = |(busy & page_match & open) || aw_page_match;
-  assign drained_o = !(|(busy & ~open));
-  assign writes_held_o = |busy || (aw_accept && !error_burst);
+  flm_cb_page #(
+    .Cfg(Cfg)
+  ) u_page (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .read_page_i  (page_addr_i[AXI_ADDR_W-1-:PageW]),
+    .aw_hold_i    (aw_accept && !error_burst),
+    .aw_page_i    (slv_req_i.aw.addr[AXI_ADDR_W-1-:PageW]),
+    .live_i       (live),
+    .open_i       (open),
+    .page_i       (page),
+    .page_par_i   (page_par),
+    .error_burst_i(error_burst_flags),
+    .split_i      (fwd),
+    .done_i       (done),
+    .done_n_i     (done_n),
+    .page_hit_o   (page_hit_o),
+    .page_open_o  (page_open_o),
+    .drained_o    (drained_o),
+    .writes_held_o(writes_held_o)
+  );
 
   // A full buffer forces a checkpoint only while it holds a write of an uncommitted
   // interval. Committed writes leave without one, and a request then would only start
   // checkpoint after checkpoint while they drain.
   assign ckpt_req_o = mode_i == MODE_ROLLBACK && commit_q != tail_q && full_q;
-  assign bus_err_o = bq_pop && b_hit && !port_q[b_hit_idx].fwd && bq_head.resp[1];
+  assign bus_err_o  = bq_pop && b_hit && !split_q[b_hit_idx] && bq_head.resp[1];
 
   // OUTPUTS
   always_comb begin
@@ -707,11 +718,9 @@ module flm_cb_write
   a_mode_change_no_accept :
   assert property ($past(mc_close) |-> !aw_accept && !w_accept);
 
-  // Page rule
-  a_page_bad_holds :
-  assert property (|(busy & page_bad) |-> page_hit_o);
-  a_page_hit_accepting :
-  assert property (aw_page_match |-> page_hit_o && writes_held_o);
+  // Freeing
+  a_pop_finished :
+  assert property (pop |-> !waiting[head_idx]);
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ rtl/flm_secded_dec.sv
 rtl/flm_cb_beats.sv
 rtl/flm_cb_cmd.sv
 rtl/flm_cb_done.sv
+rtl/flm_cb_page.sv
 rtl/flm_cb_aw_queue.sv
 rtl/flm_cb_release.sv
 rtl/flm_cb_write.sv
