@@ -250,6 +250,7 @@ module tb_commit_buf;
   bit hold_ar_ready = 1'b0;
   bit hold_aw_ready = 1'b0;
   bit hold_r = 1'b0;
+  bit [15:0] hold_b_ids = '0;  // bus B of these IDs held back
   int p_flip = 0;  // share of beats stored with one flipped bit
   int p_cmd_flip = 0;  // share of commands with one flipped bit before and after the take
   bit w_ready_free = 1'b0;  // bus W ready in every cycle
@@ -794,8 +795,9 @@ module tb_commit_buf;
       bus_rsp.b_valid <= 1'b0;
       foreach (bus_b_q[i]) begin
         bit older_same = 1'b0;
+        bit due = !hold_b_ids[bus_b_q[i].id] && bus_b_q[i].ready_at <= longint'(cycle);
         for (int j = 0; j < i; j++) if (bus_b_q[j].id == bus_b_q[i].id) older_same = 1'b1;
-        if (!picked && !older_same && bus_b_q[i].ready_at <= longint'(cycle) && chance(50)) begin
+        if (!picked && !older_same && due && chance(50)) begin
           picked = 1'b1;
           bus_rsp.b_valid <= 1'b1;
           bus_rsp.b.id <= bus_b_q[i].id;
@@ -1381,6 +1383,7 @@ module tb_commit_buf;
     hold_ar_ready = 1'b0;
     hold_aw_ready = 1'b0;
     hold_r = 1'b0;
+    hold_b_ids = '0;
     record_reset();
     m_replays = 0;
     open_writes.delete();
@@ -1430,6 +1433,34 @@ module tb_commit_buf;
     p_flip = 0;
     p_cmd_flip = 0;
   endtask
+
+  // CASE SET-UPS
+  task automatic start_case(flm_mode_e m);
+    do_reset();
+    mode = m;
+    set_defaults();
+  endtask
+
+  // Checkpoints only on request, each streaming a fixed number of words
+  task automatic manual_checkpoints(int words);
+    ckpt_auto  = 1'b0;
+    stream_min = words;
+    stream_max = words;
+  endtask
+
+  // A bus that takes every AW and W beat offered
+  task automatic ready_bus();
+    p_awready = 100;
+    p_wready  = 100;
+  endtask
+
+  // A write offered to the port at once
+  function automatic Wr push_now(bit [31:0] addr, int len, bit [3:0] id);
+    Wr w = new_write(addr, len, id);
+    w.aw_delay = 0;
+    push_write(w);
+    return w;
+  endfunction
 
   task automatic finish_test(string name);
     // Committed error bursts at the head have been passed once the release has had time.
@@ -1498,9 +1529,7 @@ module tb_commit_buf;
 
   task automatic t_random(flm_mode_e m, int cycles, int errs, int rollbacks, string name,
                           int flip = 0, int cmd_flip = 0);
-    do_reset();
-    mode = m;
-    set_defaults();
+    start_case(m);
     p_bresp_err = errs;
     p_flip = flip;
     p_cmd_flip = cmd_flip;
@@ -1522,9 +1551,7 @@ module tb_commit_buf;
   // bus. A handshake in the start cycle is discarded and nothing reaches the main from the
   // next cycle until the release.
   task automatic t_start_handshakes();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     p_aw = 60;
     p_ar = 60;
     p_bready = 50;
@@ -1549,12 +1576,9 @@ module tb_commit_buf;
     mode = MODE_ROLLBACK;
     set_defaults();
     ckpt_timer = 1000000;
-    p_awready  = 100;
-    p_wready   = 100;
+    ready_bus();
     for (int i = 0; i < count; i++) begin
-      Wr w = new_write(MemBase + 32'(i * 8), len, 4'(i % 2));
-      w.aw_delay = 0;
-      push_write(w);
+      void'(push_now(MemBase + 32'(i * 8), len, 4'(i % 2)));
     end
     drain();
     if (count > Writes && !seen_full) fail("a full buffer never stalled AW");
@@ -1562,16 +1586,12 @@ module tb_commit_buf;
   endtask
 
   task automatic t_fill_120_then_16();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     ckpt_timer = 1000000;
     // 31 writes that hold 120 beats, then a 16-beat burst that needs a commit first
     seen_full  = 1'b0;
     for (int i = 0; i < 31; i++) begin
-      Wr w = new_write(MemBase + 32'(i * 32), i < 29 ? 3 : 1, 4'd0);
-      w.aw_delay = 0;
-      push_write(w);
+      void'(push_now(MemBase + 32'(i * 32), i < 29 ? 3 : 1, 4'd0));
     end
     begin
       Wr w = new_write(MemBase + 32'h2000, 15, 4'd3);
@@ -1583,9 +1603,7 @@ module tb_commit_buf;
   endtask
 
   task automatic t_fill_during_stream();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     ckpt_timer = 1000000;
     stream_min = 150;
     stream_max = 200;
@@ -1600,12 +1618,8 @@ module tb_commit_buf;
   endtask
 
   task automatic t_rollback_offsets();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
-    ckpt_auto  = 1'b0;
-    stream_min = 0;
-    stream_max = 0;
+    start_case(MODE_ROLLBACK);
+    manual_checkpoints(0);
     for (int k = 0; k < 12; k++) begin
       Wr w = new_write(rand_addr(1), 1, 4'(k % 4));
       w.aw_delay = 0;
@@ -1624,9 +1638,7 @@ module tb_commit_buf;
 
   // Rollbacks from four cycles before a commit to four after it, under traffic
   task automatic t_commit_rollback_sweep();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     ckpt_auto = 1'b0;
     p_aw = 60;
     gen_enable = 1;
@@ -1651,9 +1663,7 @@ module tb_commit_buf;
   // A write accepted in the snapshot cycle belongs to the closing interval, so it
   // survives a rollback right after that commit.
   task automatic t_snap_cycle();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     ckpt_auto = 1'b0;
     stream_min = 0;
     stream_max = 2;
@@ -1680,12 +1690,9 @@ module tb_commit_buf;
   endtask
 
   task automatic t_fail_silent_drop();
-    do_reset();
-    mode = MODE_FAIL_SILENT;
-    set_defaults();
+    start_case(MODE_FAIL_SILENT);
     // an isolated write on an idle bus shows the release latency
-    p_awready = 100;
-    p_wready  = 100;
+    ready_bus();
     begin
       Wr w = new_write(MemBase + 32'h100, 0, 4'd1);
       w.aw_delay = 0;
@@ -1731,9 +1738,7 @@ module tb_commit_buf;
   task automatic t_se_rollback(bit outstanding);
     int first;
     Rd  r;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     cfg.se_en  = 4'b0001;
     ckpt_timer = 1000000;
     stream_min = 10;
@@ -1796,13 +1801,9 @@ module tb_commit_buf;
   // after the next rollback reaches the device again.
   task automatic t_se_late_commit();
     int first;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     cfg.se_en = 4'b0001;
-    ckpt_auto = 1'b0;
-    stream_min = 4;
-    stream_max = 4;
+    manual_checkpoints(4);
     hold_r = 1'b1;
     push_read(new_read(SeBase + 32'h18, 0, 4'd1));
     tick(5);
@@ -1860,13 +1861,9 @@ module tb_commit_buf;
   // masked from the cycle after the rollback start, checked against the model every cycle.
   task automatic t_se_mask_window();
     int first;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     cfg.se_en  = 4'b0001;
-    ckpt_auto  = 1'b0;
-    stream_min = 4;
-    stream_max = 4;
+    manual_checkpoints(4);
     push_read(new_read(SeBase + 32'h28, 0, 4'd2));
     tick(3);
     ck_force = 1'b1;
@@ -1890,13 +1887,9 @@ module tb_commit_buf;
   // interrupt mask in place, so the re-executed read after it still comes from the record.
   task automatic t_se_pending_other_read();
     int first;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     cfg.se_en  = 4'b0001;
-    ckpt_auto  = 1'b0;
-    stream_min = 4;
-    stream_max = 4;
+    manual_checkpoints(4);
     push_read(new_read(SeBase + 32'h30, 0, 4'd2));
     tick(3);
     ck_force = 1'b1;
@@ -1950,9 +1943,7 @@ module tb_commit_buf;
   end
 
   task automatic se_wait_start(flm_mode_e m, bit [31:0] addr);
-    do_reset();
-    mode = m;
-    set_defaults();
+    start_case(m);
     cfg.se_en = 4'b0001;
     ckpt_timer = 1000000;
     stream_min = 4;
@@ -2032,18 +2023,14 @@ module tb_commit_buf;
 
   task automatic t_full_committed();
     int snaps;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     ckpt_timer = 1000000;
     stream_min = 4;
     stream_max = 4;
     hold_aw_ready = 1'b1;
     seen_full = 1'b0;
     for (int i = 0; i < Writes + 1; i++) begin
-      Wr w = new_write(MemBase + 32'(i * 8), 0, 4'(i % 4));
-      w.aw_delay = 0;
-      push_write(w);
+      void'(push_now(MemBase + 32'(i * 8), 0, 4'(i % 4)));
     end
     for (
         int n = 0;
@@ -2068,9 +2055,7 @@ module tb_commit_buf;
 
   // With no write waiting, a read is accepted in its first cycle at the port.
   task automatic t_read_at_once();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     p_ar = 0;
     push_read(new_read(MemBase + 32'h300, 0, 4'd0));
     while (!main_req.ar_valid) tick();
@@ -2080,9 +2065,7 @@ module tb_commit_buf;
   endtask
 
   task automatic t_ar_held();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     hold_ar_ready = 1'b1;
     push_read(new_read(MemBase + 32'h18, 0, 4'd1));
     push_read(new_read(MemBase + 32'h20, 1, 4'd1));
@@ -2099,9 +2082,7 @@ module tb_commit_buf;
   endtask
 
   task automatic t_can_window();
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     cfg.can_win_en = 1'b1;
     can_writes = 0;
     can_share = 40;
@@ -2176,12 +2157,8 @@ module tb_commit_buf;
         longint start;
         longint r;
         longint exp_ce[$];
-        do_reset();
-        mode = m;
-        set_defaults();
-        ckpt_auto = 1'b0;
-        stream_min = 2;
-        stream_max = 2;
+        start_case(m);
+        manual_checkpoints(2);
         p_awready = 100;
         w_ready_free = 1'b1;
         w = new_write(MemBase + 32'h200, len, 4'd1);
@@ -2258,13 +2235,9 @@ module tb_commit_buf;
   task automatic t_ue_order(flm_mode_e m, bit ue_last, bit ue_can, string name);
     Wr  ws  [6];
     int lens[6] = '{MaxBurst - 1, 0, 3, MaxBurst - 1, 0, MaxBurst - 1};
-    do_reset();
-    mode = m;
-    set_defaults();
+    start_case(m);
     cfg.can_win_en = 1'b1;
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
+    manual_checkpoints(2);
     p_awready = 50;
     p_wready = 50;
     hold_aw_ready = 1'b1;
@@ -2307,12 +2280,8 @@ module tb_commit_buf;
   task automatic t_ue_in_rollback();
     Wr ws[4];
     longint rb_cycle;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
+    start_case(MODE_ROLLBACK);
+    manual_checkpoints(2);
     p_awready = 60;
     p_wready = 60;
     hold_aw_ready = 1'b1;
@@ -2354,9 +2323,7 @@ module tb_commit_buf;
   task automatic t_ue_after_fatal();
     Wr ws[5];
     longint fatal_cycle;
-    do_reset();
-    mode = MODE_FAIL_SILENT;
-    set_defaults();
+    start_case(MODE_FAIL_SILENT);
     cfg.can_win_en = 1'b1;
     p_awready = 60;
     p_wready = 60;
@@ -2400,12 +2367,8 @@ module tb_commit_buf;
     Wr ws[6];
     Wr long1;
     Wr long2;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
+    start_case(MODE_ROLLBACK);
+    manual_checkpoints(2);
     ws[0] = new_write(MemBase + 32'h000, 1, 4'd0);
     long1 = new_write(MemBase + 32'h100, MaxBurst + 1, 4'd1);
     ws[1] = new_write(MemBase + 32'h400, 3, 4'd1);
@@ -2457,9 +2420,7 @@ module tb_commit_buf;
   task automatic t_fs_fault_gate(int offset);
     Wr older;
     Wr w;
-    do_reset();
-    mode = MODE_FAIL_SILENT;
-    set_defaults();
+    start_case(MODE_FAIL_SILENT);
     older = new_write(MemBase + 32'h000, 1, 4'd0);
     w = new_write(MemBase + 32'h400, 2, 4'd1);
     set_flip(older, 1, 1);
@@ -2488,9 +2449,7 @@ module tb_commit_buf;
   // window.
   task automatic t_split_long();
     int lens[4] = '{MaxBurst, 2 * MaxBurst - 1, 255, 0};
-    do_reset();
-    mode = MODE_SPLIT;
-    set_defaults();
+    start_case(MODE_SPLIT);
     cfg.can_win_en = 1'b1;
     can_writes = 0;
     for (int rep = 0; rep < 2; rep++) begin
@@ -2514,13 +2473,9 @@ module tb_commit_buf;
   // leave first, and the split writes follow in order.
   task automatic t_split_after_held();
     Wr held[3];
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     cfg.can_win_en = 1'b1;
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
+    manual_checkpoints(2);
     hold_aw_ready = 1'b1;
     held[0] = new_write(MemBase + 32'h000, MaxBurst - 1, 4'd0);
     held[1] = new_write(CanBase + 32'h080, 1, 4'd1);
@@ -2557,11 +2512,8 @@ module tb_commit_buf;
     Wr split_writes[3];
     Wr first;
     Wr second;
-    do_reset();
-    mode = MODE_FAIL_SILENT;
-    set_defaults();
-    p_awready = 100;
-    p_wready  = 100;
+    start_case(MODE_FAIL_SILENT);
+    ready_bus();
 
     // error burst in entry 0
     begin
@@ -2574,9 +2526,7 @@ module tb_commit_buf;
 
     // tail up to the last entry
     for (int i = 1; i < last; i++) begin
-      Wr w = new_write(MemBase + 32'(i * 8), 0, 4'(i % 4));
-      w.aw_delay = 0;
-      push_write(w);
+      void'(push_now(MemBase + 32'(i * 8), 0, 4'(i % 4)));
     end
     drain();
 
@@ -2601,12 +2551,8 @@ module tb_commit_buf;
   task automatic t_release_throughput();
     int count = 7;
     int beats = count * MaxBurst;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
+    start_case(MODE_ROLLBACK);
+    manual_checkpoints(2);
     p_awready = 100;
     w_ready_free = 1'b1;
     for (int i = 0; i < count; i++) begin
@@ -2637,14 +2583,9 @@ module tb_commit_buf;
   // rise waits until the cycle after the release, and leaves once, as a fail-silent write.
   task automatic t_mode_change_entry();
     Wr w;
-    do_reset();
-    mode = MODE_SPLIT;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 4;
-    stream_max = 4;
-    p_awready = 100;
-    p_wready = 100;
+    start_case(MODE_SPLIT);
+    manual_checkpoints(4);
+    ready_bus();
     stat_mc_wait = 0;
     tick(5);
     w = new_write(MemBase + 32'h100, 1, 4'd1);
@@ -2670,19 +2611,13 @@ module tb_commit_buf;
   // accepted only after the release, in rollback mode. A rollback before the next commit
   // drops it, so it never reaches the bus.
   task automatic t_mode_change_full();
-    do_reset();
-    mode = MODE_FAIL_SILENT;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 6;
-    stream_max = 6;
+    start_case(MODE_FAIL_SILENT);
+    manual_checkpoints(6);
     p_wready = 100;
     hold_aw_ready = 1'b1;
     stat_mc_wait = 0;
     for (int i = 0; i <= Writes; i++) begin
-      Wr w = new_write(MemBase + 32'(i * 8), 0, 4'(i % 4));
-      w.aw_delay = 0;
-      push_write(w);
+      void'(push_now(MemBase + 32'(i * 8), 0, 4'(i % 4)));
     end
     for (int n = 0; n < 2000 && !(aw_todo.size() == 1 && w_todo.size() == 0); n++) tick();
     tick(10);
@@ -2710,13 +2645,9 @@ module tb_commit_buf;
   task automatic t_can_win_change();
     Wr can_write;
     Wr bus_write;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     cfg.can_win_en = 1'b1;
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
+    manual_checkpoints(2);
     can_writes = 0;
     can_write = new_write(CanBase + 32'h018, 1, 4'd0);
     bus_write = new_write(MemBase + 32'h3_0000, 2, 4'd1);
@@ -2746,9 +2677,7 @@ module tb_commit_buf;
   endtask
 
   task automatic t_reset_under_traffic();
-    do_reset();
-    mode = MODE_FAIL_SILENT;
-    set_defaults();
+    start_case(MODE_FAIL_SILENT);
     gen_enable = 1;
     tick(400);
     gen_enable = 0;
@@ -2787,13 +2716,9 @@ module tb_commit_buf;
   endfunction
 
   task automatic cmd_setup(flm_mode_e m);
-    do_reset();
-    mode = m;
-    set_defaults();
+    start_case(m);
     cfg.can_win_en = 1'b1;
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
+    manual_checkpoints(2);
     p_awready = 100;
     w_ready_free = 1'b1;
   endtask
@@ -3092,6 +3017,15 @@ module tb_commit_buf;
   localparam int unsigned PageBits = 20;
   localparam logic [31:0] FreePage = MemBase + 32'h0009_0000;
 
+  // Rollback mode with checkpoints on request and a bus that takes every request but AW
+  task automatic page_case();
+    start_case(MODE_ROLLBACK);
+    manual_checkpoints(2);
+    ready_bus();
+    p_arready = 100;
+    hold_aw_ready = 1'b1;
+  endtask
+
   function automatic bit read_waiting(Rd r);
     foreach (ar_todo[i]) if (ar_todo[i] == r) return 1'b1;
     return 1'b0;
@@ -3124,16 +3058,7 @@ module tb_commit_buf;
     Rd r;
     longint b_at;
     longint ar_at;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
-    p_awready = 100;
-    p_wready = 100;
-    p_arready = 100;
-    hold_aw_ready = 1'b1;
+    page_case();
     ws[0] = new_write(MemBase + 32'h0001_0000, 1, 4'd1);
     ws[1] = new_write(MemBase + 32'h0002_0000, 1, 4'd2);
     ws[2] = new_write(MemBase + 32'h0003_0000, 3, 4'd3);
@@ -3193,6 +3118,165 @@ module tb_commit_buf;
     end
   endtask
 
+  // PAGE RULE UNDER FLAG UPSETS
+  // Three writes to pages of their own wait in the buffer. One flipped error-burst, split or
+  // finished flag of the oldest, the middle or the youngest makes that write hold every page
+  // until its bus B, so a read of its page and a read of a free page both wait and are
+  // accepted 3 to 5 cycles after that B. A flipped decoded error-burst flag must not free
+  // the entry of a write that waits for its B. Nothing is counted or reported.
+  typedef enum int {
+    FLAG_ERROR_BURST,
+    FLAG_SPLIT,
+    FLAG_DONE,
+    FLAG_DONE_N,
+    FLAG_DECODED
+  } flag_e;
+
+  function automatic string flag_name(flag_e flag);
+    case (flag)
+      FLAG_ERROR_BURST: return "error-burst flag";
+      FLAG_SPLIT: return "split flag";
+      FLAG_DONE: return "finished flag";
+      FLAG_DONE_N: return "finished flag copy";
+      default: return "decoded error-burst flag";
+    endcase
+  endfunction
+
+  function automatic void flip_flag(flag_e flag, int entry);
+    case (flag)
+      FLAG_ERROR_BURST: u_dut.u_write.error_burst_q[entry] ^= 1'b1;
+      FLAG_SPLIT: u_dut.u_write.split_q[entry] ^= 1'b1;
+      FLAG_DONE: u_dut.u_write.u_done.done_q[entry] ^= 1'b1;
+      FLAG_DONE_N: u_dut.u_write.u_done.done_n_q[entry] ^= 1'b1;
+      default: u_dut.u_write.u_release.rel_bad_q[entry] ^= 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit all_left();
+    return bus_b_wait.size() == 3 && bus_w_list.size() == 0;
+  endfunction
+
+  // The oldest write is committed. With left clear the bus takes no AW, so nothing leaves,
+  // and the middle and youngest stay uncommitted. With left set all three are committed and
+  // wait on the bus for their B. Every B toward the main has been given.
+  task automatic three_held(output Wr ws[3], input bit left);
+    page_case();
+    p_bready = 100;
+    hold_aw_ready = !left;
+    hold_b_ids = '1;
+    for (int i = 0; i < 3; i++) begin
+      ws[i] = push_now(MemBase + 32'((i + 1) * 'h1_0000), i == 2 ? 3 : 1, 4'(i + 1));
+      wait_accepted();
+      if (i == 0 || (left && i == 2)) commit_now();
+    end
+    for (int n = 0; n < 200 && (exp_b.size() != 0 || (left && !all_left())); n++) tick();
+    if (exp_b.size() != 0) fail("B toward the main not given");
+    if (left && !all_left()) fail("held writes did not leave");
+  endtask
+
+  // The read is accepted between first and last cycles after the target's bus B.
+  task automatic expect_read_after_b(Wr target, Rd r, int first, int last, string what);
+    longint b_at;
+    longint ar_at;
+    wait_b_then_read(target, r, b_at, ar_at);
+    if (b_at < 0 || ar_at < 0) begin
+      fail($sformatf("%s: bus B %0d, read %0d", what, b_at, ar_at));
+    end else begin
+      $display("  read accepted %0d cycles after the bus B", ar_at - b_at);
+      if (ar_at < b_at + first || ar_at > b_at + last)
+        fail($sformatf("%s: read %0d cycles after the bus B", what, ar_at - b_at));
+    end
+  endtask
+
+  task automatic t_flag_upset(flag_e flag, int position, bit left, bit own_page);
+    string positions[3] = '{"oldest", "middle", "youngest"};
+    string where = left ? " on the bus" : "";
+    string page = own_page ? "its" : "a free";
+    string what = $sformatf(
+        "%s of the %s write%s flipped, read of %s page",
+        flag_name(flag),
+        positions[position],
+        where,
+        page
+    );
+    Wr ws[3];
+    Wr target;
+    Rd r;
+    three_held(ws, left);
+    target = ws[position];
+    expect_free_read(FreePage, 4'd5, "before the upset");
+    flip_flag(flag, target.entry);
+    tick(2);
+    r = new_read(own_page ? target.addr + 32'h100 : FreePage + 32'h40, 0, 4'd6);
+    push_read(r);
+    tick(30);
+    if (read_waiting(r) != (own_page || flag != FLAG_DECODED))
+      fail($sformatf("%s: read %s", what, read_waiting(r) ? "held" : "accepted"));
+
+    // Every write leaves. The target's B comes first, or last where the decoded flag was
+    // flipped, so that the target reaches the head while it waits.
+    if (!left) commit_now();
+    hold_aw_ready = 1'b0;
+    hold_b_ids = '0;
+    if (flag == FLAG_DECODED) begin
+      hold_b_ids[target.id] = 1'b1;
+      for (int n = 0; n < 300 && bus_b_wait.size() != 1; n++) tick();
+      tick(10);
+      if (read_waiting(r) != own_page)
+        fail($sformatf("%s: read %s behind older B", what, read_waiting(r) ? "held" : "taken"));
+      hold_b_ids = '0;
+    end else begin
+      for (int i = 0; i < 3; i++) if (i != position) hold_b_ids[ws[i].id] = 1'b1;
+    end
+    if (read_waiting(r)) expect_read_after_b(target, r, 3, 5, what);
+    hold_b_ids = '0;
+    expect_free_read(FreePage + 32'h80, 4'd7, "after the upset write left");
+    drain();
+    finish_test(what);
+  endtask
+
+  // A finished flag flipped after the write's B holds every page until its entry is freed,
+  // which waits for the B of the older write.
+  task automatic t_finished_flag_upset(flag_e flag);
+    string what = $sformatf("%s of a finished middle write flipped", flag_name(flag));
+    Wr ws[3];
+    Rd r;
+    three_held(ws, 1'b1);
+    hold_b_ids[ws[1].id] = 1'b0;
+    for (int n = 0; n < 100 && !ws[1].bus_b; n++) tick();
+    if (!ws[1].bus_b) fail("middle write got no bus B");
+    tick(4);
+    expect_free_read(FreePage, 4'd5, "after the middle write finished");
+    flip_flag(flag, ws[1].entry);
+    tick(2);
+    r = new_read(FreePage + 32'h40, 0, 4'd6);
+    push_read(r);
+    tick(30);
+    if (!read_waiting(r)) fail($sformatf("%s: read of a free page accepted", what));
+    hold_b_ids[ws[0].id] = 1'b0;
+    expect_read_after_b(ws[0], r, 5, 6, what);
+    hold_b_ids = '0;
+    drain();
+    finish_test(what);
+  endtask
+
+  task automatic t_flag_upset_all();
+    for (int position = 0; position < 3; position++) begin
+      t_flag_upset(FLAG_ERROR_BURST, position, 1'b0, position != 1);
+      t_flag_upset(FLAG_DONE, position, 1'b0, position == 1);
+      t_flag_upset(FLAG_DONE_N, position, 1'b0, position != 1);
+      t_flag_upset(FLAG_ERROR_BURST, position, 1'b1, position == 1);
+      t_flag_upset(FLAG_SPLIT, position, 1'b1, position != 1);
+      t_flag_upset(FLAG_SPLIT, position, 1'b1, position == 1);
+      t_flag_upset(FLAG_DONE, position, 1'b1, position != 1);
+      t_flag_upset(FLAG_DONE_N, position, 1'b1, position == 1);
+      t_flag_upset(FLAG_DECODED, position, 1'b1, 1'b1);
+      t_flag_upset(FLAG_DECODED, position, 1'b1, 1'b0);
+    end
+    t_finished_flag_upset(FLAG_DONE);
+    t_finished_flag_upset(FLAG_DONE_N);
+  endtask
+
   // Committed writes still queued when the mode becomes split hold their pages, and so do
   // split writes.
   task automatic t_split_page_hold();
@@ -3200,16 +3284,7 @@ module tb_commit_buf;
     Rd r;
     longint b_at;
     longint ar_at;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
-    p_awready = 100;
-    p_wready = 100;
-    p_arready = 100;
-    hold_aw_ready = 1'b1;
+    page_case();
     ws[0] = new_write(MemBase + 32'h0004_0000, 1, 4'd1);
     ws[0].aw_delay = 0;
     push_write(ws[0]);
@@ -3264,15 +3339,11 @@ module tb_commit_buf;
   // A B shown at the rollback start stays, unchanged, until the half resets.
   task automatic t_b_kept_at_start();
     int kept = b_kept_seen;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
     ckpt_auto = 1'b0;
     p_bready  = 0;
     for (int i = 0; i < 4; i++) begin
-      Wr w = new_write(MemBase + 32'(i * 'h40), 0, 4'(i));
-      w.aw_delay = 0;
-      push_write(w);
+      void'(push_now(MemBase + 32'(i * 'h40), 0, 4'(i)));
     end
     for (int n = 0; n < 100 && !main_rsp.b_valid; n++) tick();
     if (!main_rsp.b_valid) fail("no B shown to the main");
@@ -3366,6 +3437,7 @@ module tb_commit_buf;
              "random rollback traffic with corrected beats and commands", 10, 30);
     t_random(MODE_SPLIT, 2000, 10, 0, "random split traffic with corrected beats", 10);
     t_page_upset_all();
+    t_flag_upset_all();
     t_split_page_hold();
     t_b_kept_at_start();
 
