@@ -1137,20 +1137,25 @@ From the next cycle the write's page is compared as stored with its command (see
 command check`_), without a decode. Besides the page, these stored bits of an entry decide
 whether its write holds a page, and none of them is decoded for the page rule:
 
-- the error-burst flag and the split flag of the fill side (see `Held command check`_),
+- the error-burst flag of the fill side (see `Held command check`_),
+- the split flag, which is kept twice, as the flag and its complement,
 - the finished flag, which is cleared in the acceptance cycle and set when the write
   finishes, and which is kept twice, as the flag and its complement,
 - the decoded error-burst flag of the release, which frees the entry of an error burst.
 
 Each entry has a page parity bit of its own, formed in the acceptance cycle over AWADDR
 bits 31:12 at the port, the error-burst flag and the split flag, and kept next to the
-command word. Two checks run in every cycle for every entry from the cycle after its
+command word. Three checks run in every cycle for every entry from the cycle after its
 acceptance until its entry is freed:
 
-- The *parity check* is the parity over the 20 stored page bits, the two stored flags and
-  the parity bit. While it fails, the write holds every page for reads until its finished
+- The *parity check* is the parity over the 20 stored page bits, the error-burst flag, the
+  split flag and the parity bit. While it fails, the write holds every page for reads until its finished
   flag is set or its entry is freed, whichever comes first, also when its error-burst flag
   is set.
+- The *split check* compares the two copies of the split flag. While they differ, the write
+  holds every page for reads as under a failed parity check, and the split flag that the
+  fill side, the B toward the main and the release act on is the parity over the stored
+  page, the error-burst flag and the parity bit.
 - The *finished check* compares the two copies of the finished flag. While they differ,
   the write holds every page for reads until they agree again or its entry is freed.
 
@@ -1163,10 +1168,10 @@ One flipped bit of any of these, the page parity bit included, therefore never l
 pass a write to its page. It can only hold reads to other pages, until that write's B or,
 when the flipped bit is a finished flag of a write that has already finished, until its
 entry is freed. A write whose decoded error-burst flag is flipped after it has left holds
-its own page until its B as before. A split write whose split flag is flipped has its bus B
-absorbed on arrival and not given to the main, and it holds every page until that bus B.
+its own page until its B as before. A write with one flipped copy of its split flag is
+handled and released as if nothing had flipped, apart from the page holds.
 
-A failed parity or finished check is not counted and raises no fault or interrupt, because
+A failed parity, split or finished check is not counted and raises no fault or interrupt, because
 it can only delay reads. An upset of a stored page bit that is still there when the command
 is taken is seen by the command check like an upset of any other command bit.
 
@@ -1664,15 +1669,16 @@ The check has these limits:
   window access with their AWIDs, the bus B register stage and the read record) are
   control state without a code. An upset there can drop, repeat or reorder writes, or
   finish the wrong write and so end a page hold early, and is not detected by this check.
-- The fill side and the B toward the main use their own per-entry copies of AWLEN, AWID,
-  the error-burst flag and the split flag, written in the acceptance cycle. These copies
-  have no code. An upset in them can take the wrong number of beats for a write, answer
-  the main with a wrong ID or response, or disturb the release, and is not detected. The
-  page parity bit covers the two flags for the page rule alone.
+- The fill side and the B toward the main use their own per-entry copies of AWLEN, AWID
+  and the error-burst flag, written in the acceptance cycle. These copies have no code. An
+  upset in them can take the wrong number of beats for a write or answer the main with a
+  wrong ID or response, and is not detected. The page parity bit covers the error-burst
+  flag for the page rule alone. The split flag is kept twice, and one flipped copy is
+  restored from the page parity (see `Page ordering`_).
 - The page rule (see `Page ordering`_) compares a read with the held writes' pages as
-  stored, without a decode, and relies on the parity and finished checks instead. Two
-  flipped bits among the page, the two flags and the parity bit of one write, or both
-  copies of its finished flag flipped, can let a read pass it and are not detected.
+  stored, without a decode, and relies on the parity, split and finished checks instead.
+  Two flipped bits among the page, the flags, their copies and the parity bit of one write
+  can let a read pass it or restore a wrong split flag, and are not detected.
 
 Release bound
 ~~~~~~~~~~~~~
