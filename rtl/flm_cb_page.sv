@@ -20,32 +20,50 @@ module flm_cb_page
   input  logic [Writes-1:0]            page_par_i,
   input  logic [Writes-1:0]            error_burst_i,
   input  logic [Writes-1:0]            split_i,
+  input  logic [Writes-1:0]            split_n_i,      // complement copy of split_i
   input  logic [Writes-1:0]            done_i,
   input  logic [Writes-1:0]            done_n_i,       // complement copy of done_i
   output logic                         page_hit_o,
   output logic                         page_open_o,
   output logic                         drained_o,      // no held write of a closed interval
-  output logic                         writes_held_o   // a write holds a page next cycle
+  output logic                         writes_held_o,  // a write holds a page next cycle
+  output logic [Writes-1:0]            split_o         // split flag after the copy check
 );
 
   // HOLD CHECK
   // Every stored bit that decides whether an entry holds a page is checked, and a failed
   // check makes the entry hold every page. The parity covers the page and both flags. A
-  // failed parity keeps the entry held until its finished flag, whatever its error-burst
-  // flag says, and copies of the finished flag that differ keep it held until they agree.
+  // failed parity or split copies that differ keep the entry held until its finished flag,
+  // whatever its error-burst flag says, and finished copies that differ keep it held until
+  // they agree.
+  logic [Writes-1:0] parity_rest;  // parity without the split flag
   logic [Writes-1:0] parity_bad;
+  logic [Writes-1:0] split_bad;
   logic [Writes-1:0] finish_bad;
+  logic [Writes-1:0] hold_bad;
   logic [Writes-1:0] busy;  // entry holds its page, or every page
   logic [Writes-1:0] page_match;
   logic aw_match;
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
-      parity_bad[i] = ^{page_i[i], error_burst_i[i], split_i[i], page_par_i[i]};
+      parity_rest[i] = ^{page_i[i], error_burst_i[i], page_par_i[i]};
+      parity_bad[i] = parity_rest[i] ^ split_i[i];
+      split_bad[i] = split_i[i] == split_n_i[i];
       finish_bad[i] = done_i[i] == done_n_i[i];
-      busy[i] = live_i[i]
-          && (finish_bad[i] || (!done_i[i] && (!error_burst_i[i] || parity_bad[i])));
-      page_match[i] = page_i[i] == read_page_i || parity_bad[i] || finish_bad[i];
+      hold_bad[i] = parity_bad[i] || split_bad[i];
+      busy[i] = live_i[i] && (finish_bad[i] || (!done_i[i] && (!error_burst_i[i] || hold_bad[i])));
+      page_match[i] = page_i[i] == read_page_i || hold_bad[i] || finish_bad[i];
+    end
+  end
+
+  // SPLIT FLAG
+  // The fill side, the B toward the main and the release act on the split flag at once, and
+  // a wrong one stalls the release. Where the two copies differ, the flag is restored from
+  // the parity, which holds as long as no other bit of the entry has flipped.
+  always_comb begin
+    for (int unsigned i = 0; i < Writes; i++) begin
+      split_o[i] = split_bad[i] ? parity_rest[i] : split_i[i];
     end
   end
 
@@ -64,7 +82,7 @@ module flm_cb_page
   default clocking cb_clk @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_check_bad_holds :
-  assert property (|(live_i & (parity_bad | finish_bad) & ~done_i) |-> page_hit_o);
+  assert property (|(live_i & (hold_bad | finish_bad) & ~done_i) |-> page_hit_o);
   a_finish_bad_holds :
   assert property (|(live_i & finish_bad) |-> page_hit_o && writes_held_o);
   a_page_hit_accepting :

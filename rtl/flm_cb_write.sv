@@ -92,8 +92,11 @@ module flm_cb_write
   port_t port_q[Writes];
   logic error_burst_q[Writes];  // burst too long, answered SLVERR
   logic split_q[Writes];  // accepted in split mode, bus B goes to the main
+  logic split_n_q[Writes];  // complement copy of split_q
   logic [Writes-1:0] error_burst_flags;
-  logic [Writes-1:0] fwd;  // split write
+  logic [Writes-1:0] split_flags;
+  logic [Writes-1:0] split_n_flags;
+  logic [Writes-1:0] fwd;  // split write, after the copy check
   logic [Writes-1:0] rel_bad;  // decoded error burst
   logic [Writes-1:0] done;  // write finished
   logic [Writes-1:0] done_n;  // complement copy of done
@@ -183,6 +186,7 @@ module flm_cb_write
       port_q[tail_idx] <= '{id: slv_req_i.aw.id, len: slv_req_i.aw.len};
       error_burst_q[tail_idx] <= error_burst;
       split_q[tail_idx] <= split;
+      split_n_q[tail_idx] <= !split;
     end
   end
 
@@ -210,7 +214,7 @@ module flm_cb_write
   assign fill_idx = fill_q[EntryW-1:0];
   assign fill_open = fill_q != tail_q;
   assign target_bad = error_burst_q[fill_idx];
-  assign target_fwd = split_q[fill_idx];
+  assign target_fwd = fwd[fill_idx];
   assign w_accept = slv_req_i.w_valid && w_ready_q && w_en_i;
   assign w_store = w_accept && !target_bad && !target_fwd;
   assign w_bypass = w_accept && target_fwd;
@@ -268,7 +272,8 @@ module flm_cb_write
 
   always_comb begin
     for (int unsigned i = 0; i < Writes; i++) begin
-      fwd[i] = split_q[i];
+      split_flags[i] = split_q[i];
+      split_n_flags[i] = split_n_q[i];
       error_burst_flags[i] = error_burst_q[i];
     end
   end
@@ -386,7 +391,7 @@ module flm_cb_write
 
   assign b_idx = b_ptr_q[EntryW-1:0];
   assign b_pend = b_ptr_q != fill_q;
-  assign b_skip = b_pend && split_q[b_idx] && !error_burst_q[b_idx];
+  assign b_skip = b_pend && fwd[b_idx] && !error_burst_q[b_idx];
   assign b_now = (b_pend && !b_skip) || (!b_pend && w_done && !target_fwd);
   assign b_slot_free = !b_valid_q || slv_req_i.b_ready;
   assign early_load = b_now && b_slot_free && !ignore_i;
@@ -394,7 +399,7 @@ module flm_cb_write
   // Only split mode forwards bus responses. Early responses are older than forwarded
   // ones and go first. In the lockstep modes every response is absorbed in the cycle
   // after it arrives, so b_ready stays 1 there.
-  assign b_fwd = bq_valid && split_q[b_hit_idx] && split && !ignore_i;
+  assign b_fwd = bq_valid && fwd[b_hit_idx] && split && !ignore_i;
   assign fwd_load = b_fwd && !b_now && b_slot_free;
   assign bq_pop = bq_valid && (!b_fwd || fwd_load);
 
@@ -616,20 +621,22 @@ module flm_cb_write
     .page_i       (page),
     .page_par_i   (page_par),
     .error_burst_i(error_burst_flags),
-    .split_i      (fwd),
+    .split_i      (split_flags),
+    .split_n_i    (split_n_flags),
     .done_i       (done),
     .done_n_i     (done_n),
     .page_hit_o   (page_hit_o),
     .page_open_o  (page_open_o),
     .drained_o    (drained_o),
-    .writes_held_o(writes_held_o)
+    .writes_held_o(writes_held_o),
+    .split_o      (fwd)
   );
 
   // A full buffer forces a checkpoint only while it holds a write of an uncommitted
   // interval. Committed writes leave without one, and a request then would only start
   // checkpoint after checkpoint while they drain.
   assign ckpt_req_o = mode_i == MODE_ROLLBACK && commit_q != tail_q && full_q;
-  assign bus_err_o  = bq_pop && b_hit && !split_q[b_hit_idx] && bq_head.resp[1];
+  assign bus_err_o  = bq_pop && b_hit && !fwd[b_hit_idx] && bq_head.resp[1];
 
   // OUTPUTS
   always_comb begin

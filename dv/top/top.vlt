@@ -7,6 +7,7 @@ public_flat_rw -module "flm_cb_cmd" -var "page_par_q"
 // The page rule tests flip the per-entry flags that decide whether a write holds a page.
 public_flat_rw -module "flm_cb_write" -var "error_burst_q"
 public_flat_rw -module "flm_cb_write" -var "split_q"
+public_flat_rw -module "flm_cb_write" -var "split_n_q"
 public_flat_rw -module "flm_cb_done" -var "done_q"
 public_flat_rw -module "flm_cb_done" -var "done_n_q"
 public_flat_rw -module "flm_cb_release" -var "rel_bad_q"
