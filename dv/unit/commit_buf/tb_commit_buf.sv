@@ -3119,14 +3119,16 @@ module tb_commit_buf;
   endtask
 
   // PAGE RULE UNDER FLAG UPSETS
-  // Three writes to pages of their own wait in the buffer. One flipped error-burst, split or
-  // finished flag of the oldest, the middle or the youngest makes that write hold every page
-  // until its bus B, so a read of its page and a read of a free page both wait and are
-  // accepted 3 to 5 cycles after that B. A flipped decoded error-burst flag must not free
-  // the entry of a write that waits for its B. Nothing is counted or reported.
+  // Three writes to pages of their own wait in the buffer. One flipped error-burst flag,
+  // split flag or finished flag, or a flipped copy of the last two, of the oldest, the middle
+  // or the youngest makes that write hold every page until its bus B, so a read of its page
+  // and a read of a free page both wait and are accepted 3 to 5 cycles after that B. The
+  // write still leaves unchanged. A flipped decoded error-burst flag must not free the entry
+  // of a write that waits for its B. Nothing is counted or reported.
   typedef enum int {
     FLAG_ERROR_BURST,
     FLAG_SPLIT,
+    FLAG_SPLIT_N,
     FLAG_DONE,
     FLAG_DONE_N,
     FLAG_DECODED
@@ -3136,6 +3138,7 @@ module tb_commit_buf;
     case (flag)
       FLAG_ERROR_BURST: return "error-burst flag";
       FLAG_SPLIT: return "split flag";
+      FLAG_SPLIT_N: return "split flag copy";
       FLAG_DONE: return "finished flag";
       FLAG_DONE_N: return "finished flag copy";
       default: return "decoded error-burst flag";
@@ -3146,6 +3149,7 @@ module tb_commit_buf;
     case (flag)
       FLAG_ERROR_BURST: u_dut.u_write.error_burst_q[entry] ^= 1'b1;
       FLAG_SPLIT: u_dut.u_write.split_q[entry] ^= 1'b1;
+      FLAG_SPLIT_N: u_dut.u_write.split_n_q[entry] ^= 1'b1;
       FLAG_DONE: u_dut.u_write.u_done.done_q[entry] ^= 1'b1;
       FLAG_DONE_N: u_dut.u_write.u_done.done_n_q[entry] ^= 1'b1;
       default: u_dut.u_write.u_release.rel_bad_q[entry] ^= 1'b1;
@@ -3263,11 +3267,14 @@ module tb_commit_buf;
   task automatic t_flag_upset_all();
     for (int position = 0; position < 3; position++) begin
       t_flag_upset(FLAG_ERROR_BURST, position, 1'b0, position != 1);
+      t_flag_upset(FLAG_SPLIT, position, 1'b0, position == 1);
+      t_flag_upset(FLAG_SPLIT_N, position, 1'b0, position != 1);
       t_flag_upset(FLAG_DONE, position, 1'b0, position == 1);
       t_flag_upset(FLAG_DONE_N, position, 1'b0, position != 1);
       t_flag_upset(FLAG_ERROR_BURST, position, 1'b1, position == 1);
       t_flag_upset(FLAG_SPLIT, position, 1'b1, position != 1);
       t_flag_upset(FLAG_SPLIT, position, 1'b1, position == 1);
+      t_flag_upset(FLAG_SPLIT_N, position, 1'b1, position != 1);
       t_flag_upset(FLAG_DONE, position, 1'b1, position != 1);
       t_flag_upset(FLAG_DONE_N, position, 1'b1, position == 1);
       t_flag_upset(FLAG_DECODED, position, 1'b1, 1'b1);
