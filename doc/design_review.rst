@@ -12,10 +12,11 @@ rows come from a review of the change that drives every port from a register, pr
 write commands and changes the TCM write tap. The first form of that change put two-entry
 register slices on the main's request channels and held a load after a store to the same
 doubleword for one cycle. The next seven rows come from a review of the held command check
-and the release bound in the specification. The last eight rows come from a review of the
+and the release bound in the specification. The next eight rows come from a review of the
 response slice and page compare changes (the first five) and from faults found by reading
-the RTL and by the top-level tests of those changes. The specification states the resulting rule of
-every row. The last column names the test or run that covers the case. A unit testbench is
+the RTL and by the top-level tests of those changes. The last row is a fault found by
+reading the RTL of the page check, and its fix has had no review of its own. The
+specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench is
 named by its folder, with the case in parentheses, a top-level test by its result name, and
 a protocol model by its file, which ``make model`` runs.
 
@@ -413,3 +414,19 @@ a protocol model by its file, which ``make model`` runs.
      - The block asserts no stability of the main's waiting requests. The comparator
        reports a change, and the side-effecting read is dropped.
      - ``top/se_read_upset``
+   * - One upset of a held write's error-burst flag or finished flag takes it out of the
+       page rule, because the page parity covered the stored page alone. A status read then
+       overtakes its control write, and nothing is detected. A flipped decoded error-burst
+       flag freed the entry of a write that still waited for its bus B. A flipped split flag
+       of a held write sent its AW from the raw command and never its W, so the release
+       stopped for good.
+     - serious
+     - The page parity bit also covers the error-burst and split flags, and a failed check
+       holds every page until the write's finished flag. The split and finished flags are
+       kept twice, the copy inverted. Split copies that differ hold every page like a
+       failed parity, and the split flag is then restored from the parity. Finished copies
+       that differ hold every page until they agree or the entry is freed. The decoded
+       error-burst flag and differing finished copies free an entry only once its write
+       waits for no B.
+     - ``dv/unit/commit_buf`` (each flag of the oldest, middle and youngest write, waiting
+       and on the bus, and the finished flag of a finished write), ``top/page_flag_upset``

@@ -638,6 +638,38 @@ bus B frees its command entry two cycles later, so ``aw_ready`` rises in b+3, th
 which a page-held read is accepted too. The half resets follow a fatal fault one cycle
 after ``halt``, which the held response rule already assumed.
 
+Page check over the flags
+-------------------------
+
+The page rule reads, besides the stored page, the error-burst flag, the split flag and the
+finished flag of each entry, and the decoded error-burst flag frees an entry. One upset of
+any of these could take a write out of the page rule, and ``top/page_flag_upset`` showed
+that one flipped split flag stalled the release. The commit buffer's unit testbench now
+flips each of them through its hierarchical path, in 41 cases:
+
+- with the oldest write committed and its AW stalled at the bus and the other two
+  uncommitted, the error-burst flag and both copies of the split and finished flags of
+  the oldest, the middle and the youngest write,
+- with all three on the bus and waiting for their B, the same flags and the decoded
+  error-burst flag,
+- both copies of the finished flag of a middle write whose B has come back while the
+  oldest still waits.
+
+Each case checks that a read of the write's page or of a free page waits, that it is
+accepted 3 to 5 cycles after that write's bus B (5 to 6 cycles after the oldest write's B
+for the finished write), that the write leaves unchanged, and that nothing is counted. A
+flipped decoded flag must hold no other page and must keep the write's own page held until
+its B.
+
+We ran the testbench at seeds 1 to 4 on the current RTL, and all 163 cases passed. Every
+case before these gives the same log at seed 1 as before the set-up tasks were introduced.
+Against a copy of the RTL with the earlier hit set and freeing rule, 20 of the first 32 flag
+cases failed. The ones that passed are the cases that the earlier rule did not need to
+catch, such as a free-page read with a flipped decoded flag, and the split flag cases,
+which that copy already checked. ``top/page_flag_upset`` flips each of the six flags of
+held writes in both lockstep modes. On the RTL before the split copy every flag but the
+split flag passed, and on the current RTL all six pass.
+
 ``top/ports_registers_seed3`` failed because its model took the slot in progress as torn
 once any stream word was written into it. At seed 3 the first four stream words were 0 in
 the slot's old checkpoint too, so the slot kept a matching header and rightly stayed

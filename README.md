@@ -39,7 +39,7 @@ notes are `doc/verification.rst`.
   the slot check and restore under the replay.
 - Output commit buffer of 32 writes and 128 beats, released once and in order at commit, with
   side-effecting reads issued only after their compare, their records, and 4 KiB page
-  ordering in every mode under a parity check of each stored page.
+  ordering in every mode under a check of every stored bit that decides a page hold.
 - Four CAN guardians with their own bit timing up to 1 Mbit/s, an active error flag and
   delimiter, and a CAN register window that feeds both controller copies two cycles apart,
   with AXI4 beat addresses for FIXED, INCR and WRAP bursts.
@@ -141,9 +141,11 @@ issues). Against the earlier 1.0 RTL the block now has the following.
   AR differs from the record is fatal (CAUSE_SE_REPLAY).
 - A B or R response shown to the main stays shown, with its payload, until its handshake or
   the half reset, also across a rollback start or a fatal fault.
-- Every stored page of a held write has a parity bit, and a failed check holds reads to
-  every page until that write's B. The page rule holds reads in every mode, split mode
-  included.
+- Every stored page of a held write has a parity bit, which also covers its error-burst and
+  split flags, and its split and finished flags are kept twice. A failed check holds reads
+  to every page until that write's B, or until its entry is freed where it had finished,
+  and a split flag whose copies differ is restored from the parity. The page rule holds
+  reads in every mode, split mode included.
 - Beats of a CAN register window burst take the address AXI4 defines for FIXED, INCR and
   WRAP bursts and for an unaligned start.
 - The commit buffer's write side is split into the fill side (`flm_cb_write`) and the
@@ -224,12 +226,15 @@ checks.
 - `make synth` repairs hold on a netlist without placement, so wires are not counted. The
   layout repairs hold again on its own clock tree.
 - Held command words, the decoded AW fields in the AW queue, checked beats in the staging
-  registers, and the per-entry copies of AWLEN, ID, the error-burst flag and the split flag
-  that the fill side uses are not covered by a code while they wait. The pointers and
-  counters of the commit buffer are unprotected control state. An upset of the error-burst
-  flag or the split flag of an entry can take its write out of the page rule.
-- The page parity finds one flipped bit of a stored page. Two flipped page bits of one held
-  write can let a read to its page pass it, and are not detected.
+  registers, and the per-entry copies of AWLEN, ID and the error-burst flag that the fill
+  side uses are not covered by a code while they wait. The pointers and counters of the
+  commit buffer are unprotected control state. An upset there, or in the B lookup that
+  finishes a write (the writes waiting for a B and their IDs), can still end a page hold
+  early.
+- The page check finds one flipped bit among the stored page, the error-burst flag, the
+  page parity bit and the two copies of the split and finished flags of a held write. Two
+  flipped bits of one held write can let a read to its page pass it, or restore a wrong
+  split flag, and are not detected.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
   that latent fault is not covered.
 - A guardian self-test miss cannot be made from the ports, so it is tested in
