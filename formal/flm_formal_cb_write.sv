@@ -427,18 +427,31 @@ module flm_formal_cb_write
       && !u_dut.u_cmd.word_ce && !u_dut.u_cmd.word_ue;
 `endif
 
-  // The bmc task cuts the stored pages and parity bits that the page compare reads. Each
-  // held write's pair may then differ from the written one in one bit, in any cycle.
+  // The bmc task cuts the stored pages, parity bits, error-burst flags and both copies of
+  // the split flags that the page compare reads, and both copies of the finished flags. The
+  // split flag restored from them also drives the release, and the finished flags free the
+  // head entry. The bits of each held write may then differ from the written ones in one
+  // bit, in any cycle. The finished copies of every other entry agree but are otherwise
+  // free.
 `ifdef FORMAL_CUT_PAGE
   logic page_upset_single;
-  logic [PageW:0] page_diff;
+  logic [PageW+5:0] page_diff;
 
   always_comb begin
     page_upset_single = 1'b1;
     page_diff = '0;
     for (int unsigned e = 0; e < Cfg.cb_writes; e++) begin
-      page_diff = {u_dut.page_par[e] ^ (^held_page[e]), u_dut.page[e] ^ held_page[e]};
+      page_diff = {
+        u_dut.page_par[e] ^ (^held_page[e]),
+        u_dut.page[e] ^ held_page[e],
+        u_dut.error_burst_flags[e],
+        u_dut.split_flags[e],
+        !u_dut.split_n_flags[e],
+        u_dut.done[e],
+        !u_dut.done_n[e]
+      };
       if (held_entry[e] && (page_diff & (page_diff - 1'b1)) != '0) page_upset_single = 1'b0;
+      if (!held_entry[e] && u_dut.done[e] == u_dut.done_n[e]) page_upset_single = 1'b0;
     end
   end
 `endif
