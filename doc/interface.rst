@@ -1149,9 +1149,9 @@ command word. Three checks run in every cycle for every entry from the cycle aft
 acceptance until its entry is freed:
 
 - The *parity check* is the parity over the 20 stored page bits, the error-burst flag, the
-  split flag and the parity bit. While it fails, the write holds every page for reads until its finished
-  flag is set or its entry is freed, whichever comes first, also when its error-burst flag
-  is set.
+  split flag and the parity bit. While it fails, the write holds every page for reads
+  until its finished flag is set or its entry is freed, whichever comes first, also when
+  its error-burst flag is set.
 - The *split check* compares the two copies of the split flag. While they differ, the write
   holds every page for reads as under a failed parity check, and the split flag that the
   fill side, the B toward the main and the release act on is the parity over the stored
@@ -1171,9 +1171,9 @@ entry is freed. A write whose decoded error-burst flag is flipped after it has l
 its own page until its B as before. A write with one flipped copy of its split flag is
 handled and released as if nothing had flipped, apart from the page holds.
 
-A failed parity, split or finished check is not counted and raises no fault or interrupt, because
-it can only delay reads. An upset of a stored page bit that is still there when the command
-is taken is seen by the command check like an upset of any other command bit.
+A failed parity, split or finished check is not counted and raises no fault or interrupt,
+because it can only delay reads. An upset of a stored page bit that is still there when
+the command is taken is seen by the command check like an upset of any other command bit.
 
 Side-effecting reads
 ~~~~~~~~~~~~~~~~~~~~
