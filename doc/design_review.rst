@@ -15,10 +15,11 @@ doubleword for one cycle. The next seven rows come from a review of the held com
 and the release bound in the specification. The next eight rows come from a review of the
 response slice and page compare changes (the first five) and from faults found by reading
 the RTL and by the top-level tests of those changes. The last row is a fault found by
-reading the RTL of the page check, and its fix has had no review of its own. The
-specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench is
-named by its folder, with the case in parentheses, a top-level test by its result name, and
-a protocol model by its file, which ``make model`` runs.
+reading the RTL of the page check and by its top-level test, and its fix has had no review
+of its own. The specification states the resulting rule of every row. The last column
+names the test or run that covers the case. A unit testbench is named by its folder, with
+the case in parentheses, a top-level test by its result name, and a protocol model by its
+file, which ``make model`` runs.
 
 .. list-table:: Findings
    :header-rows: 1
