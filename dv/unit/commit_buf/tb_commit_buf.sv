@@ -3264,6 +3264,35 @@ module tb_commit_buf;
     finish_test(what);
   endtask
 
+  // A split write whose split flag or copy is flipped while its AW waits at the bus still
+  // leaves and gives its bus B to the main, and it holds every page until that B.
+  task automatic t_split_flag_upset(flag_e flag);
+    string what = $sformatf("%s of a split write flipped", flag_name(flag));
+    Wr w;
+    Rd r;
+    start_case(MODE_SPLIT);
+    manual_checkpoints(2);
+    ready_bus();
+    p_arready = 100;
+    p_bready = 100;
+    hold_aw_ready = 1'b1;
+    hold_b_ids = '1;
+    w = push_now(MemBase + 32'h0006_0000, 0, 4'd1);
+    wait_accepted();
+    expect_free_read(FreePage, 4'd5, "before the upset");
+    flip_flag(flag, w.entry);
+    tick(2);
+    r = new_read(FreePage + 32'h40, 0, 4'd6);
+    push_read(r);
+    tick(30);
+    if (!read_waiting(r)) fail($sformatf("%s: read of a free page accepted", what));
+    hold_aw_ready = 1'b0;
+    hold_b_ids = '0;
+    expect_read_after_b(w, r, 3, 6, what);
+    drain();
+    finish_test(what);
+  endtask
+
   task automatic t_flag_upset_all();
     for (int position = 0; position < 3; position++) begin
       t_flag_upset(FLAG_ERROR_BURST, position, 1'b0, position != 1);
@@ -3282,6 +3311,8 @@ module tb_commit_buf;
     end
     t_finished_flag_upset(FLAG_DONE);
     t_finished_flag_upset(FLAG_DONE_N);
+    t_split_flag_upset(FLAG_SPLIT);
+    t_split_flag_upset(FLAG_SPLIT_N);
   endtask
 
   // Committed writes still queued when the mode becomes split hold their pages, and so do
