@@ -430,4 +430,5 @@ file, which ``make model`` runs.
        error-burst flag and differing finished copies free an entry only once its write
        waits for no B.
      - ``dv/unit/commit_buf`` (each flag of the oldest, middle and youngest write, waiting
-       and on the bus, and the finished flag of a finished write), ``top/page_flag_upset``
+       and on the bus, the finished flag of a finished write and the split flag of a split
+       write), ``top/page_flag_upset``, ``formal/cb_write`` (one flipped bit per held write)

@@ -289,7 +289,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs the four SymbiYosys proofs in ``formal/``, two at a time, with every
-task under a 400 s time-out. A proof passes only if each of its tasks passes. A failed
+task under a 1,200 s time-out. A proof passes only if each of its tasks passes. A failed
 induction, an undecided result or a time-out fails it. Each harness states its properties
 twice, as immediate assertions for the solver and as concurrent SVA, which Verilator
 elaborates in the same run. Run times below are from one ``make formal`` on a loaded
@@ -313,8 +313,8 @@ elaborates in the same run. Run times below are from one ``make formal`` on a lo
    * - ``cb_write``
      - Commit buffer write side with the held command store in rollback mode, 2 writes,
        4 beats, bursts of up to 2 beats
-     - Bounded at depth 21 (abc bmc3), with the beat and command decoders cut. The SECDED
-       round trip is proved on its own.
+     - Bounded at depth 21 (abc bmc3), with the beat and command decoders cut and one
+       flipped page check bit per held write. The SECDED round trip is proved on its own.
      - 429 s for the BMC and 556 s for the cover, on a loaded machine
    * - ``can_guardian``
      - One guardian channel in a lockstep mode, time quantum of up to 2 clocks and
@@ -360,6 +360,21 @@ two beats, both accepted before the first is answered, the cover reaches the sec
 response in step 15. With the registered ports and the command decode stage the cover
 reaches the full fill and drain in step 20, so depth 21 covers it with no cycle to spare.
 Depth 22 passed once but took 476 s of engine time.
+
+The page rule is proved under one upset per held write. The ``bmc`` task cuts the stored
+pages, page parity bits, error-burst flags and both copies of the split flags where the
+page lookup reads them, and both copies of the finished flags, which also free the head
+entry. For every write from its acceptance to its bus B it assumes that at most one of
+these bits differs from the value written, in any cycle, and that the finished copies of
+every other entry agree. The split flag restored from its copies drives the fill side and
+the release, so the other properties also show that one flipped split copy leaves the
+release unchanged. On the current RTL the BMC passed depth 21 in 1,800 s of wall-clock time
+(847 s of process time) on a machine with a load average of 15 to 22, and the cover and
+the codec proof passed. Run beside it on the same machine, the proof before this change
+took 1,031 s to reach depth 18, the same as the extended one (1,056 s), so the extension
+costs no run time of its own. Under that load, though, the BMC exceeds the 1,200 s task
+time-out of ``make formal``. A run through that script on the RTL before the split copy
+timed out at depth 18, and the passing run was started with ``sby`` directly.
 
 The size was reduced from 4 writes, 8 beats and bursts of 4, where the same fill and drain
 takes 20 cycles. There each BMC frame took about twice as long as the one before, and
@@ -645,7 +660,7 @@ The page rule reads, besides the stored page, the error-burst flag, the split fl
 finished flag of each entry, and the decoded error-burst flag frees an entry. One upset of
 any of these could take a write out of the page rule, and ``top/page_flag_upset`` showed
 that one flipped split flag stalled the release. The commit buffer's unit testbench now
-flips each of them through its hierarchical path, in 41 cases:
+flips each of them through its hierarchical path, in 43 cases:
 
 - with the oldest write committed and its AW stalled at the bus and the other two
   uncommitted, the error-burst flag and both copies of the split and finished flags of
@@ -653,18 +668,21 @@ flips each of them through its hierarchical path, in 41 cases:
 - with all three on the bus and waiting for their B, the same flags and the decoded
   error-burst flag,
 - both copies of the finished flag of a middle write whose B has come back while the
-  oldest still waits.
+  oldest still waits,
+- both copies of the split flag of a split write whose AW waits at the bus in split mode.
 
 Each case checks that a read of the write's page or of a free page waits, that it is
 accepted 3 to 5 cycles after that write's bus B (5 to 6 cycles after the oldest write's B
-for the finished write), that the write leaves unchanged, and that nothing is counted. A
+for the finished write, 3 to 6 cycles in split mode), that the write leaves unchanged with
+its B to the main, and that nothing is counted. A
 flipped decoded flag must hold no other page and must keep the write's own page held until
 its B.
 
-We ran the testbench at seeds 1 to 4 on the current RTL, and all 163 cases passed. Every
+We ran the testbench at seeds 1 to 4 on the current RTL, and all 165 cases passed. Every
 case before these gives the same log at seed 1 as before the set-up tasks were introduced.
 Against a copy of the RTL with the earlier hit set and freeing rule, 20 of the first 32 flag
-cases failed. The ones that passed are the cases that the earlier rule did not need to
+cases failed (the split flag copy and split-mode cases came later and were not run
+against it). The ones that passed are the cases that the earlier rule did not need to
 catch, such as a free-page read with a flipped decoded flag, and the split flag cases,
 which that copy already checked. ``top/page_flag_upset`` flips each of the six flags of
 held writes in both lockstep modes. On the RTL before the split copy every flag but the

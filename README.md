@@ -230,11 +230,20 @@ checks.
   side uses are not covered by a code while they wait. The pointers and counters of the
   commit buffer are unprotected control state. An upset there, or in the B lookup that
   finishes a write (the writes waiting for a B and their IDs), can still end a page hold
-  early.
+  early. An upset of a decoded error-burst flag before its write leaves disturbs the
+  release and is not detected.
 - The page check finds one flipped bit among the stored page, the error-burst flag, the
   page parity bit and the two copies of the split and finished flags of a held write. Two
   flipped bits of one held write can let a read to its page pass it, or restore a wrong
   split flag, and are not detected.
+- The page check over the flags of held writes came after the last `make ci` above. On that
+  RTL we ran lint, elaboration, the commit buffer's unit testbench at seeds 1 to 4, six
+  top-level tests and the commit buffer proof. Its BMC, now with one flipped bit per held
+  write among the page, the page parity bit, the error-burst flag and both copies of the
+  split and finished flags, passed at depth 21 only when started with `sby` directly. It
+  took 1,800 s of wall-clock time at a load average near 20, beyond the 1,200 s task
+  time-out of `make formal`, while the proof before the change needed the same time per
+  depth at that load. `make formal` and `make ci` were not run again.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
   that latent fault is not covered.
 - A guardian self-test miss cannot be made from the ports, so it is tested in
