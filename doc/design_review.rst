@@ -16,11 +16,13 @@ and the release bound in the specification. The next eight rows come from a revi
 response slice and page compare changes (the first five) and from faults found by reading
 the RTL and by the top-level tests of those changes. The next row comes from following
 every path to the ports of the beat RAM for a read and a write of one word in one cycle.
-The last three rows come from a review of the change that puts both checkpoint slots in one
+The next three rows come from a review of the change that puts both checkpoint slots in one
 single-port RAM. Its first form still chose the rollback's slot from the headers in the RAM.
-The specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench is
-named by its folder, with the case in parentheses, a top-level test by its result name, and
-a protocol model by its file, which ``make model`` runs.
+The last row is a fault found by reading the RTL of the page check and by its top-level
+test, and its fix has had no review of its own. The specification states the resulting rule
+of every row. The last column names the test or run that covers the case. A unit testbench
+is named by its folder, with the case in parentheses, a top-level test by its result name,
+and a protocol model by its file, which ``make model`` runs.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -467,3 +469,20 @@ a protocol model by its file, which ``make model`` runs.
        registers hold across a reset assertion (``top/reset_ckpt_phases``,
        ``top/reset_mid_ckpt``, ``top/reset_each``), and ``make synth`` fails when those
        registers have a reset.
+   * - One upset of a held write's error-burst flag or finished flag takes it out of the
+       page rule, because the page parity covered the stored page alone. A status read then
+       overtakes its control write, and nothing is detected. A flipped decoded error-burst
+       flag freed the entry of a write that still waited for its bus B. A flipped split flag
+       of a held write sent its AW from the raw command and never its W, so the release
+       stopped for good.
+     - serious
+     - The page parity bit also covers the error-burst and split flags, and a failed check
+       holds every page until the write's finished flag. The split and finished flags are
+       kept twice, the copy inverted. Split copies that differ hold every page like a
+       failed parity, and the split flag is then restored from the parity. Finished copies
+       that differ hold every page until they agree or the entry is freed. The decoded
+       error-burst flag and differing finished copies free an entry only once its write
+       waits for no B.
+     - ``dv/unit/commit_buf`` (each flag of the oldest, middle and youngest write, waiting
+       and on the bus, the finished flag of a finished write and the split flag of a split
+       write), ``top/page_flag_upset``, ``formal/cb_write`` (one flipped bit per held write)
