@@ -58,6 +58,46 @@ bool RamView::flip(int index, int bit) {
   return write(index, low, high);
 }
 
+bool EntryBits::attach(const std::string& path, int entries) {
+  path_ = path;
+  vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+  if (!handle) return false;
+  PLI_INT32 type = vpi_get(vpiType, handle);
+  if (type == vpiRegArray || type == vpiMemory) return array_.attach(path);
+  if (vpi_get(vpiSize, handle) != entries || entries > 32) return false;
+  vector_ = handle;
+  return true;
+}
+
+bool EntryBits::read(int entry, bool& value) const {
+  uint64_t low = 0, high = 0;
+  if (array_.attached()) {
+    if (!array_.read(entry, low, high)) return false;
+    value = low & 1;
+    return true;
+  }
+  if (!vector_) return false;
+  s_vpi_value word;
+  word.format = vpiVectorVal;
+  vpi_get_value(static_cast<vpiHandle>(vector_), &word);
+  value = (word.value.vector[0].aval >> entry) & 1;
+  return true;
+}
+
+bool EntryBits::flip(int entry) {
+  if (array_.attached()) return array_.flip(entry, 0);
+  if (!vector_) return false;
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(static_cast<vpiHandle>(vector_), &value);
+  s_vpi_vecval word = value.value.vector[0];
+  word.aval ^= 1u << entry;
+  word.bval = 0;
+  value.value.vector = &word;
+  vpi_put_value(static_cast<vpiHandle>(vector_), &value, nullptr, vpiNoDelay);
+  return true;
+}
+
 static void walk(vpiHandle scope, std::vector<RamInfo>& found, int depth_left) {
   if (depth_left == 0) return;
   // generate blocks are internal scopes, instances are modules

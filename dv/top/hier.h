@@ -21,6 +21,22 @@ class RamView {
   int width_ = 0;
 };
 
+// One bit per commit buffer entry, kept as an unpacked array of one-bit words
+// or as one vector with bit i for entry i
+class EntryBits {
+ public:
+  bool attach(const std::string& path, int entries);
+  bool attached() const { return array_.attached() || vector_ != nullptr; }
+  const std::string& path() const { return path_; }
+  bool read(int entry, bool& value) const;
+  bool flip(int entry);
+
+ private:
+  std::string path_;
+  RamView array_;
+  void* vector_ = nullptr;
+};
+
 // Every public RAM array under the top, found by walking the VPI hierarchy
 struct RamInfo {
   std::string path;

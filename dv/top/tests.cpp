@@ -29,6 +29,7 @@ struct Args {
   std::string slot[2];
   std::string command_store;  // command words of the held writes, below flm_top
   std::string page_parity;    // their page parity bits, below flm_top
+  PageFlagPaths page_flags;   // the other per-entry bits of the page rule, below flm_top
 };
 
 static Args args;
@@ -1932,6 +1933,11 @@ int main(int argc, char** argv) {
     if (const char* v = value("+slot1=")) args.slot[1] = v;
     if (const char* v = value("+cmd=")) args.command_store = v;
     if (const char* v = value("+parity=")) args.page_parity = v;
+    if (const char* v = value("+error_burst=")) args.page_flags.error_burst = v;
+    if (const char* v = value("+split_flag=")) args.page_flags.split = v;
+    if (const char* v = value("+done=")) args.page_flags.done = v;
+    if (const char* v = value("+done_n=")) args.page_flags.done_n = v;
+    if (const char* v = value("+release_bad=")) args.page_flags.release_bad = v;
   }
   if (args.out.empty()) args.out = args.progs;
 
@@ -2004,6 +2010,7 @@ int main(int argc, char** argv) {
       {"se_read_upset", [] { auto s = se_read_upset(options_for("sewrites")); return Result{s.failures, s.detail}; }},
       {"ports_response_hold", [] { auto s = ports_response_hold(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"page_upset", [] { auto s = page_upset(options_for("page"), args.command_store, args.page_parity); return Result{s.failures, s.detail}; }},
+      {"page_flag_upset", [] { auto s = page_flag_upset(options_for("page"), args.page_flags); return Result{s.failures, s.detail}; }},
       {"page_hold_bus", [] { auto s = page_hold_bus(options_for("page")); return Result{s.failures, s.detail}; }},
       {"can_window_bursts", [] { auto s = can_window_bursts(options_for("canburst")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},

@@ -21,6 +21,12 @@ constexpr int PAGE_BITS = 20;
 
 // a read that waits only for a write whose bus B comes in b is accepted in b+3 at the earliest
 constexpr uint64_t READ_AFTER_B = 3;
+// A failed parity or finished check of a write holds reads of other pages
+// until its finished flag is set, so one of them is accepted in b+2 at the
+// earliest. After a flip the check needs the registered compare and the
+// registered ready, and a read accepted later than that obeys it.
+constexpr uint64_t OTHER_AFTER_B = 2;
+constexpr uint64_t FLIP_SETTLE = 4;
 
 // writes of one round of the program page, before its read
 constexpr size_t ROUND_WRITES = 5;
@@ -77,6 +83,18 @@ const char* position_name(int position) {
 // Follows the rounds cycle by cycle: holds the bus from a round's first write
 // until its read has waited HOLD_CYCLES, flips the planned command bit in the
 // cycle after the target's AW acceptance, and records every read and bus B.
+// A per-entry bit that decides whether a held write holds a page, and the
+// moment its upset is made: in the cycle after the AW acceptance, after the B
+// toward the main (the fill side is done with the write), or after the write
+// has left on the bus.
+enum class FlipAt { ACCEPT, MAIN_B, LEFT };
+struct EntryFlag {
+  std::string name;
+  FlipAt at = FlipAt::ACCEPT;
+  bool every_page = true;  // an upset holds reads of every page, not only its own
+  EntryBits bits;
+};
+
 class PageBench {
  public:
   enum class Hold { NONE, AW, B, MANUAL };
@@ -85,6 +103,7 @@ class PageBench {
     int bit = -1;       // command word bit flipped, -1 for none
     int position = -1;  // of the upset write in the round, -1 for the target
     bool parity = false;  // the page parity bit is flipped instead of bit
+    EntryFlag* flag = nullptr;  // flipped instead of bit
   };
   struct Seen {
     uint64_t presented = 0, accepted = 0, flipped = 0;
@@ -130,14 +149,21 @@ class PageBench {
                            "bit can be flipped");
       return false;
     }
-    for (const std::string& name : {path, "TOP.flm_top." + path}) {
-      if (parity_.attach(name)) return true;
-      vpiHandle vector = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
-      parity_vector_ = vector;
-      if (vector && vpi_get(vpiSize, vector) == HeldCommandModel::ENTRIES) return true;
-      parity_vector_ = nullptr;
-    }
+    for (const std::string& name : {path, "TOP.flm_top." + path})
+      if (parity_.attach(name, HeldCommandModel::ENTRIES)) return true;
     check_.expect(false, "page parity bits " + path + " not found, or not 32 bits readable through VPI");
+    return false;
+  }
+
+  // A per-entry flag, with the same shapes as the parity bits
+  bool attach_flag(EntryFlag& flag, const std::string& path) {
+    if (path.empty()) {
+      check_.expect(false, "the " + flag.name + " bits are not named in dv/top/top.mk, so they cannot be flipped");
+      return false;
+    }
+    for (const std::string& name : {path, "TOP.flm_top." + path})
+      if (flag.bits.attach(name, HeldCommandModel::ENTRIES)) return true;
+    check_.expect(false, flag.name + " bits " + path + " not found, or not 32 bits readable through VPI");
     return false;
   }
 
@@ -153,6 +179,8 @@ class PageBench {
     upsets_.clear();
     seen_writes_ = reads_ = 0;
     flip_at_ = release_at_ = halt_fall_ = 0;
+    flip_pending_ = false;
+    main_bs_ = 0;
     flips_ = 0;
     halted_ = false;
     h.device->hold_aw = h.device->hold_b = false;
@@ -219,25 +247,30 @@ class PageBench {
     for (size_t n = 0; n < writes.size(); n++) {
       const ReleaseMonitor::Write& w = writes[n];
       auto upset = upsets_.find(n);
-      bool failed_check = upset != upsets_.end() && upset->second.first + 2 < s.presented;
+      bool failed_check = false;
+      if (upset != upsets_.end()) {
+        const Upset& u = upset->second;
+        failed_check = u.flag ? u.every_page && u.cycle + FLIP_SETTLE < s.accepted : u.cycle + 2 < s.presented;
+      }
       bool same_page = page_of(w.ax.addr) == page_of(r.read_addr);
       if (w.accepted >= s.accepted || w.dropped || (!same_page && !failed_check)) continue;
       uint64_t b = bus_b(n);
-      if (b && s.accepted >= b + READ_AFTER_B) continue;
+      bool by_flag = upset != upsets_.end() && upset->second.flag;
+      uint64_t after = same_page || !by_flag ? READ_AFTER_B : OTHER_AFTER_B;
+      if (b && s.accepted >= b + after) continue;
       late++;
       if (!report) {
         check_.result.failures.push_back("round " + num(round) + ": read early " + when);
         continue;
       }
       std::string flipped = upset == upsets_.end() ? ""
-                            : std::string(upset->second.second ? ", its page parity" : ", its stored page") +
-                                  " flipped in " + num(upset->second.first) +
-                                  (same_page ? "" : ", so its page check fails and it holds every page");
+                            : ", its " + upset->second.what + " flipped in " + num(upset->second.cycle) +
+                                  (same_page ? "" : ", so its check fails and it holds every page");
       check_.expect(false, "round " + num(round) + ": read of " + hex(r.read_addr) + " presented in " +
                                num(s.presented) + " and accepted in " + num(s.accepted) + ", but write " + num(n) +
                                " (entry " + num(n % HeldCommandModel::ENTRIES) + ", " + hex(w.ax.addr) +
                                ", accepted in " + num(w.accepted) + flipped + ") has its bus B " +
-                               (b ? "in " + num(b) + ", so not before " + num(b + READ_AFTER_B) : "not yet") + " " +
+                               (b ? "in " + num(b) + ", so not before " + num(b + after) : "not yet") + " " +
                                when);
     }
     return late;
@@ -291,13 +324,33 @@ class PageBench {
     if (flip_at_ && cycle == flip_at_) {
       flip_at_ = 0;
       int entry = int(flip_write_ % HeldCommandModel::ENTRIES);
-      bool flipped = flip_parity_ ? flip_parity(entry) : store_.flip(entry, flip_bit_);
-      check_.expect(flipped, std::string(flip_parity_ ? "page parity bit" : "command word") + " of entry " +
-                                 num(entry) + " not flipped " + when);
+      Upset u{cycle, flip_parity_ ? "page parity" : "stored page", true, flip_flag_ != nullptr};
+      bool flipped = false;
+      if (flip_flag_) {
+        bool before = false;
+        flipped = flip_flag_->bits.read(entry, before) && flip_flag_->bits.flip(entry);
+        u.what = flip_flag_->name + " (" + num(before) + " to " + num(!before) + ")";
+        u.every_page = flip_flag_->every_page;
+      } else {
+        flipped = flip_parity_ ? parity_.flip(entry) : store_.flip(entry, flip_bit_);
+      }
+      check_.expect(flipped, u.what + " of entry " + num(entry) + " not flipped " + when);
       seen_[flip_round_].flipped = cycle;
-      upsets_[flip_write_] = {cycle, flip_parity_};
-      if (!flip_parity_) flips_++;
+      upsets_[flip_write_] = u;
+      if (!flip_parity_ && !flip_flag_) flips_++;
     }
+
+    // a flip that waits for the B toward the main or for the write to leave
+    if (flip_pending_ && !flip_at_) {
+      bool ready = false;
+      if (flip_when_ == FlipAt::MAIN_B) ready = main_bs_ > flip_write_;
+      else if (flip_write_ < writes.size()) ready = writes[flip_write_].aw_taken && writes[flip_write_].done;
+      if (ready) {
+        flip_pending_ = false;
+        flip_at_ = cycle + 1;
+      }
+    }
+    if (out.main_axi.b_valid && in.main_axi.b_ready) main_bs_++;
 
     // writes of the rounds
     while (seen_writes_ < writes.size()) {
@@ -310,8 +363,11 @@ class PageBench {
         else h.device->hold_aw = true;
       }
       size_t upset = plan.position < 0 ? rounds_[r].target : rounds_[r].first + size_t(plan.position);
-      if (n == upset && (plan.bit >= 0 || plan.parity)) {
-        flip_at_ = cycle + 1;
+      if (n == upset && (plan.bit >= 0 || plan.parity || plan.flag)) {
+        flip_when_ = plan.flag ? plan.flag->at : FlipAt::ACCEPT;
+        flip_pending_ = flip_when_ != FlipAt::ACCEPT;
+        flip_at_ = flip_pending_ ? 0 : cycle + 1;
+        flip_flag_ = plan.flag;
         flip_parity_ = plan.parity;
         flip_write_ = n;
         flip_bit_ = plan.bit;
@@ -341,29 +397,25 @@ class PageBench {
     }
   }
 
-  bool flip_parity(int entry) {
-    if (parity_.attached()) return parity_.flip(entry, 0);
-    if (!parity_vector_) return false;
-    s_vpi_value value;
-    value.format = vpiVectorVal;
-    vpi_get_value(static_cast<vpiHandle>(parity_vector_), &value);
-    s_vpi_vecval word = value.value.vector[0];
-    word.aval ^= 1u << entry;
-    word.bval = 0;
-    value.value.vector = &word;
-    vpi_put_value(static_cast<vpiHandle>(parity_vector_), &value, nullptr, vpiNoDelay);
-    return true;
-  }
-
   Check& check_;
   ReleaseMonitor monitor_;
   std::vector<Round> rounds_;
   std::vector<Seen> seen_;
   std::vector<uint64_t> bus_b_;
-  std::map<size_t, std::pair<uint64_t, bool>> upsets_;  // write, the cycle of its flip, and whether of the parity
-  RamView store_, parity_;
-  void* parity_vector_ = nullptr;
+  struct Upset {
+    uint64_t cycle = 0;
+    std::string what;
+    bool every_page = true;
+    bool flag = false;
+  };
+  std::map<size_t, Upset> upsets_;  // by write
+  RamView store_;
+  EntryBits parity_;
   bool flip_parity_ = false;
+  EntryFlag* flip_flag_ = nullptr;
+  FlipAt flip_when_ = FlipAt::ACCEPT;
+  bool flip_pending_ = false;
+  size_t main_bs_ = 0;  // B handshakes toward the main, one per write in acceptance order
   size_t seen_writes_ = 0, reads_ = 0;
   uint64_t flip_at_ = 0, release_at_ = 0, halt_fall_ = 0;
   size_t flip_write_ = 0, flip_round_ = 0;
@@ -480,6 +532,87 @@ PageResult page_upset(const HarnessOptions& options, const std::string& store, c
       std::printf("  %s: %zu rounds, %d reads early\n", name.c_str(), rounds, late);
       detail += ", " + name + " " + num(rounds - size_t(late)) + "/" + num(rounds);
     }
+  }
+  check.result.detail = detail + " reads ordered";
+  return check.result;
+}
+
+// UPSET FLAGS OF A HELD WRITE
+
+PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& paths) {
+  Check check;
+  Harness h(options);
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  PageBench bench(h, check);
+
+  // The fill-side flags are flipped once the B toward the main is done, because
+  // an upset of them before then may change the B, which the check does not cover.
+  // The release flag is flipped once the write has left, because one flipped
+  // earlier makes the release skip the write.
+  std::vector<EntryFlag> flags(5);
+  flags[0] = {"error-burst flag", FlipAt::MAIN_B, true, {}};
+  flags[1] = {"split flag", FlipAt::MAIN_B, true, {}};
+  flags[2] = {"finished flag", FlipAt::ACCEPT, true, {}};
+  flags[3] = {"finished flag complement", FlipAt::ACCEPT, true, {}};
+  flags[4] = {"release error-burst flag", FlipAt::LEFT, false, {}};
+  const std::string* flag_paths[] = {&paths.error_burst, &paths.split, &paths.done, &paths.done_n,
+                                     &paths.release_bad};
+  bool attached = true;
+  for (size_t f = 0; f < flags.size(); f++) attached &= bench.attach_flag(flags[f], *flag_paths[f]);
+
+  // Six rounds for each flag that fails a check: the target write is upset in
+  // the oldest, a middle and the youngest place, then a younger write of another
+  // page (the youngest, a middle one) and the oldest. Then three rounds of the
+  // release flag of the target, its bus B held back.
+  const size_t per_flag = 6, checked_flags = 4, release_rounds = 3;
+  const size_t count = checked_flags * per_flag + release_rounds;
+  if (!rounds_usable(check, bench, count) || !attached) return check.result;
+  bench.plans.assign(count, {});
+  for (size_t f = 0; f < checked_flags; f++)
+    for (size_t k = 0; k < per_flag; k++) {
+      size_t r = f * per_flag + k;
+      int target = bench.rounds()[r].position;
+      int position = k < 3 ? -1 : target == 0 ? 4 : target == 2 ? 3 : 0;
+      bench.plans[r] = {PageBench::Hold::AW, -1, position, false, &flags[f]};
+    }
+  for (size_t k = 0; k < release_rounds; k++)
+    bench.plans[checked_flags * per_flag + k] = {PageBench::Hold::B, -1, -1, false, &flags[4]};
+
+  std::string detail;
+  for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
+    std::string name = mode == MODE_ROLLBACK ? "rollback" : "fail-silent";
+    if (!bench.begin(mode, name)) continue;
+    bench.run(count);
+    h.run(600);
+    int late = 0;
+    for (size_t r = 0; r < count; r++) late += bench.check_order(r, late < 8) ? 1 : 0;
+
+    // every flip is made while its write still holds a page and before the
+    // read is accepted
+    int unused = 0;
+    for (size_t r = 0; r < count; r++) {
+      const PageBench::Plan& plan = bench.plans[r];
+      const Round& round = bench.rounds()[r];
+      size_t n = plan.position < 0 ? round.target : round.first + size_t(plan.position);
+      const PageBench::Seen& s = bench.seen()[r];
+      uint64_t b = bench.bus_b(n);
+      bool used = s.flipped && b && s.flipped < b && s.flipped + FLIP_SETTLE < s.accepted;
+      if (!used && unused++ < 4)
+        check.expect(false, "round " + num(r) + ": the " + plan.flag->name + " of write " + num(n) + " flipped in " +
+                                num(s.flipped) + ", its bus B in " + num(b) + " and the read accepted in " +
+                                num(s.accepted) + ", so the flip was not made while the write held its page " +
+                                bench.when);
+    }
+    bench.check_writes();
+    bench.check_corrected(0);
+    check.expect(!(h.read_reg(reg::IRQ_STATUS) & IRQ_CORRECTED), "IRQ_CORRECTED set after flag flips " + bench.when);
+    bench.check_quiet();
+    bench.finish();
+    std::printf("  %s: %zu rounds, %d reads early, %d flips not made in time\n", name.c_str(), count, late, unused);
+    detail += (detail.empty() ? "" : ", ") + name + " " + num(count - size_t(late)) + "/" + num(count);
   }
   check.result.detail = detail + " reads ordered";
   return check.result;

@@ -14,6 +14,13 @@ struct PageResult {
 // write's page, for every page bit and three places in the held set, and
 // flipped page parity bits. store and parity name the stored words and bits.
 PageResult page_upset(const HarnessOptions& options, const std::string& store, const std::string& parity);
+// Per-entry bits that decide whether a held write holds a page, as paths below flm_top
+struct PageFlagPaths {
+  std::string error_burst, split, done, done_n, release_bad;
+};
+// Each of those bits flipped in the oldest, a middle and the youngest held
+// write of a round, with a read of that write's page or of another page behind it
+PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& paths);
 // A read of the page of a write whose bus B is held back, and a read right
 // after a change into split mode with committed writes still queued
 PageResult page_hold_bus(const HarnessOptions& options);

@@ -12,6 +12,14 @@ TOP_SLOT1 ?= u_slots.gen_slot[1].u_ram.mem
 TOP_CMD ?= u_commit_buf.u_write.u_cmd.cmd_word_q
 # Page parity bits of the held writes (32 x 1), as a path below flm_top, for top/page_upset
 TOP_PAGE_PARITY ?= u_commit_buf.u_write.u_cmd.page_par_q
+# The other per-entry bits of the page rule, for top/page_flag_upset: the fill
+# side's error-burst and split flags, the finished flag and its complement, and
+# the release's decoded error-burst flag
+TOP_ERROR_BURST ?= u_commit_buf.u_write.error_burst_q
+TOP_SPLIT_FLAG ?= u_commit_buf.u_write.split_q
+TOP_DONE ?= u_commit_buf.u_write.u_done.done_q
+TOP_DONE_N ?= u_commit_buf.u_write.u_done.done_n_q
+TOP_RELEASE_BAD ?= u_commit_buf.u_write.u_release.rel_bad_q
 TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent rollback_full stall \
   reset_mid_ckpt mismatch_in_rollback can_1m can_500k can_125k can_eof_last_bit can_failsilent can_checker_only \
   split_to_lockstep can_after_entry high_water buffer_full se_read_rollback slot_upset_single \
@@ -24,7 +32,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   release_bound held_cmd_upset cnt_corrected_clear entry_timeout_seed2 selftest_checkpoints_seed2 \
   ports_registers_seed3 b_out_of_order release_bound_errors window_write_behind_read cmd_ue_with_mismatch \
   se_read_upset ports_response_hold \
-  page_upset page_hold_bus can_window_bursts
+  page_upset page_hold_bus can_window_bursts page_flag_upset
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
@@ -99,9 +107,11 @@ TOP_TIMEOUT ?= 900
 TOP_DAT := $(TOP_BUILD)/dat
 TOP_LOGS := $(TOP_TESTS:%=$(TOP_BUILD)/%.txt)
 TOP_RUN_DEPS ?= top-build
-TOP_RUN = ./$(TOP_BIN) +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) \
-  $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") \
-  $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)")
+TOP_PATHS = $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") \
+  $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") $(if $(TOP_ERROR_BURST),"+error_burst=$(TOP_ERROR_BURST)") \
+  $(if $(TOP_SPLIT_FLAG),"+split_flag=$(TOP_SPLIT_FLAG)") $(if $(TOP_DONE),"+done=$(TOP_DONE)") \
+  $(if $(TOP_DONE_N),"+done_n=$(TOP_DONE_N)") $(if $(TOP_RELEASE_BAD),"+release_bad=$(TOP_RELEASE_BAD)")
+TOP_RUN = ./$(TOP_BIN) +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) $(TOP_PATHS)
 
 $(TOP_LOGS): $(TOP_BUILD)/%.txt: $(TOP_RUN_DEPS)
 	@rm -rf $(TOP_DAT)/$* && mkdir -p $(TOP_DAT)/$*
@@ -127,8 +137,7 @@ top-seeds: top-build
 	for s in $(TOP_SEEDS); do \
 	  for t in $(TOP_SEED_TESTS); do \
 	    log=$(TOP_BUILD)/$$t.seed$$s.txt; \
-	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s \
-	      $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") > $$log 2>&1; \
+	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s $(TOP_PATHS) > $$log 2>&1; \
 	    line=$$(grep "^top/$$t:" $$log | tail -1); \
 	    if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
 	    echo "seed $$s $$line"; \

@@ -228,6 +228,9 @@ checks.
   that the fill side uses are not covered by a code while they wait. The pointers and
   counters of the commit buffer are unprotected control state. An upset of the error-burst
   flag or the split flag of an entry can take its write out of the page rule.
+- `top/page_flag_upset` fails. The RTL does not yet keep the error-burst, split and finished
+  flags of a held write under the parity and finished checks of the interface
+  specification (Page ordering), so the per-entry bits that the test flips are not found.
 - The page parity finds one flipped bit of a stored page. Two flipped page bits of one held
   write can let a read to its page pass it, and are not detected.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
