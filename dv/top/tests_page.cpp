@@ -21,11 +21,8 @@ constexpr int PAGE_BITS = 20;
 
 // a read that waits only for a write whose bus B comes in b is accepted in b+3 at the earliest
 constexpr uint64_t READ_AFTER_B = 3;
-// A failed parity or finished check of a write holds reads of other pages
-// until its finished flag is set, so one of them is accepted in b+2 at the
-// earliest. After a flip the check needs the registered compare and the
-// registered ready, and a read accepted later than that obeys it.
-constexpr uint64_t OTHER_AFTER_B = 2;
+// After a flip the page check needs its registered compare and the registered
+// ready, and a read accepted later than that obeys it.
 constexpr uint64_t FLIP_SETTLE = 4;
 
 // writes of one round of the program page, before its read
@@ -255,9 +252,7 @@ class PageBench {
       bool same_page = page_of(w.ax.addr) == page_of(r.read_addr);
       if (w.accepted >= s.accepted || w.dropped || (!same_page && !failed_check)) continue;
       uint64_t b = bus_b(n);
-      bool by_flag = upset != upsets_.end() && upset->second.flag;
-      uint64_t after = same_page || !by_flag ? READ_AFTER_B : OTHER_AFTER_B;
-      if (b && s.accepted >= b + after) continue;
+      if (b && s.accepted >= b + READ_AFTER_B) continue;
       late++;
       if (!report) {
         check_.result.failures.push_back("round " + num(round) + ": read early " + when);
@@ -270,7 +265,7 @@ class PageBench {
                                num(s.presented) + " and accepted in " + num(s.accepted) + ", but write " + num(n) +
                                " (entry " + num(n % HeldCommandModel::ENTRIES) + ", " + hex(w.ax.addr) +
                                ", accepted in " + num(w.accepted) + flipped + ") has its bus B " +
-                               (b ? "in " + num(b) + ", so not before " + num(b + after) : "not yet") + " " +
+                               (b ? "in " + num(b) + ", so not before " + num(b + READ_AFTER_B) : "not yet") + " " +
                                when);
     }
     return late;
