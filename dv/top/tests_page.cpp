@@ -204,8 +204,14 @@ class PageBench {
       bool moved = h.run_until(READ_LIMIT, [&] { return reads_ > reads; });
       if (!moved) {
         size_t r = reads_;
+        std::string state;
+        const auto& writes = monitor_.writes();
+        for (size_t n = r < rounds_.size() ? rounds_[r].first : writes.size(); n < writes.size() && n < rounds_[r].first + ROUND_WRITES; n++)
+          state += ", write " + num(n) + " AW " + (writes[n].aw_taken ? "left in " + num(writes[n].aw_taken) : "not left") +
+                   ", last beat " + (writes[n].done ? "taken in " + num(writes[n].done) : "not taken") + ", bus B " +
+                   (bus_b(n) ? "in " + num(bus_b(n)) : "none");
         check_.expect(false, "read of round " + num(r) + " not accepted within " + num(READ_LIMIT) +
-                                 " cycles (presented in " + num(r < seen_.size() ? seen_[r].presented : 0) +
+                                 " cycles (presented in " + num(r < seen_.size() ? seen_[r].presented : 0) + state +
                                  ") " + when);
         release();
         return false;
