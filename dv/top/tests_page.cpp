@@ -564,58 +564,62 @@ PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& p
   bool attached = true;
   for (size_t f = 0; f < flags.size(); f++) attached &= bench.attach_flag(flags[f], *flag_paths[f]);
 
-  // Six rounds for each flag that fails a check: the target write is upset in
-  // the oldest, a middle and the youngest place, then a younger write of another
-  // page (the youngest, a middle one) and the oldest. Then three rounds of the
-  // release flag of the target, its bus B held back.
-  const size_t per_flag = 6, checked_flags = 4, release_rounds = 3;
-  const size_t count = checked_flags * per_flag + release_rounds;
-  if (!rounds_usable(check, bench, count) || !attached) return check.result;
-  bench.plans.assign(count, {});
-  for (size_t f = 0; f < checked_flags; f++)
-    for (size_t k = 0; k < per_flag; k++) {
-      size_t r = f * per_flag + k;
-      int target = bench.rounds()[r].position;
-      int position = k < 3 ? -1 : target == 0 ? 4 : target == 2 ? 3 : 0;
-      bench.plans[r] = {PageBench::Hold::AW, -1, position, false, &flags[f]};
-    }
-  for (size_t k = 0; k < release_rounds; k++)
-    bench.plans[checked_flags * per_flag + k] = {PageBench::Hold::B, -1, -1, false, &flags[4]};
+  // One run per flag and mode, so that a run that hangs leaves the other flags
+  // tested. A flag that fails a check takes six rounds: the target write is
+  // upset in the oldest, a middle and the youngest place, then a younger write
+  // of another page (the youngest, a middle one) and the oldest. The release
+  // flag takes three rounds of the target, its bus B held back.
+  const size_t check_rounds = 6, release_rounds = 3;
+  if (!rounds_usable(check, bench, check_rounds) || !attached) return check.result;
 
   std::string detail;
-  for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
-    std::string name = mode == MODE_ROLLBACK ? "rollback" : "fail-silent";
-    if (!bench.begin(mode, name)) continue;
-    bench.run(count);
-    h.run(600);
-    int late = 0;
-    for (size_t r = 0; r < count; r++) late += bench.check_order(r, late < 8) ? 1 : 0;
-
-    // every flip is made while its write still holds a page and before the
-    // read is accepted
-    int unused = 0;
+  for (EntryFlag& flag : flags) {
+    const size_t count = flag.every_page ? check_rounds : release_rounds;
+    bench.plans.assign(count, {});
     for (size_t r = 0; r < count; r++) {
-      const PageBench::Plan& plan = bench.plans[r];
-      const Round& round = bench.rounds()[r];
-      size_t n = plan.position < 0 ? round.target : round.first + size_t(plan.position);
-      const PageBench::Seen& s = bench.seen()[r];
-      uint64_t b = bench.bus_b(n);
-      bool used = s.flipped && b && s.flipped < b && s.flipped + FLIP_SETTLE < s.accepted;
-      if (!used && unused++ < 4)
-        check.expect(false, "round " + num(r) + ": the " + plan.flag->name + " of write " + num(n) + " flipped in " +
+      int target = bench.rounds()[r].position;
+      int position = r < 3 ? -1 : target == 0 ? 4 : target == 2 ? 3 : 0;
+      PageBench::Hold hold = flag.every_page ? PageBench::Hold::AW : PageBench::Hold::B;
+      bench.plans[r] = {hold, -1, position, false, &flag};
+    }
+
+    int ordered = 0;
+    for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
+      std::string name = flag.name + (mode == MODE_ROLLBACK ? ", rollback" : ", fail-silent");
+      if (!bench.begin(mode, name)) continue;
+      bool done = bench.run(count);
+      h.run(600);
+      int late = 0;
+      for (size_t r = 0; r < count; r++) late += bench.check_order(r, late < 8) ? 1 : 0;
+
+      // every flip is made while its write still holds a page and before the
+      // read is accepted
+      int unused = 0;
+      for (size_t r = 0; done && r < count; r++) {
+        const PageBench::Plan& plan = bench.plans[r];
+        const Round& round = bench.rounds()[r];
+        size_t n = plan.position < 0 ? round.target : round.first + size_t(plan.position);
+        const PageBench::Seen& s = bench.seen()[r];
+        uint64_t b = bench.bus_b(n);
+        if (s.flipped && b && s.flipped < b && s.flipped + FLIP_SETTLE < s.accepted) continue;
+        unused++;
+        check.expect(false, "round " + num(r) + ": the " + flag.name + " of write " + num(n) + " flipped in " +
                                 num(s.flipped) + ", its bus B in " + num(b) + " and the read accepted in " +
                                 num(s.accepted) + ", so the flip was not made while the write held its page " +
                                 bench.when);
+      }
+      bench.check_writes();
+      bench.check_corrected(0);
+      check.expect(!(h.read_reg(reg::IRQ_STATUS) & IRQ_CORRECTED), "IRQ_CORRECTED set after flag flips " + bench.when);
+      bench.check_quiet();
+      bench.finish();
+      std::printf("  %s: %zu rounds, %s, %d reads early, %d flips not made in time\n", name.c_str(), count,
+                  done ? "every read accepted" : "a read left waiting", late, unused);
+      ordered += done && !late ? 1 : 0;
     }
-    bench.check_writes();
-    bench.check_corrected(0);
-    check.expect(!(h.read_reg(reg::IRQ_STATUS) & IRQ_CORRECTED), "IRQ_CORRECTED set after flag flips " + bench.when);
-    bench.check_quiet();
-    bench.finish();
-    std::printf("  %s: %zu rounds, %d reads early, %d flips not made in time\n", name.c_str(), count, late, unused);
-    detail += (detail.empty() ? "" : ", ") + name + " " + num(count - size_t(late)) + "/" + num(count);
+    detail += (detail.empty() ? "" : ", ") + flag.name + " " + num(ordered) + "/2 modes";
   }
-  check.result.detail = detail + " reads ordered";
+  check.result.detail = detail + " ordered";
   return check.result;
 }
 
