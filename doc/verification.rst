@@ -610,6 +610,15 @@ RTL before the change it covers.
   is accepted no earlier than three cycles after the write's bus B, that the command check
   corrects the flip once and that the write leaves unchanged. A second sweep shows that a
   failed page check holds reads of other pages too, and a third flips the parity bit.
+- ``top/page_flag_upset`` flips, one run per bit and lockstep mode, the error-burst flag,
+  the split flag and both copies of the finished flag of the oldest, a middle and the
+  youngest of five held writes, with a read of that write's page and then of another page
+  behind it. It checks that no read is accepted before three cycles after the bus B of a
+  write it must wait for, that nothing is counted or reported, and that the device sees
+  what the model expects. The release's error-burst flag is flipped after the write has
+  left, with its bus B held back. The finished flag of a write that has finished but
+  still keeps its entry is not flipped, because the program's writes finish in order. The
+  split flag fails (see the README's known issues), and the other flags pass.
 - ``top/page_hold_bus`` holds bus B back under page-hit reads, and reads a page right after
   a change into split mode while committed writes to it are stuck at a stalled bus.
 - ``top/can_window_bursts`` checks every window access, R beat and controller copy
