@@ -762,3 +762,115 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
   check.result.detail = detail;
   return check.result;
 }
+
+// UNCORRECTABLE COMMAND WHILE COMMITTED WRITES DRAIN IN A ROLLBACK
+
+ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store;
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
+    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
+    return check.result;
+  }
+
+  // Four writes ahead of the bad one, of 1 to 16 beats each, against a bus that
+  // takes a third of the beats, so that the bad command is taken at several
+  // points of the rollback and after it. A checker retire bit flipped in L+9 is
+  // seen in S = C+3, after the commit has made the six writes releasable.
+  const int older_lens[] = {0, 1, 3, 7, 11, 15};
+  constexpr size_t OLDER = 4, BAD = 4;
+  int inside = 0;
+  std::string detail;
+  for (int len : older_lens) {
+    std::string name = num(uint64_t(len) + 1) + " beats per older write";
+    if (!bench.begin(MODE_ROLLBACK, false, 33, name)) continue;
+    uint64_t last_word = 0, resets = 0, fatal = 0;
+    bool halves_in_reset = false;
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
+        last_word = cycle;
+        h.plan_fault({cycle + 9, false, S_RETIRE});
+      }
+      if (last_word && !resets && !out.main_rst_n) resets = cycle;
+      if (last_word && !fatal && out.rst_req) fatal = cycle;
+      halves_in_reset = !out.main_rst_n && !out.chk_rst_n;
+    };
+    for (size_t k = 0; k < OLDER + 2; k++)
+      master.write(PERIPH_BASE + 0x1000 + k * 0x100, k < OLDER ? len : 0, k);
+    bench.wait_idle();
+    h.run(4);
+    check.expect(store.flip(int(BAD), UE_FIRST_BIT) && store.flip(int(BAD), UE_SECOND_BIT),
+                 "command entry " + num(BAD) + " not flipped " + bench.when);
+    h.write_reg(reg::CKPT_REQ, 1);
+    h.run(3000);
+    bool injected = !h.faults.empty() && h.faults.back().diverge_cycle == last_word + 9;
+    if (!last_word || !injected || !fatal) {
+      check.expect(false, "stimulus: stream end " + num(last_word) + ", checker bit flipped " +
+                              (injected ? "in L+9" : "not in L+9") + ", rst_req_o " + num(fatal) + " " + bench.when);
+      bench.take_errors();
+      continue;
+    }
+    // the rollback start, and the first instruction of the main after it
+    const uint64_t start = last_word + 11;
+    uint64_t release = 0;
+    for (uint64_t c : h.main_restart_cycles)
+      if (c > start) {
+        release = c;
+        break;
+      }
+    // rst_req_o rises in E+1 of the uncorrectable command
+    check.expect(fatal > start + 1, "rst_req_o rose in " + num(fatal) + ", not after the rollback start in " +
+                                        num(start) + " " + bench.when);
+    bool during = !release || release > fatal;
+    inside += during ? 1 : 0;
+
+    // the older writes leave in full, the bad one and the one after it never
+    std::vector<DeviceWrite> want;
+    for (size_t k = 0; k < OLDER; k++) {
+      const Master::Request& q = master.accepted[k];
+      for (size_t i = 0; i <= q.ax.len; i++) want.push_back({(q.ax.addr & ~7ull) + 8 * i, q.data[i], q.strb[i]});
+    }
+    const std::vector<DeviceWrite>& seen = h.device->writes;
+    bool same = seen.size() == want.size();
+    for (size_t i = 0; same && i < seen.size(); i++)
+      same = seen[i].addr == want[i].addr && seen[i].data == want[i].data && seen[i].strb == want[i].strb;
+    check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(want.size()) +
+                           " beats of the older writes in order " + bench.when);
+    const auto& writes = bench.monitor.writes();
+    for (size_t k = BAD; k < writes.size(); k++)
+      check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) +
+                                             ", at or after the uncorrectable command " + bench.when);
+
+    // one rollback, then the fatal fault, and the halves stay in reset
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    uint32_t rollbacks = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
+    uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+    check.expect(rollbacks == 1 && mismatches == 1, "CNT_ROLLBACK " + num(rollbacks) + " and CNT_MISMATCH " +
+                                                        num(mismatches) + ", expected 1 each " + bench.when);
+    check.expect(bench.monitor.rst_req_rises().size() == 1,
+                 "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+    if (during)
+      check.expect(!release, "the halves were released in " + num(release) + " after the fatal fault in " + num(fatal) +
+                                 " during the rollback " + bench.when);
+    check.expect(halves_in_reset, "the halves are out of reset 3000 cycles after the fatal fault " + bench.when);
+    for (uint64_t c : h.main_restart_cycles)
+      check.expect(c < fatal, "the main restarted in " + num(c) + ", after the fatal fault in " + num(fatal) + " " +
+                                  bench.when);
+    bench.take_errors();
+    std::printf("  %s: rollback start in %" PRIu64 ", half resets in %" PRIu64 ", rst_req_o in %" PRIu64
+                ", release %s, %zu beats on the bus\n",
+                name.c_str(), start, resets, fatal, release ? num(release).c_str() : "none", seen.size());
+    detail += (detail.empty() ? "" : ", ") + name + (during ? " in the rollback" : " after the release");
+  }
+  check.expect(inside > 0, "no case took the uncorrectable command before the halves were released");
+  check.result.detail = detail;
+  return check.result;
+}
