@@ -641,12 +641,13 @@ RTL before the change it covers.
   against a checker mismatch seen one cycle before, in and one cycle after its E, and
   checks the ``err_o`` edges, ``rst_req_o``, the half resets, FAULT_CAUSE and the counters.
 
-- ``top/cmd_ue_in_rollback`` puts an uncorrectable command behind four committed writes of
-  1 to 16 beats each, on a bus that takes a third of the beats, and starts a rollback
-  three cycles after the commit. The command is taken from 5 to 98 cycles into the
-  rollback, and once after the release. In every case the older writes leave in full,
-  the bad write and the one after it are never presented, FAULT_CAUSE is CAUSE_CB_UE
-  after one counted rollback, and the halves stay in reset. It passed on its first run.
+- ``top/cmd_ue_in_rollback`` puts an uncorrectable command, and then an uncorrectable
+  first beat, in a write behind four committed writes of 1 to 16 beats each, on a bus that
+  takes a third of the beats, and starts a rollback three cycles after the commit. The
+  bad word is reached from 5 to 98 cycles into the rollback, and once after the release.
+  In every case the older writes leave in full, the bad write and the one after it are
+  never presented, FAULT_CAUSE is CAUSE_CB_UE after one counted rollback, and the halves
+  stay in reset. It passed on its first run.
 
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A

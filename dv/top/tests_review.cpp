@@ -763,7 +763,7 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
   return check.result;
 }
 
-// UNCORRECTABLE COMMAND WHILE COMMITTED WRITES DRAIN IN A ROLLBACK
+// UNCORRECTABLE COMMAND OR BEAT WHILE COMMITTED WRITES DRAIN IN A ROLLBACK
 
 ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string& path) {
   Check check;
@@ -779,6 +779,12 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
     check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
     return check.result;
   }
+  RamView beats;
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  check.expect(found.size() == 1 && beats.attach(found.front()),
+               num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
 
   // Four writes ahead of the bad one, of 1 to 16 beats each, against a bus that
   // takes a third of the beats, so that the bad command is taken at several
@@ -787,9 +793,12 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
   const int older_lens[] = {0, 1, 3, 7, 11, 15};
   constexpr size_t OLDER = 4, BAD = 4;
   int inside = 0;
-  std::string detail;
+  std::map<std::string, std::pair<int, int>> placed;  // by kind, cases in the rollback and after it
+  for (bool beat_upset : {false, true})
   for (int len : older_lens) {
-    std::string name = num(uint64_t(len) + 1) + " beats per older write";
+    if (beat_upset && !beats.attached()) break;
+    std::string name = std::string(beat_upset ? "beat" : "command") + ", " + num(uint64_t(len) + 1) +
+                       " beats per older write";
     if (!bench.begin(MODE_ROLLBACK, false, 33, name)) continue;
     uint64_t last_word = 0, resets = 0, fatal = 0;
     bool halves_in_reset = false;
@@ -806,8 +815,18 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
       master.write(PERIPH_BASE + 0x1000 + k * 0x100, k < OLDER ? len : 0, k);
     bench.wait_idle();
     h.run(4);
-    check.expect(store.flip(int(BAD), UE_FIRST_BIT) && store.flip(int(BAD), UE_SECOND_BIT),
-                 "command entry " + num(BAD) + " not flipped " + bench.when);
+    if (beat_upset) {
+      // beats are stored from word 0 after reset, in acceptance order
+      int word = int(OLDER) * (len + 1);
+      uint64_t low = 0, high = 0;
+      bool placed = beats.read(word, low, high) && low == master.accepted[BAD].data[0];
+      check.expect(placed && beats.flip(word, UE_FIRST_BIT) && beats.flip(word, UE_SECOND_BIT),
+                   "beat RAM word " + num(uint64_t(word)) + " does not hold write " + num(BAD) + " or was not flipped " +
+                       bench.when);
+    } else {
+      check.expect(store.flip(int(BAD), UE_FIRST_BIT) && store.flip(int(BAD), UE_SECOND_BIT),
+                   "command entry " + num(BAD) + " not flipped " + bench.when);
+    }
     h.write_reg(reg::CKPT_REQ, 1);
     h.run(3000);
     bool injected = !h.faults.empty() && h.faults.back().diverge_cycle == last_word + 9;
@@ -825,7 +844,7 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
         release = c;
         break;
       }
-    // rst_req_o rises in E+1 of the uncorrectable command
+    // rst_req_o rises in E+1 of the uncorrectable command or beat
     check.expect(fatal > start + 1, "rst_req_o rose in " + num(fatal) + ", not after the rollback start in " +
                                         num(start) + " " + bench.when);
     bool during = !release || release > fatal;
@@ -868,9 +887,14 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
     std::printf("  %s: rollback start in %" PRIu64 ", half resets in %" PRIu64 ", rst_req_o in %" PRIu64
                 ", release %s, %zu beats on the bus\n",
                 name.c_str(), start, resets, fatal, release ? num(release).c_str() : "none", seen.size());
-    detail += (detail.empty() ? "" : ", ") + name + (during ? " in the rollback" : " after the release");
+    auto& count = placed[beat_upset ? "beat" : "command"];
+    (during ? count.first : count.second)++;
   }
-  check.expect(inside > 0, "no case took the uncorrectable command before the halves were released");
+  check.expect(inside > 0, "no case reached the uncorrectable word before the halves were released");
+  std::string detail;
+  for (const auto& [kind, count] : placed)
+    detail += (detail.empty() ? "" : ", ") + kind + " " + num(uint64_t(count.first)) + " in the rollback and " +
+              num(uint64_t(count.second)) + " after the release";
   check.result.detail = detail;
   return check.result;
 }

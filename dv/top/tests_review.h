@@ -19,6 +19,6 @@ ReviewResult window_write_behind_read(const HarnessOptions& options);
 // An uncorrectable command at the head of the release next to a mismatch in rollback mode.
 // store names the command words.
 ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::string& store);
-// An uncorrectable command behind committed writes that drain during a rollback.
+// An uncorrectable command or beat behind committed writes that drain during a rollback.
 // store names the command words.
 ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string& store);
