@@ -648,6 +648,13 @@ RTL before the change it covers.
   In every case the older writes leave in full, the bad write and the one after it are
   never presented, FAULT_CAUSE is CAUSE_CB_UE after one counted rollback, and the halves
   stay in reset. It passed on its first run.
+- ``top/cmd_ue_after_fatal`` runs the same writes of eight beats in fail-silent mode and
+  sees a checker mismatch while the released older writes still drain, with an
+  uncorrectable command and then an uncorrectable first beat in the fifth write. The older
+  writes leave in full, nothing after them leaves, ``err_o`` shows the fatal pattern of the
+  mismatch alone, and FAULT_CAUSE keeps CAUSE_MISMATCH. Its first run flipped the command
+  word in its acceptance cycle, where the stored word overwrote the flip, and the test was
+  corrected. The RTL passed unchanged.
 
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A

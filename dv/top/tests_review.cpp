@@ -898,3 +898,127 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
   check.result.detail = detail;
   return check.result;
 }
+
+// UNCORRECTABLE COMMAND OR BEAT AFTER AN EARLIER FATAL FAULT
+
+ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store, beats;
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
+    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
+    return check.result;
+  }
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  check.expect(found.size() == 1 && beats.attach(found.front()),
+               num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
+
+  // Fail-silent mode releases each write once the comparator has cleared it.
+  // Four writes of eight beats go ahead of the bad one on a bus that takes a
+  // third of the beats, and a checker mismatch is seen ten cycles after the
+  // last write's WLAST, while the older writes still drain. A command word is
+  // flipped two cycles after its acceptance, before its release in t+5. The bad
+  // beat's RAM word is cleared first and flipped in the cycle after the beat is
+  // seen there, because the RAM keeps the same beat from the run before.
+  constexpr size_t OLDER = 4, BAD = 4;
+  constexpr int LEN = 7;
+  std::string detail;
+  for (bool beat_upset : {false, true}) {
+    if (beat_upset && !beats.attached()) break;
+    std::string name = beat_upset ? "beat" : "command";
+    if (!bench.begin(MODE_FAIL_SILENT, false, 33, name)) continue;
+    const int word = int(OLDER) * (LEN + 1);  // beats are stored from word 0 after reset
+    if (beat_upset) beats.write(word, 0, 0);
+    bool flipped = false, planned = false;
+    uint64_t fatal = 0, flip_at = 0;
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn&, const BlockOut& out) {
+      const auto& writes = bench.monitor.writes();
+      if (!flip_at && writes.size() > BAD) {
+        uint64_t low = 0, high = 0;
+        if (!beat_upset) flip_at = cycle + 2;
+        else if (beats.read(word, low, high) && low == master.accepted[BAD].data[0]) flip_at = cycle + 1;
+      }
+      if (!flipped && flip_at && cycle >= flip_at) {
+        flipped = true;
+        if (beat_upset) {
+          check.expect(beats.flip(word, UE_FIRST_BIT) && beats.flip(word, UE_SECOND_BIT),
+                       "beat RAM word " + num(uint64_t(word)) + " not flipped " + bench.when);
+        } else {
+          check.expect(store.flip(int(BAD), UE_FIRST_BIT) && store.flip(int(BAD), UE_SECOND_BIT),
+                       "command entry " + num(BAD) + " not flipped " + bench.when);
+        }
+      }
+      if (!planned && writes.size() > BAD + 1 && writes[BAD + 1].wlast) {
+        planned = true;
+        h.plan_fault({cycle + 8, false, S_RETIRE});
+      }
+      if (!fatal && out.rst_req) fatal = cycle;
+    };
+    for (size_t k = 0; k < OLDER + 2; k++)
+      master.write(PERIPH_BASE + 0x1000 + k * 0x100, k < OLDER ? LEN : 0, k);
+    bench.wait_idle();
+    h.run(3000);
+    check.expect(flipped, "the bad " + name + " was not flipped " + bench.when);
+    bool injected = planned && !h.faults.empty() && h.faults.back().injected;
+    if (!injected || !fatal) {
+      check.expect(false, "stimulus: checker bit " + std::string(injected ? "flipped" : "not flipped") +
+                              ", rst_req_o " + num(fatal) + " " + bench.when);
+      bench.take_errors();
+      continue;
+    }
+    const uint64_t seen_at = h.faults.back().diverge_cycle + 2;
+    check.expect(fatal == seen_at + 1, "rst_req_o rose in " + num(fatal) + ", expected " + num(seen_at + 1) +
+                                           " from the mismatch seen in " + num(seen_at) + " " + bench.when);
+
+    // the older writes leave in full, the bad one and the one after it never
+    std::vector<DeviceWrite> want;
+    for (size_t k = 0; k < OLDER; k++) {
+      const Master::Request& q = master.accepted[k];
+      for (size_t i = 0; i <= q.ax.len; i++) want.push_back({(q.ax.addr & ~7ull) + 8 * i, q.data[i], q.strb[i]});
+    }
+    const std::vector<DeviceWrite>& seen = h.device->writes;
+    bool same = seen.size() == want.size();
+    for (size_t i = 0; same && i < seen.size(); i++)
+      same = seen[i].addr == want[i].addr && seen[i].data == want[i].data && seen[i].strb == want[i].strb;
+    check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(want.size()) +
+                           " beats of the older writes in order " + bench.when);
+    const auto& writes = bench.monitor.writes();
+    uint64_t last_older = 0;
+    for (size_t k = 0; k < writes.size(); k++) {
+      if (k < OLDER) last_older = std::max(last_older, writes[k].done);
+      else check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) +
+                                                  ", at or after the uncorrectable word " + bench.when);
+    }
+    check.expect(last_older > seen_at, "stimulus: the older writes had left by " + num(last_older) +
+                                           ", before the mismatch was seen in " + num(seen_at) + " " + bench.when);
+
+    // one fatal event: the pin runs the fatal pattern from the mismatch alone
+    PinModel pin;
+    pin.event(seen_at + 1, PinModel::Kind::FATAL);
+    std::vector<uint64_t> edges = bench.err_edges();
+    std::vector<uint64_t> pattern = pin.edges(h.cycle() - 1, 0, false);
+    std::string text = "err_o edges at";
+    for (size_t i = 0; i < edges.size() && i < 4; i++) text += " " + num(edges[i]);
+    check.expect(edges == pattern, text + ", expected the fatal pattern from " + num(seen_at + 1) + " alone " +
+                                       bench.when);
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    check.expect(cause == FLM_CAUSE_MISMATCH, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_MISMATCH " + bench.when);
+    check.expect(bench.monitor.rst_req_rises().size() == 1,
+                 "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+    bench.take_errors();
+    std::printf("  %s: flipped in %" PRIu64 ", mismatch seen in %" PRIu64 ", last older beat taken in %" PRIu64
+                ", %zu beats on the bus\n",
+                name.c_str(), flip_at, seen_at, last_older, seen.size());
+    detail += (detail.empty() ? "" : ", ") + name + " " + num(seen.size()) + " beats";
+  }
+  check.result.detail = detail;
+  return check.result;
+}

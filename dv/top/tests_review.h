@@ -22,3 +22,6 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
 // An uncorrectable command or beat behind committed writes that drain during a rollback.
 // store names the command words.
 ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string& store);
+// An uncorrectable command or beat reached by the release after a fatal fault in
+// fail-silent mode. store names the command words.
+ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string& store);
