@@ -645,13 +645,13 @@ RTL before the change it covers.
   first beat, in a write behind four committed writes of 1 to 16 beats each, on a bus that
   takes a third of the beats, and starts a rollback three cycles after the commit. The
   bad word is reached from 5 to 98 cycles into the rollback, and once after the release.
-  In every case the older writes leave in full, the bad write and the one after it are
-  never presented, FAULT_CAUSE is CAUSE_CB_UE after one counted rollback, and the halves
-  stay in reset. It passed on its first run.
+  In every case the older writes leave in full and within the release bound, the bad
+  write and the one after it are never presented, FAULT_CAUSE is CAUSE_CB_UE after one
+  counted rollback, and the halves stay in reset. It passed on its first run.
 - ``top/cmd_ue_after_fatal`` runs the same writes of eight beats in fail-silent mode and
   sees a checker mismatch while the released older writes still drain, with an
   uncorrectable command and then an uncorrectable first beat in the fifth write. The older
-  writes leave in full, nothing after them leaves, ``err_o`` shows the fatal pattern of the
+  writes leave in full and within the release bound, nothing after them leaves, ``err_o`` shows the fatal pattern of the
   mismatch alone, and FAULT_CAUSE keeps CAUSE_MISMATCH. Its first run flipped the command
   word in its acceptance cycle, where the stored word overwrote the flip, and the test was
   corrected. The RTL passed unchanged.

@@ -880,6 +880,14 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
       check.expect(!release, "the halves were released in " + num(release) + " after the fatal fault in " + num(fatal) +
                                  " during the rollback " + bench.when);
     check.expect(halves_in_reset, "the halves are out of reset 3000 cycles after the fatal fault " + bench.when);
+    // the release bound of the writes that still leave; the bad write and the
+    // one after it never leave and are taken out
+    std::vector<std::string> late;
+    bench.monitor.drop(BAD, bench.monitor.writes().size());
+    ReleaseMonitor::Stats stats = bench.monitor.check(late);
+    for (size_t i = 0; i < late.size() && i < 4; i++) check.expect(false, late[i] + " " + bench.when);
+    check.expect(stats.writes == OLDER, "the release bound was checked for " + num(stats.writes) + " writes, " +
+                                            num(OLDER) + " expected " + bench.when);
     for (uint64_t c : h.main_restart_cycles)
       check.expect(c < fatal, "the main restarted in " + num(c) + ", after the fatal fault in " + num(fatal) + " " +
                                   bench.when);
@@ -1011,6 +1019,14 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
                                        bench.when);
     uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
     check.expect(cause == FLM_CAUSE_MISMATCH, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_MISMATCH " + bench.when);
+    // the release bound of the writes that still leave; the bad write and the
+    // one after it never leave and are taken out
+    std::vector<std::string> late;
+    bench.monitor.drop(BAD, bench.monitor.writes().size());
+    ReleaseMonitor::Stats stats = bench.monitor.check(late);
+    for (size_t i = 0; i < late.size() && i < 4; i++) check.expect(false, late[i] + " " + bench.when);
+    check.expect(stats.writes == OLDER, "the release bound was checked for " + num(stats.writes) + " writes, " +
+                                            num(OLDER) + " expected " + bench.when);
     check.expect(bench.monitor.rst_req_rises().size() == 1,
                  "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
     bench.take_errors();
