@@ -616,9 +616,13 @@ RTL before the change it covers.
   behind it. It checks that no read is accepted before three cycles after the bus B of a
   write it must wait for, that nothing is counted or reported, and that the device sees
   what the model expects. The release's error-burst flag is flipped after the write has
-  left, with its bus B held back. The finished flag of a write that has finished but
-  still keeps its entry is not flipped, because the program's writes finish in order. The
-  split flag fails (see the README's known issues), and the other flags pass.
+  left, with its bus B held back. The program's writes finish in order, so a write that
+  has finished but keeps its entry is left to the next test. The split flag fails (see the README's known issues), and the other flags pass.
+- ``top/page_finished_upset`` covers the finished flag of a write that has finished but
+  keeps its entry. The bus answers the older of two writes 150 cycles late, one copy of
+  the younger write's finished flag is flipped after its bus B, and a read of a page that
+  no write holds is offered. In both lockstep modes and for both copies the read is held
+  until five cycles after the older write's bus B, which frees the entry.
 - ``top/page_hold_bus`` holds bus B back under page-hit reads, and reads a page right after
   a change into split mode while committed writes to it are stuck at a stalled bus.
 - ``top/can_window_bursts`` checks every window access, R beat and controller copy

@@ -1038,3 +1038,94 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
   check.result.detail = detail;
   return check.result;
 }
+
+// FINISHED FLAG OF A WRITE THAT KEEPS ITS ENTRY
+
+ReviewResult page_finished_upset(const HarnessOptions& options, const std::string& done_path,
+                                 const std::string& done_n_path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  struct Copy {
+    const char* name;
+    std::string path;
+    bool finished;  // stored value of a finished write
+    EntryBits bits;
+  };
+  Copy copies[] = {{"finished flag", done_path, true, {}}, {"finished flag complement", done_n_path, false, {}}};
+  for (Copy& copy : copies)
+    if (copy.path.empty() || (!copy.bits.attach(copy.path, 32) && !copy.bits.attach("TOP.flm_top." + copy.path, 32))) {
+      check.expect(false, std::string(copy.name) + " bits " + copy.path + " not reachable (dv/top/top.mk)");
+      return check.result;
+    }
+
+  // Write 0 (ID 0, page 0x40001) gets its bus B 150 cycles late, so write 1
+  // (ID 1, page 0x40002) finishes first and keeps its entry. One copy of write
+  // 1's finished flag is flipped two cycles after its bus B, and a read of page
+  // 0x40003, which no write holds, is offered. The failed finished check holds
+  // it until entry 1 is freed by write 0's bus B, so it is accepted in b+3 at
+  // the earliest.
+  constexpr uint64_t SLOW_B = 150, READ_AFTER_B = 3;
+  std::string detail;
+  for (Copy& copy : copies)
+    for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
+      std::string name = std::string(copy.name) + (mode == MODE_ROLLBACK ? ", rollback" : ", fail-silent");
+      if (!bench.begin(mode, false, 100, name)) continue;
+      h.device->b_any_order = true;
+      h.device->slow_b_id = 0;
+      h.device->slow_b_extra = int(SLOW_B);
+      h.device->set_latency(6, 100);
+      uint64_t bus_b[2] = {0, 0};
+      bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+        if (out.axi.b_ready && in.axi_rsp.b_valid && in.axi_rsp.b_id < 2 && !bus_b[in.axi_rsp.b_id])
+          bus_b[in.axi_rsp.b_id] = cycle;
+      };
+      const uint32_t corrected = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+      master.write(PERIPH_BASE + 0x1000, 0, 0);
+      master.write(PERIPH_BASE + 0x2000, 0, 1);
+      bench.wait_idle();
+      if (mode == MODE_ROLLBACK) bench.checkpoint();
+      bool younger_first = h.run_until(2000, [&] { return bus_b[1] != 0; }) && !bus_b[0];
+      check.expect(younger_first, "stimulus: bus B of write 1 in " + num(bus_b[1]) + ", of write 0 in " +
+                                      num(bus_b[0]) + ", write 1 not finished first " + bench.when);
+      if (!younger_first) {
+        bench.take_errors();
+        continue;
+      }
+      h.run(2);
+      bool before = !copy.finished;
+      bool flipped = copy.bits.read(1, before) && before == copy.finished && copy.bits.flip(1);
+      check.expect(flipped, std::string(copy.name) + " of entry 1 reads " + num(before) + ", not the value of a " +
+                                "finished write, or was not flipped " + bench.when);
+      const uint64_t flip = h.cycle();
+      master.read(PERIPH_BASE + 0x3000, 0, 2);
+      bool accepted = h.run_until(2000, [&] { return !master.read_cycle.empty(); });
+      h.run_until(2000, [&] { return master.reads_done(); });
+      h.run(100);
+      const uint64_t read = accepted ? master.read_cycle.front() : 0;
+      check.expect(accepted, "the read of page 40003 was not accepted within 2000 cycles " + bench.when);
+      check.expect(bus_b[0] && read >= bus_b[0] + READ_AFTER_B,
+                   "the read of page 40003 was accepted in " + num(read) + ", but write 1 keeps its entry with its " +
+                       copy.name + " flipped in " + num(flip) + " until write 0's bus B in " + num(bus_b[0]) +
+                       ", so not before " + num(bus_b[0] + READ_AFTER_B) + " " + bench.when);
+
+      // nothing counted or reported, and both writes left once
+      check.expect((h.read_reg(reg::CNT_CORRECTED) & 0xffff) == corrected, "CNT_CORRECTED moved " + bench.when);
+      check.expect((h.read_reg(reg::FAULT_CAUSE) & 0xf) == 0, "FAULT_CAUSE set " + bench.when);
+      check.expect(bench.err_edges().empty(), "err_o moved " + bench.when);
+      check.expect(!h.rst_req_seen, "rst_req_o raised " + bench.when);
+      bench.expect_release();
+      std::printf("  %s: bus B of write 1 in %" PRIu64 ", flip in %" PRIu64 ", bus B of write 0 in %" PRIu64
+                  ", read accepted in %" PRIu64 "\n",
+                  name.c_str(), bus_b[1], flip, bus_b[0], read);
+      detail += (detail.empty() ? "" : ", ") + name + " read at b+" +
+                (read >= bus_b[0] ? num(read - bus_b[0]) : "-" + num(bus_b[0] - read));
+    }
+  check.result.detail = detail;
+  return check.result;
+}

@@ -25,3 +25,7 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
 // An uncorrectable command or beat reached by the release after a fatal fault in
 // fail-silent mode. store names the command words.
 ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string& store);
+// A flipped copy of the finished flag of a write that has finished but keeps its
+// entry behind an older write, then a read of a page no write holds. The paths
+// name the two copies.
+ReviewResult page_finished_upset(const HarnessOptions& options, const std::string& done, const std::string& done_n);
