@@ -617,7 +617,8 @@ RTL before the change it covers.
   write it must wait for, that nothing is counted or reported, and that the device sees
   what the model expects. The release's error-burst flag is flipped after the write has
   left, with its bus B held back. The program's writes finish in order, so a write that
-  has finished but keeps its entry is left to the next test. The split flag fails (see the README's known issues), and the other flags pass.
+  has finished but keeps its entry is left to the next test. The split flag fails (see
+  the README's known issues), and the other flags pass.
 - ``top/page_finished_upset`` covers the finished flag of a write that has finished but
   keeps its entry. The bus answers the older of two writes 150 cycles late, one copy of
   the younger write's finished flag is flipped after its bus B, and a read of a page that
