@@ -794,8 +794,10 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
   constexpr size_t OLDER = 4, BAD = 4;
   int inside = 0;
   std::map<std::string, std::pair<int, int>> placed;  // by kind, cases in the rollback and after it
+  std::vector<std::pair<bool, int>> cases;  // beat or command, AWLEN of the older writes
   for (bool beat_upset : {false, true})
-  for (int len : older_lens) {
+    for (int len : older_lens) cases.push_back({beat_upset, len});
+  for (const auto& [beat_upset, len] : cases) {
     if (beat_upset && !beats.attached()) break;
     std::string name = std::string(beat_upset ? "beat" : "command") + ", " + num(uint64_t(len) + 1) +
                        " beats per older write";
