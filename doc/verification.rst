@@ -660,6 +660,11 @@ RTL before the change it covers.
   mismatch alone, and FAULT_CAUSE keeps CAUSE_MISMATCH. Its first run flipped the command
   word in its acceptance cycle, where the stored word overwrote the flip, and the test was
   corrected. The RTL passed unchanged.
+- ``top/window_beat_ue`` commits a window write, a bus write, a window write with an
+  uncorrectable third beat, and a window and a bus write after it, in rollback mode. Both
+  CAN register ports carry the four beats of the first window write alone, the bus takes
+  the bus write before the bad one, nothing later is presented, and FAULT_CAUSE is
+  CAUSE_CB_UE. It passed on its first run.
 
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A

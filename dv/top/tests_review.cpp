@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <iterator>
 #include <map>
 
 #include "check.h"
@@ -1129,5 +1130,97 @@ ReviewResult page_finished_upset(const HarnessOptions& options, const std::strin
                 (read >= bus_b[0] ? num(read - bus_b[0]) : "-" + num(bus_b[0] - read));
     }
   check.result.detail = detail;
+  return check.result;
+}
+
+// UNCORRECTABLE BEAT OF A CAN WINDOW WRITE
+
+ReviewResult window_beat_ue(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView beats;
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  if (found.size() != 1 || !beats.attach(found.front())) {
+    check.expect(false, num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
+    return check.result;
+  }
+
+  // A window write of four beats, a bus write of two, then the bad window write
+  // of four beats with two bits of its third beat flipped, a one-beat window
+  // write and a one-beat bus write. Beats are stored from word 0 after reset, so
+  // the bad beat is word 4 + 2 + 2.
+  struct Post {
+    uint64_t addr;
+    int len;
+  };
+  const Post posts[] = {{WINDOW_BASE + 0x100, 3},
+                        {PERIPH_BASE + 0x1000, 1},
+                        {WINDOW_BASE + 0x200, 3},
+                        {WINDOW_BASE + 0x300, 0},
+                        {PERIPH_BASE + 0x2000, 0}};
+  constexpr size_t BAD = 2;
+  constexpr int BAD_BEAT = 2, BAD_WORD = 8;
+  std::string detail;
+  if (!bench.begin(MODE_ROLLBACK, true, 100, "window beat")) return check.result;
+  std::vector<CanReg> main_access, chk_access;
+  bench.each_cycle = [&](uint64_t, const BlockIn&, const BlockOut& out) {
+    CanReg m = unpack_can_reg(out.main_can_reg);
+    CanReg c = unpack_can_reg(out.chk_can_reg);
+    if (m.valid && m.write) main_access.push_back(m);
+    if (c.valid && c.write) chk_access.push_back(c);
+  };
+  for (size_t k = 0; k < std::size(posts); k++) master.write(posts[k].addr, posts[k].len, k);
+  bench.wait_idle();
+  h.run(4);
+  uint64_t low = 0, high = 0;
+  bool placed = beats.read(BAD_WORD, low, high) && low == master.accepted[BAD].data[BAD_BEAT];
+  check.expect(placed && beats.flip(BAD_WORD, UE_FIRST_BIT) && beats.flip(BAD_WORD, UE_SECOND_BIT),
+               "beat RAM word " + num(uint64_t(BAD_WORD)) + " does not hold beat " + num(uint64_t(BAD_BEAT)) +
+                   " of write " + num(BAD) + ", or was not flipped " + bench.when);
+  bench.checkpoint();
+  h.run(2000);
+
+  // the first window write reaches both register ports in full, nothing after it
+  const Master::Request& first = master.accepted[0];
+  for (const auto* list : {&main_access, &chk_access}) {
+    const char* port = list == &main_access ? "main_can_reg_o" : "chk_can_reg_o";
+    bool ok = list->size() == first.ax.len + 1;
+    for (size_t i = 0; ok && i < list->size(); i++)
+      ok = ((*list)[i].addr & 0xfff) == ((first.ax.addr + 8 * i) & 0xfff);
+    std::string text;
+    for (const CanReg& a : *list) text += " " + hex(a.addr);
+    check.expect(ok, std::string(port) + " carried writes to" + text + ", expected the " + num(first.ax.len + 1) +
+                         " beats of the first window write alone " + bench.when);
+  }
+
+  // the bus write before the bad one leaves in full, the one after it never
+  const Master::Request& bus = master.accepted[1];
+  const std::vector<DeviceWrite>& seen = h.device->writes;
+  bool same = seen.size() == bus.ax.len + 1;
+  for (size_t i = 0; same && i < seen.size(); i++)
+    same = seen[i].addr == bus.ax.addr + 8 * i && seen[i].data == bus.data[i] && seen[i].strb == bus.strb[i];
+  check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(bus.ax.len + 1) +
+                         " beats of write 1 " + bench.when);
+  const auto& writes = bench.monitor.writes();
+  for (size_t k = BAD; k < writes.size(); k++)
+    check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) + " " +
+                                           bench.when);
+
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+  check.expect(bench.monitor.rst_req_rises().size() == 1,
+               "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+  bench.take_errors();
+  std::printf("  %zu and %zu window accesses on the main and checker ports, %zu beats on the bus\n",
+              main_access.size(), chk_access.size(), seen.size());
+  check.result.detail = num(main_access.size()) + " window accesses, " + num(seen.size()) + " bus beats";
   return check.result;
 }

@@ -29,3 +29,5 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
 // entry behind an older write, then a read of a page no write holds. The paths
 // name the two copies.
 ReviewResult page_finished_upset(const HarnessOptions& options, const std::string& done, const std::string& done_n);
+// An uncorrectable beat in a committed CAN window write, between window and bus writes
+ReviewResult window_beat_ue(const HarnessOptions& options);
