@@ -665,6 +665,13 @@ RTL before the change it covers.
   CAN register ports carry the four beats of the first window write alone, the bus takes
   the bus write before the bad one, nothing later is presented, and FAULT_CAUSE is
   CAUSE_CB_UE. It passed on its first run.
+- ``top/corrected_together`` flips one bit in each of the 96 beats of six committed writes
+  and one word in each slot, and starts a rollback three cycles after the commit. The bus
+  takes no AW for 60 cycles, so the beats are read and corrected one per cycle from then
+  until after the halves are released, across the end of the rollback's slot check.
+  CNT_CORRECTED rises by exactly 98. The ports do not show the cycle of the slot check's
+  correction, so the test does not prove that it met a beat correction in one cycle,
+  only that it fell inside the stream of beat corrections.
 
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A

@@ -1224,3 +1224,83 @@ ReviewResult window_beat_ue(const HarnessOptions& options) {
   check.result.detail = num(main_access.size()) + " window accesses, " + num(seen.size()) + " bus beats";
   return check.result;
 }
+
+// CORRECTIONS OF HELD BEATS AND SLOT WORDS TOGETHER
+
+ReviewResult corrected_together(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView beats;
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  if (found.size() != 1 || !beats.attach(found.front()) || !h.slots_attached()) {
+    check.expect(false, num(found.size()) + " beat RAMs of 128 words of 80 bits found, or the slot RAMs not reachable");
+    return check.result;
+  }
+
+  // Six committed writes of 16 beats, each beat with one flipped bit, while a
+  // rollback started in S = C+3 checks both slots, each with one flipped word.
+  // The bus takes no AW until S+60, so 20 beats are read ahead and the others
+  // are read and corrected one per cycle from then on, across the end of the
+  // slot check. Every beat counts once and every slot once.
+  constexpr size_t WRITES = 6;
+  constexpr int LEN = 15, SLOT_WORD = 7;
+  constexpr uint64_t BUS_FROM = 60;
+  const int total_beats = int(WRITES) * (LEN + 1);
+  if (!bench.begin(MODE_ROLLBACK, false, 100, "beats and slots")) return check.result;
+  const uint32_t base = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+  const size_t commits = h.commits.size();
+  uint64_t last_word = 0, slots_flipped = 0;
+  bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
+      last_word = cycle;
+      h.plan_fault({cycle + 9, false, S_RETIRE});
+    }
+    if (last_word && cycle == last_word + 11 + BUS_FROM) h.device->hold_aw = false;
+    // the harness has read the new slot's words for its CRC check
+    if (!slots_flipped && h.commits.size() > commits) {
+      slots_flipped = cycle;
+      for (int slot = 0; slot < 2; slot++) h.flip_slot_bit(slot, SLOT_WORD, 11 + slot);
+    }
+  };
+  for (size_t k = 0; k < WRITES; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x100, LEN, k);
+  bench.wait_idle();
+  h.run(4);
+  h.device->hold_aw = true;
+  for (int word = 0; word < total_beats; word++)
+    check.expect(beats.flip(word, word % 72), "beat RAM word " + num(uint64_t(word)) + " not flipped " + bench.when);
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run(3000);
+  bool injected = !h.faults.empty() && h.faults.back().diverge_cycle == last_word + 9;
+  check.expect(last_word && injected && slots_flipped && slots_flipped < last_word + 11,
+               "stimulus: stream end " + num(last_word) + ", checker bit " + (injected ? "" : "not ") +
+                   "flipped in L+9, slot words flipped in " + num(slots_flipped) + " " + bench.when);
+  bool restored = false;
+  for (uint64_t c : h.main_restart_cycles) restored |= c > last_word;
+  check.expect(restored && !h.rst_req_seen, "the rollback did not end in a release " + bench.when);
+
+  const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - base;
+  check.expect(count == uint32_t(total_beats) + 2, "CNT_CORRECTED rose by " + num(count) + ", expected " +
+                                                       num(uint64_t(total_beats)) + " beats and 2 slots " + bench.when);
+  check.expect(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CORRECTED, "IRQ_CORRECTED not set " + bench.when);
+  h.device->hold_aw = false;
+  bench.drain();
+  bench.expect_release();
+  uint64_t release = 0;
+  for (uint64_t c : h.main_restart_cycles)
+    if (c > last_word && !release) release = c;
+  const auto& writes = bench.monitor.writes();
+  std::printf("  CNT_CORRECTED rose by %u for %d beats and 2 slots; commit in %" PRIu64 ", rollback start in %" PRIu64
+              ", release in %" PRIu64 ", first AW on the bus in %" PRIu64 ", last W beat in %" PRIu64 "\n",
+              count, total_beats, last_word + 8, last_word + 11, release, writes.empty() ? 0 : writes[0].presented,
+              writes.empty() ? 0 : writes.back().done);
+  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 2 slots";
+  return check.result;
+}
