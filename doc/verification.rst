@@ -670,8 +670,9 @@ RTL before the change it covers.
   takes no AW for 60 cycles, so the beats are read and corrected one per cycle from then
   until after the halves are released, across the end of the rollback's slot check.
   CNT_CORRECTED rises by exactly 98. The ports do not show the cycle of the slot check's
-  correction, so the test does not prove that it met a beat correction in one cycle,
-  only that it fell inside the stream of beat corrections.
+  correction. The check reads at most one word per cycle from the rollback start and ends
+  before the release, so its correction falls inside the stream of beat corrections, but
+  the test does not prove that the two met in one cycle.
 
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A
