@@ -1935,6 +1935,7 @@ int main(int argc, char** argv) {
     if (const char* v = value("+parity=")) args.page_parity = v;
     if (const char* v = value("+error_burst=")) args.page_flags.error_burst = v;
     if (const char* v = value("+split_flag=")) args.page_flags.split = v;
+    if (const char* v = value("+split_n=")) args.page_flags.split_n = v;
     if (const char* v = value("+done=")) args.page_flags.done = v;
     if (const char* v = value("+done_n=")) args.page_flags.done_n = v;
     if (const char* v = value("+release_bad=")) args.page_flags.release_bad = v;

@@ -553,14 +553,15 @@ PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& p
   // an upset of them before then may change the B, which the check does not cover.
   // The release flag is flipped once the write has left, because one flipped
   // earlier makes the release skip the write.
-  std::vector<EntryFlag> flags(5);
+  std::vector<EntryFlag> flags(6);
   flags[0] = {"error-burst flag", FlipAt::MAIN_B, true, {}};
   flags[1] = {"split flag", FlipAt::MAIN_B, true, {}};
-  flags[2] = {"finished flag", FlipAt::ACCEPT, true, {}};
-  flags[3] = {"finished flag complement", FlipAt::ACCEPT, true, {}};
-  flags[4] = {"release error-burst flag", FlipAt::LEFT, false, {}};
-  const std::string* flag_paths[] = {&paths.error_burst, &paths.split, &paths.done, &paths.done_n,
-                                     &paths.release_bad};
+  flags[2] = {"split flag complement", FlipAt::MAIN_B, true, {}};
+  flags[3] = {"finished flag", FlipAt::ACCEPT, true, {}};
+  flags[4] = {"finished flag complement", FlipAt::ACCEPT, true, {}};
+  flags[5] = {"release error-burst flag", FlipAt::LEFT, false, {}};
+  const std::string* flag_paths[] = {&paths.error_burst, &paths.split,  &paths.split_n,
+                                     &paths.done,        &paths.done_n, &paths.release_bad};
   bool attached = true;
   for (size_t f = 0; f < flags.size(); f++) attached &= bench.attach_flag(flags[f], *flag_paths[f]);
 

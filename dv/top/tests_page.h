@@ -16,7 +16,7 @@ struct PageResult {
 PageResult page_upset(const HarnessOptions& options, const std::string& store, const std::string& parity);
 // Per-entry bits that decide whether a held write holds a page, as paths below flm_top
 struct PageFlagPaths {
-  std::string error_burst, split, done, done_n, release_bad;
+  std::string error_burst, split, split_n, done, done_n, release_bad;
 };
 // Each of those bits flipped in the oldest, a middle and the youngest held
 // write of a round, with a read of that write's page or of another page behind it

@@ -13,10 +13,11 @@ TOP_CMD ?= u_commit_buf.u_write.u_cmd.cmd_word_q
 # Page parity bits of the held writes (32 x 1), as a path below flm_top, for top/page_upset
 TOP_PAGE_PARITY ?= u_commit_buf.u_write.u_cmd.page_par_q
 # The other per-entry bits of the page rule, for top/page_flag_upset: the fill
-# side's error-burst and split flags, the finished flag and its complement, and
-# the release's decoded error-burst flag
+# side's error-burst flag, the split flag and its complement, the finished flag
+# and its complement, and the release's decoded error-burst flag
 TOP_ERROR_BURST ?= u_commit_buf.u_write.error_burst_q
 TOP_SPLIT_FLAG ?= u_commit_buf.u_write.split_q
+TOP_SPLIT_N ?= u_commit_buf.u_write.split_n_q
 TOP_DONE ?= u_commit_buf.u_write.u_done.done_q
 TOP_DONE_N ?= u_commit_buf.u_write.u_done.done_n_q
 TOP_RELEASE_BAD ?= u_commit_buf.u_write.u_release.rel_bad_q
@@ -110,7 +111,8 @@ TOP_LOGS := $(TOP_TESTS:%=$(TOP_BUILD)/%.txt)
 TOP_RUN_DEPS ?= top-build
 TOP_PATHS = $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") \
   $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") $(if $(TOP_ERROR_BURST),"+error_burst=$(TOP_ERROR_BURST)") \
-  $(if $(TOP_SPLIT_FLAG),"+split_flag=$(TOP_SPLIT_FLAG)") $(if $(TOP_DONE),"+done=$(TOP_DONE)") \
+  $(if $(TOP_SPLIT_FLAG),"+split_flag=$(TOP_SPLIT_FLAG)") $(if $(TOP_SPLIT_N),"+split_n=$(TOP_SPLIT_N)") \
+  $(if $(TOP_DONE),"+done=$(TOP_DONE)") \
   $(if $(TOP_DONE_N),"+done_n=$(TOP_DONE_N)") $(if $(TOP_RELEASE_BAD),"+release_bad=$(TOP_RELEASE_BAD)")
 TOP_RUN = ./$(TOP_BIN) +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) $(TOP_PATHS)
 

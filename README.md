@@ -228,10 +228,6 @@ checks.
   that the fill side uses are not covered by a code while they wait. The pointers and
   counters of the commit buffer are unprotected control state. An upset of the error-burst
   flag or the split flag of an entry can take its write out of the page rule.
-- `top/page_flag_upset` fails. A flipped split flag of a held write in a lockstep mode
-  stops the release after that write's AW, so its W beat and bus B never come, no later
-  write leaves and the read of its page waits forever. The error-burst flag, both copies of
-  the finished flag and the release's error-burst flag pass.
 - The page parity finds one flipped bit of a stored page. Two flipped page bits of one held
   write can let a read to its page pass it, and are not detected.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
