@@ -695,8 +695,12 @@ Counter clear with corrections waiting
 program ``writes33`` posts single-beat writes against a bus that is always ready. A bit is
 flipped in the command word and in the beat of every write held in a full buffer, about
 30 writes, so two corrections come in most cycles of the release while the counter rises
-by one per cycle. Every correction of a write is seen before the write is presented, so
-once the last flipped write is on ``axi_req_o`` all of them lie before the clear. The test
+by one per cycle. Only writes of one interval are flipped, because a write accepted after
+the snapshot leaves at the next commit and the counter catches up while it waits. With a
+slower slot check after reset the flipped set once reached into the next interval at
+seed 1, and no correction was left waiting at the clear. Every correction of a write is
+seen before the write is presented, so once the last flipped write is on ``axi_req_o``
+all of them lie before the clear. The test
 reads the counter, writes it in the following cycles, and requires that at least one
 correction was still waiting at the write. The counter must then read 0, and 3 after
 three more beats are flipped and released.

@@ -1075,7 +1075,10 @@ HeldResult cnt_corrected_clear(const HarnessOptions& options, const std::string&
   check.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
   h.run(300);
 
-  // writes accepted and not presented, once nothing has drained for a while
+  // Writes of one interval accepted and not presented, once nothing has drained
+  // for a while. A write accepted after the first snap_ack from the oldest one's
+  // acceptance on is left out, because it leaves only at the next commit and the
+  // counter would catch up meanwhile.
   auto held_writes = [&](size_t at_least, size_t& first, size_t& last) {
     uint64_t last_presented = 0;
     bool found = h.run_until(40000, [&] {
@@ -1091,6 +1094,15 @@ HeldResult cnt_corrected_clear(const HarnessOptions& options, const std::string&
       }
       last = w.size();
       while (last > first && w[last - 1].wlast == 0) last--;
+      if (first < last) {
+        const auto& snaps = bench.monitor.snaps();
+        auto snap = std::lower_bound(snaps.begin(), snaps.end(), w[first].accepted);
+        if (snap != snaps.end()) {
+          bool whole = held == last - first;
+          while (last > first && w[last - 1].accepted > *snap) last--;
+          if (whole) held = last - first;
+        }
+      }
       uint64_t commit = h.commits.empty() ? 0 : h.commits.back().cycle;
       return held >= at_least && held == last - first && last_presented + 40 < h.cycle() && commit + 40 < h.cycle();
     });

@@ -74,6 +74,8 @@ class ReleaseMonitor {
   std::function<void(uint64_t cycle, const BlockIn& in, const BlockOut& out)> before_sample;
 
   const std::deque<Write>& writes() const { return writes_; }
+  // snap_ack cycles of the main, in order
+  const std::vector<uint64_t>& snaps() const { return snaps_; }
   // R of a write, 0 while it is not known
   uint64_t release_cycle(size_t index) const;
   // The limit on P of a write. Writes ahead of it that are not presented yet
