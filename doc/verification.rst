@@ -615,12 +615,13 @@ RTL before the change it covers.
   middle and the youngest of five held writes, with a read of that write's page and then
   of another page behind it. It checks that no read is accepted before three cycles after
   the bus B of a write it must wait for, that nothing is counted or reported, and that the
-  device sees what the model expects. The release's error-burst flag is flipped after the
-  write has left, with its bus B held back. The program's writes finish in order, so a
-  write that has finished but keeps its entry is left to the next test. On the first RTL
-  with the flags under the page check, a flipped split flag stopped the release after the
-  write's AW, so its W beat never came and the read waited forever. The split flag is now
-  kept twice, and the test passes.
+  device sees what the model expects. Both split flag copies are flipped in split mode as
+  well, in the cycle after the acceptance and with the bus not held. The release's
+  error-burst flag is flipped after the write has left, with its bus B held back. The
+  program's writes finish in order, so a write that has finished but keeps its entry is
+  left to the next test. On the first RTL with the flags under the page check, a flipped
+  split flag stopped the release after the write's AW, so its W beat never came and the
+  read waited forever. The split flag is now kept twice, and the test passes.
 - ``top/page_finished_upset`` covers the finished flag of a write that has finished but
   keeps its entry. The bus answers the older of two writes 150 cycles late, one copy of
   the younger write's finished flag is flipped after its bus B, and a read of a page that

@@ -550,8 +550,10 @@ PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& p
   PageBench bench(h, check);
 
   // The fill-side flags are flipped once the B toward the main is done, because
-  // an upset of them before then may change the B, which the check does not cover.
-  // The release flag is flipped once the write has left, because one flipped
+  // an upset of the error-burst flag before then may change the B, which the
+  // check does not cover. In split mode that B comes after the bus B, so the
+  // split flag copies are flipped in the cycle after the acceptance there. The
+  // release flag is flipped once the write has left, because one flipped
   // earlier makes the release skip the write.
   std::vector<EntryFlag> flags(6);
   flags[0] = {"error-burst flag", FlipAt::MAIN_B, true, {}};
@@ -576,17 +578,26 @@ PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& p
   std::string detail;
   for (EntryFlag& flag : flags) {
     const size_t count = flag.every_page ? check_rounds : release_rounds;
-    bench.plans.assign(count, {});
-    for (size_t r = 0; r < count; r++) {
-      int target = bench.rounds()[r].position;
-      int position = r < 3 ? -1 : target == 0 ? 4 : target == 2 ? 3 : 0;
-      PageBench::Hold hold = flag.every_page ? PageBench::Hold::AW : PageBench::Hold::B;
-      bench.plans[r] = {hold, -1, position, false, &flag};
-    }
+    const bool split_flag = &flag == &flags[1] || &flag == &flags[2];
+    EntryFlag at_acceptance = flag;
+    at_acceptance.at = FlipAt::ACCEPT;
 
-    int ordered = 0;
-    for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
-      std::string name = flag.name + (mode == MODE_ROLLBACK ? ", rollback" : ", fail-silent");
+    int ordered = 0, runs = 0;
+    for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT, MODE_SPLIT}) {
+      if (mode == MODE_SPLIT && !split_flag) continue;
+      runs++;
+      bench.plans.assign(count, {});
+      for (size_t r = 0; r < count; r++) {
+        int target = bench.rounds()[r].position;
+        int position = r < 3 ? -1 : target == 0 ? 4 : target == 2 ? 3 : 0;
+        // A split write passes through, and a held AW or B stalls the main
+        // before its read, so the bus is not held in split mode.
+        PageBench::Hold hold = mode == MODE_SPLIT ? PageBench::Hold::NONE
+                               : flag.every_page  ? PageBench::Hold::AW
+                                                  : PageBench::Hold::B;
+        bench.plans[r] = {hold, -1, position, false, mode == MODE_SPLIT ? &at_acceptance : &flag};
+      }
+      std::string name = flag.name + (mode == MODE_ROLLBACK ? ", rollback" : mode == MODE_SPLIT ? ", split" : ", fail-silent");
       if (!bench.begin(mode, name)) continue;
       bool done = bench.run(count);
       h.run(600);
@@ -618,7 +629,7 @@ PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& p
                   done ? "every read accepted" : "a read left waiting", late, unused);
       ordered += done && !late ? 1 : 0;
     }
-    detail += (detail.empty() ? "" : ", ") + flag.name + " " + num(ordered) + "/2 modes";
+    detail += (detail.empty() ? "" : ", ") + flag.name + " " + num(ordered) + "/" + num(runs) + " modes";
   }
   check.result.detail = detail + " ordered";
   return check.result;
