@@ -644,6 +644,23 @@ RTL before the change it covers.
   is accepted no earlier than three cycles after the write's bus B, that the command check
   corrects the flip once and that the write leaves unchanged. A second sweep shows that a
   failed page check holds reads of other pages too, and a third flips the parity bit.
+- ``top/page_flag_upset`` flips, one run per bit and lockstep mode, the error-burst flag,
+  both copies of the split flag and both copies of the finished flag of the oldest, a
+  middle and the youngest of five held writes, with a read of that write's page and then
+  of another page behind it. It checks that no read is accepted before three cycles after
+  the bus B of a write it must wait for, that nothing is counted or reported, and that the
+  device sees what the model expects. Both split flag copies are flipped in split mode as
+  well, in the cycle after the acceptance and with the bus not held. The release's
+  error-burst flag is flipped after the write has left, with its bus B held back. The
+  program's writes finish in order, so a write that has finished but keeps its entry is
+  left to the next test. On the first RTL with the flags under the page check, a flipped
+  split flag stopped the release after the write's AW, so its W beat never came and the
+  read waited forever. The split flag is now kept twice, and the test passes.
+- ``top/page_finished_upset`` covers the finished flag of a write that has finished but
+  keeps its entry. The bus answers the older of two writes 150 cycles late, one copy of
+  the younger write's finished flag is flipped after its bus B, and a read of a page that
+  no write holds is offered. In both lockstep modes and for both copies the read is held
+  until five cycles after the older write's bus B, which frees the entry.
 - ``top/page_hold_bus`` holds bus B back under page-hit reads, and reads a page right after
   a change into split mode while committed writes to it are stuck at a stalled bus.
 - ``top/can_window_bursts`` checks every window access, R beat and controller copy
@@ -665,6 +682,34 @@ RTL before the change it covers.
 - ``top/cmd_ue_with_mismatch`` puts an uncorrectable command at the head of the release
   against a checker mismatch seen one cycle before, in and one cycle after its E, and
   checks the ``err_o`` edges, ``rst_req_o``, the half resets, FAULT_CAUSE and the counters.
+
+- ``top/cmd_ue_in_rollback`` puts an uncorrectable command, and then an uncorrectable
+  first beat, in a write behind four committed writes of 1 to 16 beats each, on a bus that
+  takes a third of the beats, and starts a rollback three cycles after the commit. The
+  bad word is reached from 5 to 98 cycles into the rollback, and once after the release.
+  In every case the older writes leave in full and within the release bound, the bad
+  write and the one after it are never presented, FAULT_CAUSE is CAUSE_CB_UE after one
+  counted rollback, and the halves stay in reset. It passed on its first run.
+- ``top/cmd_ue_after_fatal`` runs the same writes of eight beats in fail-silent mode and
+  sees a checker mismatch while the released older writes still drain, with an
+  uncorrectable command and then an uncorrectable first beat in the fifth write. The older
+  writes leave in full and within the release bound, nothing after them leaves, ``err_o`` shows the fatal pattern of the
+  mismatch alone, and FAULT_CAUSE keeps CAUSE_MISMATCH. Its first run flipped the command
+  word in its acceptance cycle, where the stored word overwrote the flip, and the test was
+  corrected. The RTL passed unchanged.
+- ``top/window_beat_ue`` commits a window write, a bus write, a window write with an
+  uncorrectable third beat, and a window and a bus write after it, in rollback mode. Both
+  CAN register ports carry the four beats of the first window write alone, the bus takes
+  the bus write before the bad one, nothing later is presented, and FAULT_CAUSE is
+  CAUSE_CB_UE. It passed on its first run.
+- ``top/corrected_together`` flips one bit in each of the 96 beats of six committed writes
+  and one word in each slot, and starts a rollback three cycles after the commit. The bus
+  takes no AW for 60 cycles, so the beats are read and corrected one per cycle from then
+  until after the halves are released, across the end of the rollback's slot check.
+  CNT_CORRECTED rises by exactly 98. The ports do not show the cycle of the slot check's
+  correction. The check reads at most one word per cycle from the rollback start and ends
+  before the release, so its correction falls inside the stream of beat corrections, but
+  the test does not prove that the two met in one cycle.
 
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A
@@ -720,8 +765,12 @@ Counter clear with corrections waiting
 program ``writes33`` posts single-beat writes against a bus that is always ready. A bit is
 flipped in the command word and in the beat of every write held in a full buffer, about
 30 writes, so two corrections come in most cycles of the release while the counter rises
-by one per cycle. Every correction of a write is seen before the write is presented, so
-once the last flipped write is on ``axi_req_o`` all of them lie before the clear. The test
+by one per cycle. Only writes of one interval are flipped, because a write accepted after
+the snapshot leaves at the next commit and the counter catches up while it waits. With a
+slower slot check after reset the flipped set once reached into the next interval at
+seed 1, and no correction was left waiting at the clear. Every correction of a write is
+seen before the write is presented, so once the last flipped write is on ``axi_req_o``
+all of them lie before the clear. The test
 reads the counter, writes it in the following cycles, and requires that at least one
 correction was still waiting at the write. The counter must then read 0, and 3 after
 three more beats are flipped and released.

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <iterator>
 #include <map>
 
 #include "check.h"
@@ -760,5 +761,546 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
     bench.take_errors();
   }
   check.result.detail = detail;
+  return check.result;
+}
+
+// UNCORRECTABLE COMMAND OR BEAT WHILE COMMITTED WRITES DRAIN IN A ROLLBACK
+
+ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store;
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
+    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
+    return check.result;
+  }
+  RamView beats;
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  check.expect(found.size() == 1 && beats.attach(found.front()),
+               num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
+
+  // Four writes ahead of the bad one, of 1 to 16 beats each, against a bus that
+  // takes a third of the beats, so that the bad command is taken at several
+  // points of the rollback and after it. A checker retire bit flipped in L+9 is
+  // seen in S = C+3, after the commit has made the six writes releasable.
+  const int older_lens[] = {0, 1, 3, 7, 11, 15};
+  constexpr size_t OLDER = 4, BAD = 4;
+  int inside = 0;
+  std::map<std::string, std::pair<int, int>> placed;  // by kind, cases in the rollback and after it
+  std::vector<std::pair<bool, int>> cases;  // beat or command, AWLEN of the older writes
+  for (bool beat_upset : {false, true})
+    for (int len : older_lens) cases.push_back({beat_upset, len});
+  for (const auto& [beat_upset, len] : cases) {
+    if (beat_upset && !beats.attached()) break;
+    std::string name = std::string(beat_upset ? "beat" : "command") + ", " + num(uint64_t(len) + 1) +
+                       " beats per older write";
+    if (!bench.begin(MODE_ROLLBACK, false, 33, name)) continue;
+    uint64_t last_word = 0, resets = 0, fatal = 0;
+    bool halves_in_reset = false;
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
+        last_word = cycle;
+        h.plan_fault({cycle + 9, false, S_RETIRE});
+      }
+      if (last_word && !resets && !out.main_rst_n) resets = cycle;
+      if (last_word && !fatal && out.rst_req) fatal = cycle;
+      halves_in_reset = !out.main_rst_n && !out.chk_rst_n;
+    };
+    for (size_t k = 0; k < OLDER + 2; k++)
+      master.write(PERIPH_BASE + 0x1000 + k * 0x100, k < OLDER ? len : 0, k);
+    bench.wait_idle();
+    h.run(4);
+    if (beat_upset) {
+      // beats are stored from word 0 after reset, in acceptance order
+      int word = int(OLDER) * (len + 1);
+      uint64_t low = 0, high = 0;
+      bool placed = beats.read(word, low, high) && low == master.accepted[BAD].data[0];
+      check.expect(placed && beats.flip(word, UE_FIRST_BIT) && beats.flip(word, UE_SECOND_BIT),
+                   "beat RAM word " + num(uint64_t(word)) + " does not hold write " + num(BAD) + " or was not flipped " +
+                       bench.when);
+    } else {
+      check.expect(store.flip(int(BAD), UE_FIRST_BIT) && store.flip(int(BAD), UE_SECOND_BIT),
+                   "command entry " + num(BAD) + " not flipped " + bench.when);
+    }
+    h.write_reg(reg::CKPT_REQ, 1);
+    h.run(3000);
+    bool injected = !h.faults.empty() && h.faults.back().diverge_cycle == last_word + 9;
+    if (!last_word || !injected || !fatal) {
+      check.expect(false, "stimulus: stream end " + num(last_word) + ", checker bit flipped " +
+                              (injected ? "in L+9" : "not in L+9") + ", rst_req_o " + num(fatal) + " " + bench.when);
+      bench.take_errors();
+      continue;
+    }
+    // the rollback start, and the first instruction of the main after it
+    const uint64_t start = last_word + 11;
+    uint64_t release = 0;
+    for (uint64_t c : h.main_restart_cycles)
+      if (c > start) {
+        release = c;
+        break;
+      }
+    // rst_req_o rises in E+1 of the uncorrectable command or beat
+    check.expect(fatal > start + 1, "rst_req_o rose in " + num(fatal) + ", not after the rollback start in " +
+                                        num(start) + " " + bench.when);
+    bool during = !release || release > fatal;
+    inside += during ? 1 : 0;
+
+    // the older writes leave in full, the bad one and the one after it never
+    std::vector<DeviceWrite> want;
+    for (size_t k = 0; k < OLDER; k++) {
+      const Master::Request& q = master.accepted[k];
+      for (size_t i = 0; i <= q.ax.len; i++) want.push_back({(q.ax.addr & ~7ull) + 8 * i, q.data[i], q.strb[i]});
+    }
+    const std::vector<DeviceWrite>& seen = h.device->writes;
+    bool same = seen.size() == want.size();
+    for (size_t i = 0; same && i < seen.size(); i++)
+      same = seen[i].addr == want[i].addr && seen[i].data == want[i].data && seen[i].strb == want[i].strb;
+    check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(want.size()) +
+                           " beats of the older writes in order " + bench.when);
+    const auto& writes = bench.monitor.writes();
+    for (size_t k = BAD; k < writes.size(); k++)
+      check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) +
+                                             ", at or after the uncorrectable command " + bench.when);
+
+    // one rollback, then the fatal fault, and the halves stay in reset
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    uint32_t rollbacks = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
+    uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+    check.expect(rollbacks == 1 && mismatches == 1, "CNT_ROLLBACK " + num(rollbacks) + " and CNT_MISMATCH " +
+                                                        num(mismatches) + ", expected 1 each " + bench.when);
+    check.expect(bench.monitor.rst_req_rises().size() == 1,
+                 "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+    if (during)
+      check.expect(!release, "the halves were released in " + num(release) + " after the fatal fault in " + num(fatal) +
+                                 " during the rollback " + bench.when);
+    check.expect(halves_in_reset, "the halves are out of reset 3000 cycles after the fatal fault " + bench.when);
+    // the release bound of the writes that still leave; the bad write and the
+    // one after it never leave and are taken out
+    std::vector<std::string> late;
+    bench.monitor.drop(BAD, bench.monitor.writes().size());
+    ReleaseMonitor::Stats stats = bench.monitor.check(late);
+    for (size_t i = 0; i < late.size() && i < 4; i++) check.expect(false, late[i] + " " + bench.when);
+    check.expect(stats.writes == OLDER, "the release bound was checked for " + num(stats.writes) + " writes, " +
+                                            num(OLDER) + " expected " + bench.when);
+    for (uint64_t c : h.main_restart_cycles)
+      check.expect(c < fatal, "the main restarted in " + num(c) + ", after the fatal fault in " + num(fatal) + " " +
+                                  bench.when);
+    bench.take_errors();
+    std::printf("  %s: rollback start in %" PRIu64 ", half resets in %" PRIu64 ", rst_req_o in %" PRIu64
+                ", release %s, %zu beats on the bus\n",
+                name.c_str(), start, resets, fatal, release ? num(release).c_str() : "none", seen.size());
+    auto& count = placed[beat_upset ? "beat" : "command"];
+    (during ? count.first : count.second)++;
+  }
+  check.expect(inside > 0, "no case reached the uncorrectable word before the halves were released");
+  std::string detail;
+  for (const auto& [kind, count] : placed)
+    detail += (detail.empty() ? "" : ", ") + kind + " " + num(uint64_t(count.first)) + " in the rollback and " +
+              num(uint64_t(count.second)) + " after the release";
+  check.result.detail = detail;
+  return check.result;
+}
+
+// UNCORRECTABLE COMMAND OR BEAT AFTER AN EARLIER FATAL FAULT
+
+ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store, beats;
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
+    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
+    return check.result;
+  }
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  check.expect(found.size() == 1 && beats.attach(found.front()),
+               num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
+
+  // Fail-silent mode releases each write once the comparator has cleared it.
+  // Four writes of eight beats go ahead of the bad one on a bus that takes a
+  // third of the beats, and a checker mismatch is seen ten cycles after the
+  // last write's WLAST, while the older writes still drain. A command word is
+  // flipped two cycles after its acceptance, before its release in t+5. The bad
+  // beat's RAM word is cleared first and flipped in the cycle after the beat is
+  // seen there, because the RAM keeps the same beat from the run before.
+  constexpr size_t OLDER = 4, BAD = 4;
+  constexpr int LEN = 7;
+  std::string detail;
+  for (bool beat_upset : {false, true}) {
+    if (beat_upset && !beats.attached()) break;
+    std::string name = beat_upset ? "beat" : "command";
+    if (!bench.begin(MODE_FAIL_SILENT, false, 33, name)) continue;
+    const int word = int(OLDER) * (LEN + 1);  // beats are stored from word 0 after reset
+    if (beat_upset) beats.write(word, 0, 0);
+    bool flipped = false, planned = false;
+    uint64_t fatal = 0, flip_at = 0;
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn&, const BlockOut& out) {
+      const auto& writes = bench.monitor.writes();
+      if (!flip_at && writes.size() > BAD) {
+        uint64_t low = 0, high = 0;
+        if (!beat_upset) flip_at = cycle + 2;
+        else if (beats.read(word, low, high) && low == master.accepted[BAD].data[0]) flip_at = cycle + 1;
+      }
+      if (!flipped && flip_at && cycle >= flip_at) {
+        flipped = true;
+        if (beat_upset) {
+          check.expect(beats.flip(word, UE_FIRST_BIT) && beats.flip(word, UE_SECOND_BIT),
+                       "beat RAM word " + num(uint64_t(word)) + " not flipped " + bench.when);
+        } else {
+          check.expect(store.flip(int(BAD), UE_FIRST_BIT) && store.flip(int(BAD), UE_SECOND_BIT),
+                       "command entry " + num(BAD) + " not flipped " + bench.when);
+        }
+      }
+      if (!planned && writes.size() > BAD + 1 && writes[BAD + 1].wlast) {
+        planned = true;
+        h.plan_fault({cycle + 8, false, S_RETIRE});
+      }
+      if (!fatal && out.rst_req) fatal = cycle;
+    };
+    for (size_t k = 0; k < OLDER + 2; k++)
+      master.write(PERIPH_BASE + 0x1000 + k * 0x100, k < OLDER ? LEN : 0, k);
+    bench.wait_idle();
+    h.run(3000);
+    check.expect(flipped, "the bad " + name + " was not flipped " + bench.when);
+    bool injected = planned && !h.faults.empty() && h.faults.back().injected;
+    if (!injected || !fatal) {
+      check.expect(false, "stimulus: checker bit " + std::string(injected ? "flipped" : "not flipped") +
+                              ", rst_req_o " + num(fatal) + " " + bench.when);
+      bench.take_errors();
+      continue;
+    }
+    const uint64_t seen_at = h.faults.back().diverge_cycle + 2;
+    check.expect(fatal == seen_at + 1, "rst_req_o rose in " + num(fatal) + ", expected " + num(seen_at + 1) +
+                                           " from the mismatch seen in " + num(seen_at) + " " + bench.when);
+
+    // the older writes leave in full, the bad one and the one after it never
+    std::vector<DeviceWrite> want;
+    for (size_t k = 0; k < OLDER; k++) {
+      const Master::Request& q = master.accepted[k];
+      for (size_t i = 0; i <= q.ax.len; i++) want.push_back({(q.ax.addr & ~7ull) + 8 * i, q.data[i], q.strb[i]});
+    }
+    const std::vector<DeviceWrite>& seen = h.device->writes;
+    bool same = seen.size() == want.size();
+    for (size_t i = 0; same && i < seen.size(); i++)
+      same = seen[i].addr == want[i].addr && seen[i].data == want[i].data && seen[i].strb == want[i].strb;
+    check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(want.size()) +
+                           " beats of the older writes in order " + bench.when);
+    const auto& writes = bench.monitor.writes();
+    uint64_t last_older = 0;
+    for (size_t k = 0; k < writes.size(); k++) {
+      if (k < OLDER) last_older = std::max(last_older, writes[k].done);
+      else check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) +
+                                                  ", at or after the uncorrectable word " + bench.when);
+    }
+    check.expect(last_older > seen_at, "stimulus: the older writes had left by " + num(last_older) +
+                                           ", before the mismatch was seen in " + num(seen_at) + " " + bench.when);
+
+    // one fatal event: the pin runs the fatal pattern from the mismatch alone
+    PinModel pin;
+    pin.event(seen_at + 1, PinModel::Kind::FATAL);
+    std::vector<uint64_t> edges = bench.err_edges();
+    std::vector<uint64_t> pattern = pin.edges(h.cycle() - 1, 0, false);
+    std::string text = "err_o edges at";
+    for (size_t i = 0; i < edges.size() && i < 4; i++) text += " " + num(edges[i]);
+    check.expect(edges == pattern, text + ", expected the fatal pattern from " + num(seen_at + 1) + " alone " +
+                                       bench.when);
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    check.expect(cause == FLM_CAUSE_MISMATCH, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_MISMATCH " + bench.when);
+    // the release bound of the writes that still leave; the bad write and the
+    // one after it never leave and are taken out
+    std::vector<std::string> late;
+    bench.monitor.drop(BAD, bench.monitor.writes().size());
+    ReleaseMonitor::Stats stats = bench.monitor.check(late);
+    for (size_t i = 0; i < late.size() && i < 4; i++) check.expect(false, late[i] + " " + bench.when);
+    check.expect(stats.writes == OLDER, "the release bound was checked for " + num(stats.writes) + " writes, " +
+                                            num(OLDER) + " expected " + bench.when);
+    check.expect(bench.monitor.rst_req_rises().size() == 1,
+                 "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+    bench.take_errors();
+    std::printf("  %s: flipped in %" PRIu64 ", mismatch seen in %" PRIu64 ", last older beat taken in %" PRIu64
+                ", %zu beats on the bus\n",
+                name.c_str(), flip_at, seen_at, last_older, seen.size());
+    detail += (detail.empty() ? "" : ", ") + name + " " + num(seen.size()) + " beats";
+  }
+  check.result.detail = detail;
+  return check.result;
+}
+
+// FINISHED FLAG OF A WRITE THAT KEEPS ITS ENTRY
+
+ReviewResult page_finished_upset(const HarnessOptions& options, const std::string& done_path,
+                                 const std::string& done_n_path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  struct Copy {
+    const char* name;
+    std::string path;
+    bool finished;  // stored value of a finished write
+    EntryBits bits;
+  };
+  Copy copies[] = {{"finished flag", done_path, true, {}}, {"finished flag complement", done_n_path, false, {}}};
+  for (Copy& copy : copies)
+    if (copy.path.empty() || (!copy.bits.attach(copy.path, 32) && !copy.bits.attach("TOP.flm_top." + copy.path, 32))) {
+      check.expect(false, std::string(copy.name) + " bits " + copy.path + " not reachable (dv/top/top.mk)");
+      return check.result;
+    }
+
+  // Write 0 (ID 0, page 0x40001) gets its bus B 150 cycles late, so write 1
+  // (ID 1, page 0x40002) finishes first and keeps its entry. One copy of write
+  // 1's finished flag is flipped two cycles after its bus B, and a read of page
+  // 0x40003, which no write holds, is offered. The failed finished check holds
+  // it until entry 1 is freed by write 0's bus B, so it is accepted in b+3 at
+  // the earliest.
+  constexpr uint64_t SLOW_B = 150, READ_AFTER_B = 3;
+  std::string detail;
+  for (Copy& copy : copies)
+    for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
+      std::string name = std::string(copy.name) + (mode == MODE_ROLLBACK ? ", rollback" : ", fail-silent");
+      if (!bench.begin(mode, false, 100, name)) continue;
+      h.device->b_any_order = true;
+      h.device->slow_b_id = 0;
+      h.device->slow_b_extra = int(SLOW_B);
+      h.device->set_latency(6, 100);
+      uint64_t bus_b[2] = {0, 0};
+      bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+        if (out.axi.b_ready && in.axi_rsp.b_valid && in.axi_rsp.b_id < 2 && !bus_b[in.axi_rsp.b_id])
+          bus_b[in.axi_rsp.b_id] = cycle;
+      };
+      const uint32_t corrected = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+      master.write(PERIPH_BASE + 0x1000, 0, 0);
+      master.write(PERIPH_BASE + 0x2000, 0, 1);
+      bench.wait_idle();
+      if (mode == MODE_ROLLBACK) bench.checkpoint();
+      bool younger_first = h.run_until(2000, [&] { return bus_b[1] != 0; }) && !bus_b[0];
+      check.expect(younger_first, "stimulus: bus B of write 1 in " + num(bus_b[1]) + ", of write 0 in " +
+                                      num(bus_b[0]) + ", write 1 not finished first " + bench.when);
+      if (!younger_first) {
+        bench.take_errors();
+        continue;
+      }
+      h.run(2);
+      bool before = !copy.finished;
+      bool flipped = copy.bits.read(1, before) && before == copy.finished && copy.bits.flip(1);
+      check.expect(flipped, std::string(copy.name) + " of entry 1 reads " + num(before) + ", not the value of a " +
+                                "finished write, or was not flipped " + bench.when);
+      const uint64_t flip = h.cycle();
+      master.read(PERIPH_BASE + 0x3000, 0, 2);
+      bool accepted = h.run_until(2000, [&] { return !master.read_cycle.empty(); });
+      h.run_until(2000, [&] { return master.reads_done(); });
+      h.run(100);
+      const uint64_t read = accepted ? master.read_cycle.front() : 0;
+      check.expect(accepted, "the read of page 40003 was not accepted within 2000 cycles " + bench.when);
+      check.expect(bus_b[0] && read >= bus_b[0] + READ_AFTER_B,
+                   "the read of page 40003 was accepted in " + num(read) + ", but write 1 keeps its entry with its " +
+                       copy.name + " flipped in " + num(flip) + " until write 0's bus B in " + num(bus_b[0]) +
+                       ", so not before " + num(bus_b[0] + READ_AFTER_B) + " " + bench.when);
+
+      // nothing counted or reported, and both writes left once
+      check.expect((h.read_reg(reg::CNT_CORRECTED) & 0xffff) == corrected, "CNT_CORRECTED moved " + bench.when);
+      check.expect((h.read_reg(reg::FAULT_CAUSE) & 0xf) == 0, "FAULT_CAUSE set " + bench.when);
+      check.expect(bench.err_edges().empty(), "err_o moved " + bench.when);
+      check.expect(!h.rst_req_seen, "rst_req_o raised " + bench.when);
+      bench.expect_release();
+      std::printf("  %s: bus B of write 1 in %" PRIu64 ", flip in %" PRIu64 ", bus B of write 0 in %" PRIu64
+                  ", read accepted in %" PRIu64 "\n",
+                  name.c_str(), bus_b[1], flip, bus_b[0], read);
+      detail += (detail.empty() ? "" : ", ") + name + " read at b+" +
+                (read >= bus_b[0] ? num(read - bus_b[0]) : "-" + num(bus_b[0] - read));
+    }
+  check.result.detail = detail;
+  return check.result;
+}
+
+// UNCORRECTABLE BEAT OF A CAN WINDOW WRITE
+
+ReviewResult window_beat_ue(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView beats;
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  if (found.size() != 1 || !beats.attach(found.front())) {
+    check.expect(false, num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
+    return check.result;
+  }
+
+  // A window write of four beats, a bus write of two, then the bad window write
+  // of four beats with two bits of its third beat flipped, a one-beat window
+  // write and a one-beat bus write. Beats are stored from word 0 after reset, so
+  // the bad beat is word 4 + 2 + 2.
+  struct Post {
+    uint64_t addr;
+    int len;
+  };
+  const Post posts[] = {{WINDOW_BASE + 0x100, 3},
+                        {PERIPH_BASE + 0x1000, 1},
+                        {WINDOW_BASE + 0x200, 3},
+                        {WINDOW_BASE + 0x300, 0},
+                        {PERIPH_BASE + 0x2000, 0}};
+  constexpr size_t BAD = 2;
+  constexpr int BAD_BEAT = 2, BAD_WORD = 8;
+  std::string detail;
+  if (!bench.begin(MODE_ROLLBACK, true, 100, "window beat")) return check.result;
+  std::vector<CanReg> main_access, chk_access;
+  bench.each_cycle = [&](uint64_t, const BlockIn&, const BlockOut& out) {
+    CanReg m = unpack_can_reg(out.main_can_reg);
+    CanReg c = unpack_can_reg(out.chk_can_reg);
+    if (m.valid && m.write) main_access.push_back(m);
+    if (c.valid && c.write) chk_access.push_back(c);
+  };
+  for (size_t k = 0; k < std::size(posts); k++) master.write(posts[k].addr, posts[k].len, k);
+  bench.wait_idle();
+  h.run(4);
+  uint64_t low = 0, high = 0;
+  bool placed = beats.read(BAD_WORD, low, high) && low == master.accepted[BAD].data[BAD_BEAT];
+  check.expect(placed && beats.flip(BAD_WORD, UE_FIRST_BIT) && beats.flip(BAD_WORD, UE_SECOND_BIT),
+               "beat RAM word " + num(uint64_t(BAD_WORD)) + " does not hold beat " + num(uint64_t(BAD_BEAT)) +
+                   " of write " + num(BAD) + ", or was not flipped " + bench.when);
+  bench.checkpoint();
+  h.run(2000);
+
+  // the first window write reaches both register ports in full, nothing after it
+  const Master::Request& first = master.accepted[0];
+  for (const auto* list : {&main_access, &chk_access}) {
+    const char* port = list == &main_access ? "main_can_reg_o" : "chk_can_reg_o";
+    bool ok = list->size() == first.ax.len + 1;
+    for (size_t i = 0; ok && i < list->size(); i++)
+      ok = ((*list)[i].addr & 0xfff) == ((first.ax.addr + 8 * i) & 0xfff);
+    std::string text;
+    for (const CanReg& a : *list) text += " " + hex(a.addr);
+    check.expect(ok, std::string(port) + " carried writes to" + text + ", expected the " + num(first.ax.len + 1) +
+                         " beats of the first window write alone " + bench.when);
+  }
+
+  // the bus write before the bad one leaves in full, the one after it never
+  const Master::Request& bus = master.accepted[1];
+  const std::vector<DeviceWrite>& seen = h.device->writes;
+  bool same = seen.size() == bus.ax.len + 1;
+  for (size_t i = 0; same && i < seen.size(); i++)
+    same = seen[i].addr == bus.ax.addr + 8 * i && seen[i].data == bus.data[i] && seen[i].strb == bus.strb[i];
+  check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(bus.ax.len + 1) +
+                         " beats of write 1 " + bench.when);
+  const auto& writes = bench.monitor.writes();
+  for (size_t k = BAD; k < writes.size(); k++)
+    check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) + " " +
+                                           bench.when);
+
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+  check.expect(bench.monitor.rst_req_rises().size() == 1,
+               "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+  bench.take_errors();
+  std::printf("  %zu and %zu window accesses on the main and checker ports, %zu beats on the bus\n",
+              main_access.size(), chk_access.size(), seen.size());
+  check.result.detail = num(main_access.size()) + " window accesses, " + num(seen.size()) + " bus beats";
+  return check.result;
+}
+
+// CORRECTIONS OF HELD BEATS AND SLOT WORDS TOGETHER
+
+ReviewResult corrected_together(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView beats;
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  if (found.size() != 1 || !beats.attach(found.front()) || !h.slots_attached()) {
+    check.expect(false, num(found.size()) + " beat RAMs of 128 words of 80 bits found, or the slot RAMs not reachable");
+    return check.result;
+  }
+
+  // Six committed writes of 16 beats, each beat with one flipped bit, while a
+  // rollback started in S = C+3 checks both slots, each with one flipped word.
+  // The bus takes no AW until S+60, so 20 beats are read ahead and the others
+  // are read and corrected one per cycle from then on, across the end of the
+  // slot check. Every beat counts once and every slot once.
+  constexpr size_t WRITES = 6;
+  constexpr int LEN = 15, SLOT_WORD = 7;
+  constexpr uint64_t BUS_FROM = 60;
+  const int total_beats = int(WRITES) * (LEN + 1);
+  if (!bench.begin(MODE_ROLLBACK, false, 100, "beats and slots")) return check.result;
+  const uint32_t base = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+  const size_t commits = h.commits.size();
+  uint64_t last_word = 0, slots_flipped = 0;
+  bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
+      last_word = cycle;
+      h.plan_fault({cycle + 9, false, S_RETIRE});
+    }
+    if (last_word && cycle == last_word + 11 + BUS_FROM) h.device->hold_aw = false;
+    // the harness has read the new slot's words for its CRC check
+    if (!slots_flipped && h.commits.size() > commits) {
+      slots_flipped = cycle;
+      for (int slot = 0; slot < 2; slot++) h.flip_slot_bit(slot, SLOT_WORD, 11 + slot);
+    }
+  };
+  for (size_t k = 0; k < WRITES; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x100, LEN, k);
+  bench.wait_idle();
+  h.run(4);
+  h.device->hold_aw = true;
+  for (int word = 0; word < total_beats; word++)
+    check.expect(beats.flip(word, word % 72), "beat RAM word " + num(uint64_t(word)) + " not flipped " + bench.when);
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run(3000);
+  bool injected = !h.faults.empty() && h.faults.back().diverge_cycle == last_word + 9;
+  check.expect(last_word && injected && slots_flipped && slots_flipped < last_word + 11,
+               "stimulus: stream end " + num(last_word) + ", checker bit " + (injected ? "" : "not ") +
+                   "flipped in L+9, slot words flipped in " + num(slots_flipped) + " " + bench.when);
+  bool restored = false;
+  for (uint64_t c : h.main_restart_cycles) restored |= c > last_word;
+  check.expect(restored && !h.rst_req_seen, "the rollback did not end in a release " + bench.when);
+
+  const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - base;
+  check.expect(count == uint32_t(total_beats) + 2, "CNT_CORRECTED rose by " + num(count) + ", expected " +
+                                                       num(uint64_t(total_beats)) + " beats and 2 slots " + bench.when);
+  check.expect(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CORRECTED, "IRQ_CORRECTED not set " + bench.when);
+  h.device->hold_aw = false;
+  bench.drain();
+  bench.expect_release();
+  uint64_t release = 0;
+  for (uint64_t c : h.main_restart_cycles)
+    if (c > last_word && !release) release = c;
+  const auto& writes = bench.monitor.writes();
+  std::printf("  CNT_CORRECTED rose by %u for %d beats and 2 slots; commit in %" PRIu64 ", rollback start in %" PRIu64
+              ", release in %" PRIu64 ", first AW on the bus in %" PRIu64 ", last W beat in %" PRIu64 "\n",
+              count, total_beats, last_word + 8, last_word + 11, release, writes.empty() ? 0 : writes[0].presented,
+              writes.empty() ? 0 : writes.back().done);
+  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 2 slots";
   return check.result;
 }
