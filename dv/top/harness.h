@@ -96,6 +96,8 @@ class Harness {
   void plan_fault(const FaultPlan& plan) { plans_.push_back(plan); }
   std::vector<FaultRecord> faults;
   void flip_slot_bit(int slot, int word, int bit);
+  // data bits of a slot word, false when the slot RAM is not reachable
+  bool read_slot_word(int slot, int word, uint64_t& data) const;
   // Chosen flips: called in every cycle for each half with its packed outputs,
   // after the planned faults and before the block sees them
   std::function<void(bool main, BitVec& axi, BitVec& tcm, BitVec& retire, BitVec& stat, BitVec& can)>

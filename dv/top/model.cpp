@@ -189,13 +189,29 @@ void SlotModel::reset() {
     words_[s].assign(STATE_WORDS, 0);
     committed_[s].clear();
     known_[s] = false;
+    spoiled_[s] = false;
+    header0_[s] = false;
+    seq_[s] = 0;
   }
   newest_ = -1;
   slot_ = 0;
   position_ = 0;
+  in_progress_ = false;
+  current_seq_ = 0;
+  next_seq_ = 1;
+}
+
+void SlotModel::spoil(int slot) { spoiled_[slot] = true; }
+
+void SlotModel::request() {
+  in_progress_ = true;
+  current_seq_ = next_seq_++;
+  slot_ = target();
+  position_ = 0;
 }
 
 void SlotModel::snap() {
+  if (!in_progress_) request();
   slot_ = target();
   position_ = 0;
 }
@@ -206,13 +222,47 @@ void SlotModel::word(uint64_t data) {
   position_++;
 }
 
+void SlotModel::header0() { header0_[slot_] = true; }
+
 void SlotModel::commit(int slot) {
   committed_[slot] = words_[slot];
   known_[slot] = true;
+  spoiled_[slot] = false;
+  header0_[slot] = false;
+  seq_[slot] = current_seq_;
   newest_ = slot;
+  in_progress_ = false;
 }
 
-bool SlotModel::torn(int slot) const { return !known_[slot] || words_[slot] != committed_[slot]; }
+int SlotModel::rollback() {
+  if (!in_progress_) return 0;
+  in_progress_ = false;
+  return 1;
+}
+
+SlotModel::Check SlotModel::block_reset() {
+  in_progress_ = false;
+  Check check;
+  for (int s = 0; s < 2; s++) {
+    check.valid[s] = !torn(s);
+    check.seq[s] = check.valid[s] ? seq_[s] : 0;
+    check.torn += check.valid[s] ? 0 : 1;
+  }
+  if (check.valid[0] && check.valid[1]) check.newest = newer(seq_[1], seq_[0]) ? 1 : 0;
+  else if (check.valid[0] || check.valid[1]) check.newest = check.valid[1] ? 1 : 0;
+  check.next_seq = check.newest < 0 ? 1 : seq_[check.newest] + 1;
+  check.target = check.newest < 0 ? 0 : 1 - check.newest;
+  // an invalid slot is never trusted again, and the newest valid one leads
+  for (int s = 0; s < 2; s++)
+    if (!check.valid[s]) known_[s] = false;
+  newest_ = check.newest;
+  next_seq_ = check.next_seq;
+  return check;
+}
+
+bool SlotModel::torn(int slot) const {
+  return !known_[slot] || spoiled_[slot] || header0_[slot] || words_[slot] != committed_[slot];
+}
 
 std::vector<uint64_t> PinModel::edges(uint64_t until, uint64_t release, bool settle_edge) const {
   std::vector<uint64_t> result;

@@ -137,27 +137,61 @@ class SelftestModel {
 uint32_t slot_crc(const std::vector<uint64_t>& words, uint64_t header0);
 
 // SLOT CONTENT
-// The words of each slot as the checkpoint streams left them. A slot that a
-// rollback finds in progress keeps the header of its last commit, so it is torn
-// only when a word written since then differs from the committed one, or when
-// the slot holds no commit seen since reset.
+// The words of each slot as the checkpoint streams left them, and the sequence
+// numbers. A slot keeps the header of its last commit until header word 0 of a
+// later checkpoint is written, so it stays valid while every word written since
+// then equals the committed one. A slot that holds no commit seen since the
+// model's reset, or that a test spoiled, is not valid.
 class SlotModel {
  public:
-  void reset();
+  // what a slot check finds
+  struct Check {
+    bool valid[2] = {false, false};
+    uint32_t seq[2] = {0, 0};  // SLOTn_SEQ, 0 for an invalid slot
+    int newest = -1;           // -1 with no valid slot
+    int torn = 0;              // CNT_TORN increments
+    uint32_t next_seq = 1;
+    int target = 0;
+  };
+
+  void reset();  // nothing known, as at power-up
+  void spoil(int slot);  // an uncorrectable word put into the slot by the test
+  // snap_req rises: the checkpoint takes the next sequence number and the target
+  void request();
   // snap_ack of the main: the stream goes to the slot without the newest commit
   void snap();
   void word(uint64_t data);  // a stream word accepted from the main
+  void header0();            // header word 0 of the target was written
   void commit(int slot);     // header word 1 of the slot was written
+  // A rollback restores the newest commit alone and abandons a checkpoint in
+  // progress. It returns the CNT_TORN increment: the abandoned slot.
+  int rollback();
+  // rst_ni: a checkpoint in progress is lost and the slot check runs
+  Check block_reset();
+
   int target() const { return newest_ < 0 ? 0 : 1 - newest_; }
+  int newest() const { return newest_; }
+  bool in_progress() const { return in_progress_; }
+  uint32_t sequence() const { return current_seq_; }  // of the last request
+  uint32_t next_seq() const { return next_seq_; }
   bool torn(int slot) const;
+  uint32_t seq(int slot) const { return seq_[slot]; }
+  static bool newer(uint32_t a, uint32_t b) { return a - b >= 1 && a - b <= 0x7fffffffu; }
 
  private:
   std::vector<uint64_t> words_[2], committed_[2];
   bool known_[2] = {false, false};
+  bool spoiled_[2] = {false, false};
+  bool header0_[2] = {false, false};
+  uint32_t seq_[2] = {0, 0};
   int newest_ = -1;
   int slot_ = 0;
   size_t position_ = 0;
+  bool in_progress_ = false;
+  uint32_t current_seq_ = 0;
+  uint32_t next_seq_ = 1;
 };
+
 // AXI4 BURSTS
 // Address of beat n of a burst as AXI4 defines it for FIXED, INCR and WRAP, and
 // the byte lanes of a 64-bit bus that the beat may use. A WRAP burst must start

@@ -14,6 +14,7 @@
 #include "tests_ports.h"
 #include "tests_review.h"
 #include "tests_se.h"
+#include "tests_slot.h"
 #include "tests_selftest.h"
 
 // COMMAND LINE
@@ -2006,6 +2007,12 @@ int main(int argc, char** argv) {
       {"page_upset", [] { auto s = page_upset(options_for("page"), args.command_store, args.page_parity); return Result{s.failures, s.detail}; }},
       {"page_hold_bus", [] { auto s = page_hold_bus(options_for("page")); return Result{s.failures, s.detail}; }},
       {"can_window_bursts", [] { auto s = can_window_bursts(options_for("canburst")); return Result{s.failures, s.detail}; }},
+      {"ckpt_after_reset_check", [] { auto s = ckpt_after_reset_check(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"slot_ue_header", [] { auto s = slot_ue(options_for("basic"), true); return Result{s.failures, s.detail}; }},
+      {"slot_ue_word", [] { auto s = slot_ue(options_for("basic"), false); return Result{s.failures, s.detail}; }},
+      {"rollback_ckpt_phases", [] { auto s = rollback_ckpt_phases(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"reset_ckpt_phases", [] { auto s = reset_ckpt_phases(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"rollback_one_entry", [] { auto s = rollback_one_entry(options_for("sparse")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);

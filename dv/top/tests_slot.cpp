@@ -1,0 +1,603 @@
+#include "tests_slot.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <functional>
+#include <memory>
+
+#include "check.h"
+#include "flm_regs.h"
+
+namespace {
+
+using Check = ResultCheck<SlotResult>;
+
+constexpr int HEADER0 = 96;
+constexpr int HEADER1 = 97;
+constexpr int MIDDLE_WORD = 48;           // stream word that marks the middle of the stream
+constexpr uint64_t COMMIT_AFTER_LAST = 8;  // the commit is in L+8
+constexpr uint64_t LAST_ABANDONING = 5;   // a divergence up to L+5 abandons the checkpoint
+constexpr uint64_t CHECK_LIMIT = 256;     // the slot check ends within this many cycles of R0
+constexpr uint64_t ROLLBACK_LIMIT = 1300;
+constexpr int RESET_CYCLES = 3;
+
+void reset_block(Harness& h, int cycles = 8) {
+  h.set_reset(true);
+  h.run(cycles);
+  h.set_reset(false);
+}
+
+bool wait_running(Harness& h, uint64_t limit = 5000) {
+  uint64_t start = h.main_retired;
+  return h.run_until(limit, [&] { return h.main_retired > start + 10; });
+}
+
+// Two flipped bits make a word uncorrectable.
+void spoil_word(Harness& h, int slot, int word) {
+  h.flip_slot_bit(slot, word, 5);
+  h.flip_slot_bit(slot, word, 38);
+}
+
+// CHECKPOINT WATCH
+// The cycles of every checkpoint at the ports and in the slot RAM, and the slot
+// model fed from them.
+struct CheckpointTimes {
+  uint64_t request = 0;  // snap_req rises
+  uint64_t ack = 0;      // the main's snap_ack
+  uint64_t middle = 0;   // MIDDLE_WORD accepted
+  uint64_t last = 0;     // L, the main's ckpt_last word accepted
+  uint64_t header0 = 0;  // header word 0 written
+  uint64_t commit = 0;   // header word 1 written
+  int words = 0;
+  int slot = -1;
+  uint32_t seq = 0;
+};
+
+class CheckpointWatch {
+ public:
+  explicit CheckpointWatch(Harness& h) : h_(h), previous_(h.cycle_hook) {
+    h_.cycle_hook = [this](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (previous_) previous_(cycle, in, out);
+      watch(cycle, in, out);
+    };
+  }
+  ~CheckpointWatch() { h_.cycle_hook = previous_; }
+  CheckpointWatch(const CheckpointWatch&) = delete;
+  CheckpointWatch& operator=(const CheckpointWatch&) = delete;
+
+  // rst_ni was asserted: the program restarts, and the slot check follows
+  SlotModel::Check block_reset() {
+    h_.mode = MODE_FAIL_SILENT;
+    h_.restart_program();
+    h_.tcm.load_image(h_.image);
+    h_.chk_tcm.load_image(h_.image);
+    commits_seen_ = h_.commits.size();
+    snap_req_ = false;
+    return model.block_reset();
+  }
+
+  // The first checkpoint requested in or after a cycle, nullptr before it starts
+  const CheckpointTimes* from(uint64_t cycle) const {
+    for (const CheckpointTimes& t : checkpoints)
+      if (t.request >= cycle) return &t;
+    return nullptr;
+  }
+
+  std::vector<CheckpointTimes> checkpoints;
+  SlotModel model;
+  uint64_t store_count = 0;  // TCM stores accepted from the main
+  uint64_t stores_since_ack = 0;
+
+ private:
+  void watch(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    if (in.main_tcm.valid && in.main_tcm.write && out.main_tcm.ready) {
+      store_count++;
+      stores_since_ack++;
+    }
+    if (!in.rst_n) {
+      snap_req_ = false;
+      return;
+    }
+    if (out.main_ctrl.snap_req && !snap_req_) {
+      checkpoints.push_back(CheckpointTimes{});
+      checkpoints.back().request = cycle;
+      model.request();
+      checkpoints.back().seq = model.sequence();
+      checkpoints.back().slot = model.target();
+      h_.read_slot_word(model.target(), HEADER0, header_before_);
+    }
+    snap_req_ = out.main_ctrl.snap_req;
+    if (checkpoints.empty() || !model.in_progress()) return;
+    CheckpointTimes& t = checkpoints.back();
+    if (in.main_stat.snap_ack && out.main_ctrl.snap_req && !t.ack) {
+      t.ack = cycle;
+      model.snap();
+      stores_since_ack = 0;
+    }
+    if (t.ack && in.main_stat.ckpt_valid && out.main_ctrl.ckpt_ready) {
+      model.word(in.main_stat.ckpt_data);
+      if (t.words == MIDDLE_WORD) t.middle = cycle;
+      t.words++;
+      if (in.main_stat.ckpt_last) t.last = cycle;
+    }
+    // The RAM shows a write of cycle c from c+1.
+    uint64_t header = 0;
+    if (t.ack && !t.header0 && h_.read_slot_word(t.slot, HEADER0, header) && header != header_before_) {
+      t.header0 = cycle - 1;
+      model.header0();
+    }
+    if (h_.commits.size() > commits_seen_) {
+      commits_seen_ = h_.commits.size();
+      const CommitRecord& record = h_.commits.back();
+      t.commit = record.cycle - 1;
+      model.commit(record.slot);
+    }
+  }
+
+  Harness& h_;
+  std::function<void(uint64_t, const BlockIn&, const BlockOut&)> previous_;
+  bool snap_req_ = false;
+  uint64_t header_before_ = 0;
+  size_t commits_seen_ = 0;
+};
+
+// R0 of the reset released before the cycle now being driven
+uint64_t r0(const Harness& h) { return h.release_cycle + 2; }
+
+// Rollback mode with three commits since power-up (sequence 1 to 3 in slots 0,
+// 1 and 0), counters and interrupts cleared. The power-up content of both slots
+// is made uncorrectable, so that the first slot check finds no valid slot.
+bool prepare(Harness& h, CheckpointWatch& watch, Check& c) {
+  watch.model.reset();
+  spoil_word(h, 0, HEADER1);
+  spoil_word(h, 1, HEADER1);
+  reset_block(h);
+  watch.block_reset();
+  h.configure_windows();
+  h.write_reg(reg::CKPT_TIMER, 0);
+  if (!c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered")) return false;
+  if (!c.expect(wait_running(h), "main half runs")) return false;
+  for (int i = 0; i < 2; i++) {
+    size_t before = h.commits.size();
+    h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+    if (!c.expect(h.run_until(5000, [&] { return h.commits.size() > before && !watch.model.in_progress(); }),
+                  "software checkpoint " + num(uint64_t(i)) + " committed"))
+      return false;
+  }
+  h.run(300);
+  h.run_until(3000, [&] { return !watch.model.in_progress(); });
+  h.write_reg(reg::IRQ_STATUS, FLM_IRQ_ALL);
+  h.write_reg(reg::CNT_TORN, 0);
+  h.write_reg(reg::CNT_ROLLBACK, 0);
+  h.write_reg(reg::CNT_MISMATCH, 0);
+  return c.expect(h.commits.size() >= 3 && watch.model.newest() >= 0, "three commits before the phases");
+}
+
+// The slot registers and counters against a slot check of the model
+void expect_check(Harness& h, Check& c, const SlotModel::Check& want, const std::string& name) {
+  uint32_t status = h.read_reg(reg::STATUS);
+  for (int s = 0; s < 2; s++) {
+    bool valid = status & (s ? FLM_STATUS_SLOT1_VALID : FLM_STATUS_SLOT0_VALID);
+    c.expect(valid == want.valid[s], name + ": slot " + num(uint64_t(s)) + " valid bit " + num(valid) +
+                                         ", the slot check should find it " + (want.valid[s] ? "valid" : "invalid"));
+    uint32_t seq = h.read_reg(s ? reg::SLOT1_SEQ : reg::SLOT0_SEQ);
+    c.expect(seq == want.seq[s], name + ": SLOT" + num(uint64_t(s)) + "_SEQ " + num(seq) + ", expected " +
+                                     num(want.seq[s]));
+  }
+  if (want.newest >= 0)
+    c.expect(((status & FLM_STATUS_NEWEST_SLOT) != 0) == (want.newest == 1),
+             name + ": STATUS newest slot bit, expected slot " + num(uint64_t(want.newest)));
+  uint32_t torn = h.read_reg(reg::CNT_TORN);
+  c.expect(torn == uint32_t(want.torn), name + ": CNT_TORN " + num(torn) + ", expected " + num(uint64_t(want.torn)));
+  bool irq_torn = h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_TORN;
+  c.expect(irq_torn == (want.torn > 0), name + ": IRQ_TORN " + num(irq_torn));
+}
+
+// A software checkpoint and its slot and sequence
+void expect_next_commit(Harness& h, Check& c, uint32_t seq, int slot, const std::string& name) {
+  size_t before = h.commits.size();
+  h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+  bool done = h.run_until(5000, [&] { return h.commits.size() > before; });
+  if (!c.expect(done, name + ": no commit after a software request")) return;
+  const CommitRecord& first = h.commits[before];
+  c.expect(first.seq == seq && first.slot == slot, name + ": first commit has sequence " + num(first.seq) +
+                                                       " in slot " + num(uint64_t(first.slot)) + ", expected " +
+                                                       num(seq) + " in slot " + num(uint64_t(slot)));
+}
+
+// PHASES OF A CHECKPOINT
+// A first run records the cycles of one software checkpoint. The runs of the
+// cases repeat it, cycle for cycle, up to their own stimulus.
+struct Phase {
+  std::string name;
+  uint64_t cycle;  // S of the rollback, or the first cycle of rst_ni at 0
+  bool commits;    // the checkpoint commits anyway
+};
+
+struct Timeline {
+  uint64_t marker = 0;  // first cycle after the software request
+  CheckpointTimes times;
+  bool ok = false;
+};
+
+Timeline record_timeline(const HarnessOptions& options, Check& c) {
+  Timeline line;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return line;
+  CheckpointWatch watch(h);
+  if (!prepare(h, watch, c)) return line;
+  h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+  line.marker = h.cycle() - 2;
+  h.run_until(5000, [&] {
+    const CheckpointTimes* t = watch.from(line.marker);
+    return t && t->commit;
+  });
+  const CheckpointTimes* t = watch.from(line.marker);
+  if (!c.expect(t && t->commit && t->header0 && t->middle, "the recorded checkpoint commits")) return line;
+  line.times = *t;
+  std::printf("  recorded checkpoint %u to slot %d: snap_req %" PRIu64 ", snap_ack %" PRIu64 ", word %d %" PRIu64
+              ", L %" PRIu64 ", header word 0 %" PRIu64 ", commit %" PRIu64 "\n",
+              t->seq, t->slot, t->request, t->ack, MIDDLE_WORD, t->middle, t->last, t->header0, t->commit);
+  c.expect(t->commit == t->last + COMMIT_AFTER_LAST,
+           "commit in cycle L+" + num(t->commit - t->last) + ", expected L+" + num(COMMIT_AFTER_LAST));
+  c.take(h.errors, "recording run: ");
+  line.ok = c.result.failures.empty();
+  return line;
+}
+
+std::vector<Phase> phases_of(const CheckpointTimes& t) {
+  return {
+      {"snapshot handshake", t.request + 1, false},
+      {"stream", t.middle, false},
+      {"first header word", t.header0, false},
+      {"cycle before the commit", t.last + LAST_ABANDONING + 2, false},
+  };
+}
+
+// The repeated run has reached the recorded checkpoint's request in the same cycle.
+void expect_same_run(CheckpointWatch& watch, const Timeline& line, Check& c, const std::string& name) {
+  const CheckpointTimes* t = watch.from(line.marker);
+  c.expect(t && t->request == line.times.request && t->slot == line.times.slot && t->seq == line.times.seq,
+           name + ": the repeated run did not reach the recorded checkpoint in the same cycle");
+}
+
+}  // namespace
+
+// TRIGGERS BEFORE THE SLOT CHECK HAS ENDED
+SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
+  Check c;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
+  CheckpointWatch watch(h);
+  watch.model.reset();
+  spoil_word(h, 0, HEADER1);
+  spoil_word(h, 1, HEADER1);
+
+  struct Case {
+    std::string name;
+    std::function<void()> before;  // slot content changed while rst_ni is 0
+  };
+  const Case cases[] = {
+      {"no valid slot", [] {}},
+      {"two valid slots", [] {}},
+      {"newest slot valid, other slot uncorrectable",
+       [&] {
+         int older = 1 - watch.model.newest();
+         spoil_word(h, older, 20);
+         watch.model.spoil(older);
+       }},
+  };
+
+  for (const Case& k : cases) {
+    const std::string& name = k.name;
+    h.set_reset(true);
+    h.run(RESET_CYCLES);
+    k.before();
+    h.run(RESET_CYCLES);
+    h.set_reset(false);
+    SlotModel::Check want = watch.block_reset();
+    const uint64_t released = h.cycle();
+
+    // Both triggers in the first cycles: the first access completes in R0+1.
+    h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+    h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
+    h.write_reg(reg::MODE, MODE_ROLLBACK);
+    h.write_reg(reg::IRQ_ENABLE, FLM_IRQ_TORN);
+    const uint64_t start = r0(h);
+    c.expect(h.release_cycle == released, name + ": release cycle");
+    std::printf("  %s: triggers written by cycle R0+%" PRIu64 "\n", name.c_str(), h.cycle() - start);
+
+    // The end of the check shows as the slot valid bits in STATUS, or with a
+    // torn slot as irq_o two cycles after the report.
+    uint64_t last_before = 0, first_after = 0;
+    size_t irq_before = h.irq_rises.size();
+    while (h.cycle() < start + CHECK_LIMIT + 20) {
+      uint64_t setup = h.cycle();
+      uint32_t status = h.read_reg(reg::STATUS);
+      bool shown = (status & (FLM_STATUS_SLOT0_VALID | FLM_STATUS_SLOT1_VALID)) != 0 || h.irq_rises.size() > irq_before;
+      if (!shown) last_before = setup;
+      if (shown && !first_after) first_after = setup;
+      if (first_after) break;
+    }
+    uint64_t end = first_after;
+    if (h.irq_rises.size() > irq_before) end = std::min(end, h.irq_rises[irq_before] - 2);
+    const CheckpointTimes* t = watch.from(released);
+    c.expect(first_after != 0, name + ": the slot check showed no result by R0+" + num(CHECK_LIMIT + 20));
+    c.expect(!first_after || end <= start + CHECK_LIMIT,
+             name + ": the slot check ended after R0+" + num(end - start) + ", limit R0+" + num(CHECK_LIMIT));
+    c.expect(!t || t->request > last_before,
+             name + ": snap_req rose in R0+" + num(t ? t->request - start : 0) +
+                 ", before the slot check had ended (not shown at R0+" + num(last_before - start) + ")");
+    if (t && h.irq_rises.size() > irq_before)
+      c.expect(t->request + 1 >= h.irq_rises[irq_before],
+               name + ": snap_req rose in R0+" + num(t->request - start) + ", the torn slot report came in R0+" +
+                   num(h.irq_rises[irq_before] - 2 - start));
+
+    // the first checkpoint goes to the slot and sequence the check chose
+    bool committed = h.run_until(5000, [&] { return !h.commits.empty(); });
+    c.expect(committed, name + ": no commit after the slot check");
+    if (committed)
+      c.expect(h.commits.front().seq == want.next_seq && h.commits.front().slot == want.target,
+               name + ": first commit has sequence " + num(h.commits.front().seq) + " in slot " +
+                   num(uint64_t(h.commits.front().slot)) + ", the check chose " + num(want.next_seq) + " in slot " +
+                   num(uint64_t(want.target)));
+    if (t) std::printf("  %s: check shown by R0+%" PRIu64 ", snap_req in R0+%" PRIu64 "\n", name.c_str(),
+                       end - start, t->request - start);
+    uint32_t torn = h.read_reg(reg::CNT_TORN);
+    c.expect(torn == uint32_t(want.torn), name + ": CNT_TORN " + num(torn) + ", expected " + num(uint64_t(want.torn)));
+
+    // The mode change waited too and took effect at a checkpoint after the check.
+    c.expect(h.set_mode(MODE_ROLLBACK, 20000), name + ": rollback mode entered");
+    wait_running(h);
+    h.run(400);
+
+    // A mismatch now restores the checkpoint taken after reset.
+    h.run_until(3000, [&] { return !watch.model.in_progress(); });
+    size_t restores = h.restore_cycles.size();
+    uint32_t committed_seq = h.commits.empty() ? 0 : h.commits.back().seq;
+    h.fault_window = true;
+    h.plan_fault({h.cycle() + 1, false, S_RETIRE});
+    bool restored = h.run_until(4000, [&] { return h.restore_cycles.size() > restores && !h.main_in_reset() &&
+                                                   h.main_restart_cycles.size() && h.main_restart_cycles.back() > h.restore_cycles.back(); });
+    h.fault_window = false;
+    watch.model.rollback();
+    c.expect(restored && !h.rst_req(), name + ": rollback to checkpoint " + num(committed_seq) + " after the reset");
+
+    // another commit, so that both slots hold checkpoints of this reset
+    h.run(200);
+    if (!h.commits.empty()) expect_next_commit(h, c, watch.model.next_seq(), watch.model.target(), name);
+    h.run(300);
+    h.run_until(3000, [&] { return !watch.model.in_progress(); });
+    c.take(h.errors, name + ": ");
+    h.errors.clear();
+  }
+  c.result.detail = num(h.commits.size()) + " commits after the last reset";
+  return c.result;
+}
+
+// UNCORRECTABLE COMMITTED SLOT
+SlotResult slot_ue(const HarnessOptions& options, bool header) {
+  Check c;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
+  if (!c.expect(h.slots_attached(), "slot RAMs reachable")) return c.result;
+  CheckpointWatch watch(h);
+  if (!prepare(h, watch, c)) {
+    c.take(h.errors);
+    return c.result;
+  }
+
+  // every committed write has left before the upset
+  size_t committed = h.model->writes_before(h.commits.back().index).size();
+  h.run_until(5000, [&] { return h.device->writes.size() >= committed; });
+  h.run_until(3000, [&] { return !watch.model.in_progress(); });
+  const int newest = watch.model.newest();
+  const int older = 1 - newest;
+  uint32_t status = h.read_reg(reg::STATUS);
+  uint32_t newest_seq = h.read_reg(newest ? reg::SLOT1_SEQ : reg::SLOT0_SEQ);
+  uint32_t older_seq = h.read_reg(older ? reg::SLOT1_SEQ : reg::SLOT0_SEQ);
+  c.expect((status & (FLM_STATUS_SLOT0_VALID | FLM_STATUS_SLOT1_VALID)) ==
+               (FLM_STATUS_SLOT0_VALID | FLM_STATUS_SLOT1_VALID),
+           "both slots valid before the upset, STATUS " + hex(status));
+  c.expect(newest_seq == watch.model.seq(newest) && older_seq + 1 == newest_seq,
+           "committed slot holds " + num(newest_seq) + " and the other slot " + num(older_seq));
+  const size_t writes = h.device->writes.size();
+  c.expect(writes == committed, num(writes) + " writes released, " + num(committed) + " committed");
+
+  spoil_word(h, newest, header ? HEADER0 : 20);
+  const uint64_t d = h.cycle() + 1;
+  h.fault_window = true;
+  h.plan_fault({d, false, S_RETIRE});
+  h.run(3000);
+  h.fault_window = false;
+
+  // a fatal escalation after the rollback start, and the pair never restarted
+  bool restarted = false;
+  for (uint64_t cycle : h.main_restart_cycles) restarted |= cycle > d;
+  c.expect(!restarted, "the main was released after a rollback to a slot that fails its check");
+  c.expect(h.rst_req(), "no reset request after the committed slot failed its check");
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+  c.expect(cause == FLM_CAUSE_NO_SLOT, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_NO_SLOT");
+  uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+  c.expect((irq & (FLM_IRQ_RECOVERABLE | FLM_IRQ_FATAL)) == (FLM_IRQ_RECOVERABLE | FLM_IRQ_FATAL),
+           "IRQ_STATUS " + hex(irq) + ", expected the rollback start and the fatal fault");
+  c.expect((h.read_reg(reg::STATUS) & FLM_STATUS_FATAL) != 0, "STATUS shows no fatal fault");
+  c.expect(h.read_reg(reg::CNT_ROLLBACK) == 1, "CNT_ROLLBACK is not 1");
+  bool first_edge = false;
+  size_t later_edges = 0;
+  for (uint64_t e : h.err_edges) {
+    first_edge |= e == d + PIN_LATENCY;
+    later_edges += e > d + PIN_LATENCY;
+  }
+  c.expect(first_edge, "no err_o edge at D+3 of the mismatch");
+  c.expect(later_edges > 0, "no err_o edge of the escalation");
+
+  // nothing of a released interval leaves again, and nothing else leaves
+  c.expect(h.device->writes.size() == writes,
+           num(h.device->writes.size() - writes) + " writes left after the rollback start");
+  c.take(h.errors);
+  c.result.detail = std::string(header ? "header word 0" : "state word 20") + " of slot " + num(uint64_t(newest)) +
+                    ", " + num(writes) + " writes released";
+  return c.result;
+}
+
+// ROLLBACK IN EACH PHASE OF A CHECKPOINT
+SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
+  Check c;
+  Timeline line = record_timeline(options, c);
+  if (!line.ok) return c.result;
+  std::vector<Phase> phases = phases_of(line.times);
+  phases.push_back({"commit cycle", line.times.last + LAST_ABANDONING + 3, true});
+
+  for (const Phase& phase : phases) {
+    const std::string& name = phase.name;
+    Harness h(options);
+    CheckpointWatch watch(h);
+    if (!prepare(h, watch, c)) break;
+    const uint32_t committed_seq = h.commits.back().seq;
+    const uint64_t d = phase.cycle - 2;
+    h.fault_window = true;
+    h.plan_fault({d, false, S_RETIRE});
+    h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+    c.expect(h.cycle() <= d, name + ": D is in the software request");
+    size_t restores = h.restore_cycles.size();
+    bool restored = h.run_until(6000, [&] {
+      return h.restore_cycles.size() > restores && !h.main_restart_cycles.empty() &&
+             h.main_restart_cycles.back() > h.restore_cycles.back();
+    });
+    h.fault_window = false;
+    expect_same_run(watch, line, c, name);
+    c.expect(restored, name + ": no restore and restart after the rollback");
+    c.expect(!h.rst_req(), name + ": the rollback escalated");
+    bool edge = false;
+    for (uint64_t e : h.err_edges) edge |= e == d + PIN_LATENCY;
+    c.expect(edge, name + ": no err_o edge at D+3");
+
+    // the restored checkpoint is the last commit, and the aborted slot is torn
+    int torn_want = watch.model.rollback();
+    uint32_t restored_seq = h.commits.empty() ? 0 : h.commits.back().seq;
+    uint32_t want_seq = phase.commits ? line.times.seq : committed_seq;
+    c.expect(restored_seq == want_seq, name + ": the last commit before the restore is " + num(restored_seq) +
+                                           ", expected " + num(want_seq));
+    h.run(100);
+    uint32_t torn = h.read_reg(reg::CNT_TORN);
+    c.expect(torn == uint32_t(torn_want), name + ": CNT_TORN " + num(torn) + ", expected " + num(uint64_t(torn_want)));
+    bool irq_torn = h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_TORN;
+    c.expect(irq_torn == (torn_want > 0), name + ": IRQ_TORN " + num(irq_torn));
+    c.expect(h.read_reg(reg::CNT_ROLLBACK) == 1, name + ": CNT_ROLLBACK is not 1");
+
+    // The next checkpoint takes the number after the abandoned one and goes to the slot without the restored commit.
+    h.run(200);
+    h.run_until(3000, [&] { return !watch.model.in_progress(); });
+    expect_next_commit(h, c, watch.model.next_seq(), watch.model.target(), name);
+    h.run(300);
+    c.take(h.errors, name + ": ");
+    std::printf("  %s: D = %" PRIu64 ", restored %u, CNT_TORN %u\n", name.c_str(), d, restored_seq, torn);
+  }
+  c.result.detail = num(uint64_t(phases.size())) + " phases";
+  return c.result;
+}
+
+// RESET IN EACH PHASE OF A CHECKPOINT
+SlotResult reset_ckpt_phases(const HarnessOptions& options) {
+  Check c;
+  Timeline line = record_timeline(options, c);
+  if (!line.ok) return c.result;
+  std::vector<Phase> phases = phases_of(line.times);
+  // a reset in mid-stream, and another one during the slot check that follows
+  phases.push_back({"slot check after a reset in mid-stream", line.times.middle, false});
+  const size_t check_case = phases.size() - 1;
+
+  for (size_t p = 0; p < phases.size(); p++) {
+    const Phase& phase = phases[p];
+    const std::string& name = phase.name;
+    Harness h(options);
+    CheckpointWatch watch(h);
+    if (!prepare(h, watch, c)) break;
+    h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+    c.expect(h.cycle() <= phase.cycle, name + ": the reset is in the software request");
+    h.run_until(6000, [&] { return h.cycle() == phase.cycle; });
+    expect_same_run(watch, line, c, name);
+    const uint32_t committed_seq = h.commits.back().seq;
+    h.set_reset(true);
+    h.run(RESET_CYCLES);
+    h.set_reset(false);
+    SlotModel::Check want = watch.block_reset();
+    if (p == check_case) {
+      h.run(60);
+      h.set_reset(true);
+      h.run(RESET_CYCLES);
+      h.set_reset(false);
+      want = watch.block_reset();
+    }
+    c.expect(want.newest >= 0 && want.seq[want.newest] == committed_seq,
+             name + ": the model lost the committed checkpoint " + num(committed_seq));
+    h.run(CHECK_LIMIT + 20);
+    expect_check(h, c, want, name);
+    expect_next_commit(h, c, want.next_seq, want.target, name);
+    h.run(300);
+    c.take(h.errors, name + ": ");
+    std::printf("  %s: reset in %" PRIu64 ", slot %d torn %d, next %u in slot %d\n", name.c_str(), phase.cycle,
+                line.times.slot, want.torn, want.next_seq, want.target);
+  }
+  c.result.detail = num(uint64_t(phases.size())) + " resets";
+  return c.result;
+}
+
+// ROLLBACK BOUND WITH ONE LOG ENTRY
+SlotResult rollback_one_entry(const HarnessOptions& options) {
+  Check c;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
+  CheckpointWatch watch(h);
+  reset_block(h);
+  watch.block_reset();
+  h.write_reg(reg::CKPT_TIMER, 0);
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  c.expect(wait_running(h), "main half runs");
+
+  // A software checkpoint, then the mismatch right after the first store that
+  // follows its snap_ack, so the log holds exactly one live entry.
+  uint64_t d = 0;
+  for (int attempt = 0; attempt < 8 && !d; attempt++) {
+    size_t before = h.commits.size();
+    h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+    if (!h.run_until(5000, [&] { return h.commits.size() > before; })) break;
+    if (watch.stores_since_ack > 1) continue;
+    h.run_until(5000, [&] { return watch.stores_since_ack == 1; });
+    d = h.cycle();
+  }
+  if (!c.expect(d != 0, "no checkpoint followed by a single store")) {
+    c.take(h.errors);
+    return c.result;
+  }
+  const uint64_t stores = watch.store_count;
+  h.fault_window = true;
+  h.plan_fault({d, false, S_RETIRE});
+  h.run(3);
+  const uint64_t stores_at_start = watch.store_count;
+  bool restarted = h.run_until(3000, [&] {
+    return !h.main_restart_cycles.empty() && h.main_restart_cycles.back() > d && !h.restore_cycles.empty() &&
+           h.restore_cycles.back() > d;
+  });
+  h.fault_window = false;
+  c.expect(stores_at_start == stores, "a store was accepted after the mismatch, so the log held more than one entry");
+  uint64_t first_edge = 0;
+  for (uint64_t e : h.err_edges)
+    if (e > d && !first_edge) first_edge = e;
+  c.expect(first_edge == d + PIN_LATENCY, "first err_o edge at D+" + num(first_edge - d));
+  c.expect(restarted, "main never restarted after the rollback");
+  if (restarted && first_edge) {
+    uint64_t cycles = h.main_restart_cycles.back() - first_edge;
+    std::printf("rollback with one log entry: %" PRIu64
+                " cycles from the first pin edge to the restarted fetch (limit %" PRIu64 ")\n",
+                cycles, ROLLBACK_LIMIT);
+    c.expect(cycles <= ROLLBACK_LIMIT, "rollback took " + num(cycles) + " cycles");
+    c.result.detail = num(cycles) + " cycles";
+  }
+  h.run(2000);
+  c.expect(!h.rst_req(), "the rollback escalated");
+  c.take(h.errors);
+  return c.result;
+}
