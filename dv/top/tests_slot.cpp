@@ -248,7 +248,7 @@ Timeline record_timeline(const HarnessOptions& options, Check& c) {
 
 std::vector<Phase> phases_of(const CheckpointTimes& t) {
   return {
-      {"snapshot handshake", t.request + 1, false},
+      {"snap_ack cycle", t.ack, false},
       {"stream", t.middle, false},
       {"first header word", t.header0, false},
       {"cycle before the commit", t.last + LAST_ABANDONING + 2, false},
@@ -300,10 +300,11 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     const uint64_t released = h.cycle();
 
     // Both triggers in the first cycles: the first access completes in R0+1.
+    h.write_reg(reg::IRQ_ENABLE, FLM_IRQ_TORN);
+    const uint64_t enable_access = h.cycle() - 1;
     h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
     h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
     h.write_reg(reg::MODE, MODE_ROLLBACK);
-    h.write_reg(reg::IRQ_ENABLE, FLM_IRQ_TORN);
     const uint64_t start = r0(h);
     c.expect(h.release_cycle == released, name + ": release cycle");
     std::printf("  %s: triggers written by cycle R0+%" PRIu64 "\n", name.c_str(), h.cycle() - start);
@@ -311,7 +312,8 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     // The end of the check shows as the slot valid bits in STATUS, or with a
     // torn slot as irq_o two cycles after the report.
     uint64_t last_before = 0, first_after = 0;
-    size_t irq_before = h.irq_rises.size();
+    size_t irq_before = 0;
+    while (irq_before < h.irq_rises.size() && h.irq_rises[irq_before] <= enable_access) irq_before++;
     while (h.cycle() < start + CHECK_LIMIT + 20) {
       uint64_t setup = h.cycle();
       uint32_t status = h.read_reg(reg::STATUS);
@@ -320,8 +322,10 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
       if (shown && !first_after) first_after = setup;
       if (first_after) break;
     }
+    // irq_o marks the report exactly only when IRQ_ENABLE was set before it
+    bool irq_marks = h.irq_rises.size() > irq_before && h.irq_rises[irq_before] > enable_access + 2;
     uint64_t end = first_after;
-    if (h.irq_rises.size() > irq_before) end = std::min(end, h.irq_rises[irq_before] - 2);
+    if (irq_marks) end = std::min(end, h.irq_rises[irq_before] - 2);
     const CheckpointTimes* t = watch.from(released);
     c.expect(first_after != 0, name + ": the slot check showed no result by R0+" + num(CHECK_LIMIT + 20));
     c.expect(!first_after || end <= start + CHECK_LIMIT,
@@ -329,7 +333,7 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     c.expect(!t || t->request > last_before,
              name + ": snap_req rose in R0+" + num(t ? t->request - start : 0) +
                  ", before the slot check had ended (not shown at R0+" + num(last_before - start) + ")");
-    if (t && h.irq_rises.size() > irq_before)
+    if (t && irq_marks)
       c.expect(t->request + 1 >= h.irq_rises[irq_before],
                name + ": snap_req rose in R0+" + num(t->request - start) + ", the torn slot report came in R0+" +
                    num(h.irq_rises[irq_before] - 2 - start));
@@ -352,17 +356,28 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     wait_running(h);
     h.run(400);
 
-    // A mismatch now restores the checkpoint taken after reset.
+    // A mismatch in the stream of the next checkpoint restores the checkpoint
+    // taken after the reset.
     h.run_until(3000, [&] { return !watch.model.in_progress(); });
     size_t restores = h.restore_cycles.size();
     uint32_t committed_seq = h.commits.empty() ? 0 : h.commits.back().seq;
+    h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+    const uint64_t marker = h.cycle() - 2;
+    h.run_until(3000, [&] {
+      const CheckpointTimes* next = watch.from(marker);
+      return next && next->words > MIDDLE_WORD;
+    });
     h.fault_window = true;
-    h.plan_fault({h.cycle() + 1, false, S_RETIRE});
-    bool restored = h.run_until(4000, [&] { return h.restore_cycles.size() > restores && !h.main_in_reset() &&
-                                                   h.main_restart_cycles.size() && h.main_restart_cycles.back() > h.restore_cycles.back(); });
+    h.plan_fault({h.cycle(), false, S_RETIRE});
+    bool restored = h.run_until(4000, [&] {
+      return h.restore_cycles.size() > restores && !h.main_restart_cycles.empty() &&
+             h.main_restart_cycles.back() > h.restore_cycles.back();
+    });
     h.fault_window = false;
     watch.model.rollback();
-    c.expect(restored && !h.rst_req(), name + ": rollback to checkpoint " + num(committed_seq) + " after the reset");
+    c.expect(restored && !h.rst_req(), name + ": no rollback to checkpoint " + num(committed_seq) + " after the reset");
+    c.expect(!h.commits.empty() && h.commits.back().seq == committed_seq,
+             name + ": the checkpoint in the stream committed");
 
     // another commit, so that both slots hold checkpoints of this reset
     h.run(200);
@@ -432,6 +447,11 @@ SlotResult slot_ue(const HarnessOptions& options, bool header) {
   }
   c.expect(first_edge, "no err_o edge at D+3 of the mismatch");
   c.expect(later_edges > 0, "no err_o edge of the escalation");
+  const std::vector<uint64_t>& edges = h.err_edges;
+  bool fatal_pattern = edges.size() >= 4;
+  for (size_t i = edges.size() - std::min<size_t>(edges.size(), 4) + 1; i < edges.size(); i++)
+    fatal_pattern &= edges[i] - edges[i - 1] == 2;
+  c.expect(fatal_pattern, "err_o does not show the fatal pattern at the end of the run");
 
   // nothing of a released interval leaves again, and nothing else leaves
   c.expect(h.device->writes.size() == writes,
@@ -448,6 +468,7 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
   Timeline line = record_timeline(options, c);
   if (!line.ok) return c.result;
   std::vector<Phase> phases = phases_of(line.times);
+  phases.insert(phases.begin(), {"snap_req rise", line.times.request, false});
   phases.push_back({"commit cycle", line.times.last + LAST_ABANDONING + 3, true});
 
   for (const Phase& phase : phases) {
@@ -480,6 +501,8 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     uint32_t want_seq = phase.commits ? line.times.seq : committed_seq;
     c.expect(restored_seq == want_seq, name + ": the last commit before the restore is " + num(restored_seq) +
                                            ", expected " + num(want_seq));
+    c.expect(!h.chk_restored.empty() && !h.main_restored.empty() && h.chk_restored.back() == h.main_restored.back(),
+             name + ": the checker was not restored to the main's state");
     h.run(100);
     uint32_t torn = h.read_reg(reg::CNT_TORN);
     c.expect(torn == uint32_t(torn_want), name + ": CNT_TORN " + num(torn) + ", expected " + num(uint64_t(torn_want)));
