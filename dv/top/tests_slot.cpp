@@ -18,7 +18,8 @@ constexpr int HEADER1 = 97;
 constexpr int MIDDLE_WORD = 48;           // stream word that marks the middle of the stream
 constexpr uint64_t COMMIT_AFTER_LAST = 8;  // the commit is in L+8
 constexpr uint64_t LAST_ABANDONING = 5;   // a divergence up to L+5 abandons the checkpoint
-constexpr uint64_t CHECK_LIMIT = 256;     // the slot check ends within this many cycles of R0
+constexpr uint64_t CHECK_LIMIT = 240;     // the slot check ends within this many cycles of R0
+constexpr uint64_t RAM_SHOWS = 2;         // a slot write issued in t is in the RAM array from t+2
 constexpr uint64_t ROLLBACK_LIMIT = 1300;
 constexpr int RESET_CYCLES = 3;
 
@@ -95,10 +96,28 @@ class CheckpointWatch {
       store_count++;
       stores_since_ack++;
     }
+
+    // slot writes, seen in the RAM array, also in the cycles of a reset
+    if (!checkpoints.empty() && model.in_progress()) {
+      CheckpointTimes& t = checkpoints.back();
+      uint64_t header = 0;
+      if (t.ack && !t.header0 && h_.read_slot_word(t.slot, HEADER0, header) && header != header_before_) {
+        t.header0 = cycle - RAM_SHOWS;
+        model.header0();
+      }
+    }
+    if (h_.commits.size() > commits_seen_) {
+      commits_seen_ = h_.commits.size();
+      const CommitRecord& record = h_.commits.back();
+      if (!checkpoints.empty() && model.in_progress()) checkpoints.back().commit = record.cycle - RAM_SHOWS;
+      model.commit(record.slot);
+    }
     if (!in.rst_n) {
       snap_req_ = false;
       return;
     }
+
+    // handshakes at the main's port
     if (out.main_ctrl.snap_req && !snap_req_) {
       checkpoints.push_back(CheckpointTimes{});
       checkpoints.back().request = cycle;
@@ -120,18 +139,6 @@ class CheckpointWatch {
       if (t.words == MIDDLE_WORD) t.middle = cycle;
       t.words++;
       if (in.main_stat.ckpt_last) t.last = cycle;
-    }
-    // The RAM shows a write of cycle c from c+1.
-    uint64_t header = 0;
-    if (t.ack && !t.header0 && h_.read_slot_word(t.slot, HEADER0, header) && header != header_before_) {
-      t.header0 = cycle - 1;
-      model.header0();
-    }
-    if (h_.commits.size() > commits_seen_) {
-      commits_seen_ = h_.commits.size();
-      const CommitRecord& record = h_.commits.back();
-      t.commit = record.cycle - 1;
-      model.commit(record.slot);
     }
   }
 
@@ -236,13 +243,13 @@ Timeline record_timeline(const HarnessOptions& options, Check& c) {
   const CheckpointTimes* t = watch.from(line.marker);
   if (!c.expect(t && t->commit && t->header0 && t->middle, "the recorded checkpoint commits")) return line;
   line.times = *t;
+  line.ok = true;
   std::printf("  recorded checkpoint %u to slot %d: snap_req %" PRIu64 ", snap_ack %" PRIu64 ", word %d %" PRIu64
               ", L %" PRIu64 ", header word 0 %" PRIu64 ", commit %" PRIu64 "\n",
               t->seq, t->slot, t->request, t->ack, MIDDLE_WORD, t->middle, t->last, t->header0, t->commit);
   c.expect(t->commit == t->last + COMMIT_AFTER_LAST,
            "commit in cycle L+" + num(t->commit - t->last) + ", expected L+" + num(COMMIT_AFTER_LAST));
   c.take(h.errors, "recording run: ");
-  line.ok = c.result.failures.empty();
   return line;
 }
 
@@ -300,8 +307,6 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     const uint64_t released = h.cycle();
 
     // Both triggers in the first cycles: the first access completes in R0+1.
-    h.write_reg(reg::IRQ_ENABLE, FLM_IRQ_TORN);
-    const uint64_t enable_access = h.cycle() - 1;
     h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
     h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
     h.write_reg(reg::MODE, MODE_ROLLBACK);
@@ -309,34 +314,39 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     c.expect(h.release_cycle == released, name + ": release cycle");
     std::printf("  %s: triggers written by cycle R0+%" PRIu64 "\n", name.c_str(), h.cycle() - start);
 
-    // The end of the check shows as the slot valid bits in STATUS, or with a
-    // torn slot as irq_o two cycles after the report.
+    // STATUS shows the result of the check from the cycle after it ends, which
+    // is the cycle in which the pending checkpoint starts. Without a valid slot
+    // STATUS does not change, and the last torn report (CNT_TORN, visible two
+    // cycles after it) comes no later than the end.
+    const bool by_status = want.newest >= 0;
+    const uint32_t polled = by_status ? reg::STATUS : reg::CNT_TORN;
     uint64_t last_before = 0, first_after = 0;
-    size_t irq_before = 0;
-    while (irq_before < h.irq_rises.size() && h.irq_rises[irq_before] <= enable_access) irq_before++;
-    while (h.cycle() < start + CHECK_LIMIT + 20) {
+    while (!first_after && h.cycle() < start + CHECK_LIMIT + 20) {
       uint64_t setup = h.cycle();
-      uint32_t status = h.read_reg(reg::STATUS);
-      bool shown = (status & (FLM_STATUS_SLOT0_VALID | FLM_STATUS_SLOT1_VALID)) != 0 || h.irq_rises.size() > irq_before;
-      if (!shown) last_before = setup;
-      if (shown && !first_after) first_after = setup;
-      if (first_after) break;
+      uint32_t value = h.read_reg(polled);
+      bool shown = by_status ? (value & (FLM_STATUS_SLOT0_VALID | FLM_STATUS_SLOT1_VALID)) != 0
+                             : value >= uint32_t(want.torn);
+      if (shown) first_after = setup;
+      else last_before = setup;
     }
-    // irq_o marks the report exactly only when IRQ_ENABLE was set before it
-    bool irq_marks = h.irq_rises.size() > irq_before && h.irq_rises[irq_before] > enable_access + 2;
-    uint64_t end = first_after;
-    if (irq_marks) end = std::min(end, h.irq_rises[irq_before] - 2);
     const CheckpointTimes* t = watch.from(released);
     c.expect(first_after != 0, name + ": the slot check showed no result by R0+" + num(CHECK_LIMIT + 20));
-    c.expect(!first_after || end <= start + CHECK_LIMIT,
-             name + ": the slot check ended after R0+" + num(end - start) + ", limit R0+" + num(CHECK_LIMIT));
-    c.expect(!t || t->request > last_before,
-             name + ": snap_req rose in R0+" + num(t ? t->request - start : 0) +
-                 ", before the slot check had ended (not shown at R0+" + num(last_before - start) + ")");
-    if (t && irq_marks)
-      c.expect(t->request + 1 >= h.irq_rises[irq_before],
-               name + ": snap_req rose in R0+" + num(t->request - start) + ", the torn slot report came in R0+" +
-                   num(h.irq_rises[irq_before] - 2 - start));
+    c.expect(t != nullptr, name + ": no checkpoint started by R0+" + num(h.cycle() - start));
+    if (t && first_after) {
+      std::printf("  %s: check not shown at R0+%" PRIu64 ", shown at R0+%" PRIu64 ", snap_req in R0+%" PRIu64 "\n",
+                  name.c_str(), last_before - start, first_after - start, t->request - start);
+      c.expect(by_status ? t->request > last_before : t->request + 1 >= last_before,
+               name + ": snap_req rose in R0+" + num(t->request - start) + ", before the slot check had ended (" +
+                   std::string(by_status ? "STATUS" : "CNT_TORN") + " without its result at R0+" +
+                   num(last_before - start) + ")");
+      if (by_status)
+        c.expect(t->request <= first_after,
+                 name + ": snap_req rose in R0+" + num(t->request - start) + ", not in the cycle after the check (shown by R0+" +
+                     num(first_after - start) + ")");
+      c.expect(t->request <= start + CHECK_LIMIT + 1,
+               name + ": the first checkpoint started in R0+" + num(t->request - start) + ", the check ends within R0+" +
+                   num(CHECK_LIMIT));
+    }
 
     // the first checkpoint goes to the slot and sequence the check chose
     bool committed = h.run_until(5000, [&] { return !h.commits.empty(); });
@@ -346,8 +356,6 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
                name + ": first commit has sequence " + num(h.commits.front().seq) + " in slot " +
                    num(uint64_t(h.commits.front().slot)) + ", the check chose " + num(want.next_seq) + " in slot " +
                    num(uint64_t(want.target)));
-    if (t) std::printf("  %s: check shown by R0+%" PRIu64 ", snap_req in R0+%" PRIu64 "\n", name.c_str(),
-                       end - start, t->request - start);
     uint32_t torn = h.read_reg(reg::CNT_TORN);
     c.expect(torn == uint32_t(want.torn), name + ": CNT_TORN " + num(torn) + ", expected " + num(uint64_t(want.torn)));
 
@@ -422,8 +430,13 @@ SlotResult slot_ue(const HarnessOptions& options, bool header) {
 
   spoil_word(h, newest, header ? HEADER0 : 20);
   const uint64_t d = h.cycle() + 1;
+  const size_t restores = h.restore_cycles.size();
   h.fault_window = true;
   h.plan_fault({d, false, S_RETIRE});
+  h.run(3);
+  // a checkpoint abandoned after its snap_ack counts too
+  const bool abandoned = watch.model.in_progress() && !watch.checkpoints.empty() && watch.checkpoints.back().ack &&
+                         watch.checkpoints.back().ack < d + 2;
   h.run(3000);
   h.fault_window = false;
 
@@ -439,6 +452,12 @@ SlotResult slot_ue(const HarnessOptions& options, bool header) {
            "IRQ_STATUS " + hex(irq) + ", expected the rollback start and the fatal fault");
   c.expect((h.read_reg(reg::STATUS) & FLM_STATUS_FATAL) != 0, "STATUS shows no fatal fault");
   c.expect(h.read_reg(reg::CNT_ROLLBACK) == 1, "CNT_ROLLBACK is not 1");
+  const uint32_t torn_want = 1 + (abandoned ? 1 : 0);
+  uint32_t torn = h.read_reg(reg::CNT_TORN);
+  c.expect(torn == torn_want, "CNT_TORN " + num(torn) + ", expected " + num(torn_want) + " (the failed slot" +
+                                  (abandoned ? " and the abandoned checkpoint)" : ")"));
+  c.expect((irq & FLM_IRQ_TORN) != 0, "IRQ_TORN not set by the failed slot");
+  c.expect(h.restore_cycles.size() == restores, "the last restore word of the failed slot was presented");
   bool first_edge = false;
   size_t later_edges = 0;
   for (uint64_t e : h.err_edges) {
@@ -477,6 +496,8 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     CheckpointWatch watch(h);
     if (!prepare(h, watch, c)) break;
     const uint32_t committed_seq = h.commits.back().seq;
+    const int target = line.times.slot;
+    const uint32_t target_seq = watch.model.seq(target);
     const uint64_t d = phase.cycle - 2;
     h.fault_window = true;
     h.plan_fault({d, false, S_RETIRE});
@@ -495,8 +516,12 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     for (uint64_t e : h.err_edges) edge |= e == d + PIN_LATENCY;
     c.expect(edge, name + ": no err_o edge at D+3");
 
-    // the restored checkpoint is the last commit, and the aborted slot is torn
-    int torn_want = watch.model.rollback();
+    // The restored checkpoint is the last commit. The target counts as torn
+    // only when the rollback starts after snap_ack, and a snap_ack in S itself
+    // is discarded.
+    watch.model.rollback();
+    const bool after_ack = !phase.commits && phase.cycle > line.times.ack;
+    const int torn_want = after_ack ? 1 : 0;
     uint32_t restored_seq = h.commits.empty() ? 0 : h.commits.back().seq;
     uint32_t want_seq = phase.commits ? line.times.seq : committed_seq;
     c.expect(restored_seq == want_seq, name + ": the last commit before the restore is " + num(restored_seq) +
@@ -504,11 +529,17 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     c.expect(!h.chk_restored.empty() && !h.main_restored.empty() && h.chk_restored.back() == h.main_restored.back(),
              name + ": the checker was not restored to the main's state");
     h.run(100);
-    uint32_t torn = h.read_reg(reg::CNT_TORN);
-    c.expect(torn == uint32_t(torn_want), name + ": CNT_TORN " + num(torn) + ", expected " + num(uint64_t(torn_want)));
-    bool irq_torn = h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_TORN;
-    c.expect(irq_torn == (torn_want > 0), name + ": IRQ_TORN " + num(irq_torn));
     c.expect(h.read_reg(reg::CNT_ROLLBACK) == 1, name + ": CNT_ROLLBACK is not 1");
+
+    // a rollback changes no slot register
+    SlotModel::Check want;
+    want.valid[target] = phase.commits || !after_ack;
+    want.seq[target] = phase.commits ? line.times.seq : after_ack ? 0 : target_seq;
+    want.valid[1 - target] = true;
+    want.seq[1 - target] = committed_seq;
+    want.newest = phase.commits ? target : 1 - target;
+    want.torn = torn_want;
+    expect_check(h, c, want, name);
 
     // The next checkpoint takes the number after the abandoned one and goes to the slot without the restored commit.
     h.run(200);
@@ -516,7 +547,7 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     expect_next_commit(h, c, watch.model.next_seq(), watch.model.target(), name);
     h.run(300);
     c.take(h.errors, name + ": ");
-    std::printf("  %s: D = %" PRIu64 ", restored %u, CNT_TORN %u\n", name.c_str(), d, restored_seq, torn);
+    std::printf("  %s: D = %" PRIu64 ", restored %u, torn %d\n", name.c_str(), d, restored_seq, torn_want);
   }
   c.result.detail = num(uint64_t(phases.size())) + " phases";
   return c.result;
@@ -528,6 +559,11 @@ SlotResult reset_ckpt_phases(const HarnessOptions& options) {
   Timeline line = record_timeline(options, c);
   if (!line.ok) return c.result;
   std::vector<Phase> phases = phases_of(line.times);
+  // Header word 1 reaches the RAM at the end of the cycle after the commit.
+  const uint64_t commit = line.times.last + COMMIT_AFTER_LAST;
+  phases.push_back({"commit cycle", commit, false});
+  phases.push_back({"cycle after the commit", commit + 1, false});
+  phases.push_back({"second cycle after the commit", commit + 2, true});
   // a reset in mid-stream, and another one during the slot check that follows
   phases.push_back({"slot check after a reset in mid-stream", line.times.middle, false});
   const size_t check_case = phases.size() - 1;
@@ -543,19 +579,24 @@ SlotResult reset_ckpt_phases(const HarnessOptions& options) {
     h.run_until(6000, [&] { return h.cycle() == phase.cycle; });
     expect_same_run(watch, line, c, name);
     const uint32_t committed_seq = h.commits.back().seq;
+    const int target = line.times.slot;
     h.set_reset(true);
     h.run(RESET_CYCLES);
     h.set_reset(false);
     SlotModel::Check want = watch.block_reset();
     if (p == check_case) {
-      h.run(60);
+      h.run(150);
       h.set_reset(true);
       h.run(RESET_CYCLES);
       h.set_reset(false);
       want = watch.block_reset();
     }
-    c.expect(want.newest >= 0 && want.seq[want.newest] == committed_seq,
-             name + ": the model lost the committed checkpoint " + num(committed_seq));
+    // The model follows the RAM, so it is held to the rule it must give here.
+    const uint32_t newest_seq = phase.commits ? line.times.seq : committed_seq;
+    c.expect(want.newest >= 0 && want.seq[want.newest] == newest_seq,
+             name + ": the model does not find checkpoint " + num(newest_seq) + " newest");
+    c.expect(phase.commits || want.valid[target] == (phase.cycle <= line.times.ack),
+             name + ": the model finds the target slot " + (want.valid[target] ? "valid" : "torn"));
     h.run(CHECK_LIMIT + 20);
     expect_check(h, c, want, name);
     expect_next_commit(h, c, want.next_seq, want.target, name);
