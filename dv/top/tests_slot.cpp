@@ -4,7 +4,6 @@
 #include <cinttypes>
 #include <cstdio>
 #include <functional>
-#include <memory>
 
 #include "check.h"
 #include "flm_regs.h"
@@ -152,9 +151,10 @@ class CheckpointWatch {
 // R0 of the reset released before the cycle now being driven
 uint64_t r0(const Harness& h) { return h.release_cycle + 2; }
 
-// Rollback mode with three commits since power-up (sequence 1 to 3 in slots 0,
-// 1 and 0), counters and interrupts cleared. The power-up content of both slots
-// is made uncorrectable, so that the first slot check finds no valid slot.
+// Rollback mode with at least three commits since power-up, so that both slots
+// hold checkpoints of this run, and the counters and interrupts cleared. The
+// power-up content of both slots is made uncorrectable first, so that the first
+// slot check finds no valid slot.
 bool prepare(Harness& h, CheckpointWatch& watch, Check& c) {
   watch.model.reset();
   spoil_word(h, 0, HEADER1);
@@ -358,8 +358,11 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
                    num(uint64_t(want.target)));
     uint32_t torn = h.read_reg(reg::CNT_TORN);
     c.expect(torn == uint32_t(want.torn), name + ": CNT_TORN " + num(torn) + ", expected " + num(uint64_t(want.torn)));
+    std::printf("  %s: MODE reads %x after the first commit\n", name.c_str(), h.read_reg(reg::MODE));
 
     // The mode change waited too and took effect at a checkpoint after the check.
+    // The windows keep a side-effecting read from popping the device twice.
+    h.configure_windows();
     c.expect(h.set_mode(MODE_ROLLBACK, 20000), name + ": rollback mode entered");
     wait_running(h);
     h.run(400);
