@@ -1057,38 +1057,46 @@ PortsResult ports_registers(const HarnessOptions& options) {
   AxiBoard axi(h, board);
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
-  // Every slot check of a rollback counts each torn slot. The slot in progress
-  // keeps its old header, so it is torn only once a written word differs from
-  // its last commit. The check follows the half resets, so every accepted word
-  // is in the slot by then.
+  // A rollback that starts after the main's snap_ack counts the target slot
+  // once as torn, and a snap_ack in the start cycle S is discarded. A commit in
+  // S or later stands, and its header word 1 is in the RAM by the half resets.
   SlotModel slots;
   slots.reset();
   uint32_t torn_expected = 0;
-  size_t commits_seen = h.commits.size(), starts_seen = 0;
-  bool check_due = false;
+  size_t commits_seen = h.commits.size(), starts_seen = 0, commits_at_start = 0;
+  bool check_due = false, acked = false, abandoned = false;
   std::function<void(uint64_t, const BlockIn&, const BlockOut&)> boards = h.cycle_hook;
   h.cycle_hook = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     boards(cycle, in, out);
-    if (in.main_stat.snap_ack) slots.snap();
+    bool start = axi.starts.size() != starts_seen;
+    if (start) {
+      starts_seen = axi.starts.size();
+      check_due = true;
+      abandoned = acked;
+      commits_at_start = commits_seen;
+    }
+    if (in.main_stat.snap_ack && out.main_ctrl.snap_req && !start) {
+      slots.snap();
+      acked = true;
+    }
     if (in.main_stat.ckpt_valid && out.main_ctrl.ckpt_ready) slots.word(in.main_stat.ckpt_data);
     if (h.commits.size() != commits_seen) {
       commits_seen = h.commits.size();
       slots.commit(h.commits.back().slot);
-    }
-    if (axi.starts.size() != starts_seen) {
-      starts_seen = axi.starts.size();
-      check_due = true;
+      acked = false;
     }
     if (check_due && !out.main_rst_n) {
       check_due = false;
-      torn_expected += uint32_t(slots.torn(0)) + uint32_t(slots.torn(1));
+      if (abandoned && commits_seen == commits_at_start) torn_expected++;
+      slots.rollback();
+      acked = false;
     }
   };
   RegisterModel model;
   reset_block(h);
   slots.reset();
   commits_seen = h.commits.size();
-  h.run(200);  // past the slot check
+  h.run(250);  // past the slot check, which ends by R0+240
 
   // RESET VALUES
   Access id = apb_read(h, FLM_REG_ID);
@@ -1292,7 +1300,7 @@ PortsResult ports_registers(const HarnessOptions& options) {
     c.expect((apb_read(h, FLM_REG_IRQ_STATUS).data & FLM_IRQ_CORRECTED) != 0, "IRQ_CORRECTED set");
     uint32_t torn_count = apb_read(h, FLM_REG_CNT_TORN).data;
     c.expect(torn_count == torn_expected, "CNT_TORN " + num(torn_count) + ", " + num(torn_expected) +
-                                              " slot checks found the checkpoint in progress torn");
+                                              " rollbacks abandoned a checkpoint after its snap_ack");
   } else {
     c.expect(false, "slot RAMs not reachable for the corrected-word case");
   }
