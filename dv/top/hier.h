@@ -7,8 +7,7 @@
 // Access to the simulation arrays (named mem) of the RAM wrappers, by VPI name.
 class RamView {
  public:
-  // offset is the first word of the view, for a region of a larger array
-  bool attach(const std::string& path, int offset = 0);
+  bool attach(const std::string& path);
   bool attached() const { return handle_ != nullptr; }
   const std::string& path() const { return path_; }
   // word of up to 128 bits as two halves
@@ -20,7 +19,6 @@ class RamView {
   std::string path_;
   void* handle_ = nullptr;
   int width_ = 0;
-  int offset_ = 0;
 };
 
 // Every public RAM array under the top, found by walking the VPI hierarchy
