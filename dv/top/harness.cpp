@@ -94,20 +94,34 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   dut_->eval();
   context_->gotError(false);
   context_->assertOn(assertions);
-  // given paths are below flm_top (u_ckpt.u_slot0.mem) or complete VPI names
-  for (int s = 0; s < 2; s++)
-    if (!options.slot_path[s].empty() && !slot_view_[s].attach(options.slot_path[s]))
-      slot_view_[s].attach("TOP.flm_top." + options.slot_path[s]);
+  // Given paths are below flm_top (u_slots.u_ram.mem) or complete VPI names. A
+  // path may end in :N for a slot that starts at word N of a shared array.
+  for (int s = 0; s < 2; s++) {
+    std::string path = options.slot_path[s];
+    int offset = 0;
+    size_t colon = path.rfind(':');
+    if (colon != std::string::npos) {
+      offset = std::atoi(path.c_str() + colon + 1);
+      path.erase(colon);
+    }
+    if (!path.empty() && !slot_view_[s].attach(path, offset)) slot_view_[s].attach("TOP.flm_top." + path, offset);
+  }
   if (!slots_attached()) {
-    // Without given paths, the two 128 x 72 arrays whose path names a slot are taken.
-    std::vector<std::string> slots;
-    for (const RamInfo& ram : find_rams())
-      if (ram.depth == 128 && ram.width == 72 && ram.path.find("slot") != std::string::npos)
-        slots.push_back(ram.path);
+    // Without given paths, the two 128 x 72 arrays whose path names a slot are
+    // taken, or the two halves of one 256 x 72 array.
+    std::vector<std::string> slots, shared;
+    for (const RamInfo& ram : find_rams()) {
+      if (ram.width != 72 || ram.path.find("slot") == std::string::npos) continue;
+      if (ram.depth == 128) slots.push_back(ram.path);
+      if (ram.depth == 256) shared.push_back(ram.path);
+    }
     std::sort(slots.begin(), slots.end());
     if (slots.size() == 2) {
       slot_view_[0].attach(slots[0]);
       slot_view_[1].attach(slots[1]);
+    } else if (shared.size() == 1) {
+      slot_view_[0].attach(shared[0], 0);
+      slot_view_[1].attach(shared[0], 128);
     }
   }
 }

@@ -4,8 +4,9 @@
 
 #include "vpi_user.h"
 
-bool RamView::attach(const std::string& path) {
+bool RamView::attach(const std::string& path, int offset) {
   path_ = path;
+  offset_ = offset;
   handle_ = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
   if (!handle_) return false;
   vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(handle_), 0);
@@ -19,7 +20,7 @@ bool RamView::attach(const std::string& path) {
 
 bool RamView::read(int index, uint64_t& low, uint64_t& high) const {
   if (!handle_) return false;
-  vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(handle_), index);
+  vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(handle_), offset_ + index);
   if (!word) return false;
   s_vpi_value value;
   value.format = vpiVectorVal;
@@ -34,7 +35,7 @@ bool RamView::read(int index, uint64_t& low, uint64_t& high) const {
 
 bool RamView::write(int index, uint64_t low, uint64_t high) {
   if (!handle_) return false;
-  vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(handle_), index);
+  vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(handle_), offset_ + index);
   if (!word) return false;
   int chunks = (width_ + 31) / 32;
   std::vector<s_vpi_vecval> vec(chunks);

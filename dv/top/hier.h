@@ -7,7 +7,8 @@
 // Access to the simulation arrays (named mem) of the RAM wrappers, by VPI name.
 class RamView {
  public:
-  bool attach(const std::string& path);
+  // offset is the first word of the view, for a region of a larger array
+  bool attach(const std::string& path, int offset = 0);
   bool attached() const { return handle_ != nullptr; }
   const std::string& path() const { return path_; }
   // word of up to 128 bits as two halves
@@ -19,6 +20,7 @@ class RamView {
   std::string path_;
   void* handle_ = nullptr;
   int width_ = 0;
+  int offset_ = 0;
 };
 
 // Every public RAM array under the top, found by walking the VPI hierarchy

@@ -5,7 +5,8 @@ TOP_SEEDS ?= 2 3 4 5
 TOP_SEED_TESTS ?= lockstep faults_rollback rollback_full can_window
 TOP_INSNS ?= 100000
 # Slot RAM array for the CRC check (256 x 72, slot 0 in the lower half), as a path below
-# flm_top. When empty, the one 256 x 72 array with "slot" in its path is used.
+# flm_top. When empty, the one 256 x 72 array with "slot" in its path is used. A slot path
+# ends in the first word of the slot.
 TOP_SLOTS ?= u_slots.u_ram.mem
 # Command words of the held writes (32 x 80), as a path below flm_top, for top/held_cmd_upset
 TOP_CMD ?= u_commit_buf.u_write.u_cmd.cmd_word_q
@@ -100,7 +101,7 @@ TOP_DAT := $(TOP_BUILD)/dat
 TOP_LOGS := $(TOP_TESTS:%=$(TOP_BUILD)/%.txt)
 TOP_RUN_DEPS ?= top-build
 TOP_RUN = ./$(TOP_BIN) +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) \
-  $(if $(TOP_SLOTS),"+slots=$(TOP_SLOTS)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") \
+  $(if $(TOP_SLOTS),"+slot0=$(TOP_SLOTS):0" "+slot1=$(TOP_SLOTS):128") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") \
   $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)")
 
 $(TOP_LOGS): $(TOP_BUILD)/%.txt: $(TOP_RUN_DEPS)
@@ -128,7 +129,7 @@ top-seeds: top-build
 	  for t in $(TOP_SEED_TESTS); do \
 	    log=$(TOP_BUILD)/$$t.seed$$s.txt; \
 	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s \
-	      $(if $(TOP_SLOTS),"+slots=$(TOP_SLOTS)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") > $$log 2>&1; \
+	      $(if $(TOP_SLOTS),"+slot0=$(TOP_SLOTS):0" "+slot1=$(TOP_SLOTS):128") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") > $$log 2>&1; \
 	    line=$$(grep "^top/$$t:" $$log | tail -1); \
 	    if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
 	    echo "seed $$s $$line"; \
