@@ -507,34 +507,15 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
     c.expect(h.cycle() <= d, name + ": D is in the software request");
     size_t restores = h.restore_cycles.size();
-    bool restored = h.run_until(6000, [&] {
-      return h.restore_cycles.size() > restores && !h.main_restart_cycles.empty() &&
-             h.main_restart_cycles.back() > h.restore_cycles.back();
-    });
-    h.fault_window = false;
-    expect_same_run(watch, line, c, name);
-    c.expect(restored, name + ": no restore and restart after the rollback");
-    c.expect(!h.rst_req(), name + ": the rollback escalated");
-    bool edge = false;
-    for (uint64_t e : h.err_edges) edge |= e == d + PIN_LATENCY;
-    c.expect(edge, name + ": no err_o edge at D+3");
 
-    // The restored checkpoint is the last commit. The target counts as torn
-    // only when the rollback starts after snap_ack, and a snap_ack in S itself
-    // is discarded.
-    watch.model.rollback();
+    // The slot registers are read while the rollback runs, because a checkpoint
+    // can start right after the release. The target counts as torn only when
+    // the rollback starts after snap_ack, and a snap_ack in S itself is
+    // discarded. A rollback changes no slot register.
+    h.run_until(6000, [&] { return h.cycle() == phase.cycle + 20; });
+    expect_same_run(watch, line, c, name);
     const bool after_ack = !phase.commits && phase.cycle > line.times.ack;
     const int torn_want = after_ack ? 1 : 0;
-    uint32_t restored_seq = h.commits.empty() ? 0 : h.commits.back().seq;
-    uint32_t want_seq = phase.commits ? line.times.seq : committed_seq;
-    c.expect(restored_seq == want_seq, name + ": the last commit before the restore is " + num(restored_seq) +
-                                           ", expected " + num(want_seq));
-    c.expect(!h.chk_restored.empty() && !h.main_restored.empty() && h.chk_restored.back() == h.main_restored.back(),
-             name + ": the checker was not restored to the main's state");
-    h.run(100);
-    c.expect(h.read_reg(reg::CNT_ROLLBACK) == 1, name + ": CNT_ROLLBACK is not 1");
-
-    // a rollback changes no slot register
     SlotModel::Check want;
     want.valid[target] = phase.commits || !after_ack;
     want.seq[target] = phase.commits ? line.times.seq : after_ack ? 0 : target_seq;
@@ -542,7 +523,29 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     want.seq[1 - target] = committed_seq;
     want.newest = phase.commits ? target : 1 - target;
     want.torn = torn_want;
+    c.expect((h.read_reg(reg::STATUS) & FLM_STATUS_RB_ACTIVE) != 0, name + ": STATUS shows no rollback at S+20");
     expect_check(h, c, want, name);
+    c.expect(h.read_reg(reg::CNT_ROLLBACK) == 1, name + ": CNT_ROLLBACK is not 1");
+
+    bool restored = h.run_until(6000, [&] {
+      return h.restore_cycles.size() > restores && !h.main_restart_cycles.empty() &&
+             h.main_restart_cycles.back() > h.restore_cycles.back();
+    });
+    h.fault_window = false;
+    c.expect(restored, name + ": no restore and restart after the rollback");
+    c.expect(!h.rst_req(), name + ": the rollback escalated");
+    bool edge = false;
+    for (uint64_t e : h.err_edges) edge |= e == d + PIN_LATENCY;
+    c.expect(edge, name + ": no err_o edge at D+3");
+
+    // the restored checkpoint is the last commit
+    watch.model.rollback();
+    uint32_t restored_seq = h.commits.empty() ? 0 : h.commits.back().seq;
+    uint32_t want_seq = phase.commits ? line.times.seq : committed_seq;
+    c.expect(restored_seq == want_seq, name + ": the last commit before the restore is " + num(restored_seq) +
+                                           ", expected " + num(want_seq));
+    c.expect(!h.chk_restored.empty() && !h.main_restored.empty() && h.chk_restored.back() == h.main_restored.back(),
+             name + ": the checker was not restored to the main's state");
 
     // The next checkpoint takes the number after the abandoned one and goes to the slot without the restored commit.
     h.run(200);
