@@ -52,6 +52,7 @@ struct CheckpointTimes {
   int words = 0;
   int slot = -1;
   uint32_t seq = 0;
+  bool halt = false;  // halt with snap_req, as a mode-change checkpoint raises it
 };
 
 class CheckpointWatch {
@@ -120,6 +121,7 @@ class CheckpointWatch {
     if (out.main_ctrl.snap_req && !snap_req_) {
       checkpoints.push_back(CheckpointTimes{});
       checkpoints.back().request = cycle;
+      checkpoints.back().halt = out.main_ctrl.halt;
       model.request();
       checkpoints.back().seq = model.sequence();
       checkpoints.back().slot = model.target();
@@ -358,7 +360,11 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
                    num(uint64_t(want.target)));
     uint32_t torn = h.read_reg(reg::CNT_TORN);
     c.expect(torn == uint32_t(want.torn), name + ": CNT_TORN " + num(torn) + ", expected " + num(uint64_t(want.torn)));
-    std::printf("  %s: MODE reads %x after the first commit\n", name.c_str(), h.read_reg(reg::MODE));
+    // The pending mode change starts the first checkpoint, and the effective
+    // mode changes in the cycle after its commit.
+    c.expect(!t || t->halt, name + ": the first checkpoint after the check is not a mode-change checkpoint");
+    uint32_t mode = h.read_reg(reg::MODE);
+    c.expect((mode & FLM_MODE_MASK) == FLM_MODE_ROLLBACK, name + ": MODE reads " + hex(mode) + " after the first commit");
 
     // The mode change waited too and took effect at a checkpoint after the check.
     // The windows keep a side-effecting read from popping the device twice.
