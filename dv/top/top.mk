@@ -4,9 +4,9 @@ TOP_SEED ?= 1
 TOP_SEEDS ?= 2 3 4 5
 TOP_SEED_TESTS ?= lockstep faults_rollback rollback_full can_window
 TOP_INSNS ?= 100000
-# Slot RAM array for the CRC check (256 x 72, slot 0 in the lower half), as a path below
-# flm_top. When empty, the one 256 x 72 array with "slot" in its path is used. A slot path
-# ends in the first word of the slot.
+# Slot RAM array for the CRC check (256 x 72, slot 0 in the lower half and slot 1 from
+# word 128), as a path below flm_top. When empty, the one 256 x 72 array with "slot" in
+# its path is used.
 TOP_SLOTS ?= u_slots.u_ram.mem
 # Command words of the held writes (32 x 80), as a path below flm_top, for top/held_cmd_upset
 TOP_CMD ?= u_commit_buf.u_write.u_cmd.cmd_word_q
