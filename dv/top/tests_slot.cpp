@@ -156,14 +156,16 @@ uint64_t r0(const Harness& h) { return h.release_cycle + 2; }
 // Rollback mode with at least three commits since power-up, so that both slots
 // hold checkpoints of this run, and the counters and interrupts cleared. The
 // power-up content of both slots is made uncorrectable first, so that the first
-// slot check finds no valid slot.
-bool prepare(Harness& h, CheckpointWatch& watch, Check& c) {
+// slot check finds no valid slot. Without the side-effecting windows only the
+// mode change and software requests start checkpoints, but a rollback would
+// then pop the device again.
+bool prepare(Harness& h, CheckpointWatch& watch, Check& c, bool windows = true) {
   watch.model.reset();
   spoil_word(h, 0, HEADER1);
   spoil_word(h, 1, HEADER1);
   reset_block(h);
   watch.block_reset();
-  h.configure_windows();
+  if (windows) h.configure_windows();
   h.write_reg(reg::CKPT_TIMER, 0);
   if (!c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered")) return false;
   if (!c.expect(wait_running(h), "main half runs")) return false;
@@ -409,16 +411,27 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
 }
 
 // UNCORRECTABLE COMMITTED SLOT
-SlotResult slot_ue(const HarnessOptions& options, bool header) {
-  Check c;
+namespace {
+
+// One run with the committed checkpoint in a chosen slot
+void slot_ue_run(const HarnessOptions& options, bool header, int slot, Check& c) {
   Harness h(options);
-  if (!c.expect(h.ok(), h.load_error())) return c.result;
-  if (!c.expect(h.slots_attached(), "slot RAMs reachable")) return c.result;
+  if (!c.expect(h.ok(), h.load_error())) return;
+  if (!c.expect(h.slots_attached(), "slot RAMs reachable")) return;
   CheckpointWatch watch(h);
-  if (!prepare(h, watch, c)) {
+  if (!prepare(h, watch, c, false)) {
     c.take(h.errors);
-    return c.result;
+    return;
   }
+  // the last interval holds writes, and its checkpoint is in the chosen slot
+  for (int i = 0; i < 2 && (i == 0 || watch.model.newest() != slot); i++) {
+    h.run(300);
+    size_t before = h.commits.size();
+    h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
+    h.run_until(5000, [&] { return h.commits.size() > before && !watch.model.in_progress(); });
+  }
+  h.write_reg(reg::IRQ_STATUS, FLM_IRQ_ALL);
+  c.expect(watch.model.newest() == slot, "no commit to slot " + num(uint64_t(slot)) + " (stimulus)");
 
   // every committed write has left before the upset
   size_t committed = h.model->writes_before(h.commits.back().index).size();
@@ -436,6 +449,11 @@ SlotResult slot_ue(const HarnessOptions& options, bool header) {
            "committed slot holds " + num(newest_seq) + " and the other slot " + num(older_seq));
   const size_t writes = h.device->writes.size();
   c.expect(writes == committed, num(writes) + " writes released, " + num(committed) + " committed");
+  // A restore of the other slot would send the writes of the last interval again.
+  const size_t last_interval = h.commits.size() >= 2 && h.commits[h.commits.size() - 2].slot == older
+                                   ? committed - h.model->writes_before(h.commits[h.commits.size() - 2].index).size()
+                                   : 0;
+  c.expect(last_interval > 0, "the last interval released no write (stimulus)");
 
   spoil_word(h, newest, header ? HEADER0 : 20);
   const uint64_t d = h.cycle() + 1;
@@ -485,8 +503,18 @@ SlotResult slot_ue(const HarnessOptions& options, bool header) {
   c.expect(h.device->writes.size() == writes,
            num(h.device->writes.size() - writes) + " writes left after the rollback start");
   c.take(h.errors);
-  c.result.detail = std::string(header ? "header word 0" : "state word 20") + " of slot " + num(uint64_t(newest)) +
-                    ", " + num(writes) + " writes released";
+  std::printf("  slot %d: %zu writes released, %zu of them in the last interval\n", newest, writes, last_interval);
+}
+
+}  // namespace
+
+SlotResult slot_ue(const HarnessOptions& options, bool header) {
+  Check c;
+  for (int slot = 0; slot < 2; slot++) {
+    c.prefix = "slot " + num(uint64_t(slot)) + ": ";
+    slot_ue_run(options, header, slot, c);
+  }
+  c.result.detail = std::string(header ? "header word 0" : "state word 20") + " of each slot";
   return c.result;
 }
 

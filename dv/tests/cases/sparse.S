@@ -1,7 +1,10 @@
+  .equ PERIPH, 0x40000000
+
   .section .text.start
   .globl _start
 _start:
   la    s0, buffer
+  li    s1, PERIPH
   li    t0, 0
   li    t1, 0x9e3779b97f4a7c15
 
@@ -11,6 +14,12 @@ loop:
   andi  t2, t0, 0x3f8
   add   t2, t2, s0
   sd    t0, 0(t2)
+
+  # two posted peripheral writes
+  andi  t6, t0, 0x1f0
+  add   t6, t6, s1
+  sd    t0, 0(t6)
+  sd    t1, 8(t6)
 
   # register work, about 150 instructions
   .rept 50
