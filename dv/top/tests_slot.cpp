@@ -318,10 +318,10 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     c.expect(h.release_cycle == released, name + ": release cycle");
     std::printf("  %s: triggers written by cycle R0+%" PRIu64 "\n", name.c_str(), h.cycle() - start);
 
-    // STATUS shows the result of the check from the cycle after it ends, which
-    // is the cycle in which the pending checkpoint starts. Without a valid slot
-    // STATUS does not change, and the last torn report (CNT_TORN, visible two
-    // cycles after it) comes no later than the end.
+    // STATUS shows the result of the check from the cycle after it ends, and
+    // the pending checkpoint's snap_req rises one cycle later. Without a valid
+    // slot STATUS does not change, and the last torn report (CNT_TORN, visible
+    // two cycles after it) comes no later than the end.
     const bool by_status = want.newest >= 0;
     const uint32_t polled = by_status ? reg::STATUS : reg::CNT_TORN;
     uint64_t last_before = 0, first_after = 0;
@@ -339,15 +339,15 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     if (t && first_after) {
       std::printf("  %s: check not shown at R0+%" PRIu64 ", shown at R0+%" PRIu64 ", snap_req in R0+%" PRIu64 "\n",
                   name.c_str(), last_before - start, first_after - start, t->request - start);
-      c.expect(by_status ? t->request > last_before : t->request + 1 >= last_before,
+      c.expect(by_status ? t->request > last_before + 1 : t->request + 1 >= last_before,
                name + ": snap_req rose in R0+" + num(t->request - start) + ", before the slot check had ended (" +
                    std::string(by_status ? "STATUS" : "CNT_TORN") + " without its result at R0+" +
                    num(last_before - start) + ")");
       if (by_status)
-        c.expect(t->request <= first_after,
-                 name + ": snap_req rose in R0+" + num(t->request - start) + ", not in the cycle after the check (shown by R0+" +
-                     num(first_after - start) + ")");
-      c.expect(t->request <= start + CHECK_LIMIT + 1,
+        c.expect(t->request <= first_after + 1,
+                 name + ": snap_req rose in R0+" + num(t->request - start) +
+                     ", later than one cycle after STATUS showed the check (by R0+" + num(first_after - start) + ")");
+      c.expect(t->request <= start + CHECK_LIMIT + 2,
                name + ": the first checkpoint started in R0+" + num(t->request - start) + ", the check ends within R0+" +
                    num(CHECK_LIMIT));
     }
