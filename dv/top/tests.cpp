@@ -2010,7 +2010,7 @@ int main(int argc, char** argv) {
       {"ckpt_after_reset_check", [] { auto s = ckpt_after_reset_check(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"slot_ue_header", [] { auto s = slot_ue(options_for("sparse"), true); return Result{s.failures, s.detail}; }},
       {"slot_ue_word", [] { auto s = slot_ue(options_for("sparse"), false); return Result{s.failures, s.detail}; }},
-      {"rollback_ckpt_phases", [] { auto s = rollback_ckpt_phases(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"rollback_ckpt_phases", [] { auto s = rollback_ckpt_phases(options_for("basic"), options_for("sparse")); return Result{s.failures, s.detail}; }},
       {"reset_ckpt_phases", [] { auto s = reset_ckpt_phases(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"rollback_one_entry", [] { auto s = rollback_one_entry(options_for("sparse")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},

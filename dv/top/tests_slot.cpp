@@ -232,12 +232,12 @@ struct Timeline {
   bool ok = false;
 };
 
-Timeline record_timeline(const HarnessOptions& options, Check& c) {
+Timeline record_timeline(const HarnessOptions& options, Check& c, bool windows = true) {
   Timeline line;
   Harness h(options);
   if (!c.expect(h.ok(), h.load_error())) return line;
   CheckpointWatch watch(h);
-  if (!prepare(h, watch, c)) return line;
+  if (!prepare(h, watch, c, windows)) return line;
   h.write_reg(reg::CKPT_REQ, FLM_CKPT_REQ_SW);
   line.marker = h.cycle() - 2;
   h.run_until(5000, [&] {
@@ -519,10 +519,13 @@ SlotResult slot_ue(const HarnessOptions& options, bool header) {
 }
 
 // ROLLBACK IN EACH PHASE OF A CHECKPOINT
-SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
-  Check c;
-  Timeline line = record_timeline(options, c);
-  if (!line.ok) return c.result;
+namespace {
+
+// Without the windows only software requests start checkpoints, so a request
+// that an abandoned checkpoint served must not start another one.
+void rollback_phases_run(const HarnessOptions& options, bool windows, Check& c) {
+  Timeline line = record_timeline(options, c, windows);
+  if (!line.ok) return;
   std::vector<Phase> phases = phases_of(line.times);
   phases.insert(phases.begin(), {"snap_req rise", line.times.request, false});
   phases.push_back({"commit cycle", line.times.last + LAST_ABANDONING + 3, true});
@@ -531,7 +534,7 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     const std::string& name = phase.name;
     Harness h(options);
     CheckpointWatch watch(h);
-    if (!prepare(h, watch, c)) break;
+    if (!prepare(h, watch, c, windows)) break;
     const uint32_t committed_seq = h.commits.back().seq;
     const int target = line.times.slot;
     const uint32_t target_seq = watch.model.seq(target);
@@ -581,15 +584,32 @@ SlotResult rollback_ckpt_phases(const HarnessOptions& options) {
     c.expect(!h.chk_restored.empty() && !h.main_restored.empty() && h.chk_restored.back() == h.main_restored.back(),
              name + ": the checker was not restored to the main's state");
 
+    if (!windows) {
+      size_t started = watch.checkpoints.size();
+      h.run(500);
+      c.expect(watch.checkpoints.size() == started, name + ": a checkpoint started after the release with no trigger");
+    }
+
     // The next checkpoint takes the number after the abandoned one and goes to the slot without the restored commit.
     h.run(200);
     h.run_until(3000, [&] { return !watch.model.in_progress(); });
     expect_next_commit(h, c, watch.model.next_seq(), watch.model.target(), name);
     h.run(300);
     c.take(h.errors, name + ": ");
-    std::printf("  %s: D = %" PRIu64 ", restored %u, torn %d\n", name.c_str(), d, restored_seq, torn_want);
+    std::printf("  %s%s: D = %" PRIu64 ", restored %u, torn %d\n", c.prefix.c_str(), name.c_str(), d, restored_seq,
+                torn_want);
   }
-  c.result.detail = num(uint64_t(phases.size())) + " phases";
+}
+
+}  // namespace
+
+SlotResult rollback_ckpt_phases(const HarnessOptions& basic, const HarnessOptions& sparse) {
+  Check c;
+  c.prefix = "basic: ";
+  rollback_phases_run(basic, true, c);
+  c.prefix = "sparse: ";
+  rollback_phases_run(sparse, false, c);
+  c.result.detail = "6 phases in each of 2 programs";
   return c.result;
 }
 
