@@ -315,7 +315,7 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
     h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
     h.write_reg(reg::MODE, MODE_ROLLBACK);
     const uint64_t start = r0(h);
-    c.expect(h.release_cycle == released, name + ": release cycle");
+    c.expect(h.release_cycle == released, name + ": the harness saw rst_ni released in another cycle");
     std::printf("  %s: triggers written by cycle R0+%" PRIu64 "\n", name.c_str(), h.cycle() - start);
 
     // STATUS shows the result of the check from the cycle after it ends, and
@@ -417,7 +417,7 @@ namespace {
 void slot_ue_run(const HarnessOptions& options, bool header, int slot, Check& c) {
   Harness h(options);
   if (!c.expect(h.ok(), h.load_error())) return;
-  if (!c.expect(h.slots_attached(), "slot RAMs reachable")) return;
+  if (!c.expect(h.slots_attached(), "slot RAM not reachable")) return;
   CheckpointWatch watch(h);
   if (!prepare(h, watch, c, false)) {
     c.take(h.errors);
