@@ -583,6 +583,13 @@ void rollback_phases_run(const HarnessOptions& options, bool windows, Check& c) 
                                            ", expected " + num(want_seq));
     c.expect(!h.chk_restored.empty() && !h.main_restored.empty() && h.chk_restored.back() == h.main_restored.back(),
              name + ": the checker was not restored to the main's state");
+    if (restored && !h.commits.empty()) {
+      const size_t index = h.commits.back().index;
+      std::string state = h.model->check_restore(h.main_restored.back(), index);
+      std::string memory = h.model->check_tcm(h.tcm.mem, index);
+      c.expect(state.empty(), name + ": " + state);
+      c.expect(memory.empty(), name + ": at the restart, " + memory);
+    }
 
     if (!windows) {
       size_t started = watch.checkpoints.size();
