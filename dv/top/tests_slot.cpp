@@ -298,6 +298,14 @@ SlotResult ckpt_after_reset_check(const HarnessOptions& options) {
          spoil_word(h, older, 20);
          watch.model.spoil(older);
        }},
+      // both slots read in full, so the check runs its whole length
+      {"no valid slot, headers intact",
+       [&] {
+         for (int slot = 0; slot < 2; slot++) {
+           spoil_word(h, slot, 20);
+           watch.model.spoil(slot);
+         }
+       }},
   };
 
   for (const Case& k : cases) {
