@@ -666,6 +666,11 @@ SlotResult reset_ckpt_phases(const HarnessOptions& options) {
       h.set_reset(false);
       want = watch.block_reset();
     }
+
+    // A read in the first cycle after the reset finds the check still running.
+    uint32_t early = h.read_reg(reg::STATUS);
+    c.expect((early & (FLM_STATUS_SLOT0_VALID | FLM_STATUS_SLOT1_VALID | FLM_STATUS_MODE_MASK)) == 0,
+             name + ": STATUS reads " + hex(early) + " in the first cycle after the reset");
     // The model follows the RAM, so it is held to the rule it must give here.
     const uint32_t newest_seq = phase.commits ? line.times.seq : committed_seq;
     c.expect(want.newest >= 0 && want.seq[want.newest] == newest_seq,
