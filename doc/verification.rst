@@ -638,11 +638,54 @@ bus B frees its command entry two cycles later, so ``aw_ready`` rises in b+3, th
 which a page-held read is accepted too. The half resets follow a fatal fault one cycle
 after ``halt``, which the held response rule already assumed.
 
-``top/ports_registers_seed3`` failed because its model took the slot in progress as torn
-once any stream word was written into it. At seed 3 the first four stream words were 0 in
-the slot's old checkpoint too, so the slot kept a matching header and rightly stayed
-valid. The Sequence section now gives the exact rule, the model tracks each slot's words,
-and the test passes on unchanged RTL.
+``top/ports_registers_seed3`` once failed because its model took the slot in progress as
+torn once any stream word was written into it, while the rollback's slot check found the
+slot valid when its written words matched the old ones. Since both slots share one RAM, a
+rollback checks only the committed slot, and the target of a checkpoint abandoned after
+its ``snap_ack`` counts once as torn whatever it holds. The test now counts by that rule.
+
+Checkpoint slots
+----------------
+
+These top-level tests were written from the Checkpoints and Rollback sections of the
+specification for the slots in one single-port RAM. The harness reaches each slot as a
+128-word region of ``u_slots.u_ram.mem``. A first run records the cycles of one software
+checkpoint (``snap_req``, ``snap_ack``, the middle and last stream words, header word 0
+and the commit in L+8). The cases then repeat that run cycle for cycle up to their own
+fault or reset, and each case checks that it reached the same checkpoint in the same cycle.
+
+- ``top/ckpt_after_reset_check`` writes CKPT_REQ, KEY and MODE in the first cycles after
+  reset with no valid slot (headers uncorrectable, and headers intact with a bad state
+  word), with two valid slots and with the newest slot valid alone. The first
+  ``snap_req`` must come one cycle after STATUS first shows the check, by R0+242, as a
+  mode-change checkpoint to the slot and sequence that the check chose, and a mismatch in
+  the stream of the next checkpoint must restore the checkpoint taken after the reset.
+- ``top/slot_ue_header`` and ``top/slot_ue_word`` put two flipped bits in header word 0 or
+  in state word 20 of the committed slot, with the other slot valid and one number older,
+  in each slot in turn, on a program whose last interval released writes. The rollback
+  must end in CAUSE_NO_SLOT with one torn count and the fatal pattern, the main must never
+  be released, and no write may reach the device after the rollback start.
+- ``top/rollback_ckpt_phases`` starts a rollback in the ``snap_req`` cycle, in the
+  ``snap_ack`` cycle, in mid-stream, in the cycle of header word 0, in L+7 and in the commit
+  cycle, on program ``basic`` with the side-effecting windows and on ``sparse`` with
+  software requests alone. It checks the slot registers and CNT_TORN during the rollback,
+  the restored state and TCM against the model, that the next checkpoint takes the number
+  after the abandoned one, and on ``sparse`` that no checkpoint starts after the release.
+- ``top/reset_ckpt_phases`` asserts ``rst_ni`` in the ``snap_ack`` cycle, in mid-stream, in
+  the cycle of header word 0, in L+7, L+8, L+9 and L+10, and a second time during the slot
+  check after a reset in mid-stream. The slot model, fed from the stream and the RAM,
+  gives the slot check's result, which must find the last commit and count the spoiled
+  slot, and the next checkpoint must continue the sequence.
+- ``top/rollback_one_entry`` measures the rollback with one live log entry and 96 words
+  (program ``sparse``), where the read pass of the committed slot is not hidden by the
+  replay: 114 cycles from the ``err_o`` edge to the restarted fetch, limit 1,300.
+
+Three differences came out of these tests. A rollback that abandoned a checkpoint before its
+``snap_ack`` left the software request pending, so the same request started a new
+checkpoint after the release, and the RTL was fixed. The pending checkpoint after the slot
+check started one cycle after STATUS showed the result, and the specification now states
+that cycle. The check of a slot with an uncorrectable header word ends without reading its
+state words, which the specification now states too. All six tests pass at seeds 1 to 4.
 
 Counter clear with corrections waiting
 --------------------------------------
