@@ -197,6 +197,7 @@ void SlotModel::reset() {
   slot_ = 0;
   position_ = 0;
   in_progress_ = false;
+  acked_ = false;
   current_seq_ = 0;
   next_seq_ = 1;
 }
@@ -205,6 +206,7 @@ void SlotModel::spoil(int slot) { spoiled_[slot] = true; }
 
 void SlotModel::request() {
   in_progress_ = true;
+  acked_ = false;
   current_seq_ = next_seq_++;
   slot_ = target();
   position_ = 0;
@@ -212,6 +214,7 @@ void SlotModel::request() {
 
 void SlotModel::snap() {
   if (!in_progress_) request();
+  acked_ = true;
   slot_ = target();
   position_ = 0;
 }
@@ -235,9 +238,10 @@ void SlotModel::commit(int slot) {
 }
 
 int SlotModel::rollback() {
-  if (!in_progress_) return 0;
+  int torn = in_progress_ && acked_ ? 1 : 0;
   in_progress_ = false;
-  return 1;
+  acked_ = false;
+  return torn;
 }
 
 SlotModel::Check SlotModel::block_reset() {

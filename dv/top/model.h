@@ -164,7 +164,9 @@ class SlotModel {
   void header0();            // header word 0 of the target was written
   void commit(int slot);     // header word 1 of the slot was written
   // A rollback restores the newest commit alone and abandons a checkpoint in
-  // progress. It returns the CNT_TORN increment: the abandoned slot.
+  // progress. It returns the CNT_TORN increment, 1 when the abandoned checkpoint
+  // had its snap_ack. The caller leaves out a snap_ack in the rollback start
+  // cycle, which the block discards.
   int rollback();
   // rst_ni: a checkpoint in progress is lost and the slot check runs
   Check block_reset();
@@ -188,6 +190,7 @@ class SlotModel {
   int slot_ = 0;
   size_t position_ = 0;
   bool in_progress_ = false;
+  bool acked_ = false;
   uint32_t current_seq_ = 0;
   uint32_t next_seq_ = 1;
 };
