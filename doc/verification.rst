@@ -686,7 +686,12 @@ against it). The ones that passed are the cases that the earlier rule did not ne
 catch, such as a free-page read with a flipped decoded flag, and the split flag cases,
 which that copy already checked. ``top/page_flag_upset`` flips each of the six flags of
 held writes in both lockstep modes. On the RTL before the split copy every flag but the
-split flag passed, and on the current RTL all six pass.
+split flag passed, and on the current RTL all six pass. We also ran ``page_upset``,
+``page_hold_bus``, ``held_cmd_upset``, ``lockstep``, ``buffer_full``,
+``ports_backpressure_rollback``, ``ports_held_reads``, ``b_out_of_order``,
+``release_bound_errors``, ``split_long_burst`` and ``ports_backpressure_split`` at seed 1
+on the current RTL, and all passed. ``top/lockstep`` gave the same counts as before (5,784
+retired, 260 commits, 458 device writes).
 
 ``top/ports_registers_seed3`` failed because its model took the slot in progress as torn
 once any stream word was written into it. At seed 3 the first four stream words were 0 in

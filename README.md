@@ -237,8 +237,8 @@ checks.
   flipped bits of one held write can let a read to its page pass it, or restore a wrong
   split flag, and are not detected.
 - The page check over the flags of held writes came after the last `make ci` above. On that
-  RTL we ran lint, elaboration, the commit buffer's unit testbench at seeds 1 to 4, six
-  top-level tests and the commit buffer proof. Its BMC, now with one flipped bit per held
+  RTL we ran lint, elaboration, the commit buffer's unit testbench at seeds 1 to 4, eleven
+  top-level tests at seed 1 and the commit buffer proof. Its BMC, now with one flipped bit per held
   write among the page, the page parity bit, the error-burst flag and both copies of the
   split and finished flags, passed at depth 21 only when started with `sby` directly. It
   took 1,800 s of wall-clock time at a load average near 20, beyond the 1,200 s task
