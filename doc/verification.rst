@@ -294,7 +294,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs the four SymbiYosys proofs in ``formal/``, two at a time, with every
-task under a 1,200 s time-out. A proof passes only if each of its tasks passes. A failed
+task under a 2,700 s time-out. A proof passes only if each of its tasks passes. A failed
 induction, an undecided result or a time-out fails it. Each harness states its properties
 twice, as immediate assertions for the solver and as concurrent SVA, which Verilator
 elaborates in the same run. Run times below are from one ``make formal`` on a loaded

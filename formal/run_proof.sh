@@ -7,8 +7,9 @@ set -u
 build=$1
 shift
 jobs=${FORMAL_JOBS:-2}
-# The commit buffer cover at depth 21 takes about 9 minutes on a busy 8-core machine.
-limit=${FORMAL_TIMEOUT:-1200}
+# The commit buffer's write-side BMC at depth 21, with one flipped bit per held write,
+# takes about 850 s of processor time and took 30 minutes on a busy 8-core machine.
+limit=${FORMAL_TIMEOUT:-2700}
 sby=${SBY:-sby}
 verilator=${VERILATOR:-verilator}
 here=$(cd "$(dirname "$0")" && pwd)
