@@ -668,6 +668,12 @@ RTL before the change it covers.
   CAN register ports carry the four beats of the first window write alone, the bus takes
   the bus write before the bad one, nothing later is presented, and FAULT_CAUSE is
   CAUSE_CB_UE. It passed on its first run.
+- ``top/cmd_take_cycle`` runs the example of the Held command check section. A 16-beat
+  write and a one-beat write commit in C, and one bit of the second command is flipped
+  before the commit. A second bit flipped in C+4 or in its take cycle T = C+17 makes the
+  command uncorrectable, with ``err_o`` and ``rst_req_o`` from C+20 and the first write
+  alone on the bus. A second bit flipped in T+1 is not seen, so the write leaves with the
+  AW the main sent and one correction is counted. It passed on its first run.
 - ``top/corrected_together`` flips one bit in each of the 96 beats of six committed writes
   and one word in each slot, and starts a rollback three cycles after the commit. The bus
   takes no AW for 60 cycles, so the beats are read and corrected one per cycle from then

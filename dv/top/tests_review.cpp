@@ -1304,3 +1304,95 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 2 slots";
   return check.result;
 }
+
+// COMMAND UPSETS AROUND THE TAKE CYCLE
+
+ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store;
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
+    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
+    return check.result;
+  }
+
+  // The example of Held command check: an interval that commits in C holds w1
+  // (AWLEN 15) and then w2 (AWLEN 0). The command of w2 is taken in T = C+17
+  // and seen in E = C+19. One bit of w2's word is flipped before the commit and
+  // a second one in C+4, in T or in T+1. The first two make the command
+  // uncorrectable with the fatal pattern from C+20. The flip in T+1 is not seen,
+  // so w2 leaves corrected and one correction is counted. C = L+8, with L the
+  // main's last stream word.
+  struct Case {
+    const char* name;
+    uint64_t late;  // cycle of the second flip, after C
+    bool seen;
+  };
+  const Case cases[] = {{"second flip in C+4", 4, true}, {"second flip in T", 17, true},
+                        {"second flip in T+1", 18, false}};
+  constexpr uint64_t E = 19;
+  std::string detail;
+  for (const Case& c : cases) {
+    if (!bench.begin(MODE_ROLLBACK, false, 100, c.name)) continue;
+    const uint32_t corrected = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+    uint64_t last_word = 0;
+    bool flipped = false;
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word)
+        last_word = cycle;
+      if (last_word && !flipped && cycle == last_word + 8 + c.late) flipped = store.flip(1, UE_SECOND_BIT);
+    };
+    master.write(PERIPH_BASE + 0x1000, 15, 1);
+    master.write(PERIPH_BASE + 0x2000, 0, 2);
+    bench.wait_idle();
+    h.run(4);
+    check.expect(store.flip(1, UE_FIRST_BIT), "command entry 1 not flipped " + bench.when);
+    h.write_reg(reg::CKPT_REQ, 1);
+    h.run(600);
+    check.expect(last_word && flipped, "stimulus: stream end " + num(last_word) + ", second flip " +
+                                           (flipped ? "made" : "not made") + " " + bench.when);
+    if (!last_word) continue;
+    const uint64_t commit = last_word + 8;
+
+    const auto& writes = bench.monitor.writes();
+    const std::vector<DeviceWrite>& seen = h.device->writes;
+    const std::vector<uint64_t> edges = bench.err_edges();
+    const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - corrected;
+    check.expect(writes.size() == 2 && writes[0].presented && writes[0].out_beats.size() == 16,
+                 "w1 did not leave with its 16 beats " + bench.when);
+    if (c.seen) {
+      check.expect(writes.size() == 2 && !writes[1].presented,
+                   "w2 left with an uncorrectable command " + bench.when);
+      check.expect(seen.size() == 16, "the bus took " + num(seen.size()) + " beats, expected w1's 16 " + bench.when);
+      check.expect(!edges.empty() && edges.front() == commit + E + 1,
+                   "err_o first moved in " + (edges.empty() ? std::string("no cycle") : num(edges.front())) +
+                       ", expected C+20 = " + num(commit + E + 1) + " " + bench.when);
+      const std::vector<uint64_t>& rises = bench.monitor.rst_req_rises();
+      check.expect(rises.size() == 1 && rises.front() == commit + E + 1,
+                   "rst_req_o rose in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
+                       ", expected C+20 " + bench.when);
+      check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+      check.expect(count == 0, "CNT_CORRECTED rose by " + num(count) + " " + bench.when);
+    } else {
+      check.expect(writes.size() == 2 && writes[1].presented && same_ax(writes[1].bus_ax, writes[1].ax),
+                   "w2 did not leave with the AW the main sent " + bench.when);
+      check.expect(seen.size() == 17, "the bus took " + num(seen.size()) + " beats, expected 17 " + bench.when);
+      check.expect(edges.empty() && cause == 0 && bench.monitor.rst_req_rises().empty(),
+                   "a fault was reported for a flip after T " + bench.when);
+      check.expect(count == 1, "CNT_CORRECTED rose by " + num(count) + ", expected 1 " + bench.when);
+    }
+    bench.take_errors();
+    std::printf("  %s: C %" PRIu64 ", err_o from %s, CNT_CORRECTED +%u, %zu beats on the bus\n", c.name, commit,
+                edges.empty() ? "none" : num(edges.front()).c_str(), count, seen.size());
+    detail += (detail.empty() ? "" : ", ") + std::string(c.name) + (c.seen ? " seen" : " not seen");
+  }
+  check.result.detail = detail;
+  return check.result;
+}

@@ -33,3 +33,6 @@ ReviewResult page_finished_upset(const HarnessOptions& options, const std::strin
 ReviewResult window_beat_ue(const HarnessOptions& options);
 // Corrected held beats of committed writes while a rollback checks two slots with a corrected word
 ReviewResult corrected_together(const HarnessOptions& options);
+// The example of the held command check: command upsets before, in and after the take cycle.
+// store names the command words.
+ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& store);
