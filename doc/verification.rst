@@ -674,6 +674,12 @@ RTL before the change it covers.
   command uncorrectable, with ``err_o`` and ``rst_req_o`` from C+20 and the first write
   alone on the bus. A second bit flipped in T+1 is not seen, so the write leaves with the
   AW the main sent and one correction is counted. It passed on its first run.
+- ``top/beat_ue_take_stop`` commits a 16-beat write with an uncorrectable last beat and
+  five one-beat writes, one run for each later write with one flipped command bit. By the
+  take rule the commands of the second to fifth writes are taken in C+17 to C+20, before
+  the beat's E in C+21, and each correction counts. The sixth is not taken. The fatal
+  pattern starts in C+22 as stated, and the second to fourth writes are counted, but the
+  fifth is not. The test fails and is a known failure.
 - ``top/corrected_together`` flips one bit in each of the 96 beats of six committed writes
   and one word in each slot, and starts a rollback three cycles after the commit. The bus
   takes no AW for 60 cycles, so the beats are read and corrected one per cycle from then

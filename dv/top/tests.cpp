@@ -2014,6 +2014,7 @@ int main(int argc, char** argv) {
       {"window_beat_ue", [] { auto s = window_beat_ue(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"corrected_together", [] { auto s = corrected_together(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"cmd_take_cycle", [] { auto s = cmd_take_cycle(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"beat_ue_take_stop", [] { auto s = beat_ue_take_stop(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
       {"se_read_upset", [] { auto s = se_read_upset(options_for("sewrites")); return Result{s.failures, s.detail}; }},
       {"ports_response_hold", [] { auto s = ports_response_hold(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"page_upset", [] { auto s = page_upset(options_for("page"), args.command_store, args.page_parity); return Result{s.failures, s.detail}; }},

@@ -1396,3 +1396,82 @@ ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& pa
   check.result.detail = detail;
   return check.result;
 }
+
+// COMMANDS TAKEN BEFORE THE E OF AN UNCORRECTABLE BEAT
+
+ReviewResult beat_ue_take_stop(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store, beats;
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path)) || found.size() != 1 ||
+      !beats.attach(found.front())) {
+    check.expect(false, "command store " + path + " or the beat RAM not reachable");
+    return check.result;
+  }
+
+  // w1 (AWLEN 15) and then w2 to w6 (AWLEN 0) commit in C. Beat 15 of w1 is
+  // uncorrectable. It is read in C+18, so its E is C+21. The commands of w2 to
+  // w5 are taken in C+17 to C+20 and have their own E in C+19 to C+22, so one
+  // flipped bit in one of them is corrected and counted. The command of w6
+  // would be taken in C+21 and is not. One run per flipped command. Nothing
+  // leaves, and the fatal pattern starts in C+22.
+  constexpr size_t WRITES = 6;
+  constexpr uint64_t BEAT_E = 21;
+  std::string detail;
+  for (size_t upset = 1; upset < WRITES; upset++) {
+  const uint32_t expected = upset < WRITES - 1 ? 1 : 0;
+  if (!bench.begin(MODE_ROLLBACK, false, 100, "command of w" + num(upset + 1))) continue;
+  const uint32_t corrected = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+  uint64_t last_word = 0;
+  bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word)
+      last_word = cycle;
+  };
+  master.write(PERIPH_BASE + 0x1000, 15, 1);
+  for (size_t k = 1; k < WRITES; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x1000, 0, k + 1);
+  bench.wait_idle();
+  h.run(4);
+  uint64_t low = 0, high = 0;
+  bool placed = beats.read(15, low, high) && low == master.accepted[0].data[15];
+  check.expect(placed && beats.flip(15, UE_FIRST_BIT) && beats.flip(15, UE_SECOND_BIT),
+               "beat RAM word 15 does not hold beat 15 of w1, or was not flipped " + bench.when);
+  check.expect(store.flip(int(upset), int(3 + 7 * upset)), "command entry " + num(upset) + " not flipped " + bench.when);
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run(600);
+  check.expect(last_word != 0, "no checkpoint stream " + bench.when);
+  if (!last_word) continue;
+  const uint64_t commit = last_word + 8;
+
+  const std::vector<uint64_t> edges = bench.err_edges();
+  const std::vector<uint64_t>& rises = bench.monitor.rst_req_rises();
+  const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - corrected;
+  check.expect(!edges.empty() && edges.front() == commit + BEAT_E + 1,
+               "err_o first moved in " + (edges.empty() ? std::string("no cycle") : num(edges.front())) +
+                   ", expected C+22 = " + num(commit + BEAT_E + 1) + " " + bench.when);
+  check.expect(rises.size() == 1 && rises.front() == commit + BEAT_E + 1,
+               "rst_req_o rose in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
+                   ", expected C+22 " + bench.when);
+  check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+  check.expect(count == expected, "CNT_CORRECTED rose by " + num(count) + ", expected " + num(expected) + " " +
+                                     bench.when);
+  check.expect(h.device->writes.empty(), "the bus took " + num(h.device->writes.size()) + " beats " + bench.when);
+  for (const ReleaseMonitor::Write& w : bench.monitor.writes())
+    check.expect(!w.presented, "a write was presented " + bench.when);
+  bench.take_errors();
+  std::printf("  w%zu: C %" PRIu64 ", err_o from %s, CNT_CORRECTED +%u\n", upset + 1, commit,
+              edges.empty() ? "none" : num(edges.front()).c_str(), count);
+  detail += (detail.empty() ? "" : ", ") + std::string("w") + num(upset + 1) + " +" + num(count);
+  }
+  check.result.detail = "CNT_CORRECTED " + detail;
+  return check.result;
+}

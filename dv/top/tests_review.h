@@ -36,3 +36,6 @@ ReviewResult corrected_together(const HarnessOptions& options);
 // The example of the held command check: command upsets before, in and after the take cycle.
 // store names the command words.
 ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& store);
+// Commands taken before the E of an uncorrectable beat are counted, later ones not taken.
+// store names the command words.
+ReviewResult beat_ue_take_stop(const HarnessOptions& options, const std::string& store);

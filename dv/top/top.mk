@@ -34,7 +34,8 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   ports_registers_seed3 b_out_of_order release_bound_errors window_write_behind_read cmd_ue_with_mismatch \
   se_read_upset ports_response_hold \
   page_upset page_hold_bus can_window_bursts page_flag_upset cmd_ue_in_rollback \
-  cmd_ue_after_fatal page_finished_upset window_beat_ue corrected_together cmd_take_cycle
+  cmd_ue_after_fatal page_finished_upset window_beat_ue corrected_together cmd_take_cycle \
+  beat_ue_take_stop
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))

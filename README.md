@@ -228,6 +228,10 @@ checks.
   that the fill side uses are not covered by a code while they wait. The pointers and
   counters of the commit buffer are unprotected control state. An upset of the error-burst
   flag or the split flag of an entry can take its write out of the page rule.
+- `top/beat_ue_take_stop` fails. When an older write's beat is uncorrectable, the command
+  taken one cycle before that beat's E is not counted in CNT_CORRECTED, although the held
+  command check counts every command taken before the E. The commands taken earlier are
+  counted, and the fatal event comes at the stated cycle.
 - The page parity finds one flipped bit of a stored page. Two flipped page bits of one held
   write can let a read to its page pass it, and are not detected.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
