@@ -224,10 +224,11 @@ checks.
 - `make synth` repairs hold on a netlist without placement, so wires are not counted. The
   layout repairs hold again on its own clock tree.
 - Held command words, the decoded AW fields in the AW queue, checked beats in the staging
-  registers, and the per-entry copies of AWLEN, ID, the error-burst flag and the split flag
-  that the fill side uses are not covered by a code while they wait. The pointers and
-  counters of the commit buffer are unprotected control state. An upset of the error-burst
-  flag or the split flag of an entry can take its write out of the page rule.
+  registers, and the per-entry copies of AWLEN, ID and the error-burst flag that the fill
+  side uses are not covered by a code while they wait. The pointers and counters of the
+  commit buffer are unprotected control state. The page rule checks the error-burst flag
+  through the page parity, and the split flag and the finished flag are kept twice, so one
+  upset of them only holds reads (`top/page_flag_upset`).
 - `top/beat_ue_take_stop` fails. When an older write's beat is uncorrectable, the command
   taken one cycle before that beat's E is not counted in CNT_CORRECTED, although the held
   command check counts every command taken before the E. The commands taken earlier are
