@@ -39,7 +39,7 @@ notes are `doc/verification.rst`.
   the slot check and restore under the replay.
 - Output commit buffer of 32 writes and 128 beats, released once and in order at commit, with
   side-effecting reads issued only after their compare, their records, and 4 KiB page
-  ordering in every mode under a parity check of each stored page.
+  ordering in every mode under a check of every stored bit that decides a page hold.
 - Four CAN guardians with their own bit timing up to 1 Mbit/s, an active error flag and
   delimiter, and a CAN register window that feeds both controller copies two cycles apart,
   with AXI4 beat addresses for FIXED, INCR and WRAP bursts.
@@ -141,9 +141,11 @@ issues). Against the earlier 1.0 RTL the block now has the following.
   AR differs from the record is fatal (CAUSE_SE_REPLAY).
 - A B or R response shown to the main stays shown, with its payload, until its handshake or
   the half reset, also across a rollback start or a fatal fault.
-- Every stored page of a held write has a parity bit, and a failed check holds reads to
-  every page until that write's B. The page rule holds reads in every mode, split mode
-  included.
+- Every stored page of a held write has a parity bit, which also covers its error-burst and
+  split flags, and its split and finished flags are kept twice. A failed check holds reads
+  to every page until that write's B, or until its entry is freed where it had finished,
+  and a split flag whose copies differ is restored from the parity. The page rule holds
+  reads in every mode, split mode included.
 - Beats of a CAN register window burst take the address AXI4 defines for FIXED, INCR and
   WRAP bursts and for an unaligned start.
 - The commit buffer's write side is split into the fill side (`flm_cb_write`) and the
@@ -226,15 +228,26 @@ checks.
 - Held command words, the decoded AW fields in the AW queue, checked beats in the staging
   registers, and the per-entry copies of AWLEN, ID and the error-burst flag that the fill
   side uses are not covered by a code while they wait. The pointers and counters of the
-  commit buffer are unprotected control state. The page rule checks the error-burst flag
-  through the page parity, and the split flag and the finished flag are kept twice, so one
-  upset of them only holds reads (`top/page_flag_upset`).
+  commit buffer are unprotected control state. An upset there, or in the B lookup that
+  finishes a write (the writes waiting for a B and their IDs), can still end a page hold
+  early. An upset of a decoded error-burst flag before its write leaves disturbs the
+  release and is not detected.
+- The page check finds one flipped bit among the stored page, the error-burst flag, the
+  page parity bit and the two copies of the split and finished flags of a held write. Two
+  flipped bits of one held write can let a read to its page pass it, or restore a wrong
+  split flag, and are not detected.
+- The page check over the flags of held writes came after the last `make ci` above. On that
+  RTL we ran lint, elaboration, the commit buffer's unit testbench at seeds 1 to 4, eleven
+  top-level tests at seed 1 and the commit buffer proof. Its BMC, now with one flipped bit per held
+  write among the page, the page parity bit, the error-burst flag and both copies of the
+  split and finished flags, passed at depth 21 only when started with `sby` directly. It
+  took 1,800 s of wall-clock time at a load average near 20, beyond the 1,200 s task
+  time-out of `make formal`, while the proof before the change needed the same time per
+  depth at that load. `make formal` and `make ci` were not run again.
 - `top/beat_ue_take_stop` fails. When an older write's beat is uncorrectable, the command
   taken one cycle before that beat's E is not counted in CNT_CORRECTED, although the held
   command check counts every command taken before the E. The commands taken earlier are
   counted, and the fatal event comes at the stated cycle.
-- The page parity finds one flipped bit of a stored page. Two flipped page bits of one held
-  write can let a read to its page pass it, and are not detected.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
   that latent fault is not covered.
 - A guardian self-test miss cannot be made from the ports, so it is tested in
