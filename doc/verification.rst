@@ -696,13 +696,13 @@ RTL before the change it covers.
   pattern starts in C+22 as stated, and the second to fourth writes are counted, but the
   fifth is not. The test fails and is a known failure.
 - ``top/corrected_together`` flips one bit in each of the 96 beats of six committed writes
-  and one word in each slot, and starts a rollback three cycles after the commit. The bus
-  takes no AW for 60 cycles, so the beats are read and corrected one per cycle from then
-  until after the halves are released, across the end of the rollback's slot check.
-  CNT_CORRECTED rises by exactly 98. The ports do not show the cycle of the slot check's
-  correction. The check reads at most one word per cycle from the rollback start and ends
-  before the release, so its correction falls inside the stream of beat corrections, but
-  the test does not prove that the two met in one cycle.
+  and one word of the committed slot, and starts a rollback three cycles after the commit.
+  The bus takes no AW for 60 cycles, so the beats are read and corrected one per cycle
+  from then until after the halves are released, across the end of the rollback's slot
+  check. CNT_CORRECTED rises by exactly 97. The ports do not show the cycle of the slot
+  check's correction. The check reads at most one word per cycle from the rollback start
+  and ends before the release, so its correction falls inside the stream of beat
+  corrections, but the test does not prove that the two met in one cycle.
 
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A

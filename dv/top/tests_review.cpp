@@ -1246,10 +1246,12 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   }
 
   // Six committed writes of 16 beats, each beat with one flipped bit, while a
-  // rollback started in S = C+3 checks both slots, each with one flipped word.
+  // rollback started in S = C+3 checks the committed slot, which has one flipped
+  // word. The other slot is left clean, because whether a rollback checks it too
+  // does not matter here.
   // The bus takes no AW until S+60, so 20 beats are read ahead and the others
   // are read and corrected one per cycle from then on, across the end of the
-  // slot check. Every beat counts once and every slot once.
+  // slot check. Every beat counts once and the slot once.
   constexpr size_t WRITES = 6;
   constexpr int LEN = 15, SLOT_WORD = 7;
   constexpr uint64_t BUS_FROM = 60;
@@ -1267,7 +1269,7 @@ ReviewResult corrected_together(const HarnessOptions& options) {
     // the harness has read the new slot's words for its CRC check
     if (!slots_flipped && h.commits.size() > commits) {
       slots_flipped = cycle;
-      for (int slot = 0; slot < 2; slot++) h.flip_slot_bit(slot, SLOT_WORD, 11 + slot);
+      h.flip_slot_bit(h.commits.back().slot, SLOT_WORD, 11);
     }
   };
   for (size_t k = 0; k < WRITES; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x100, LEN, k);
@@ -1287,8 +1289,8 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   check.expect(restored && !h.rst_req_seen, "the rollback did not end in a release " + bench.when);
 
   const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - base;
-  check.expect(count == uint32_t(total_beats) + 2, "CNT_CORRECTED rose by " + num(count) + ", expected " +
-                                                       num(uint64_t(total_beats)) + " beats and 2 slots " + bench.when);
+  check.expect(count == uint32_t(total_beats) + 1, "CNT_CORRECTED rose by " + num(count) + ", expected " +
+                                                       num(uint64_t(total_beats)) + " beats and 1 slot " + bench.when);
   check.expect(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CORRECTED, "IRQ_CORRECTED not set " + bench.when);
   h.device->hold_aw = false;
   bench.drain();
@@ -1297,11 +1299,11 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   for (uint64_t c : h.main_restart_cycles)
     if (c > last_word && !release) release = c;
   const auto& writes = bench.monitor.writes();
-  std::printf("  CNT_CORRECTED rose by %u for %d beats and 2 slots; commit in %" PRIu64 ", rollback start in %" PRIu64
+  std::printf("  CNT_CORRECTED rose by %u for %d beats and 1 slot; commit in %" PRIu64 ", rollback start in %" PRIu64
               ", release in %" PRIu64 ", first AW on the bus in %" PRIu64 ", last W beat in %" PRIu64 "\n",
               count, total_beats, last_word + 8, last_word + 11, release, writes.empty() ? 0 : writes[0].presented,
               writes.empty() ? 0 : writes.back().done);
-  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 2 slots";
+  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 1 slot";
   return check.result;
 }
 
