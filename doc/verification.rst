@@ -702,14 +702,26 @@ RTL before the change it covers.
   CAN register ports carry the four beats of the first window write alone, the bus takes
   the bus write before the bad one, nothing later is presented, and FAULT_CAUSE is
   CAUSE_CB_UE. It passed on its first run.
+- ``top/cmd_take_cycle`` runs the example of the Held command check section. A 16-beat
+  write and a one-beat write commit in C, and one bit of the second command is flipped
+  before the commit. A second bit flipped in C+4 or in its take cycle T = C+17 makes the
+  command uncorrectable, with ``err_o`` and ``rst_req_o`` from C+20 and the first write
+  alone on the bus. A second bit flipped in T+1 is not seen, so the write leaves with the
+  AW the main sent and one correction is counted. It passed on its first run.
+- ``top/beat_ue_take_stop`` commits a 16-beat write with an uncorrectable last beat and
+  five one-beat writes, one run for each later write with one flipped command bit. By the
+  take rule the commands of the second to fifth writes are taken in C+17 to C+20, before
+  the beat's E in C+21, and each correction counts. The sixth is not taken. The fatal
+  pattern starts in C+22 as stated, and the second to fourth writes are counted, but the
+  fifth is not. The test fails and is a known failure.
 - ``top/corrected_together`` flips one bit in each of the 96 beats of six committed writes
-  and one word in each slot, and starts a rollback three cycles after the commit. The bus
-  takes no AW for 60 cycles, so the beats are read and corrected one per cycle from then
-  until after the halves are released, across the end of the rollback's slot check.
-  CNT_CORRECTED rises by exactly 98. The ports do not show the cycle of the slot check's
-  correction. The check reads at most one word per cycle from the rollback start and ends
-  before the release, so its correction falls inside the stream of beat corrections, but
-  the test does not prove that the two met in one cycle.
+  and one word of the committed slot, and starts a rollback three cycles after the commit.
+  The bus takes no AW for 60 cycles, so the beats are read and corrected one per cycle
+  from then until after the halves are released, across the end of the rollback's slot
+  check. CNT_CORRECTED rises by exactly 97. The ports do not show the cycle of the slot
+  check's correction. The check reads at most one word per cycle from the rollback start
+  and ends before the release, so its correction falls inside the stream of beat
+  corrections, but the test does not prove that the two met in one cycle.
 
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A
@@ -755,7 +767,9 @@ split flag passed, and on the current RTL all six pass. We also ran ``page_upset
 ``ports_backpressure_rollback``, ``ports_held_reads``, ``b_out_of_order``,
 ``release_bound_errors``, ``split_long_burst`` and ``ports_backpressure_split`` at seed 1
 on the current RTL, and all passed. ``top/lockstep`` gave the same counts as before (5,784
-retired, 260 commits, 458 device writes).
+retired, 260 commits, 458 device writes). The whole top-level suite of 75 tests then ran at
+seed 1 with ``make top-test`` on this RTL: 74 passed, and ``top/beat_ue_take_stop`` failed
+(see the README's known issues).
 
 ``top/ports_registers_seed3`` once failed because its model took the slot in progress as
 torn once any stream word was written into it, while the rollback's slot check found the
