@@ -1,8 +1,10 @@
 TOP_BUILD ?= build/top
 TOP_SEED ?= 1
-# further seeds of a few tests, run by top-seeds outside the test target
+# Further seeds, run by top-seeds outside the test target. The seed sets the device's
+# readiness and response delays, the bit of a planned fault and a test's own draws. The
+# two stall tests use no bus and plan no fault, and the seed tests fix their own seed.
 TOP_SEEDS ?= 2 3 4 5
-TOP_SEED_TESTS ?= lockstep faults_rollback rollback_full can_window
+TOP_SEED_TESTS ?= $(filter-out stall ports_stall %_seed2 %_seed3,$(TOP_TESTS))
 TOP_INSNS ?= 100000
 # Slot RAM arrays for the CRC check, as paths below flm_top. When empty, the two
 # 128 x 72 arrays with "slot" in their path are used.
@@ -122,16 +124,24 @@ top-test: $(TOP_LOGS)
 	echo "top: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# Seed by seed, so that no test runs at two seeds at once, because a test's VCD capture
+# has one name in the build folder.
+TOP_SEED_LOGS := $(foreach s,$(TOP_SEEDS),$(TOP_SEED_TESTS:%=$(TOP_BUILD)/seeds/%.seed$(s).txt))
+
+$(TOP_SEED_LOGS): $(TOP_BUILD)/seeds/%.txt:
+	@mkdir -p $(@D)
+	@test=$(basename $*); \
+	timeout $(TOP_TIMEOUT) $(TOP_RUN) +test=$$test +seed=$(subst .seed,,$(suffix $*)) > $@ 2>&1; \
+	if [ $$? -eq 124 ]; then echo "top/$$test: FAIL (wall-clock time-out after $(TOP_TIMEOUT) s)" >> $@; fi
+
 top-seeds: top-build
+	@rm -rf $(TOP_BUILD)/seeds
+	@$(MAKE) --no-print-directory -j $(JOBS) $(TOP_SEED_LOGS)
 	@fail=0; \
 	for s in $(TOP_SEEDS); do \
 	  for t in $(TOP_SEED_TESTS); do \
-	    log=$(TOP_BUILD)/$$t.seed$$s.txt; \
-	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s \
-	      $(if $(TOP_SLOT0),"+slot0=$(TOP_SLOT0)" "+slot1=$(TOP_SLOT1)") $(if $(TOP_CMD),"+cmd=$(TOP_CMD)") $(if $(TOP_PAGE_PARITY),"+parity=$(TOP_PAGE_PARITY)") > $$log 2>&1; \
-	    line=$$(grep "^top/$$t:" $$log | tail -1); \
-	    if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
-	    echo "seed $$s $$line"; \
+	    line=$$(grep "^top/$$t:" $(TOP_BUILD)/seeds/$$t.seed$$s.txt | tail -1); \
+	    echo "seed $$s $${line:-top/$$t: FAIL no result line}"; \
 	    case "$$line" in *": PASS"*) ;; *) fail=$$((fail + 1));; esac; \
 	  done; \
 	done; \
