@@ -479,6 +479,15 @@ module tb_commit_buf;
     return w.page_flips != 0 && w.page_flips % 2 == 0;
   endfunction
 
+  // A read that passes a write whose page flips cancel in the parity can see the data from
+  // before that write.
+  function automatic void blind_reads(Rd r);
+    foreach (exp_release[i])
+    if (page_blind(exp_release[i]) && overlap(exp_release[i], r)) r.check = 1'b0;
+    foreach (bus_b_wait[i])
+    if (page_blind(bus_b_wait[i]) && overlap(bus_b_wait[i], r)) r.check = 1'b0;
+  endfunction
+
   // MAIN SIDE MONITOR
   Wr w_active[$];  // accepted AWs whose beats are still owed
 
@@ -552,6 +561,7 @@ module tb_commit_buf;
     end
     if (ar_hs) begin
       Rd r = ar_todo.pop_front();
+      blind_reads(r);
       rd_out[r.id].push_back(r);
       if (r.se && r.len == 0) record_accept(r);
       if (!(cfg.can_win_en && r.can) && !(r.se && (r.len != 0 || r.replay))) bus_reads_owed++;
@@ -3193,6 +3203,37 @@ module tb_commit_buf;
     end
   endtask
 
+  // Two flipped page bits of a committed write pass the parity check, so a read of the
+  // word it writes may pass it and see the data from before it.
+  task automatic t_page_blind_read();
+    Wr w;
+    Rd r;
+    do_reset();
+    mode = MODE_ROLLBACK;
+    set_defaults();
+    ckpt_auto = 1'b0;
+    stream_min = 2;
+    stream_max = 2;
+    p_awready = 100;
+    p_wready = 100;
+    p_arready = 100;
+    hold_aw_ready = 1'b1;
+    w = new_write(MemBase + 32'h0006_0000, 0, 4'd1);
+    w.aw_delay = 0;
+    push_write(w);
+    wait_accepted();
+    commit_now();
+    flip_cmd(w, PageLowBit, cycle + 1, 1'b0);
+    flip_cmd(w, PageLowBit + 1, cycle + 1, 1'b0);
+    tick(2);
+    r = new_read(w.addr, 0, 4'd6);
+    push_read(r);
+    tick(30);
+    hold_aw_ready = 1'b0;
+    drain();
+    finish_test("read of the word of a write with two flipped page bits");
+  endtask
+
   // Committed writes still queued when the mode becomes split hold their pages, and so do
   // split writes.
   task automatic t_split_page_hold();
@@ -3366,6 +3407,7 @@ module tb_commit_buf;
              "random rollback traffic with corrected beats and commands", 10, 30);
     t_random(MODE_SPLIT, 2000, 10, 0, "random split traffic with corrected beats", 10);
     t_page_upset_all();
+    t_page_blind_read();
     t_split_page_hold();
     t_b_kept_at_start();
 
