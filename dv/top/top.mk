@@ -2,9 +2,9 @@ TOP_BUILD ?= build/top
 TOP_SEED ?= 1
 # Further seeds, run by top-seeds outside the test target. The seed sets the device's
 # readiness and response delays, the bit of a planned fault and a test's own draws. The
-# two stall tests use no bus and plan no fault, and the seed tests fix their own seed.
+# two stall tests use no bus and plan no fault, and a test named <test>_seed<n> sets its own.
 TOP_SEEDS ?= 2 3 4 5
-TOP_SEED_TESTS ?= $(filter-out stall ports_stall %_seed2 %_seed3,$(TOP_TESTS))
+TOP_SEED_TESTS ?= $(filter-out stall ports_stall,$(foreach t,$(TOP_TESTS),$(if $(findstring _seed,$(t)),,$(t))))
 TOP_INSNS ?= 100000
 # Slot RAM arrays for the CRC check, as paths below flm_top. When empty, the two
 # 128 x 72 arrays with "slot" in their path are used.
