@@ -1995,6 +1995,7 @@ int main(int argc, char** argv) {
       // seeds at which a test once failed
       {"entry_timeout_seed2", [] { args.seed = 2; return test_entry_timeout(); }},
       {"selftest_checkpoints_seed2", [] { args.seed = 2; auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"cnt_corrected_clear_seed6", [] { args.seed = 6; auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
       {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
       {"b_out_of_order", [] { auto s = b_out_of_order(options_for("idle")); return Result{s.failures, s.detail}; }},

@@ -1083,6 +1083,10 @@ HeldResult cnt_corrected_clear(const HarnessOptions& options, const std::string&
   Bench bench(h, check, 1);
   if (!bench.attach(store_path) || !bench.attach_beats()) return check.result;
   bench.when = "(clear while corrections wait)";
+  uint64_t last_snap = 0;  // the main's last snap_ack
+  bench.monitor.before_sample = [&](uint64_t cycle, const BlockIn& in, const BlockOut&) {
+    if (in.main_stat.snap_ack) last_snap = cycle;
+  };
   h.set_reset(true);
   h.run(8);
   h.set_reset(false);
@@ -1129,8 +1133,15 @@ HeldResult cnt_corrected_clear(const HarnessOptions& options, const std::string&
   };
 
   // EVERY COMMAND AND BEAT OF THE HELD WRITES FLIPPED
+  // The flipped writes must leave in one release. Held writes accepted after the last
+  // snap_ack belong to a later interval, so they are left out when older ones wait too.
   size_t first = 0, last = 0;
-  if (!held_writes(24, first, last)) return check.result;
+  const bool found = held_writes(24, first, last);
+  bench.monitor.before_sample = nullptr;
+  if (!found) return check.result;
+  size_t closed = first;
+  while (closed < last && bench.monitor.writes()[closed].accepted < last_snap) closed++;
+  if (closed > first) last = closed;
   for (size_t k = first; k < last; k++) {
     bench.flip_command(k, int(k % 61));
     bench.flip_beat(k, 0, int((k * 7) % 80));

@@ -26,7 +26,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   release_bound held_cmd_upset cnt_corrected_clear entry_timeout_seed2 selftest_checkpoints_seed2 \
   ports_registers_seed3 b_out_of_order release_bound_errors window_write_behind_read cmd_ue_with_mismatch \
   se_read_upset ports_response_hold \
-  page_upset page_hold_bus can_window_bursts
+  page_upset page_hold_bus can_window_bursts cnt_corrected_clear_seed6
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
