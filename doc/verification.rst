@@ -38,7 +38,9 @@ running a layout, synthesis and a second CI run:
   times, each ending in congestion at the checkpoint slot macros (see the README). No
   routed netlist exists, so the gate-level checks have not run on one.
 
-We did not run ``make top-seeds`` over every top-level test on the current RTL.
+Later, on the same RTL, we ran every top-level test that draws from the seed at seeds 2 to 9
+with ``make top-seeds``, and the commit buffer's unit testbench at seeds 1 to 200 (see
+`Runs at further seeds`_).
 
 Synthesis checks
 ----------------
@@ -58,13 +60,100 @@ carry the cells the table gives, from the inputs it names. A report line that th
 cannot parse fails it. We ran it on the 1.0 netlist, where it found 1,676 violations, every
 known offender among them.
 
-Top-level tests at further seeds
---------------------------------
+Runs at further seeds
+---------------------
 
-CI runs the top-level tests at seed 1. The seed also sets the random initial state of the
-design, the bus latencies and the cycles of the injected faults. We ran every test of
-``TOP_TESTS`` once at seeds 2, 3, 4 and 5, outside CI, with the command line of
-``make top-seeds`` and two tests at a time, on three versions of the RTL.
+CI runs every test at seed 1. The seed also sets the random initial state of the design.
+In the top-level harness it sets the device's readiness and response delays, the bit that a
+planned fault flips and the draws of the tests that have a generator of their own. In a
+unit testbench it sets every random choice of the stimulus and of the bus models.
+
+``make top-seeds`` runs every top-level test whose stimulus draws from the seed at seeds 2
+to 5, outside CI, on ``JOBS`` slots. These are the tests of ``TOP_TESTS`` except
+``top/stall`` and ``top/ports_stall``, whose programs make no bus access and plan no fault,
+and the tests that set their own seed. A unit testbench runs at another seed with ``make
+unit-<name> SEED=n``.
+
+.. list-table:: Runs of the current RTL at further seeds
+   :header-rows: 1
+   :widths: 36 12 11 11 30
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failed
+     - Cause
+   * - The 62 top-level tests of ``make top-seeds``
+     - 2 to 5
+     - 248
+     - 0
+     -
+   * - The 62 top-level tests of ``make top-seeds``
+     - 6 to 9
+     - 246
+     - 2
+     - ``top/cnt_corrected_clear`` at seeds 6 and 7, the test's stimulus, described below
+   * - ``top/cnt_corrected_clear`` after the change to its stimulus
+     - 1 to 9
+     - 9
+     - 0
+     -
+   * - ``unit/commit_buf``
+     - 1 to 200
+     - 200
+     - 0
+     -
+   * - ``unit/commit_buf`` after the change to its data check
+     - 1 to 200
+     - 200
+     - 0
+     -
+   * - ``unit/commit_buf`` on the RTL and testbench of the held command check, before the
+       page parity
+     - 3
+     - 0
+     - 1
+     - the testbench's data check, described below
+
+Each top-level run of four seeds took about 38 minutes with two tests at a time, on a
+machine that was running other builds at a load average of about 20. One run of the unit
+testbench takes 2 to 7 s.
+
+``top/cnt_corrected_clear`` flips the command and the beat of every held write and clears
+CNT_CORRECTED while corrections still wait to be added. At seeds 6 and 7 it found no
+correction waiting at the clear and failed its stimulus check. Writes 36 to 66 had been
+accepted before a ``snap_ack`` and write 67 after it, so the first 31 left after the commit
+in cycle 563, back to back from 569 to 599, and write 67 only after the next commit, in
+679. The test waited for write 67 before it read the counter, and by then the corrections of
+the others had all been added. The design released each write after the commit of its own
+interval and counted every correction once, at one per cycle, as the specification gives
+it (Writes in rollback mode, Registers). The test now flips only the held writes of the
+oldest interval, and ``top/cnt_corrected_clear_seed6`` keeps the seed.
+
+Before the page parity, the unit testbench failed at seed 3 with wrong R data in random
+rollback traffic with corrected beats and commands, and the fix of the R register did not
+change that. We ran that RTL and its testbench at seed 3 again, with and without the fix,
+and both runs failed in cycle 58,323 in the same way. A committed write of four beats to
+0x1000_0030 left on ``axi_req_o`` in cycle 58,302 and had its bus B in 58,314. A read of
+0x1000_0048, the word of the write's last beat, was accepted at the main's port in 58,306
+and issued in 58,308, before that B, and it returned the data from before the write. The
+testbench's page check skips only a write with a flipped stored page bit, and it raised no
+error, so that write had one. On that RTL such a flip let a read pass. The testbench
+allowed the read in its page check but still expected the write's data, so the cause was
+the testbench.
+
+On the current RTL one flipped page bit holds every page, but two flipped page bits of one
+write still pass the parity check and can let a read pass it (see the limits under Held
+command check in the interface specification), and the testbench had the same gap for them.
+A read that passes a write whose page flips cancel in the parity is now not checked for
+data. The unit case "read of the word of a write with two flipped page bits" failed with
+wrong R data on the current RTL before that change, and it passes with it.
+
+Earlier RTL
+~~~~~~~~~~~
+
+We ran every test of ``TOP_TESTS`` once at seeds 2, 3, 4 and 5 with the command line that
+``make top-seeds`` had then and two tests at a time, on four earlier versions of the RTL.
 
 .. list-table:: Runs at seeds 2 to 5
    :header-rows: 1
@@ -84,7 +173,7 @@ design, the bus latencies and the cycles of the injected faults. We ran every te
        and of the held writes
      - 220 (55 tests)
      - 23, of which 1 only at seed 2
-   * - The current RTL, with the held command check and the commit buffer fixes
+   * - The above with the held command check and the commit buffer fixes
      - 228 (57 tests)
      - 1, ``top/ports_registers`` at seed 3
 

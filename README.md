@@ -84,15 +84,16 @@ same checks also run one by one with `make lint test elab formal mutants coverag
 | `pnr` | the stock OpenROAD flow, at full size or with `PNR_SIZE=reduced` (`syn/pnr/flm_top_reduced.sv`, the same ports with 4 held writes and 32 beats), then `syn/pnr/check_reports.py` on its reports (not part of CI) |
 | `pnr-grt` | the same flow up to global routing, with its congestion table by layer (not part of CI) |
 | `gl-sim`, `gl-reset` | `top/lockstep` on the synthesized netlist, and the netlist from X in Icarus; `GL_NETLIST` names another netlist, and `pnr-gl` runs both on the routed one (not part of CI) |
-| `top-seeds` | a few top-level tests at seeds 2 to 5 (not part of CI) |
+| `top-seeds` | every top-level test whose stimulus draws from the seed, at seeds 2 to 5 (not part of CI) |
 
 `make test SEED=n` changes the seed of every unit test. A single unit testbench runs with
 `make unit-<name>`. Tests listed in `dv/known_failures.txt` still run and are reported as
 `KNOWN-FAIL` without failing the target.
 
 The top-level tests run at seed 1 in CI. The seed also sets the random initial state of the
-design. `make top-seeds` runs a few of them at further seeds outside CI (`TOP_SEEDS`, by
-default 2 to 5, and `TOP_SEED_TESTS`), which takes about 80 s.
+design. `make top-seeds` runs every top-level test whose stimulus draws from the seed at
+seeds 2 to 5 outside CI (`TOP_SEEDS` and `TOP_SEED_TESTS`), on `JOBS` slots, which took
+about 38 minutes on two slots of a loaded machine.
 
 Synthesis defines `SYNTHESIS` and `FLM_SRAM_MACROS`, which map the RAM wrappers onto the
 sg13g2_sram macros. Simulation and lint use the behavioral model inside each wrapper. The
@@ -248,14 +249,12 @@ checks.
   breaks that rule by design and the comparator reports it. The unit testbench's own
   driver keeps its requests stable.
 - `rtl/flm_cb_read.sv` holds about 577 lines of logic, close to the house guide of about 600.
-- The top-level tests run at seed 1 in CI. The runs at seeds 2 to 5 in the verification
-  notes were made on the RTL before the side-effecting read compare, the held responses and
-  the page parity, and were not repeated on the current RTL. The commit buffer's unit
-  testbench passes at seeds 1 to 4 on the current RTL. On the RTL before those changes it
-  failed at seed 3 with wrong R data in random rollback traffic with corrected beats and
-  commands. A lost R beat that the R register dropped when the main took the head in the
-  cycle of a locally answered beat was found and fixed, but it did not account for that
-  failure alone, and the cause was not found.
+- The tests run at seed 1 in CI, and the runs at further seeds are made by hand. On the
+  current RTL every top-level test that draws from the seed passed at seeds 2 to 9, apart
+  from `top/cnt_corrected_clear` at seeds 6 and 7, whose stimulus was then corrected, and
+  the commit buffer's unit testbench passed at seeds 1 to 200. Its earlier failure at seed
+  3 with wrong R data came from its own data check, which expected a write's data in a
+  read that the page rule let pass that write, and was not a fault of the R register.
 - `make ci` took 27.5 minutes (1,649 s) on the 8 cores of this machine and 82 minutes
   (4,929 s) confined to 2 cores with taskset, without the package installs. Both runs shared the
   machine with a layout run, a synthesis run and each other (load average 8 to 22), so
