@@ -121,11 +121,11 @@ testbench takes 2 to 7 s.
 
 ``top/cnt_corrected_clear`` flips the command and the beat of every held write and clears
 CNT_CORRECTED while corrections still wait to be added. At seeds 6 and 7 it found no
-correction waiting at the clear and failed its stimulus check. Writes 36 to 66 had been
-accepted before a ``snap_ack`` and write 67 after it, so the first 31 left after the commit
-in cycle 563, back to back from 569 to 599, and write 67 only after the next commit, in
-679. The test waited for write 67 before it read the counter, and by then the corrections of
-the others had all been added. The design released each write after the commit of its own
+correction waiting at the clear and failed its stimulus check. At seed 6, writes 36 to 66
+had been accepted before a ``snap_ack`` and write 67 after it, so the first 31 left after
+the commit in cycle 563, back to back from 569 to 599, and write 67 only after the next
+commit, in 679. The test waited for write 67 before it read the counter, and by then the
+corrections of the others had all been added. The design released each write after the commit of its own
 interval and counted every correction once, at one per cycle, as the specification gives
 it (Writes in rollback mode, Registers). The test now flips only the held writes of the
 oldest interval, and ``top/cnt_corrected_clear_seed6`` keeps the seed.
