@@ -40,7 +40,10 @@ running a layout, synthesis and a second CI run:
 
 Later, on the same RTL, we ran every top-level test that draws from the seed at seeds 2 to 9
 with ``make top-seeds``, and the commit buffer's unit testbench at seeds 1 to 200 (see
-`Runs at further seeds`_).
+`Runs at further seeds`_). After the changes to the tests that these runs led to, ``make
+test JOBS=3`` passed 74 tests (6 unit testbenches and 68 top-level tests) with no known
+failure, in 19 minutes on a loaded machine. We did not run the mutants, the coverage report
+or the proofs again after those changes.
 
 Synthesis checks
 ----------------
