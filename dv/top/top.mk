@@ -1,8 +1,10 @@
 TOP_BUILD ?= build/top
 TOP_SEED ?= 1
-# further seeds of a few tests, run by top-seeds outside the test target
+# Further seeds, run by top-seeds outside the test target. The seed sets the device's
+# readiness and response delays, the bit of a planned fault and a test's own draws. The
+# two stall tests use no bus and plan no fault, and a test named <test>_seed<n> sets its own.
 TOP_SEEDS ?= 2 3 4 5
-TOP_SEED_TESTS ?= lockstep faults_rollback rollback_full can_window
+TOP_SEED_TESTS ?= $(filter-out stall ports_stall,$(foreach t,$(TOP_TESTS),$(if $(findstring _seed,$(t)),,$(t))))
 TOP_INSNS ?= 100000
 # Slot RAM array for the CRC check (256 x 72, slot 0 in the lower half and slot 1 from
 # word 128), as a path below flm_top. When empty, the one 256 x 72 array with "slot" in
@@ -36,7 +38,8 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   page_upset page_hold_bus can_window_bursts page_flag_upset cmd_ue_in_rollback \
   cmd_ue_after_fatal page_finished_upset window_beat_ue corrected_together cmd_take_cycle \
   beat_ue_take_stop \
-  ckpt_after_reset_check slot_ue_header slot_ue_word rollback_ckpt_phases reset_ckpt_phases rollback_one_entry
+  ckpt_after_reset_check slot_ue_header slot_ue_word rollback_ckpt_phases reset_ckpt_phases rollback_one_entry \
+  cnt_corrected_clear_seed6
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
@@ -137,15 +140,24 @@ top-test: $(TOP_LOGS)
 	echo "top: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# Seed by seed, so that no test runs at two seeds at once, because a test's VCD capture
+# has one name in the build folder.
+TOP_SEED_LOGS := $(foreach s,$(TOP_SEEDS),$(TOP_SEED_TESTS:%=$(TOP_BUILD)/seeds/%.seed$(s).txt))
+
+$(TOP_SEED_LOGS): $(TOP_BUILD)/seeds/%.txt:
+	@mkdir -p $(@D)
+	@test=$(basename $*); \
+	timeout $(TOP_TIMEOUT) $(TOP_RUN) +test=$$test +seed=$(subst .seed,,$(suffix $*)) > $@ 2>&1; \
+	if [ $$? -eq 124 ]; then echo "top/$$test: FAIL (wall-clock time-out after $(TOP_TIMEOUT) s)" >> $@; fi
+
 top-seeds: top-build
+	@rm -rf $(TOP_BUILD)/seeds
+	@$(MAKE) --no-print-directory -j $(JOBS) $(TOP_SEED_LOGS)
 	@fail=0; \
 	for s in $(TOP_SEEDS); do \
 	  for t in $(TOP_SEED_TESTS); do \
-	    log=$(TOP_BUILD)/$$t.seed$$s.txt; \
-	    ./$(TOP_BIN) +test=$$t +progs=$(TOP_PROG_DIR) +out=$(TOP_BUILD) +seed=$$s $(TOP_PATHS) > $$log 2>&1; \
-	    line=$$(grep "^top/$$t:" $$log | tail -1); \
-	    if [ -z "$$line" ]; then line="top/$$t: FAIL no result line"; fi; \
-	    echo "seed $$s $$line"; \
+	    line=$$(grep "^top/$$t:" $(TOP_BUILD)/seeds/$$t.seed$$s.txt | tail -1); \
+	    echo "seed $$s $${line:-top/$$t: FAIL no result line}"; \
 	    case "$$line" in *": PASS"*) ;; *) fail=$$((fail + 1));; esac; \
 	  done; \
 	done; \
