@@ -207,6 +207,11 @@ module flm_can_bittiming
 
   a_own_flag_not_idle :
   assert property (tx_flag_i |=> !bus_idle_o);
+
+  // COVER POINTS
+  // Error flag in the recessive run that ends a frame
+  c_flag_at_frame_end :
+  cover property (tx_flag_i && !bus_idle_q && idle_count_q >= IdleW'(FrameEndBits));
 `endif
 
 endmodule

@@ -335,6 +335,19 @@ module flm_can_guardian
 
   a_disagree_register_armed :
   assert property (disagree_q |-> $past(armed));
+
+  // COVER POINTS
+  // Lockstep entry with a frame on the bus
+  c_entry_held :
+  cover property (state_q == ST_SPLIT && state_d == ST_HELD);
+
+  // Silent after the delimiter
+  c_silent_after_delimiter :
+  cover property (state_q == ST_DELIM && state_d == ST_SILENT);
+
+  // Re-armed after an error flag
+  c_restart :
+  cover property (restart_q);
 `endif
 
 endmodule

@@ -375,6 +375,35 @@ module flm_fault
 
   a_clear_drops_backlog :
   assert property (cnt_corrected_clear_i |=> corrected_pending_q <= BacklogW'(3));
+
+  // COVER POINTS
+  // Mismatch before the re-arm
+  c_mismatch_before_rearm :
+  cover property (rb_phase_q == RB_OPEN && cmp_event);
+
+  // Mismatch after the re-arm
+  c_mismatch_after_rearm :
+  cover property (armed_mismatch && !fatal_q);
+
+  // CAN disagreement in fail-silent
+  c_can_failsilent :
+  cover property (can_failsilent && !fatal_q);
+
+  // Guardian and CAN slice together
+  c_guardian_with_can_slice :
+  cover property (gd_event && cmp_flag_masked_i[SLICE_CAN]);
+
+  // Uncorrectable log entry
+  c_log_ue :
+  cover property (log_ue_i && cause_d == CAUSE_LOG_UE && !fatal_q);
+
+  // Uncorrectable held beat or command
+  c_cb_ue :
+  cover property (cb_ue_i && cause_d == CAUSE_CB_UE && !fatal_q);
+
+  // Counter clear with corrections waiting
+  c_clear_with_backlog :
+  cover property (cnt_corrected_clear_i && corrected_pending_q != '0);
 `endif
 
 endmodule

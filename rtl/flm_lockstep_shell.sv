@@ -296,6 +296,11 @@ module flm_lockstep_shell
 
   a_reset_together :
   assert property (hold_reset |=> !main_rst_no && !chk_rst_no);
+
+  // COVER POINTS
+  // Interrupt held back by the mask
+  c_irq_masked :
+  cover property (irq_mask_i && irq_sync_i != '0);
 `endif
 
 endmodule

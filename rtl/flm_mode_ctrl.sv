@@ -193,6 +193,19 @@ module flm_mode_ctrl
   a_lockstep_entry_clears :
   assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i
                    |=> gd_clear_o && mode_cmp_clear_o);
+
+  // COVER POINTS
+  // Lockstep entry waits for bus idle
+  c_entry_waits_for_bus :
+  cover property (state_q == MC_BUS_IDLE && !(&gd_bus_idle_i));
+
+  // Lockstep entry on the timeout
+  c_entry_timeout :
+  cover property (state_q == MC_BUS_IDLE && !(&gd_bus_idle_i) && bus_ready);
+
+  // Mode request during a rollback
+  c_request_in_rollback :
+  cover property (state_q == MC_WAIT_RB);
 `endif
 
 endmodule

@@ -461,6 +461,19 @@ module flm_regs
     a_count_cleared :
     assert property (count_clear[i] |=> count_q[i] == '0);
   end
+
+  // COVER POINTS
+  // Counter event in the cycle of its clear
+  c_clear_meets_event :
+  cover property (|($past(count_clear) & count_inc));
+
+  // W1C clear and its event
+  c_w1c_meets_event :
+  cover property (|(irq_clear & irq_event));
+
+  // KEY write after the lock
+  c_key_refused :
+  cover property (write && refused_q && addr == REG_KEY);
 `endif
 
 endmodule

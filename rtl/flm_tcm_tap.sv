@@ -221,6 +221,23 @@ module flm_tcm_tap
 
   a_forward_zero :
   assert property (!s1_forward_q |-> forward_data_q == '0);
+
+  // COVER POINTS
+  // Store waiting at a full log
+  c_store_at_full_log :
+  cover property (main_tcm_req_i.valid && main_tcm_req_i.write && log_full_i && !ready_q);
+
+  // Stores to one doubleword back to back
+  c_store_after_store :
+  cover property (store_accept && forward_d);
+
+  // Load right after a store
+  c_load_forwarded :
+  cover property (kept && !main_tcm_req_i.write && forward_d);
+
+  // Handshake in the rollback start cycle
+  c_discard_at_rollback :
+  cover property (accept && tap_discard_i);
 `endif
 
 endmodule

@@ -741,6 +741,39 @@ module flm_top
   endclocking
   default disable iff (!rst_n); a_halt_register :
   assert property (halt_q == (ckpt_hold | rb_halt | fatal));
+
+  // COVER POINTS
+  // Commit and mismatch in one cycle
+  c_commit_with_mismatch :
+  cover property (ckpt_commit && mismatch);
+
+  // Checkpoint abandoned by a rollback
+  c_abort_by_rollback :
+  cover property (ckpt_abort && rb_start);
+
+  // Rollback before the snap_ack
+  c_rollback_before_snap_ack :
+  cover property (rb_start && snap_req);
+
+  // Rollback in the stream after the snap_ack
+  c_rollback_after_snap_ack :
+  cover property (rb_start && ckpt_ready);
+
+  // High-water snapshot with a store presented
+  c_high_water_store :
+  cover property (snap_req && log_high_water && main_tcm_req_i.valid && main_tcm_req_i.write);
+
+  // Torn slot after reset, other slot valid
+  c_reset_torn_slot :
+  cover property (ckpt_slot_torn && $onehot(slot_valid));
+
+  // Rollback finds a torn slot
+  c_rollback_torn_slot :
+  cover property (rb_slot_torn);
+
+  // Software request before the snap_ack
+  c_request_before_snap_ack :
+  cover property (cfg.ckpt_sw_req && snap_req);
 `endif
 
 endmodule
