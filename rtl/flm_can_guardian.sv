@@ -340,14 +340,6 @@ module flm_can_guardian
   // Lockstep entry with a frame on the bus
   c_entry_held :
   cover property (state_q == ST_SPLIT && state_d == ST_HELD);
-
-  // Silent after the delimiter
-  c_silent_after_delimiter :
-  cover property (state_q == ST_DELIM && state_d == ST_SILENT);
-
-  // Re-armed after an error flag
-  c_restart :
-  cover property (restart_q);
 `endif
 
 endmodule

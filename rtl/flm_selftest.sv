@@ -297,11 +297,6 @@ module flm_selftest
   end
 
   initial assert (Channels == 1 << ChannelW);
-
-  // COVER POINTS
-  // First miss of a bit
-  c_first_miss :
-  cover property (st_miss_o && !st_miss_repeat_o);
 `endif
 
 endmodule

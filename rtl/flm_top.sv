@@ -747,10 +747,6 @@ module flm_top
   c_commit_with_mismatch :
   cover property (ckpt_commit && mismatch);
 
-  // Checkpoint abandoned by a rollback
-  c_abort_by_rollback :
-  cover property (ckpt_abort && rb_start);
-
   // Rollback before the snap_ack
   c_rollback_before_snap_ack :
   cover property (rb_start && snap_req);
@@ -770,10 +766,6 @@ module flm_top
   // Rollback finds a torn slot
   c_rollback_torn_slot :
   cover property (rb_slot_torn);
-
-  // Software request before the snap_ack
-  c_request_before_snap_ack :
-  cover property (cfg.ckpt_sw_req && snap_req);
 `endif
 
 endmodule

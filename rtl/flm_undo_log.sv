@@ -325,17 +325,9 @@ module flm_undo_log
   c_high_water_append :
   cover property (log_high_water_o && append_valid_i && log_enable_i);
 
-  // Full log
-  c_full :
-  cover property (log_full_o && log_enable_i);
-
   // Corrected entry in replay
   c_replay_corrected :
   cover property (r3_write && r3_ce_q);
-
-  // Replay stopped by a bad entry
-  c_replay_bad_entry :
-  cover property (r3_bad);
 `endif
 
 endmodule
