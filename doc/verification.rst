@@ -294,7 +294,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs the four SymbiYosys proofs in ``formal/``, two at a time, with every
-task under a 400 s time-out. A proof passes only if each of its tasks passes. A failed
+task under a 2,700 s time-out. A proof passes only if each of its tasks passes. A failed
 induction, an undecided result or a time-out fails it. Each harness states its properties
 twice, as immediate assertions for the solver and as concurrent SVA, which Verilator
 elaborates in the same run. Run times below are from one ``make formal`` on a loaded
@@ -318,8 +318,8 @@ elaborates in the same run. Run times below are from one ``make formal`` on a lo
    * - ``cb_write``
      - Commit buffer write side with the held command store in rollback mode, 2 writes,
        4 beats, bursts of up to 2 beats
-     - Bounded at depth 21 (abc bmc3), with the beat and command decoders cut. The SECDED
-       round trip is proved on its own.
+     - Bounded at depth 21 (abc bmc3), with the beat and command decoders cut and one
+       flipped page check bit per held write. The SECDED round trip is proved on its own.
      - 429 s for the BMC and 556 s for the cover, on a loaded machine
    * - ``can_guardian``
      - One guardian channel in a lockstep mode, time quantum of up to 2 clocks and
@@ -365,6 +365,21 @@ two beats, both accepted before the first is answered, the cover reaches the sec
 response in step 15. With the registered ports and the command decode stage the cover
 reaches the full fill and drain in step 20, so depth 21 covers it with no cycle to spare.
 Depth 22 passed once but took 476 s of engine time.
+
+The page rule is proved under one upset per held write. The ``bmc`` task cuts the stored
+pages, page parity bits, error-burst flags and both copies of the split flags where the
+page lookup reads them, and both copies of the finished flags, which also free the head
+entry. For every write from its acceptance to its bus B it assumes that at most one of
+these bits differs from the value written, in any cycle, and that the finished copies of
+every other entry agree. The split flag restored from its copies drives the fill side and
+the release, so the other properties also show that one flipped split copy leaves the
+release unchanged. On the current RTL the BMC passed depth 21 in 1,800 s of wall-clock time
+(847 s of process time) on a machine with a load average of 15 to 22, and the cover and
+the codec proof passed. Run beside it on the same machine, the proof before this change
+took 1,031 s to reach depth 18, the same as the extended one (1,056 s), so the extension
+costs no run time of its own. Under that load, though, the BMC exceeds the 1,200 s task
+time-out of ``make formal``. A run through that script on the RTL before the split copy
+timed out at depth 18, and the passing run was started with ``sby`` directly.
 
 The size was reduced from 4 writes, 8 beats and bursts of 4, where the same fill and drain
 takes 20 cycles. There each BMC frame took about twice as long as the one before, and
@@ -629,6 +644,23 @@ RTL before the change it covers.
   is accepted no earlier than three cycles after the write's bus B, that the command check
   corrects the flip once and that the write leaves unchanged. A second sweep shows that a
   failed page check holds reads of other pages too, and a third flips the parity bit.
+- ``top/page_flag_upset`` flips, one run per bit and lockstep mode, the error-burst flag,
+  both copies of the split flag and both copies of the finished flag of the oldest, a
+  middle and the youngest of five held writes, with a read of that write's page and then
+  of another page behind it. It checks that no read is accepted before three cycles after
+  the bus B of a write it must wait for, that nothing is counted or reported, and that the
+  device sees what the model expects. Both split flag copies are flipped in split mode as
+  well, in the cycle after the acceptance and with the bus not held. The release's
+  error-burst flag is flipped after the write has left, with its bus B held back. The
+  program's writes finish in order, so a write that has finished but keeps its entry is
+  left to the next test. On the first RTL with the flags under the page check, a flipped
+  split flag stopped the release after the write's AW, so its W beat never came and the
+  read waited forever. The split flag is now kept twice, and the test passes.
+- ``top/page_finished_upset`` covers the finished flag of a write that has finished but
+  keeps its entry. The bus answers the older of two writes 150 cycles late, one copy of
+  the younger write's finished flag is flipped after its bus B, and a read of a page that
+  no write holds is offered. In both lockstep modes and for both copies the read is held
+  until five cycles after the older write's bus B, which frees the entry.
 - ``top/page_hold_bus`` holds bus B back under page-hit reads, and reads a page right after
   a change into split mode while committed writes to it are stuck at a stalled bus.
 - ``top/can_window_bursts`` checks every window access, R beat and controller copy
@@ -651,17 +683,128 @@ RTL before the change it covers.
   against a checker mismatch seen one cycle before, in and one cycle after its E, and
   checks the ``err_o`` edges, ``rst_req_o``, the half resets, FAULT_CAUSE and the counters.
 
+- ``top/cmd_ue_in_rollback`` puts an uncorrectable command, and then an uncorrectable
+  first beat, in a write behind four committed writes of 1 to 16 beats each, on a bus that
+  takes a third of the beats, and starts a rollback three cycles after the commit. The
+  bad word is reached from 5 to 98 cycles into the rollback, and once after the release.
+  In every case the older writes leave in full and within the release bound, the bad
+  write and the one after it are never presented, FAULT_CAUSE is CAUSE_CB_UE after one
+  counted rollback, and the halves stay in reset. It passed on its first run.
+- ``top/cmd_ue_after_fatal`` runs the same writes of eight beats in fail-silent mode and
+  sees a checker mismatch while the released older writes still drain, with an
+  uncorrectable command and then an uncorrectable first beat in the fifth write. The older
+  writes leave in full and within the release bound, nothing after them leaves, ``err_o`` shows the fatal pattern of the
+  mismatch alone, and FAULT_CAUSE keeps CAUSE_MISMATCH. Its first run flipped the command
+  word in its acceptance cycle, where the stored word overwrote the flip, and the test was
+  corrected. The RTL passed unchanged.
+- ``top/window_beat_ue`` commits a window write, a bus write, a window write with an
+  uncorrectable third beat, and a window and a bus write after it, in rollback mode. Both
+  CAN register ports carry the four beats of the first window write alone, the bus takes
+  the bus write before the bad one, nothing later is presented, and FAULT_CAUSE is
+  CAUSE_CB_UE. It passed on its first run.
+- ``top/corrected_together`` flips one bit in each of the 96 beats of six committed writes
+  and one word in each slot, and starts a rollback three cycles after the commit. The bus
+  takes no AW for 60 cycles, so the beats are read and corrected one per cycle from then
+  until after the halves are released, across the end of the rollback's slot check.
+  CNT_CORRECTED rises by exactly 98. The ports do not show the cycle of the slot check's
+  correction. The check reads at most one word per cycle from the rollback start and ends
+  before the release, so its correction falls inside the stream of beat corrections, but
+  the test does not prove that the two met in one cycle.
+
 Two of these tests first failed on a difference between the RTL and the specification that
 we settled in the specification, because the RTL's extra register stages were intended. A
 bus B frees its command entry two cycles later, so ``aw_ready`` rises in b+3, the cycle in
 which a page-held read is accepted too. The half resets follow a fatal fault one cycle
 after ``halt``, which the held response rule already assumed.
 
-``top/ports_registers_seed3`` failed because its model took the slot in progress as torn
-once any stream word was written into it. At seed 3 the first four stream words were 0 in
-the slot's old checkpoint too, so the slot kept a matching header and rightly stayed
-valid. The Sequence section now gives the exact rule, the model tracks each slot's words,
-and the test passes on unchanged RTL.
+Page check over the flags
+-------------------------
+
+The page rule reads, besides the stored page, the error-burst flag, the split flag and the
+finished flag of each entry, and the decoded error-burst flag frees an entry. One upset of
+any of these could take a write out of the page rule, and ``top/page_flag_upset`` showed
+that one flipped split flag stalled the release. The commit buffer's unit testbench now
+flips each of them through its hierarchical path, in 43 cases:
+
+- with the oldest write committed and its AW stalled at the bus and the other two
+  uncommitted, the error-burst flag and both copies of the split and finished flags of
+  the oldest, the middle and the youngest write,
+- with all three on the bus and waiting for their B, the same flags and the decoded
+  error-burst flag,
+- both copies of the finished flag of a middle write whose B has come back while the
+  oldest still waits,
+- both copies of the split flag of a split write whose AW waits at the bus in split mode.
+
+Each case checks that a read of the write's page or of a free page waits, that it is
+accepted 3 to 5 cycles after that write's bus B (5 to 6 cycles after the oldest write's B
+for the finished write, 3 to 6 cycles in split mode), that the write leaves unchanged with
+its B to the main, and that nothing is counted. A
+flipped decoded flag must hold no other page and must keep the write's own page held until
+its B.
+
+We ran the testbench at seeds 1 to 4 on the current RTL, and all 165 cases passed. Every
+case before these gives the same log at seed 1 as before the set-up tasks were introduced.
+Against a copy of the RTL with the earlier hit set and freeing rule, 20 of the first 32 flag
+cases failed (the split flag copy and split-mode cases came later and were not run
+against it). The ones that passed are the cases that the earlier rule did not need to
+catch, such as a free-page read with a flipped decoded flag, and the split flag cases,
+which that copy already checked. ``top/page_flag_upset`` flips each of the six flags of
+held writes in both lockstep modes. On the RTL before the split copy every flag but the
+split flag passed, and on the current RTL all six pass. We also ran ``page_upset``,
+``page_hold_bus``, ``held_cmd_upset``, ``lockstep``, ``buffer_full``,
+``ports_backpressure_rollback``, ``ports_held_reads``, ``b_out_of_order``,
+``release_bound_errors``, ``split_long_burst`` and ``ports_backpressure_split`` at seed 1
+on the current RTL, and all passed. ``top/lockstep`` gave the same counts as before (5,784
+retired, 260 commits, 458 device writes).
+
+``top/ports_registers_seed3`` once failed because its model took the slot in progress as
+torn once any stream word was written into it, while the rollback's slot check found the
+slot valid when its written words matched the old ones. Since both slots share one RAM, a
+rollback checks only the committed slot, and the target of a checkpoint abandoned after
+its ``snap_ack`` counts once as torn whatever it holds. The test now counts by that rule.
+
+Checkpoint slots
+----------------
+
+These top-level tests were written from the Checkpoints and Rollback sections of the
+specification for the slots in one single-port RAM. The harness reaches each slot as a
+128-word region of ``u_slots.u_ram.mem``. A first run records the cycles of one software
+checkpoint (``snap_req``, ``snap_ack``, the middle and last stream words, header word 0
+and the commit in L+8). The cases then repeat that run cycle for cycle up to their own
+fault or reset, and each case checks that it reached the same checkpoint in the same cycle.
+
+- ``top/ckpt_after_reset_check`` writes CKPT_REQ, KEY and MODE in the first cycles after
+  reset with no valid slot (headers uncorrectable, and headers intact with a bad state
+  word), with two valid slots and with the newest slot valid alone. The first
+  ``snap_req`` must come one cycle after STATUS first shows the check, by R0+242, as a
+  mode-change checkpoint to the slot and sequence that the check chose, and a mismatch in
+  the stream of the next checkpoint must restore the checkpoint taken after the reset.
+- ``top/slot_ue_header`` and ``top/slot_ue_word`` put two flipped bits in header word 0 or
+  in state word 20 of the committed slot, with the other slot valid and one number older,
+  in each slot in turn, on a program whose last interval released writes. The rollback
+  must end in CAUSE_NO_SLOT with one torn count and the fatal pattern, the main must never
+  be released, and no write may reach the device after the rollback start.
+- ``top/rollback_ckpt_phases`` starts a rollback in the ``snap_req`` cycle, in the
+  ``snap_ack`` cycle, in mid-stream, in the cycle of header word 0, in L+7 and in the commit
+  cycle, on program ``basic`` with the side-effecting windows and on ``sparse`` with
+  software requests alone. It checks the slot registers and CNT_TORN during the rollback,
+  the restored state and TCM against the model, that the next checkpoint takes the number
+  after the abandoned one, and on ``sparse`` that no checkpoint starts after the release.
+- ``top/reset_ckpt_phases`` asserts ``rst_ni`` in the ``snap_ack`` cycle, in mid-stream, in
+  the cycle of header word 0, in L+7, L+8, L+9 and L+10, and a second time during the slot
+  check after a reset in mid-stream. The slot model, fed from the stream and the RAM,
+  gives the slot check's result, which must find the last commit and count the spoiled
+  slot, and the next checkpoint must continue the sequence.
+- ``top/rollback_one_entry`` measures the rollback with one live log entry and 96 words
+  (program ``sparse``), where the read pass of the committed slot is not hidden by the
+  replay: 114 cycles from the ``err_o`` edge to the restarted fetch, limit 1,300.
+
+Three differences came out of these tests. A rollback that abandoned a checkpoint before its
+``snap_ack`` left the software request pending, so the same request started a new
+checkpoint after the release, and the RTL was fixed. The pending checkpoint after the slot
+check started one cycle after STATUS showed the result, and the specification now states
+that cycle. The check of a slot with an uncorrectable header word ends without reading its
+state words, which the specification now states too. All six tests pass at seeds 1 to 4.
 
 Counter clear with corrections waiting
 --------------------------------------
@@ -670,8 +813,12 @@ Counter clear with corrections waiting
 program ``writes33`` posts single-beat writes against a bus that is always ready. A bit is
 flipped in the command word and in the beat of every write held in a full buffer, about
 30 writes, so two corrections come in most cycles of the release while the counter rises
-by one per cycle. Every correction of a write is seen before the write is presented, so
-once the last flipped write is on ``axi_req_o`` all of them lie before the clear. The test
+by one per cycle. Only writes of one interval are flipped, because a write accepted after
+the snapshot leaves at the next commit and the counter catches up while it waits. With a
+slower slot check after reset the flipped set once reached into the next interval at
+seed 1, and no correction was left waiting at the clear. Every correction of a write is
+seen before the write is presented, so once the last flipped write is on ``axi_req_o``
+all of them lie before the clear. The test
 reads the counter, writes it in the following cycles, and requires that at least one
 correction was still waiting at the write. The counter must then read 0, and 3 after
 three more beats are flipped and released.

@@ -49,7 +49,9 @@ module flm_ckpt_ctrl
   // COMMITTED STATE
   output logic [  NumSlots-1:0]                 slot_valid_o,
   output logic                                  newest_slot_o,
+  output logic                                  committed_o,       // a commit since reset
   output logic [CKPT_SEQ_W-1:0]                 committed_seq_o,
+  output logic [     SEQ_W-1:0]                 committed_mark_o,
   output logic [  NumSlots-1:0][CKPT_SEQ_W-1:0] slot_seq_o,
   output logic                                  slot_torn_o,
 
@@ -127,10 +129,11 @@ module flm_ckpt_ctrl
       end else if (!timer_fired_q) begin
         timer_q <= timer_q + 1'b1;
       end
-      // Requests up to the snapshot are served by it, later ones by the next checkpoint.
+      // Requests up to the snapshot are served by it, later ones by the next checkpoint. A
+      // checkpoint abandoned before its snapshot drops the requests it was serving.
       if (lockstep && (timer_fire || cfg_i.ckpt_sw_req)) begin
         pending_q <= 1'b1;
-      end else if (snap_done || !lockstep) begin
+      end else if (snap_done || abort || !lockstep) begin
         pending_q <= 1'b0;
       end
     end
@@ -323,11 +326,14 @@ module flm_ckpt_ctrl
   // COMMITTED STATE
   logic [NumSlots-1:0] slot_valid_q;
   logic newest_q;
+  logic committed_q;
   logic [CKPT_SEQ_W-1:0] committed_seq_q;
+  logic [SEQ_W-1:0] committed_mark_q;
   logic [NumSlots-1:0][CKPT_SEQ_W-1:0] slot_seq_q;
   logic [NumSlots-1:0] torn_q;
   logic [NumSlots-1:0] init_valid;
   logic init_newest;
+  logic abort_torn;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -341,11 +347,17 @@ module flm_ckpt_ctrl
     endcase
   end
 
+  // A rollback after the snapshot leaves the target torn, whatever it holds. A snap_ack in
+  // the rollback start cycle is discarded and leaves the target as it was.
+  assign abort_torn = abort && rb_start_i && state_q != CkptSnap;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
       newest_q <= 1'b1;
+      committed_q <= 1'b0;
       committed_seq_q <= '0;
+      committed_mark_q <= '0;
       next_seq_q <= 32'd1;
       started_q <= 1'b0;
       slot_seq_q <= '0;
@@ -360,9 +372,10 @@ module flm_ckpt_ctrl
           slot_seq_q[s] <= status_i[s].seq;
         end
         if (init_valid != '0) begin
-          committed_seq_q <= status_i[init_newest].seq;
           next_seq_q <= status_i[init_newest].seq + 1'b1;
         end
+      end else if (abort_torn) begin
+        torn_q[slot_q] <= 1'b1;
       end else begin
         torn_q <= torn_q & (torn_q - 1'b1);
       end
@@ -374,13 +387,15 @@ module flm_ckpt_ctrl
       if (started_q) begin
         next_seq_q <= seq_q + 1'b1;
       end
-      if (snap_done) begin
+      if (snap_done && !abort) begin
         slot_valid_q[slot_q] <= 1'b0;
       end
       if (state_q == CkptCommit) begin
         slot_valid_q[slot_q] <= 1'b1;
         newest_q <= slot_q;
+        committed_q <= 1'b1;
         committed_seq_q <= seq_q;
+        committed_mark_q <= log_mark_i;
         slot_seq_q[slot_q] <= seq_q;
       end
     end
@@ -399,7 +414,9 @@ module flm_ckpt_ctrl
   assign ckpt_abort_o = abort;
   assign slot_valid_o = slot_valid_q;
   assign newest_slot_o = newest_q;
+  assign committed_o = committed_q;
   assign committed_seq_o = committed_seq_q;
+  assign committed_mark_o = committed_mark_q;
   assign slot_seq_o = slot_seq_q;
   assign slot_torn_o = |torn_q;
 
@@ -429,6 +446,8 @@ module flm_ckpt_ctrl
   assert property (st_commit_o |-> ckpt_commit_o);
   a_no_start_after_start :
   assert property (started_q |-> !start);
+  a_no_commit_in_rollback :
+  assert property (ckpt_commit_o |-> !rb_active_i);
   a_no_checkpoint_in_split :
   assert property (start && !lockstep |-> mode_ckpt_main_only_i && mode_ckpt_req_i);
 `endif

@@ -7,7 +7,8 @@
 // Access to the simulation arrays (named mem) of the RAM wrappers, by VPI name.
 class RamView {
  public:
-  bool attach(const std::string& path);
+  // offset is the first word of the view, for a region of a larger array
+  bool attach(const std::string& path, int offset = 0);
   bool attached() const { return handle_ != nullptr; }
   const std::string& path() const { return path_; }
   // word of up to 128 bits as two halves
@@ -19,6 +20,23 @@ class RamView {
   std::string path_;
   void* handle_ = nullptr;
   int width_ = 0;
+  int offset_ = 0;
+};
+
+// One bit per commit buffer entry, kept as an unpacked array of one-bit words
+// or as one vector with bit i for entry i
+class EntryBits {
+ public:
+  bool attach(const std::string& path, int entries);
+  bool attached() const { return array_.attached() || vector_ != nullptr; }
+  const std::string& path() const { return path_; }
+  bool read(int entry, bool& value) const;
+  bool flip(int entry);
+
+ private:
+  std::string path_;
+  RamView array_;
+  void* vector_ = nullptr;
 };
 
 // Every public RAM array under the top, found by walking the VPI hierarchy

@@ -19,3 +19,17 @@ ReviewResult window_write_behind_read(const HarnessOptions& options);
 // An uncorrectable command at the head of the release next to a mismatch in rollback mode.
 // store names the command words.
 ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::string& store);
+// An uncorrectable command or beat behind committed writes that drain during a rollback.
+// store names the command words.
+ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string& store);
+// An uncorrectable command or beat reached by the release after a fatal fault in
+// fail-silent mode. store names the command words.
+ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string& store);
+// A flipped copy of the finished flag of a write that has finished but keeps its
+// entry behind an older write, then a read of a page no write holds. The paths
+// name the two copies.
+ReviewResult page_finished_upset(const HarnessOptions& options, const std::string& done, const std::string& done_n);
+// An uncorrectable beat in a committed CAN window write, between window and bus writes
+ReviewResult window_beat_ue(const HarnessOptions& options);
+// Corrected held beats of committed writes while a rollback checks two slots with a corrected word
+ReviewResult corrected_together(const HarnessOptions& options);
