@@ -717,6 +717,11 @@ module flm_cb_read
   ) |-> !$past(
       page_hit_i
   ));
+
+  // COVER POINTS
+  // Rollback with the recorded read on the bus
+  c_rollback_se_in_flight :
+  cover property (rb_start_i && se_out_q);
 `endif
 
 endmodule

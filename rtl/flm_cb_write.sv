@@ -732,6 +732,11 @@ module flm_cb_write
   // Freeing
   a_pop_finished :
   assert property (pop |-> !waiting[head_idx]);
+
+  // COVER POINTS
+  // Snapshot forced by a full buffer
+  c_full_snapshot :
+  cover property (ckpt_req_o && log_snap_i);
 `endif
 
 endmodule

@@ -450,6 +450,24 @@ module flm_ckpt_ctrl
   assert property (ckpt_commit_o |-> !rb_active_i);
   a_no_checkpoint_in_split :
   assert property (start && !lockstep |-> mode_ckpt_main_only_i && mode_ckpt_req_i);
+
+  // COVER POINTS
+  // Trigger before the snap_ack
+  c_trigger_before_snap_ack :
+  cover property (lockstep && (timer_fire || cfg_i.ckpt_sw_req) && state_q == CkptSnap);
+
+  // Trigger after the snap_ack
+  c_trigger_after_snap_ack :
+  cover property (lockstep && (timer_fire || cfg_i.ckpt_sw_req)
+                  && state_q inside {CkptStream, CkptHeader, CkptWait, CkptCommit});
+
+  // Slot check after reset, one slot torn
+  c_reset_torn_slot :
+  cover property (state_q == CkptInit && init_done_i && $onehot(init_valid));
+
+  // Snap_ack in the rollback start cycle
+  c_snap_ack_at_rollback_start :
+  cover property (snap_done && rb_start_i);
 `endif
 
 endmodule

@@ -745,14 +745,6 @@ module flm_top
   // High-water snapshot with a store presented
   c_high_water_store :
   cover property (snap_req && log_high_water && main_tcm_req_i.valid && main_tcm_req_i.write);
-
-  // Torn slot after reset, other slot valid
-  c_reset_torn_slot :
-  cover property (ckpt_slot_torn && $onehot(slot_valid));
-
-  // Rollback finds a torn slot
-  c_rollback_torn_slot :
-  cover property (rb_slot_torn);
 `endif
 
 endmodule
