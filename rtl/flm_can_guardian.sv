@@ -335,6 +335,11 @@ module flm_can_guardian
 
   a_disagree_register_armed :
   assert property (disagree_q |-> $past(armed));
+
+  // COVER POINTS
+  // Lockstep entry with a frame on the bus
+  c_entry_held :
+  cover property (state_q == ST_SPLIT && state_d == ST_HELD);
 `endif
 
 endmodule

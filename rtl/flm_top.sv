@@ -728,6 +728,23 @@ module flm_top
   endclocking
   default disable iff (!rst_n); a_halt_register :
   assert property (halt_q == (ckpt_hold | rb_halt | fatal));
+
+  // COVER POINTS
+  // Commit and mismatch in one cycle
+  c_commit_with_mismatch :
+  cover property (ckpt_commit && mismatch);
+
+  // Rollback before the snap_ack
+  c_rollback_before_snap_ack :
+  cover property (rb_start && snap_req);
+
+  // Rollback in the stream after the snap_ack
+  c_rollback_after_snap_ack :
+  cover property (rb_start && ckpt_ready);
+
+  // High-water snapshot with a store presented
+  c_high_water_store :
+  cover property (snap_req && log_high_water && main_tcm_req_i.valid && main_tcm_req_i.write);
 `endif
 
 endmodule
