@@ -38,8 +38,8 @@ running a layout, synthesis and a second CI run:
   times, each ending in congestion at the checkpoint slot macros (see the README). No
   routed netlist exists, so the gate-level checks have not run on one.
 
-Later, on the same RTL, we ran every top-level test that draws from the seed at seeds 2 to 9
-with ``make top-seeds``, and the commit buffer's unit testbench at seeds 1 to 200 (see
+Later, on the same RTL, we ran every top-level test that draws from the seed at seeds 2 to
+13 with ``make top-seeds``, and the commit buffer's unit testbench at seeds 1 to 200 (see
 `Runs at further seeds`_). After the changes to the tests that these runs led to, ``make
 test JOBS=3`` passed 74 tests (6 unit testbenches and 68 top-level tests) with no known
 failure, in 19 minutes on a loaded machine. We did not run the mutants, the coverage report
@@ -101,6 +101,11 @@ unit-<name> SEED=n``.
      - 9
      - 0
      -
+   * - The 62 top-level tests of ``make top-seeds``, after that change
+     - 10 to 13
+     - 248
+     - 0
+     -
    * - ``unit/commit_buf``
      - 1 to 200
      - 200
@@ -118,8 +123,9 @@ unit-<name> SEED=n``.
      - 1
      - the testbench's data check, described below
 
-Each top-level run of four seeds took about 38 minutes with two tests at a time, on a
-machine that was running other builds at a load average of about 20. One run of the unit
+A top-level run of four seeds took about 38 minutes with two tests at a time and 19
+minutes with three, on a machine that was running other builds at a load average of about
+20. One run of the unit
 testbench takes 2 to 7 s.
 
 ``top/cnt_corrected_clear`` flips the command and the beat of every held write and clears

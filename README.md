@@ -250,7 +250,7 @@ checks.
   driver keeps its requests stable.
 - `rtl/flm_cb_read.sv` holds about 577 lines of logic, close to the house guide of about 600.
 - The tests run at seed 1 in CI, and the runs at further seeds are made by hand. On the
-  current RTL every top-level test that draws from the seed passed at seeds 2 to 9, apart
+  current RTL every top-level test that draws from the seed passed at seeds 2 to 13, apart
   from `top/cnt_corrected_clear` at seeds 6 and 7, whose stimulus was then corrected, and
   the commit buffer's unit testbench passed at seeds 1 to 200. Its earlier failure at seed
   3 with wrong R data came from its own data check, which expected a write's data in a
