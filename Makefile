@@ -54,7 +54,11 @@ TOP_BUILD ?= $(BUILD)/top
 # results of the test target and the data of the coverage target. Units and top-level
 # tests share JOBS slots. Result lines go to $(TEST_DIR)/results.txt in a fixed order,
 # with the measurement lines of the top-level tests.
-UNIT_LOGS := $(UNITS:%=$(TEST_DIR)/unit/%.txt)
+# Unit testbenches at seeds that once failed, named <unit>_seed<n>. Each runs on the
+# objects of its testbench's own build, so it waits for that run.
+UNIT_SEED_TESTS := comparator_seed2 comparator_seed7
+UNIT_LOGS := $(UNITS:%=$(TEST_DIR)/unit/%.txt) $(UNIT_SEED_TESTS:%=$(TEST_DIR)/unit/%.txt)
+$(foreach t,$(UNIT_SEED_TESTS),$(eval $(TEST_DIR)/unit/$(t).txt: $(TEST_DIR)/unit/$(firstword $(subst _seed, ,$(t))).txt))
 TOP_TEST_LINES := ^(mismatch-to-pin|rollback with|undo-logging|release bound)
 
 .PHONY: test-run test-results
@@ -63,7 +67,7 @@ test-run:
 	@mkdir -p $(TEST_DIR)/unit $(TEST_DIR)/dat
 	@$(MAKE) --no-print-directory -k -j $(JOBS) test-results \
 	  TOP_RUN_DEPS=$(TEST_DIR)/top-build.ok > $(TEST_DIR)/make.log 2>&1; true
-	@for u in $(UNITS); do \
+	@for u in $(UNITS) $(UNIT_SEED_TESTS); do \
 	  cat $(TEST_DIR)/unit/$$u.txt 2>/dev/null || echo "unit/$$u: FAIL no result line"; \
 	done > $(TEST_DIR)/results.txt
 	@if [ -f $(TEST_DIR)/top-build.ok ]; then \

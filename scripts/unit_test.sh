@@ -4,13 +4,20 @@ set -u
 # Exit status 0 is a pass, 1 a test failure, 2 a build error and 3 a wall-clock time-out.
 # Given a data file, the testbench is built with line coverage and cover points and
 # writes its coverage there.
-unit=$1
+# A name such as comparator_seed7 runs that testbench at the seed in its name, on the
+# objects of the testbench's own build when there is one.
+name=$1
+unit=${name%_seed[0-9]*}
 seed=${2:-1}
 build=${3:-build/unit}
 coverage=${4:-}
 limit=${UNIT_TIMEOUT:-900}
 reuse=${UNIT_REUSE:-}
-dir=$build/$unit
+if [ "$unit" != "$name" ]; then
+  seed=${name##*_seed}
+  [ -z "$reuse" ] && [ -x "$build/$unit/tb_$unit" ] && reuse=$build/$unit
+fi
+dir=$build/$name
 mkdir -p "$dir"
 
 build_flags=()
@@ -46,25 +53,25 @@ build() {
 }
 
 if [ -n "$reuse" ] && ! cp -a "$reuse/." "$dir/"; then
-  echo "unit/$unit: FAIL (no build to reuse in $reuse)"
+  echo "unit/$name: FAIL (no build to reuse in $reuse)"
   exit 2
 fi
 if ! build > "$dir/build.log" 2>&1; then
-  echo "unit/$unit: FAIL (build error, $dir/build.log)"
+  echo "unit/$name: FAIL (build error, $dir/build.log)"
   exit 2
 fi
 
 timeout "$limit" "$dir/tb_$unit" +seed="$seed" "${run_flags[@]}" > "$dir/run.log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
-  echo "unit/$unit: FAIL (wall-clock time-out after $limit s)"
+  echo "unit/$name: FAIL (wall-clock time-out after $limit s)"
   exit 3
 fi
 
 line=$(grep -E "^$unit: [0-9]+ passed, [0-9]+ failed" "$dir/run.log" | tail -1)
 if [ $status -eq 0 ] && [[ "$line" == *", 0 failed" ]]; then
-  echo "unit/$unit: PASS ($line)"
+  echo "unit/$name: PASS ($line)"
   exit 0
 fi
-echo "unit/$unit: FAIL (${line:-no result line}, exit status $status, $dir/run.log)"
+echo "unit/$name: FAIL (${line:-no result line}, exit status $status, $dir/run.log)"
 exit 1
