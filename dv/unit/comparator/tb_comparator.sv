@@ -842,9 +842,10 @@ module tb_comparator;
         fail("self-test not done after its last check");
         st_wait_done = 1'b0;
       end
-      // A start is not taken while an abort, a miss or a compare clear cancels the self-test.
+      // A start is not taken while an abort, a miss or a compare clear cancels the self-test,
+      // nor in the cycle of a rollback start or a fatal fault.
       if (st_start && !st_on && !st_wait_done && int'(cycle) >= st_idle_from && !st_cancel_next &&
-          !cmp_rearm && !mode_cmp_clear && !m_fatal) begin
+          !cmp_rearm && !mode_cmp_clear && !m_fatal && !exp_start && !new_fatal) begin
         if (m_mode == MODE_SPLIT) begin
           st_wait_done = 1'b1;
           st_done_by = int'(cycle) + 1;
