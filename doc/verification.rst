@@ -39,8 +39,8 @@ running a layout, synthesis and a second CI run:
   routed netlist exists, so the gate-level checks have not run on one.
 
 Later, on the same RTL, we ran every top-level test that draws from the seed at seeds 2 to
-13 with ``make top-seeds``, and the commit buffer's unit testbench at seeds 1 to 200 (see
-`Runs at further seeds`_). After the changes to the tests that these runs led to, ``make
+13 with ``make top-seeds``, the commit buffer's unit testbench at seeds 1 to 200 and the other
+unit testbenches at a few further seeds (see `Runs at further seeds`_). After the changes to the tests that these runs led to, ``make
 test JOBS=3`` passed 74 tests (6 unit testbenches and 68 top-level tests) with no known
 failure, in 19 minutes on a loaded machine. We did not run the mutants, the coverage report
 or the proofs again after those changes.
@@ -116,6 +116,27 @@ unit-<name> SEED=n``.
      - 200
      - 0
      -
+   * - ``unit/rollback``, ``unit/regs`` and ``unit/can_guardian``
+     - 2 to 21
+     - 60
+     - 0
+     -
+   * - ``unit/comparator``
+     - 2 to 21
+     - 12
+     - 8
+     - random upsets in rollback mode, the testbench's self-test model at seeds 7, 11, 14
+       and 17, described below
+   * - ``unit/comparator`` after the change to its self-test model
+     - 2 to 21
+     - 16
+     - 4
+     - random upsets in rollback mode at seeds 2, 13, 18 and 20, cause not decided
+   * - ``unit/tcm_log``
+     - 2 to 6
+     - 5
+     - 0
+     -
    * - ``unit/commit_buf`` on the RTL and testbench of the held command check, before the
        page parity
      - 3
@@ -157,6 +178,22 @@ command check in the interface specification), and the testbench had the same ga
 A read that passes a write whose page flips cancel in the parity is now not checked for
 data. The unit case "read of the word of a write with two flipped page bits" failed with
 wrong R data on the current RTL before that change, and it passes with it.
+
+The comparator's unit testbench failed at seeds 2, 7, 11, 13, 14, 17, 18 and 20, always in
+its random upsets in rollback mode, where self-test runs start at random beside upsets,
+rollbacks and fatal faults. At seeds 7, 11, 14 and 17 the testbench expected the injection
+to walk across the slices and guardians while the design injected nothing. Its model took a
+start in the cycle of a rollback start, which ends the self-test before its first injection
+(Self-test, Misses in the interface specification). The model now takes no start in that
+cycle, and ``unit/comparator_seed7`` keeps the seed.
+
+At seeds 2, 13, 18 and 20 the testbench reaches the last check of a run and then waits for
+a self-test done that the design never gives, and at seed 2 no guardian injection falls in
+the restart state either. We have not decided whether the testbench or the design is
+wrong. When the model also dropped its wait at a rollback start after the last check, five
+other seeds failed with a done that the design gave after that start, so the design does
+not always end a run there without a done. ``unit/comparator_seed2`` keeps the seed and is
+a known failure.
 
 Earlier RTL
 ~~~~~~~~~~~
