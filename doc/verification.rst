@@ -133,8 +133,8 @@ unit-<name> SEED=n``.
      - 4
      - random upsets in rollback mode at seeds 2, 13, 18 and 20, cause not decided
    * - ``unit/tcm_log``
-     - 2 to 6
-     - 5
+     - 2 to 7
+     - 6
      - 0
      -
    * - ``unit/commit_buf`` on the RTL and testbench of the held command check, before the
