@@ -41,9 +41,10 @@ running a layout, synthesis and a second CI run:
 Later, on the same RTL, we ran every top-level test that draws from the seed at seeds 2 to
 13 with ``make top-seeds``, the commit buffer's unit testbench at seeds 1 to 200 and the other
 unit testbenches at a few further seeds (see `Runs at further seeds`_). After the changes to the tests that these runs led to, ``make
-test JOBS=3`` passed 74 tests (6 unit testbenches and 68 top-level tests) with no known
-failure, in 19 minutes on a loaded machine. We did not run the mutants, the coverage report
-or the proofs again after those changes.
+test JOBS=3`` passed 75 tests with 1 known failure: the 6 unit testbenches at seed 1, the
+comparator's at seeds 2 and 7 (``unit/comparator_seed2`` is the known failure) and the 68
+top-level tests. We did not run the mutants, the coverage report or the proofs again after
+those changes.
 
 Synthesis checks
 ----------------

@@ -184,7 +184,7 @@ because the requirements allow reduced sizes past 40,000 cells.
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 74 passed, 0 failed, no known failure (6 unit testbenches, 68 top-level tests, seed 1); since then `unit/comparator_seed2` (a known failure) and `unit/comparator_seed7` were added | `make test` |
+| Unit and top-level tests | 75 passed, 0 failed, 1 known failure (6 unit testbenches at seed 1, 2 of them again at a seed that failed, and 68 top-level tests; `unit/comparator_seed2` is listed in `dv/known_failures.txt`) | `make test` |
 | Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped stored page bit per held write bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
 | Mutants | 59 rows, 57 killed, 2 waived with reasons (M052, M054); 10 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
