@@ -2513,6 +2513,11 @@ and an injection from S+1 on (at most in S+1 and S+2) has no effect outside the 
 most one miss. No checkpoint runs during a rollback, so a miss never meets a rollback that
 is under way.
 
+This holds for every S from A+1 up to and including A+16, the cycle of the last check. A
+rollback start or fatal fault in A+1 ends the self-test before its first injection, and one
+in A+16 comes after the last check has been made. A self-test that is ended this way never
+passes, even when every check it made has passed, because its checkpoint is abandoned.
+
 Registers
 ---------
 
