@@ -17,6 +17,7 @@ module tb_comparator;
   localparam int unsigned InjectDelay = 2;  // st_start to the first injection
   localparam int unsigned CheckDelay = 2;  // injection to the check seen by fault collection
   localparam int unsigned DoneBound = 4;  // last check to st_done
+  localparam int unsigned MaxEpisodes = 48;  // recoveries that the guardian state sweep may take
 
   typedef logic [PadW-1:0] slice_vec_t;
   typedef slice_vec_t [NUM_SLICES-1:0] bundle_t;
@@ -494,6 +495,7 @@ module tb_comparator;
   int st_idle_from;  // first cycle in which a new start is taken
   bit st_wait_done;
   int st_done_by;
+  int st_last;  // cycle of the last check of the run
   int unsigned m_p;  // self-tested commits since reset
   bit [Units-1:0] m_repeat;
   bit st_cancel_next;  // a start in the next cycle is not taken
@@ -517,6 +519,7 @@ module tb_comparator;
     st_on = 1'b0;
     st_quiet_from = 0;
     st_idle_from = 0;
+    st_last = -1;
     st_wait_done = 1'b0;
     st_cancel_next = 1'b0;
     m_p = 0;
@@ -731,6 +734,7 @@ module tb_comparator;
         m_repeat[k] = miss;
         if (k == Units - 1) begin
           st_on = 1'b0;
+          st_last = c;
           st_wait_done = 1'b1;
           st_done_by = c + int'(DoneBound);
           st_quiet_from = c;
@@ -829,6 +833,10 @@ module tb_comparator;
         st_on = 1'b0;
         st_quiet_from = cycle + ((exp_start || exp_miss) ? 2 : 3);
         st_idle_from = st_quiet_from;
+      end else if (st_wait_done && int'(cycle) == st_last && (exp_start || new_fatal)) begin
+        // The last check is made, and the run still ends without a pass.
+        st_wait_done = 1'b0;
+        st_idle_from = int'(cycle) + 2;
       end
 
       // run completion and a new start
@@ -848,6 +856,7 @@ module tb_comparator;
           !cmp_rearm && !mode_cmp_clear && !m_fatal && !exp_start && !new_fatal) begin
         if (m_mode == MODE_SPLIT) begin
           st_wait_done = 1'b1;
+          st_last = -1;
           st_done_by = int'(cycle) + 1;
         end else begin
           st_on = 1'b1;
@@ -1915,6 +1924,60 @@ module tb_comparator;
   endtask
 
   // Self-tests alone, with every guardian armed on a quiet bus
+  // A rollback start in the cycle of a self-test start, and one in the cycle of its last check
+  task automatic test_selftest_rollback_edges();
+    int d;
+    int x;
+    int last;
+    int injections;
+    int dones;
+
+    begin_case("self-test start in the cycle of a rollback start");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    run(3);
+    d = int'(cycle) + 2;
+    diverge_at(d, int'(SLICE_TCM), 0);
+    run_until(d + 2);
+    if (rb_starts != 0) fail("rollback start before the self-test start");
+    start_selftest(x);
+    if (rb_starts != 1) fail("rollback start not in the cycle of the self-test start");
+    injections = 0;
+    dones = 0;
+    for (int i = 0; i < 24; i++) begin
+      if (inject_valid != '0 || gd_inject != '0) injections++;
+      if (st_done) dones++;
+      step();
+    end
+    if (injections != 0 || dones != 0) fail("self-test ran after the rollback start");
+    wait_release();
+    selftest_run(1'b1);
+    if (fatal || rb_starts != 1 || m_p != 1) fail("next self-test did not pass and commit");
+    end_case();
+
+    begin_case("rollback start in the cycle of the last self-test check");
+    enter(MODE_ROLLBACK);
+    rb_done_delay = 40;
+    run(3);
+    start_selftest(x);
+    last = x + int'(InjectDelay + CheckDelay + Units) - 1;
+    diverge_at(last - 2, int'(SLICE_TCM), 0);
+    run_until(last);
+    if (rb_starts != 0) fail("rollback start before the last check");
+    step();
+    if (rb_starts != 1 || st_misses != 0) fail("rollback start not in the cycle of the last check");
+    dones = 0;
+    for (int i = 0; i < 12; i++) begin
+      if (st_done) dones++;
+      step();
+    end
+    if (dones != 0) fail("self-test ended by a rollback start gave a done");
+    wait_release();
+    selftest_run(1'b1);
+    if (fatal || rb_starts != 1 || m_p != 1) fail("next self-test did not pass and commit");
+    end_case();
+  endtask
+
   task automatic test_guardian_armed();
     begin_case("guardian self-test, every channel armed");
     guardians_live();
@@ -1983,7 +2046,7 @@ module tb_comparator;
     episodes = 0;
     runs = 0;
     covered = 1'b0;
-    while (!covered && episodes < 16) begin
+    while (!covered && episodes < MaxEpisodes) begin
       int n;
       int length;
       n = 0;
@@ -2254,6 +2317,7 @@ module tb_comparator;
     if (only == "" || only == "fatal_sources") test_fatal_sources();
     if (only == "" || only == "corrections") test_corrections();
     if (only == "" || only == "selftest_misses") test_selftest_misses();
+    if (only == "" || only == "selftest_rollback_edges") test_selftest_rollback_edges();
     if (only == "" || only == "guardian_armed") test_guardian_armed();
     if (only == "" || only == "guardian_selftest") test_guardian_selftest();
     if (only == "" || only == "reset_mid_pattern") test_reset_mid_pattern();
