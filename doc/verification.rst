@@ -131,7 +131,13 @@ unit-<name> SEED=n``.
      - 2 to 21
      - 16
      - 4
-     - random upsets in rollback mode at seeds 2, 13, 18 and 20, cause not decided
+     - random upsets in rollback mode at seeds 2, 13, 18 and 20, the testbench's self-test
+       model, described below
+   * - ``unit/comparator`` after the second change to its self-test model
+     - 1 to 30
+     - 30
+     - 0
+     -
    * - ``unit/tcm_log``
      - 2 to 7
      - 6
@@ -187,13 +193,30 @@ start in the cycle of a rollback start, which ends the self-test before its firs
 (Self-test, Misses in the interface specification). The model now takes no start in that
 cycle, and ``unit/comparator_seed7`` keeps the seed.
 
-At seeds 2, 13, 18 and 20 the testbench reaches the last check of a run and then waits for
-a self-test done that the design never gives, and at seed 2 no guardian injection falls in
-the restart state either. We have not decided whether the testbench or the design is
-wrong. When the model also dropped its wait at a rollback start after the last check, five
-other seeds failed with a done that the design gave after that start, so the design does
-not always end a run there without a done. ``unit/comparator_seed2`` keeps the seed and is
-a known failure.
+At seeds 2, 13, 18 and 20 the testbench reached the last check of a run and then waited for
+a self-test done that the design never gave. At seed 2 the run started in cycle 60956 and
+made its last check (guardian channel 3) in cycle 60971. An upset compared in cycle 60969
+on another slice started a rollback in cycle 60971 as well. The design makes that check and
+cancels the run a cycle later, so no done follows, but the model had counted the run as
+finished at its last check and did not let the rollback start end it. The interface
+specification now states the design's behaviour (Self-test, Misses): a rollback start or
+fatal fault in any cycle from the one after ``snap_ack`` up to and including the last check
+ends the self-test without a pass. The model now drops its wait for the done when the
+rollback start or fatal fault is in the cycle of the last check. A rollback start one cycle
+later still lets the done through, which is harmless because the checkpoint has been
+abandoned by then. An earlier attempt that dropped the wait for every rollback start after
+the last check made five other seeds fail for that reason.
+
+Two directed cases now hold both cycles: a self-test start in the cycle of a rollback start,
+and a rollback start in the cycle of the last check. They run ahead of the random cases, so
+those now draw different numbers at every seed. At seed 2 the case "guardian self-test in
+every channel state" had also found no injection in the restart state within its 16
+recoveries. This is a gap of the stimulus, since a channel stays in restart for only four
+cycles. The case now allows up to 48 recoveries and stops at the first that completes the
+sweep. At seeds 1 to 30 it needed at most nine, and it put 1 to 4 injections into the
+restart state at each seed. We did not check whether 48 recoveries would have completed the
+sweep on the old random stream of seed 2. ``unit/comparator_seed2`` and
+``unit/comparator_seed7`` keep their seeds and pass.
 
 Earlier RTL
 ~~~~~~~~~~~

@@ -184,7 +184,7 @@ because the requirements allow reduced sizes past 40,000 cells.
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 74 passed, 0 failed, no known failure (6 unit testbenches, 68 top-level tests, seed 1); since then `unit/comparator_seed2` (a known failure) and `unit/comparator_seed7` were added | `make test` |
+| Unit and top-level tests | 74 passed, 0 failed, no known failure (6 unit testbenches, 68 top-level tests, seed 1); since then `unit/comparator_seed2` and `unit/comparator_seed7` were added, and both pass when run alone on the testbench at seeds 1 to 30 | `make test` |
 | Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped stored page bit per held write bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
 | Mutants | 59 rows, 57 killed, 2 waived with reasons (M052, M054); 10 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
@@ -255,11 +255,11 @@ checks.
   the commit buffer's unit testbench passed at seeds 1 to 200. Its earlier failure at seed
   3 with wrong R data came from its own data check, which expected a write's data in a
   read that the page rule let pass that write, and was not a fault of the R register.
-- The comparator's unit testbench fails at seeds 2, 13, 18 and 20 of seeds 2 to 21 in its
-  random upsets in rollback mode. After the last check of a self-test run it waits for a
-  done that the design never gives, and whether the testbench or the design is wrong is not
-  decided yet. `unit/comparator_seed2` keeps the seed and is listed in
-  `dv/known_failures.txt`.
+- The comparator's unit testbench passed at seeds 1 to 30. Its earlier failures at seeds 2,
+  7, 11, 13, 14, 17, 18 and 20 came from its own self-test model, which took a start in the
+  cycle of a rollback start and waited for a done after a rollback start in the cycle of the
+  last check. Its sweep of the guardian states puts only 1 to 4 injections into the
+  four-cycle restart state at each seed.
 - `make ci` took 27.5 minutes (1,649 s) on the 8 cores of this machine and 82 minutes
   (4,929 s) confined to 2 cores with taskset, without the package installs. Both runs shared the
   machine with a layout run, a synthesis run and each other (load average 8 to 22), so
