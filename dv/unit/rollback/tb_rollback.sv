@@ -550,7 +550,10 @@ module tb_rollback;
       slot_check_ended = 1'b0;
     end else begin
       snap_req_q <= snap_req;
-      if (init_done) slot_check_ended = 1'b1;
+      if (init_done) begin
+        check(!slot_check_ended, "one slot check end after each reset");
+        slot_check_ended = 1'b1;
+      end
       if (snap_req && !snap_req_q) begin
         check(slot_check_ended, "no snapshot before the slot check after reset has ended");
         exp_cur_seq = exp_next_seq;
@@ -568,6 +571,21 @@ module tb_rollback;
         commit_cycle = cycle;
       end
     end
+  end
+
+  // Changes of the slot valid bits and sequences while watched
+  bit held_watch = 1'b0;
+  int held_changes;
+  logic [1:0] held_valid;
+  logic [1:0][CKPT_SEQ_W-1:0] held_seq;
+  always @(posedge clk) begin
+    if (held_watch) begin
+      if (slot_valid !== held_valid || slot_seq !== held_seq) held_changes++;
+    end else begin
+      held_changes = 0;
+    end
+    held_valid = slot_valid;
+    held_seq   = slot_seq;
   end
 
   // STIMULUS HELPERS
@@ -675,6 +693,9 @@ module tb_rollback;
     int streams;
     longint unsigned rise;
     static string text = "123456789";
+    bit target;
+    logic [1:0] valid_before;
+    logic [1:0][CKPT_SEQ_W-1:0] seq_before;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1008,6 +1029,38 @@ module tb_rollback;
           "pending checkpoint %0d after the slot check (snap_req %0d, check end %0d)",
           ckpt_commit_seq, snap_rise_cycle, init_done_cycle));
     cycles(5);
+
+    // Rollback after snap_ack into a slot found valid by the slot check
+    // Slot and sequence registers must hold through the rollback, and the abandoned number is
+    // never reused.
+    do_reset();
+    expect_power_up(0);
+    target = exp_newest;
+    checkpoint();
+    check(slot_valid[target] == 1'b1 && newest_slot == !target,
+          "target slot valid from the slot check");
+    seq = committed_seq;
+    cfg.ckpt_sw_req = 1'b1;
+    cycles(1);
+    cfg.ckpt_sw_req = 1'b0;
+    wait_stream_words(20);
+    cycles(2);
+    valid_before = slot_valid;
+    seq_before = slot_seq;
+    check(valid_before == {!target, target} && seq_before[target] == exp_seq[target],
+          "target valid bit clear after snap_ack, sequences unchanged");
+    torn_seen = 0;
+    held_watch = 1'b1;
+    expect_rollback(seq, "rollback after snap_ack into a slot valid at reset");
+    cycles(100);
+    held_watch = 1'b0;
+    check(held_changes == 0, $sformatf(
+          "slot valid bits and sequences held through the rollback (%0d changes)", held_changes));
+    check(torn_seen == 1, $sformatf("abandoned target counts once as torn (%0d)", torn_seen));
+    checkpoint();
+    check(ckpt_commit_seq == seq + 2 && newest_slot == target, $sformatf(
+          "next checkpoint %0d into slot %0d after the abandoned %0d", ckpt_commit_seq,
+          newest_slot, seq + 1));
 
     $display("rollback: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rollback failed");
