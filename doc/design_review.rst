@@ -18,8 +18,9 @@ the RTL and by the top-level tests of those changes. The next row comes from fol
 every path to the ports of the beat RAM for a read and a write of one word in one cycle.
 The next three rows come from a review of the change that puts both checkpoint slots in one
 single-port RAM. Its first form still chose the rollback's slot from the headers in the RAM.
-The last row is a fault found by reading the RTL of the page check and by its top-level
-test, and its fix has had no review of its own. The specification states the resulting rule
+The next row is a fault found by reading the RTL of the page check and by its top-level
+test. The last row is a fault found by a top-level test of the held command check. Neither
+fix has had a review of its own. The specification states the resulting rule
 of every row. The last column names the test or run that covers the case. A unit testbench
 is named by its folder, with the case in parentheses, a top-level test by its result name,
 and a protocol model by its file, which ``make model`` runs.
@@ -486,3 +487,13 @@ and a protocol model by its file, which ``make model`` runs.
      - ``dv/unit/commit_buf`` (each flag of the oldest, middle and youngest write, waiting
        and on the bus, the finished flag of a finished write and the split flag of a split
        write), ``top/page_flag_upset``, ``formal/cb_write`` (one flipped bit per held write)
+   * - w1 (AWLEN 15) and w2 to w6 (AWLEN 0) commit in C, and beat 15 of w1 is
+       uncorrectable, so its E is C+21. The command of w5 was not taken in C+20, because
+       the take waited for the read of w4's beat in C+21, and no beat is read from that E
+       on. One flipped bit in w5's command was therefore not counted in CNT_CORRECTED,
+       although the take rule takes that command before the E.
+     - lesser
+     - The take no longer looks at the result of the beat in the decoder, only at the room
+       for checked beats in the next cycle. A command is taken up to the cycle before the
+       E of an uncorrectable beat, and its correction is counted in its own E.
+     - ``top/beat_ue_take_stop``

@@ -21,7 +21,6 @@ module flm_cb_beats
   output logic              read_room_next_o,  // read_room_o of the next cycle
   output logic              bypass_room_o,     // a split beat may be taken next cycle
   output logic              stop_o,            // an uncorrectable beat froze the release
-  output logic              stop_next_o,       // stop_o of the next cycle
   output logic              check_end_o,       // every beat of the write checked
   output logic              ce_o,
   output logic              ue_o,
@@ -174,7 +173,6 @@ module flm_cb_beats
   end
 
   assign stop_o = ue_stop_q;
-  assign stop_next_o = ue_stop_q || ue_now;
 
   // The room of the next cycle lets the write side take the next command one cycle ahead.
   logic [StageCountW-1:0] stage_count_d;

@@ -78,6 +78,8 @@ module flm_cb_release
   // Commands of committed, filled writes are taken in release order. The next one is taken
   // in the cycle before the last beat of the one ahead is read, so the beat reads go on
   // without a bubble. That needs the room of the next cycle and the decode of this one.
+  // The take does not wait for the beat in the decoder. A command taken in the cycle before
+  // an uncorrectable beat stops the reads is still decoded, and its correction counted.
   entry_idx_t take_idx;
   logic ue_stop;  // an uncorrectable beat froze the release
   logic cmd_stop_q;  // an uncorrectable command froze the release
@@ -89,7 +91,6 @@ module flm_cb_release
   logic [RemW-1:0] rem_after;
   logic [RemW-1:0] rem_next;
   logic room_next;
-  logic stop_next;
   logic read_next;
 
   assign take_idx = take_ptr_q[EntryW-1:0];
@@ -97,7 +98,7 @@ module flm_cb_release
   assign dec_load = dec_valid_i && !dec_ue_i;
   assign dec_rem = dec_cmd_i.error_burst ? '0 : RemW'(dec_cmd_i.aw.len) + 1'b1;
   assign rem_next = dec_load ? dec_rem : rem_after;
-  assign read_next = rem_next != '0 && room_next && !stop_next;
+  assign read_next = rem_next != '0 && room_next;
   assign take = take_avail && !fwd_i[take_idx] && !ue_stop && !cmd_stop_q && !dec_ue_i
       && (rem_next == '0 || (rem_next == RemW'(1) && read_next));
 
@@ -243,7 +244,6 @@ module flm_cb_release
     .read_room_next_o(room_next),
     .bypass_room_o   (bypass_room_o),
     .stop_o          (ue_stop),
-    .stop_next_o     (stop_next),
     .check_end_o     (check_end),
     .ce_o            (ce_o),
     .ue_o            (ue_o),
@@ -338,7 +338,7 @@ module flm_cb_release
   a_pass_split :
   assert property (take_pass |-> fwd_i[take_idx]);
   a_load_after_reads :
-  assert property (dec_load |-> rem_after == '0 && (!rc_skip_q || rd_skip || ue_stop));
+  assert property (dec_load |-> ue_stop || (rem_after == '0 && (!rc_skip_q || rd_skip)));
   a_aw_decoded :
   assert property (aw_offer && !aw_fwd |-> aw_queue_valid);
   a_no_take_after_ue :

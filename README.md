@@ -247,10 +247,6 @@ checks.
   took 1,800 s of wall-clock time at a load average near 20, beyond the 1,200 s task
   time-out of `make formal`, while the proof before the change needed the same time per
   depth at that load. `make formal` and `make ci` were not run again.
-- `top/beat_ue_take_stop` fails. When an older write's beat is uncorrectable, the command
-  taken one cycle before that beat's E is not counted in CNT_CORRECTED, although the held
-  command check counts every command taken before the E. The commands taken earlier are
-  counted, and the fatal event comes at the stated cycle.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
   that latent fault is not covered.
 - A guardian self-test miss cannot be made from the ports, so it is tested in
