@@ -7,24 +7,24 @@ module flm_cb_cmd
   localparam int unsigned EntryW = $clog2(Writes),
   localparam int unsigned PageW  = AXI_ADDR_W - 12
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  logic                            store_i,
-  input  logic    [EntryW-1:0]            store_idx_i,
-  input  cb_cmd_t                         store_cmd_i,
-  input  logic                            store_split_i,
-  input  logic    [EntryW-1:0]            raw_idx_i,    // entry of a split write at the AW pointer
-  output axi_ax_t                         raw_aw_o,
-  output logic                            raw_can_o,
-  output logic    [Writes-1:0][PageW-1:0] page_o,       // stored pages, not decoded
-  output logic    [Writes-1:0]            page_par_o,   // stored page parity bits
-  input  logic                            take_i,
-  input  logic    [EntryW-1:0]            take_idx_i,
-  output logic                            dec_valid_o,  // the command taken last cycle
-  output logic    [EntryW-1:0]            dec_idx_o,
-  output cb_cmd_t                         dec_cmd_o,
-  output logic                            dec_ce_o,
-  output logic                            dec_ue_o
+  input logic clk_i,
+  input logic rst_ni,
+  input logic store_i,
+  input logic [EntryW-1:0] store_idx_i,
+  input cb_cmd_t store_cmd_i,
+  input logic store_split_i,
+  input logic [EntryW-1:0] raw_idx_i,  // entry of a split write at the AW pointer
+  output axi_ax_t raw_aw_o,
+  output logic raw_can_o,
+  output logic [Writes-1:0][PageW-1:0] page_o,  // stored pages, not decoded
+  output logic [Writes-1:0] page_par_o,  // stored page parity bits
+  input logic take_i,
+  input logic [EntryW-1:0] take_idx_i,
+  output logic dec_valid_o,  // the command taken last cycle
+  output logic [EntryW-1:0] dec_idx_o,
+  output cb_cmd_t dec_cmd_o,
+  output logic dec_ce_o,
+  output logic dec_ue_o
 );
 
   // COMMAND WORDS

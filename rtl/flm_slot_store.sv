@@ -391,7 +391,7 @@ module flm_slot_store
               status_q[slot] <= pass_status;
             end
           end
-          slot_ce_q <= ce_seen_q;
+          slot_ce_q   <= ce_seen_q;
           scan_done_q <= tag_dec_q.last && !op_init_q;
           init_done_q <= tag_dec_q.last && op_init_q;
         end
