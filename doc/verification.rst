@@ -871,8 +871,10 @@ RTL before the change it covers.
   five one-beat writes, one run for each later write with one flipped command bit. By the
   take rule the commands of the second to fifth writes are taken in C+17 to C+20, before
   the beat's E in C+21, and each correction counts. The sixth is not taken. The fatal
-  pattern starts in C+22 as stated, and the second to fourth writes are counted, but the
-  fifth is not. The test fails and is a known failure.
+  pattern starts in C+22 as stated. On its first run the fifth write was not counted,
+  because the release waited for the next beat read before taking a command, and the
+  decoder's uncorrectable result had already stopped that read. The take now looks only
+  at the room for checked beats, and the test passes.
 - ``top/corrected_together`` flips one bit in each of the 96 beats of six committed writes
   and one word of the committed slot, and starts a rollback three cycles after the commit.
   The bus takes no AW for 60 cycles, so the beats are read and corrected one per cycle
@@ -928,7 +930,7 @@ split flag passed, and on the current RTL all six pass. We also ran ``page_upset
 on the current RTL, and all passed. ``top/lockstep`` gave the same counts as before (5,784
 retired, 260 commits, 458 device writes). The whole top-level suite of 75 tests then ran at
 seed 1 with ``make top-test`` on this RTL: 74 passed, and ``top/beat_ue_take_stop`` failed
-(see the README's known issues).
+until the take rule of the release was fixed.
 
 ``top/ports_registers_seed3`` once failed because its model took the slot in progress as
 torn once any stream word was written into it, while the rollback's slot check found the
