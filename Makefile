@@ -159,30 +159,41 @@ formal:
 
 # LAYOUT (outside CI)
 # The stock OpenROAD flow works in its own folder, and the checker reads the
-# final reports of that folder. PNR_SIZE=reduced lays out flm_top_reduced in a
-# folder of its own.
+# final reports of that folder. PNR_SIZE=reduced lays out flm_top_reduced, and
+# PNR_SIZE=unit lays out the unit PNR_UNIT, each in a folder of its own.
+# pnr-units lays out every unit, PNR_JOBS at a time, and checks them all.
 PNR_SIZE ?= full
+PNR_UNITS := regs lockstep_shell comparator selftest fault mode_ctrl tcm_tap undo_log \
+  ckpt_ctrl slot_store rollback commit_buf can_guardians synchronizers
+PNR_JOBS ?= 2
 ifeq ($(PNR_SIZE),reduced)
 PNR_DESIGN := flm_top_reduced
 PNR_WORK ?= $(abspath $(BUILD))/pnr_reduced
 else ifeq ($(PNR_SIZE),full)
 PNR_DESIGN := flm_top
 PNR_WORK ?= $(abspath $(BUILD))/pnr
+else ifeq ($(PNR_SIZE),unit)
+ifeq ($(filter $(PNR_UNIT),$(PNR_UNITS)),)
+$(error PNR_UNIT must be one of $(PNR_UNITS))
+endif
+PNR_DESIGN := flm_$(PNR_UNIT)
+PNR_WORK ?= $(abspath $(BUILD))/pnr_unit/$(PNR_UNIT)
 else
-$(error PNR_SIZE must be full or reduced, not $(PNR_SIZE))
+$(error PNR_SIZE must be full, reduced or unit, not $(PNR_SIZE))
 endif
 PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_RESULTS = $(PNR_WORK)/results/ihp-sg13g2/$(PNR_DESIGN)/base
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-  WORK_HOME=$(PNR_WORK) PNR_SIZE=$(PNR_SIZE)
+  WORK_HOME=$(PNR_WORK) PNR_SIZE=$(PNR_SIZE) PNR_UNIT=$(PNR_UNIT)
+PNR_CHECK = $(PYTHON) syn/pnr/check_reports.py --name pnr/$(PNR_DESIGN)
 
-.PHONY: pnr pnr-grt pnr-check pnr-gl pnr-clean
+.PHONY: pnr pnr-grt pnr-check pnr-gl pnr-clean pnr-units
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FAIL (FLOW_HOME is not set)"; exit 1; }
 	$(PNR_FLOW) finish
-	$(PYTHON) syn/pnr/check_reports.py $(PNR_LOGS) $(PNR_REPORTS)
+	$(PNR_CHECK) $(PNR_LOGS) $(PNR_REPORTS)
 
 # pnr-grt stops after global routing, so its congestion can be read by layer
 # before the detailed route. make pnr continues from its results.
@@ -192,7 +203,20 @@ pnr-grt:
 	@sed -n '/^Final congestion report/,/^Total/p' $(PNR_LOGS)/5_1_grt.log
 
 pnr-check:
-	$(PYTHON) syn/pnr/check_reports.py $(PNR_LOGS) $(PNR_REPORTS)
+	$(PNR_CHECK) $(PNR_LOGS) $(PNR_REPORTS)
+
+# Every unit runs to the end even when another fails, and the checks of all
+# of them decide the target.
+pnr-units:
+	@mkdir -p $(BUILD)/pnr_unit
+	-@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_UNITS:%=pnr-unit-%)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -s pnr-check PNR_SIZE=unit PNR_UNIT=$$unit || status=1; \
+	done; exit $$status
+
+pnr-unit-%:
+	@mkdir -p $(BUILD)/pnr_unit
+	@$(MAKE) --no-print-directory pnr PNR_SIZE=unit PNR_UNIT=$* > $(BUILD)/pnr_unit/$*.log 2>&1
 
 # The gate-level checks on the routed netlist, with their own models folder
 pnr-gl:

@@ -67,7 +67,9 @@ def main():
     parser = argparse.ArgumentParser(description="Check the final layout reports of make pnr.")
     parser.add_argument("logs", help="flow log folder (logs/<platform>/<design>/<variant>)")
     parser.add_argument("reports", help="flow report folder (reports/<platform>/<design>/<variant>)")
+    parser.add_argument("--name", default="pnr", help="label of the result lines")
     args = parser.parse_args()
+    label = args.name
 
     try:
         final = read_metrics(
@@ -76,18 +78,18 @@ def main():
                 "finish__design__instance__count",
                 "finish__design__instance__area",
                 "finish__design__instance__count__macros",
+                "finish__design__instance__utilization",
             ],
         )
         route = read_metrics(
-            os.path.join(args.logs, "5_2_route.json"), ["detailedroute__route__drc_errors"]
+            os.path.join(args.logs, "5_2_route.json"),
+            ["detailedroute__route__drc_errors", "detailedroute__route__wirelength"],
         )
         slack, unrouted = read_corners(os.path.join(args.reports, "6_corners.rpt"))
     except CheckError as error:
-        print(f"pnr: FAIL ({error})")
+        print(f"{label}: FAIL ({error})")
         return 1
 
-    setup_wns, setup_tns = slack[("slow", "setup")]
-    hold_wns, _ = slack[("fast", "hold")]
     drc = int(route["detailedroute__route__drc_errors"])
 
     failures = []
@@ -100,22 +102,32 @@ def main():
         failures.append("unrouted nets")
 
     print(
-        "pnr: cells {} area {:.0f} um2 macros {} setup WNS {:.3f} ns TNS {:.3f} ns (slow) "
-        "hold WNS {:.3f} ns (fast) DRC {} unrouted {}".format(
+        "{}: cells {} area {:.0f} um2 utilization {:.1f} % macros {} wire {:.0f} um DRC {} "
+        "unrouted {}".format(
+            label,
             int(final["finish__design__instance__count"]),
             final["finish__design__instance__area"],
+            100 * final["finish__design__instance__utilization"],
             int(final["finish__design__instance__count__macros"]),
-            setup_wns,
-            setup_tns,
-            hold_wns,
+            route["detailedroute__route__wirelength"],
             drc,
             unrouted,
         )
     )
+    print(
+        "{}: setup WNS {:.3f} ns (slow) {:.3f} ns (fast), hold WNS {:.3f} ns (slow) "
+        "{:.3f} ns (fast)".format(
+            label,
+            slack[("slow", "setup")][0],
+            slack[("fast", "setup")][0],
+            slack[("slow", "hold")][0],
+            slack[("fast", "hold")][0],
+        )
+    )
     if failures:
-        print("pnr: FAIL ({})".format(", ".join(failures)))
+        print("{}: FAIL ({})".format(label, ", ".join(failures)))
         return 1
-    print("pnr: PASS")
+    print(f"{label}: PASS")
     return 0
 
 

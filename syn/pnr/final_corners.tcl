@@ -37,16 +37,25 @@ report_checks -path_delay min -scenes fast -fields $fields -format full_clock_ex
   >> $path_report
 
 # TCM read data through the write tap to the main half
-report_checks -path_delay max -scenes slow -from [get_ports tcm_mem_rsp_i*] \
-  -to [get_ports main_tcm_rsp_o*] -fields $fields -format full_clock_expanded >> $path_report
+set tcm_rsp [get_ports -quiet tcm_mem_rsp_i*]
+set core_rsp [get_ports -quiet main_tcm_rsp_o*]
+if {[llength $tcm_rsp] > 0 && [llength $core_rsp] > 0} {
+  report_checks -path_delay max -scenes slow -from $tcm_rsp -to $core_rsp -fields $fields \
+    -format full_clock_expanded >> $path_report
+}
 
 # Hold at the TCM request ports and the SRAM macro inputs
-report_checks -path_delay min -scenes fast -to [get_ports {tcm_mem_req_o* chk_tcm_mem_req_o*}] \
-  -fields $fields -format full_clock_expanded >> $path_report
-set macro_inputs [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"] \
-  -filter "direction == input"]
-report_checks -path_delay min -scenes fast -to $macro_inputs -fields $fields \
-  -format full_clock_expanded >> $path_report
+set tcm_req [get_ports -quiet {tcm_mem_req_o* chk_tcm_mem_req_o*}]
+if {[llength $tcm_req] > 0} {
+  report_checks -path_delay min -scenes fast -to $tcm_req -fields $fields \
+    -format full_clock_expanded >> $path_report
+}
+set macros [get_cells -quiet -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+if {[llength $macros] > 0} {
+  set macro_inputs [get_pins -of_objects $macros -filter "direction == input"]
+  report_checks -path_delay min -scenes fast -to $macro_inputs -fields $fields \
+    -format full_clock_expanded >> $path_report
+}
 
 # Failing endpoints, setup at the slow corner and hold at the fast corner
 report_checks -path_delay max -scenes slow -slack_max 0 -group_path_count 1000 -format end \

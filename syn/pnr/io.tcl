@@ -26,10 +26,12 @@ proc flm_block {region names} {
 }
 
 # PIN REGIONS
-# Regions are in microns along the edges of the 2,400 um die of config.mk and
-# keep 20 um or more from the halos of the macros in macros.tcl. The pins are
-# placed again after global placement, and the constraints are stored in the
-# database, so both placements keep them.
+# Regions are in microns along the edges of the 2,400 um die of config.mk.
+# The macro rows of macros.tcl take the north edge up to about x = 2,190 and
+# the south edge up to about x = 2,120, and stand against the west edge, so
+# the west pins keep between them and the east edge takes the most. The pins
+# are placed again after global placement, and the constraints are stored in
+# the database, so both placements keep them.
 
 # Field offsets of the packed request structs, lowest field first
 set strb_w 8
@@ -44,33 +46,15 @@ set mem_we [expr {$mem_waddr + $tcm_aw}]
 set mem_raddr [expr {$mem_we + 1}]
 set mem_re [expr {$mem_raddr + $tcm_aw}]
 
-# WEST EDGE: AXI4 SLAVES
-# The main's slave port sits lowest, next to the commit buffer. The checker's
-# slave port and its split-mode pass-through to the system follow, each
-# output bit beside the input bit that drives it, responses below the
-# checkpoint slot macros and requests above them.
-set_io_pin_constraint -region left:200-640 \
-  -pin_names [flm_ports main_axi_req_i main_axi_rsp_o]
-set block {}
-for {set bit 0} {$bit < 200} {incr bit} {
-  lappend block "chk_axi_req_i\[$bit\]" "chk_axi_req_o\[$bit\]"
-}
-flm_block left:1240-1900 $block
-set block {}
-for {set bit 0} {$bit < 82} {incr bit} {
-  lappend block "chk_axi_rsp_i\[$bit\]" "chk_axi_rsp_o\[$bit\]"
-}
-flm_block left:660-920 $block
-
-# NORTH EDGE: TCM PORTS
-# East of the undo log macros, next to the write tap. Each data bit keeps the
-# macro read data, the core's read data and both write data bits together,
-# because the read data reaches the core's response port through one gate in
-# the cycle it arrives, with 0.5 ns of logic budget. The checker's split-mode
-# port is laid out the same way.
+# EAST EDGE: TCM PORTS
+# North of the east edge, below the undo log end of the north row, next to
+# the write tap. Each data bit keeps the macro read data, the core's read
+# data and both write data bits together, because the read data reaches the
+# core's response port through one gate in the cycle it arrives, with 0.5 ns
+# of logic budget. The checker's split-mode port is laid out the same way.
 foreach {region core_req core_rsp mem_req mem_rsp} {
-  top:1430-1900 main_tcm_req_i main_tcm_rsp_o tcm_mem_req_o tcm_mem_rsp_i
-  top:1900-2370 chk_tcm_req_i chk_tcm_rsp_o chk_tcm_mem_req_o chk_tcm_mem_rsp_i
+  right:1825-2305 main_tcm_req_i main_tcm_rsp_o tcm_mem_req_o tcm_mem_rsp_i
+  right:1335-1815 chk_tcm_req_i chk_tcm_rsp_o chk_tcm_mem_req_o chk_tcm_mem_rsp_i
 } {
   set block {}
   for {set bit 0} {$bit < $data_w} {incr bit} {
@@ -90,28 +74,45 @@ foreach {region core_req core_rsp mem_req mem_rsp} {
   flm_block $region $block
 }
 
-# SOUTH EDGE: SYSTEM AXI4 MASTER
-# East of the beat RAM macros, beside the commit buffer that drives it.
-set_io_pin_constraint -region bottom:1910-2370 -pin_names [flm_ports axi_req_o axi_rsp_i]
+# EAST EDGE: MAIN AXI4 SLAVE AND SYSTEM MASTER
+# Below the TCM ports, beside the commit buffer at the east end of the beat
+# row, the slave port above the master port.
+set_io_pin_constraint -region right:900-1320 -pin_names [flm_ports main_axi_req_i main_axi_rsp_o]
+set_io_pin_constraint -region right:470-890 -pin_names [flm_ports axi_req_o axi_rsp_i]
 
-# EAST EDGE: CAN, RETIRE TRACES AND CHECKPOINT STREAMS
-# The CAN pins wrap the south-east corner with the system master. TXD is
-# gated by the checker copy's TX in the same cycle, so each pair sits side by
-# side. The retire traces, the checkpoint and restore streams and the other
-# core status and control sit next to the comparator and the checkpoint
-# controller.
+# EAST AND SOUTH EDGES: CAN
+# The CAN pins wrap the south-east corner. TXD is gated by the checker copy's
+# TX in the same cycle, so each pair sits side by side.
+set_io_pin_constraint -region right:60-460 \
+  -pin_names [flm_ports main_can_* chk_can_rx_o chk_can_ctl_o chk_can_reg_o can_rxd_i]
 set block {}
 for {set bit 0} {$bit < 4} {incr bit} {
   lappend block "chk_can_tx_i\[$bit\]" "can_txd_o\[$bit\]"
 }
-flm_block right:40-80 $block
-set_io_pin_constraint -region right:90-500 \
-  -pin_names [flm_ports main_can_* chk_can_rx_o chk_can_ctl_o chk_can_reg_o can_rxd_i]
-set_io_pin_constraint -region right:520-1700 \
-  -pin_names [flm_ports main_retire_i chk_retire_i main_stat_i chk_stat_i main_ctrl_o \
-    chk_ctrl_o]
+flm_block right:30-50 $block
 
-# The clock, the resets, APB and the safety outputs take the rest.
-set_io_pin_constraint -region right:1800-2360 \
+# SOUTH EDGE: CLOCK, RESETS, APB AND SAFETY OUTPUTS
+# East of the 8-bit slot tile at the end of the beat row
+set_io_pin_constraint -region bottom:2150-2370 \
   -pin_names [flm_ports clk_i rst_ni main_rst_no chk_rst_no main_irq_o chk_irq_o irq_i \
     apb_req_i apb_rsp_o err_o irq_o rst_req_o]
+
+# WEST EDGE: CHECKER AXI4 SLAVE, TRACES AND CORE CONTROL
+# Between the macro rows. The checker's slave port and its split-mode
+# pass-through to the system sit with each output bit beside the input bit
+# that drives it, requests in the north half and responses below them. The
+# retire traces, the core status and control and the checkpoint and restore
+# streams of both halves take the south half, next to the comparator and the
+# checkpoint controller.
+set block {}
+for {set bit 0} {$bit < 200} {incr bit} {
+  lappend block "chk_axi_req_i\[$bit\]" "chk_axi_req_o\[$bit\]"
+}
+flm_block left:1420-2000 $block
+set block {}
+for {set bit 0} {$bit < 82} {incr bit} {
+  lappend block "chk_axi_rsp_i\[$bit\]" "chk_axi_rsp_o\[$bit\]"
+}
+flm_block left:1170-1410 $block
+set_io_pin_constraint -region left:190-1160 \
+  -pin_names [flm_ports main_retire_i chk_retire_i main_stat_i chk_stat_i main_ctrl_o chk_ctrl_o]
