@@ -79,6 +79,7 @@ def main():
                 "finish__design__instance__area",
                 "finish__design__instance__count__macros",
                 "finish__design__instance__utilization",
+                "finish__design__instance__utilization__stdcell",
             ],
         )
         route = read_metrics(
@@ -102,12 +103,13 @@ def main():
         failures.append("unrouted nets")
 
     print(
-        "{}: cells {} area {:.0f} um2 utilization {:.1f} % macros {} wire {:.0f} um DRC {} "
-        "unrouted {}".format(
+        "{}: cells {} area {:.0f} um2 utilization {:.1f} % (standard cells {:.1f} %) macros {} "
+        "wire {:.0f} um DRC {} unrouted {}".format(
             label,
             int(final["finish__design__instance__count"]),
             final["finish__design__instance__area"],
             100 * final["finish__design__instance__utilization"],
+            100 * final["finish__design__instance__utilization__stdcell"],
             int(final["finish__design__instance__count__macros"]),
             route["detailedroute__route__wirelength"],
             drc,
