@@ -83,8 +83,9 @@ same checks also run one by one with `make lint test elab formal mutants coverag
 | `ci` | every CI stage above, with the proofs beside the others |
 | `model` | the Rumur protocol models in `dv/model/` (not part of CI) |
 | `synth` | Yosys synthesis to SG13G2 cells and SRAM macros, hold repair of the unplaced netlist in OpenROAD, static timing at both corners, and the port-path check against the specification's table; fails on negative slack or an unlisted path |
-| `pnr` | the stock OpenROAD flow, at full size or with `PNR_SIZE=reduced` (`syn/pnr/flm_top_reduced.sv`, the same ports with 4 held writes and 32 beats), then `syn/pnr/check_reports.py` on its reports (not part of CI) |
+| `pnr` | the stock OpenROAD flow, at full size, with `PNR_SIZE=reduced` (`syn/pnr/flm_top_reduced.sv`, the same ports with 4 held writes and 32 beats) or for one unit with `PNR_SIZE=unit PNR_UNIT=<unit>` (`syn/pnr/unit.sdc`), then `syn/pnr/check_reports.py` on its reports (not part of CI) |
 | `pnr-grt` | the same flow up to global routing, with its congestion table by layer (not part of CI) |
+| `pnr-units` | every unit laid out, `PNR_JOBS` flows at a time (by default 2), and the check of each; fails if any unit fails (not part of CI) |
 | `gl-sim`, `gl-reset` | `top/lockstep` on the synthesized netlist, and the netlist from X in Icarus; `GL_NETLIST` names another netlist, and `pnr-gl` runs both on the routed one (not part of CI) |
 | `top-seeds` | a few top-level tests at seeds 2 to 5 (not part of CI) |
 
@@ -110,10 +111,9 @@ the mode controller, the latent-fault self-test and the APB4 registers. The ID r
 0x464C4D10, which carries the release number 1.0 in its low byte (`FLM_ID_MAJOR` and
 `FLM_ID_MINOR` in the C header).
 
-Layout sign-off is still open. Every layout run at the reduced size, with the earlier
-floorplans and with the floorplan planned from the interfaces, stopped in global routing
-with congestion, so no routed netlist exists (see the measured results and the known
-issues). Against the earlier 1.0 RTL the block now has the following.
+Layout sign-off is still open. The block is now laid out unit by unit, and the units laid
+out so far pass, but not every unit has been laid out (see the measured results and the
+known issues). Against the earlier 1.0 RTL the block now has the following.
 
 - Every output of `flm_top` comes from a flop, at most through one 2:1 mux with a registered
   select. The only input-to-output paths are the guardian's TXD gate, the TCM read request,
@@ -167,19 +167,42 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux) | `make synth` |
 | Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,381 hold buffers (-0.905 ns before the repair) | `make synth` |
 | Port paths | only the specification's table | 1,289 output bits, 3,447 paths checked, 0 violations | `make synth` |
-| Layout, reduced size (4 held writes, 32 beats, 10 macros) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | not reached: with the interface floorplan (2,400 um die, 36 % utilization after the clock tree) the global route overflowed at the checkpoint slot macros in all three runs, best 3,188 overflows (slots back to back at the east edge, RTL before the commit buffer changes of this release), 5,642 on the RTL that lands; after the clock tree of that run setup worst slack +0.01 ns at the slow corner, no hold violation, 5.57 m of global route wire | `make pnr-grt PNR_SIZE=reduced` |
+| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | run to the global route only, still running: after the clock tree setup worst slack +0.016 ns (slow), hold +0.20 ns after 7,394 hold buffers, 55,710 cells, 32.7 % utilization (2,400 um die) | `make pnr-grt PNR_SIZE=reduced` |
+| Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | `undo_log` passes, the other units are not finished (table below) | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
-The interface floorplan sets a 2,400 um die from the pin perimeter (about 2,700 pins three
-tracks apart) and places the pins of each interface on the edge nearest its logic, each
-pass-through pair side by side (`syn/pnr/io.tcl`). The undo log macros sit in the north-west
-corner and the beat RAM macros in the south-west corner, with their pins facing the core,
-and no pin sits behind a macro (`syn/pnr/macros.tcl`). The port buffers are left out, which
-gave the TCM forward path +0.17 ns after the clock tree in place of 0.00 ns. Two earlier
-runs with utilization-based floorplans stopped in global routing too (631 overflows at 70 %
-utilization and 3,537 at 55 %). Full size (63,838 cells after synthesis) was not laid out,
-because the requirements allow reduced sizes past 40,000 cells.
+The block is signed off unit by unit, as the requirements allow past 40,000 cells. Each module
+instance of `flm_top` is laid out on its own by `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`,
+from one configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/unit.sdc`), and the reset
+and input synchronizers go together in one wrapper (`syn/pnr/flm_synchronizers.sv`). A unit
+port that is a port of `flm_top` keeps the block's budget. A port between two units gets
+20 % of the cycle on the far side in both directions, because most unit outputs are
+registers. A path with logic in two units is therefore timed whole only by `make synth`.
+The few gates of `flm_top` itself (the halt register and its OR terms) belong to no unit.
+
+| Unit (die) | Cells | Area (um2) | Utilization | Setup WNS slow / fast (ns) | Hold WNS slow / fast (ns) | DRC | Wire | Result |
+|---|---|---|---|---|---|---|---|---|
+| `undo_log` (3 macros, 1,410 x 520 um) | 4,054 | 511,212 | 78.4 % (standard cells 29.0 %) | +1.668 / +5.075 | +0.117 / +0.113 | 0 | 235 mm | pass |
+| `commit_buf` (3 macros, 1,890 x 1,100 um) | 50,561 after the clock tree | | 59.0 % after the clock tree | +0.62 after the clock tree | +0.20 after the clock tree (0.2 ns margin) | | 3.31 m global route, no overflow | detailed route not finished |
+
+The commit buffer row is the RTL of this release, before the page and beat RAM changes. The
+other units have not been laid out yet (see the known issues).
+
+The eight SRAM macros stand in two rows against the north and south edges, with their pins
+facing the core (`syn/pnr/macros.tcl`). The north row holds the 64-bit slot tile and the
+three undo log tiles, and the south row holds the 8-bit slot tile and the three beat RAM
+tiles. No macro stands free in the core, so no vertical route is walled off. The block's
+2,400 um die is set by the pin perimeter (about 2,700 pins three tracks apart). The east edge
+takes the TCM ports, the main's AXI4 slave, the system master and the CAN pins, next to the
+write tap at the east end of the log row and the commit buffer at the east end of the beat
+row. The west edge between the rows takes the checker's AXI4 slave with its split-mode
+pass-through and the traces and core control of both halves. The clock, resets, APB and
+safety outputs sit at the east end of the south edge (`syn/pnr/io.tcl`). Each pass-through
+pair sits side by side. A unit with macros is as wide as its row, and its pins keep off the
+edge that the row stands on. Routing stays on Metal2 to Metal5, because TopMetal1 was not
+needed and the flow's extraction rules have no entry for it. The port buffers are left out,
+so the gate of the TCM forward path drives its pin directly.
 
 ## Verification gates
 
@@ -200,22 +223,19 @@ checks.
 
 ## Known issues
 
-- The layout does not close. With the floorplan planned from the interfaces (2,400 um
-  die, pins grouped by interface on the edges nearest their logic and never behind a
-  macro, macros at fixed positions, 35 % utilization after the clock tree), the log and
-  beat RAM macros no longer congest, but the global route still overflowed at the two
-  checkpoint slot RAMs: 6,093 overflows with the slots facing each other across a channel
-  and 3,188 with them back to back at the east edge, on Metal2 and Metal4. The macros block
-  Metal1 to Metal4, so the 1,060 um wide slot bank is a wall for vertical routing.
-  The last run, on the RTL that lands, put the slots back to back at the west edge with
-  the checker's AXI4 pins around them and overflowed 5,642 times (Metal4 5,186, Metal2 449,
-  Metal3 7). The overflow figures were read from a global route run by hand on each run's
-  clock tree database with five congestion iterations, because the flow's repair loop had
-  not ended after 30 minutes. After the clock tree of the last run, setup had +0.01 ns of
-  worst slack at the slow corner and no hold path failed.
-  No routed netlist exists, so the gate-level checks ran on the synthesized netlist only.
-  The next step is to place the 8-bit slot tiles apart from the 64-bit ones, or to give the
-  slot bank an edge of its own.
+- The layout is not signed off, because not every unit has been laid out. `undo_log`
+  passes. The commit buffer's global route is clean, and its detailed route had not ended
+  when these figures were taken. `regs`, `lockstep_shell`, `comparator`, `selftest`,
+  `fault`, `mode_ctrl`, `tcm_tap`, `ckpt_ctrl`, `slot_store`, `rollback`, `can_guardians` and
+  `synchronizers` have not been laid out. On the shared machine the detailed route of the
+  4,054-cell undo log took 84 minutes, most of it pin access repeated for each antenna
+  repair pass, so the runs did not fit in the time available. `make pnr-units` lays out and
+  checks every unit.
+- The unit SDC gives a port between units 20 % of the cycle on the far side. A path with
+  logic in two units, such as the halt, hold and fault decisions of the next cycle, is timed
+  whole only by `make synth`, with ideal clocks and no wires. Half the cycle on each side
+  would fail paths that pass in the block, for example the checkpoint timer compare.
+- No routed netlist exists, so the gate-level checks ran on the synthesized netlist only.
 - The global route uses a workaround for a crash of OpenROAD's 3D maze router (GRT-0183) in
   `syn/pnr/global_route.tcl`.
 - The TCM read data reaches `main_tcm_rsp_o` through the forward mux in the cycle it leaves
