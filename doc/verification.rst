@@ -34,9 +34,12 @@ running a layout, synthesis and a second CI run:
   5,784 retired, 260 commits and 458 device writes, the same counts as the RTL run, and 80
   control bits were known from reset cycle 3.
 - ``make model``: both models passed (see `Protocol models`_).
-- ``make pnr-grt PNR_SIZE=reduced`` with the floorplan planned from the interfaces, three
-  times, each ending in congestion at the checkpoint slot macros (see the README). No
-  routed netlist exists, so the gate-level checks have not run on one.
+- ``make pnr-grt PNR_SIZE=reduced`` with the macros in edge rows, on the RTL with both slots
+  in one RAM: no global route overflow (see the README). Its detailed route was not run.
+- ``make pnr PNR_SIZE=unit PNR_UNIT=undo_log``: passed. ``PNR_UNIT=commit_buf`` on the RTL
+  before the page and beat RAM changes reached the detailed route with a clean global route.
+  The other units were not laid out. No routed netlist of the block exists, so the
+  gate-level checks have not run on one.
 
 We did not run ``make top-seeds`` over every top-level test on the current RTL.
 

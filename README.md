@@ -167,7 +167,7 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux) | `make synth` |
 | Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,381 hold buffers (-0.905 ns before the repair) | `make synth` |
 | Port paths | only the specification's table | 1,289 output bits, 3,447 paths checked, 0 violations | `make synth` |
-| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | run to the global route only, still running: after the clock tree setup worst slack +0.016 ns (slow), hold +0.20 ns after 7,394 hold buffers, 55,710 cells, 32.7 % utilization (2,400 um die) | `make pnr-grt PNR_SIZE=reduced` |
+| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | run to the global route only: no overflow on any layer (Metal2 19.9 %, Metal3 26.8 % used), 5.26 m of wire, 56,020 cells at 32.7 % utilization of the 2,400 um die, setup worst slack +0.031 ns and hold +0.200 ns on global route parasitics | `make pnr-grt PNR_SIZE=reduced` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | `undo_log` passes, the other units are not finished (table below) | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
@@ -235,7 +235,10 @@ checks.
   logic in two units, such as the halt, hold and fault decisions of the next cycle, is timed
   whole only by `make synth`, with ideal clocks and no wires. Half the cycle on each side
   would fail paths that pass in the block, for example the checkpoint timer compare.
-- No routed netlist exists, so the gate-level checks ran on the synthesized netlist only.
+- The reduced size with the edge-row floorplan routed globally without overflow, with
+  +0.031 ns of setup slack on global route parasitics, but its detailed route has not been
+  run (`make pnr PNR_SIZE=reduced` continues from the global route). No routed netlist of the
+  block exists, so the gate-level checks ran on the synthesized netlist only.
 - The global route uses a workaround for a crash of OpenROAD's 3D maze router (GRT-0183) in
   `syn/pnr/global_route.tcl`.
 - The TCM read data reaches `main_tcm_rsp_o` through the forward mux in the cycle it leaves
