@@ -229,8 +229,7 @@ checks.
   `fault`, `mode_ctrl`, `tcm_tap`, `ckpt_ctrl`, `slot_store`, `rollback`, `can_guardians` and
   `synchronizers` have not been laid out. On the shared machine the detailed route of the
   4,054-cell undo log took 84 minutes, most of it pin access repeated for each antenna
-  repair pass, so the runs did not fit in the time available. `make pnr-units` lays out and
-  checks every unit.
+  repair pass. `make pnr-units` lays out and checks every unit.
 - The unit SDC gives a port between units 20 % of the cycle on the far side. A path with
   logic in two units, such as the halt, hold and fault decisions of the next cycle, is timed
   whole only by `make synth`, with ideal clocks and no wires. Half the cycle on each side
