@@ -42,6 +42,12 @@ running a layout, synthesis and a second CI run:
 - ``make pnr-grt PNR_SIZE=reduced`` with the floorplan planned from the interfaces, three
   times, each ending in congestion at the checkpoint slot macros (see the README). No
   routed netlist exists, so the gate-level checks have not run on one.
+- ``make pnr-grt PNR_SIZE=reduced`` with the macros in edge rows, on the RTL with both slots
+  in one RAM: no global route overflow (see the README). Its detailed route was not run.
+- ``make pnr PNR_SIZE=unit PNR_UNIT=undo_log``: passed. ``PNR_UNIT=commit_buf`` on the RTL
+  before the page and beat RAM changes reached the detailed route with a clean global route.
+  The other units were not laid out. No routed netlist of the block exists, so the
+  gate-level checks have not run on one.
 
 Later, on the same RTL, we ran every top-level test that draws from the seed at seeds 2 to
 13 with ``make top-seeds``, the commit buffer's unit testbench at seeds 1 to 200 and the other
