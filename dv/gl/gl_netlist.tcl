@@ -52,11 +52,12 @@ yosys cd
 
 # SLOT TILES
 # The tiles of the checkpoint slot RAM, lowest bits first in the order of the
-# RAM wrapper: the 64-bit tiles, then the 32, 16 and 8 bit tails.
+# RAM wrapper: the 64-bit tiles, then the 32, 16 and 8 bit tails. Synthesis joins
+# the first level of the hierarchy with a slash and the rest with dots.
 set tiles {}
 foreach entry $renamed {
   lassign $entry plain original
-  if {![regexp {(^|\.)u_slots\.u_ram\.} $original]} {
+  if {![regexp {(^|[./])u_slots[./]u_ram\.} $original]} {
     continue
   }
   if {[regexp {gen_wide\[([0-9]+)\]} $original -> index]} {

@@ -145,3 +145,14 @@ std::vector<RamInfo> find_rams() {
   walk(nullptr, found, 12);
   return found;
 }
+
+// PER-ENTRY FLAGS
+// The netlist has no named flag registers, so the flag upset tests cannot attach.
+bool EntryBits::attach(const std::string& path, int) {
+  path_ = path;
+  return false;
+}
+
+bool EntryBits::read(int, bool&) const { return false; }
+
+bool EntryBits::flip(int) { return false; }
