@@ -112,9 +112,10 @@ the mode controller, the latent-fault self-test and the APB4 registers. The ID r
 0x464C4D10, which carries the release number 1.0 in its low byte (`FLM_ID_MAJOR` and
 `FLM_ID_MINOR` in the C header).
 
-Layout sign-off is still open. The block is now laid out unit by unit, and the units laid
-out so far pass, but not every unit has been laid out (see the measured results and the
-known issues). Against the earlier 1.0 RTL the block now has the following.
+Layout sign-off is still open. With the macros in rows along the north and south edges, the
+reduced-size layout now passes the global route with no overflow, but its detailed route has
+not been run. Of the unit-by-unit layouts only the undo log has finished, and it passes (see
+the measured results and the known issues). Against the earlier 1.0 RTL the block now has the following.
 
 - Every output of `flm_top` comes from a flop, at most through one 2:1 mux with a registered
   select. The only input-to-output paths are the guardian's TXD gate, the TCM read request,
@@ -177,22 +178,23 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Mismatch to error pin, every injected fault | exactly 3 cycles | 3 cycles (min and max) over 36 faults in each lockstep mode | `make test` (top/faults_rollback, top/faults_failsilent) |
-| Rollback, full log and 96 words, pin edge to restarted fetch | at most 1,300 cycles | 1,038 cycles | `make test` (top/rollback_full) |
+| Rollback, full log and 96 words, pin edge to restarted fetch | at most 1,300 cycles | 1,037 cycles | `make test` (top/rollback_full) |
+| Rollback, one log entry and 96 words | at most 1,300 cycles | 114 cycles | `make test` (top/rollback_one_entry) |
 | Guardian transmit delay | exactly 2 clocks | 2 clocks on every bit | `make test` (unit/can_guardian) |
 | Guardian error flag after a disagreement | first bit boundary after it | next bit start, offset 0, at 1 Mbit/s, 500 kbit/s and 125 kbit/s | `make test` (top/can_1m, top/can_500k, top/can_125k) |
 | Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % on the store stream, 0.06 % on a stream with loads and stores right after stores to the same doubleword | `make test` (top/stall, top/ports_stall) |
 | Release of committed writes | the specification's Release bound | no write over the limit in 998 writes (bus and window writes, both lockstep modes, ready bus and backpressure); first write on an idle port at R+AWLEN+6 | `make test` (top/release_bound) |
-| Cells and area, full size, after synthesis | | 63,838 cells with 10 SRAM macros, 2.11 mm2 (commit buffer 36,779 cells) | `make synth` |
+| Cells and area, full size, after synthesis | | 61,645 cells with 8 SRAM macros, 1.96 mm2 (commit buffer 38,005 cells) | `make synth` |
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux) | `make synth` |
-| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,381 hold buffers (-0.905 ns before the repair) | `make synth` |
-| Port paths | only the specification's table | 1,289 output bits, 3,447 paths checked, 0 violations | `make synth` |
+| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,350 hold buffers (-0.905 ns before the repair) | `make synth` |
+| Port paths | only the specification's table | 1,289 output bits, 3,448 paths checked, 0 violations | `make synth` |
 | Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | run to the global route only: no overflow on any layer (Metal2 19.9 %, Metal3 26.8 % used), 5.26 m of wire, 56,020 cells at 32.7 % utilization of the 2,400 um die, setup worst slack +0.031 ns and hold +0.200 ns on global route parasitics | `make pnr-grt PNR_SIZE=reduced` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | `undo_log` passes, the other units are not finished (table below) | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
-The block is signed off unit by unit, as the requirements allow past 40,000 cells. Each module
-instance of `flm_top` is laid out on its own by `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`,
+The unit-by-unit flow, which the requirements allow past 40,000 cells, lays out each module
+instance of `flm_top` on its own by `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`,
 from one configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/unit.sdc`), and the reset
 and input synchronizers go together in one wrapper (`syn/pnr/flm_synchronizers.sv`). A unit
 port that is a port of `flm_top` keeps the block's budget. A port between two units gets
