@@ -244,21 +244,20 @@ checks.
 
 ## Known issues
 
-- The layout is not signed off, because not every unit has been laid out. `undo_log`
-  passes. The commit buffer's global route is clean, and its detailed route had not ended
-  when these figures were taken. `regs`, `lockstep_shell`, `comparator`, `selftest`,
-  `fault`, `mode_ctrl`, `tcm_tap`, `ckpt_ctrl`, `slot_store`, `rollback`, `can_guardians` and
-  `synchronizers` have not been laid out. On the shared machine the detailed route of the
+- The layout is not signed off. With the macros in edge rows, the reduced size routed
+  globally without overflow, with +0.031 ns of setup slack on global route parasitics, but
+  its detailed route has not been run (`make pnr PNR_SIZE=reduced` continues from the global
+  route). Of the units, `undo_log` passes. The commit buffer's global route was clean on the
+  RTL before the page and beat RAM changes, and its detailed route was stopped after its
+  first iteration (25,681 violations) because the run would have lasted hours on the
+  shared machine. The other units have not been laid out. The detailed route of the
   4,054-cell undo log took 84 minutes, most of it pin access repeated for each antenna
-  repair pass. `make pnr-units` lays out and checks every unit.
+  repair pass. No routed netlist of the block exists, so the gate-level checks ran on the
+  synthesized netlist only.
 - The unit SDC gives a port between units 20 % of the cycle on the far side. A path with
   logic in two units, such as the halt, hold and fault decisions of the next cycle, is timed
   whole only by `make synth`, with ideal clocks and no wires. Half the cycle on each side
   would fail paths that pass in the block, for example the checkpoint timer compare.
-- The reduced size with the edge-row floorplan routed globally without overflow, with
-  +0.031 ns of setup slack on global route parasitics, but its detailed route has not been
-  run (`make pnr PNR_SIZE=reduced` continues from the global route). No routed netlist of the
-  block exists, so the gate-level checks ran on the synthesized netlist only.
 - The global route uses a workaround for a crash of OpenROAD's 3D maze router (GRT-0183) in
   `syn/pnr/global_route.tcl`.
 - The TCM read data reaches `main_tcm_rsp_o` through the forward mux in the cycle it leaves
@@ -297,12 +296,33 @@ checks.
   breaks that rule by design and the comparator reports it. The unit testbench's own
   driver keeps its requests stable.
 - `rtl/flm_cb_read.sv` holds about 577 lines of logic, close to the house guide of about 600.
-- The tests run at seed 1 in CI, and the runs at further seeds are made by hand. On the
-  current RTL every top-level test that draws from the seed passed at seeds 2 to 13, apart
+- The tests run at seed 1 in CI, and the runs at further seeds are made by hand. On the RTL
+  before the shared slot RAM and the page check over the flags, every top-level test that
+  draws from the seed passed at seeds 2 to 13, apart
   from `top/cnt_corrected_clear` at seeds 6 and 7, whose stimulus was then corrected, and
   the commit buffer's unit testbench passed at seeds 1 to 200. Its earlier failure at seed
   3 with wrong R data came from its own data check, which expected a write's data in a
-  read that the page rule let pass that write, and was not a fault of the R register.
+  read that the page rule let pass that write, and was not a fault of the R register. On
+  the current RTL only the new slot tests (seeds 2 to 4), the new commit buffer tests
+  (seeds 2 and 3), `top/rollback_full`, `top/faults_rollback` and `top/lockstep` (seeds 2
+  to 5) and the commit buffer's unit testbench (seeds 1 to 4) ran at further seeds.
+- The commit buffer's unit testbench drops the expected command corrections of later writes
+  when a beat is uncorrectable, although commands taken before the beat's E are counted. A
+  seed that flips such a command would fail there. Seeds 1 to 4 do not.
+- The undo log RAM still takes its address from logic fed by reset flops. A reset in the
+  cycle of an append can write another entry, which no restore reads after a reset.
+- Mutant M075 (the slot check's done pulse also at the end of a rollback's slot read) does
+  not change any port of the block, because the checkpoint controller reads that pulse only
+  during the slot check after reset. The unit testbench kills it with a check of that
+  internal handshake (one slot check end per reset), not at the ports.
+- Three cover points are hit only by unit testbenches (`c_replay_corrected`,
+  `c_request_in_rollback`, `c_clear_meets_event`). A mismatch on the last bit of a CAN end
+  of frame and a reset in mid-checkpoint are covered through what the RTL can see of them
+  (an error flag in the recessive run before bus idle, and a torn slot beside a valid one at
+  the slot check after reset).
+- `top/corrected_together` shows that a slot correction falls inside a stream of beat
+  corrections and that each counts once, but the ports do not show that the two met in one
+  cycle.
 - The comparator's unit testbench passed at seeds 1 to 30. Its earlier failures at seeds 2,
   7, 11, 13, 14, 17, 18 and 20 came from its own self-test model, which took a start in the
   cycle of a rollback start and waited for a done after a rollback start in the cycle of the
