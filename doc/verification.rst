@@ -4,58 +4,43 @@ Verification notes
 Runs of the current RTL
 -----------------------
 
-We ran the following on the RTL with side-effecting reads issued after their compare, held
-responses, page parity and window burst addresses, on an 8-core machine that was also
-running a layout, synthesis and a second CI run:
+We ran the following on the RTL with both checkpoint slots in one RAM, the page check over
+the flags of held writes, the beat RAM assertion and the cover points, on an 8-core machine
+that was also running layouts, a synthesis and a gate-level build for most of the time:
 
-- ``make ci`` in a clean clone, without the package installs: passed in 1,649 s on 8 job
-  slots. The stages took lint 12 s, elab 75 s, test 696 s (73 passed, 0 failed), mutants
-  860 s (59 rows, 57 killed, 2 waived), the coverage report 6 s (line 98.0 %, branch
-  98.1 %, one cover point missed), and formal 597 s beside them (4 proofs passed).
-- ``make ci`` in another clean clone confined to 2 cores with ``taskset -c 0,1``:
-  4,929 s (82 minutes). The stages took lint 48 s, elab 108 s, test 2,756 s, mutants
-  2,010 s, the coverage report 7 s, and formal 1,233 s beside them. This clone was made
-  before the unit case that kills M063 and while M061 was still in the table, so its mutant
-  stage reported M063 as a survivor and removed M061, and the run failed on that stage
-  alone. Every other stage passed.
-- The new mutant rows M061 to M073 were drawn over the lines added or changed since the
-  previous release with ``scripts/mutants.py draw --since``, committed, and then run. M061
-  did not build and left the table. M063 survived, and a commit buffer case now kills it:
-  an error burst passes from entry 0, then split writes are accepted back to back into
-  entries 31 and 0, and the stale error-burst flag would make the release skip the split
-  write (``a_skip_error_burst`` fires).
-- The nine new top-level tests at seeds 2 and 3 with the command line of ``make
-  top-seeds``: all passed. The commit buffer's unit testbench at seeds 2, 3 and 4: passed.
-- ``make synth``: 63,838 cells and 10 macros. Setup is met at the slow corner with ideal
-  clocks (+0.222 ns). Hold is met at the fast corner (+0.021 ns) after the repair of the
-  unplaced netlist inserted 1,381 delay buffers. The port-path check found no violation in
-  1,289 output bits.
+- ``make ci`` in a clean clone, without the package installs: passed in 2,614 s on 8 job
+  slots. The stages took lint 22 s, elab 56 s, test 1,214 s (90 passed, 0 failed, no
+  known failure), mutants 1,313 s (65 rows, 63 killed, 2 waived), the coverage report 9 s
+  (line 99.0 %, branch 98.7 %, all 32 cover points hit), and formal 866 s beside them (4
+  proofs passed, the write-side BMC at depth 21).
+- The new mutant rows M074 to M085 were drawn over the lines of the slot store, checkpoint
+  controller, rollback engine and commit buffer changed since the previous release with
+  ``scripts/mutants.py draw --since``, committed, and then run. Ten were killed at once.
+  M075 survived, and a rollback unit case now kills it with a check that the slot check
+  ends once per reset (see the README's known issues). M076 survived and is proved
+  equivalent by ``formal/mutant_m076.eqy`` (run from ``formal/`` with ``eqy -f``), which
+  starts both copies from reset with the slot RAM as a black box. A copy whose
+  ``hdr_ready_q`` is never cleared fails that proof, so the setup can see a difference.
+- ``make synth``: 61,645 cells and 8 macros, 1.96 mm2. Setup is met at the slow corner with
+  ideal clocks (+0.222 ns). Hold is met at the fast corner (+0.021 ns) after the repair of
+  the unplaced netlist inserted 1,350 delay buffers. The port-path check found no violation
+  in 1,289 output bits, and the 80 address and data flops of the slot RAM have no reset.
 - ``make gl-sim gl-reset`` on that synthesized netlist: both passed. ``top/lockstep`` gave
   5,784 retired, 260 commits and 458 device writes, the same counts as the RTL run, and 80
   control bits were known from reset cycle 3.
-- ``make model``: both models passed (see `Protocol models`_).
-- After the same-word cover point of the beat RAM became an assertion, ``make test`` with 3
-  job slots: 73 passed, 0 failed, in 1,632 s on the loaded machine. The coverage report
-  on that data passed with line 98.0 % and branch 98.1 %, and found no cover point in the
-  RTL. The commit buffer's unit testbench passed at seeds 1 to 4, and ``make lint`` and
-  ``make elab`` were clean.
-- ``make pnr-grt PNR_SIZE=reduced`` with the floorplan planned from the interfaces, three
-  times, each ending in congestion at the checkpoint slot macros (see the README). No
-  routed netlist exists, so the gate-level checks have not run on one.
-- ``make pnr-grt PNR_SIZE=reduced`` with the macros in edge rows, on the RTL with both slots
-  in one RAM: no global route overflow (see the README). Its detailed route was not run.
+- ``make model`` with the interval model of the restored slot: 11,170,935 states, no error.
+  The tap model did not change and was not run again.
+- ``make pnr-grt PNR_SIZE=reduced`` with the macros in edge rows: no global route overflow
+  (see the README). Its detailed route was not run.
 - ``make pnr PNR_SIZE=unit PNR_UNIT=undo_log``: passed. ``PNR_UNIT=commit_buf`` on the RTL
-  before the page and beat RAM changes reached the detailed route with a clean global route.
-  The other units were not laid out. No routed netlist of the block exists, so the
-  gate-level checks have not run on one.
+  before the page and beat RAM changes reached the detailed route with a clean global route
+  and was stopped there. The other units were not laid out, so no routed netlist of the
+  block exists and the gate-level checks have not run on one.
 
-Later, on the same RTL, we ran every top-level test that draws from the seed at seeds 2 to
-13 with ``make top-seeds``, the commit buffer's unit testbench at seeds 1 to 200 and the other
-unit testbenches at a few further seeds (see `Runs at further seeds`_). After the changes to the tests that these runs led to, ``make
-test JOBS=3`` passed 75 tests with 1 known failure: the 6 unit testbenches at seed 1, the
-comparator's at seeds 2 and 7 (``unit/comparator_seed2`` is the known failure) and the 68
-top-level tests. We did not run the mutants, the coverage report or the proofs again after
-those changes.
+On the RTL before these changes we ran every top-level test that draws from the seed at
+seeds 2 to 13 with ``make top-seeds``, the commit buffer's unit testbench at seeds 1 to 200
+and the other unit testbenches at further seeds (see `Runs at further seeds`_). On the
+current RTL only the tests named in the README's known issues ran at further seeds.
 
 Synthesis checks
 ----------------

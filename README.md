@@ -229,11 +229,11 @@ so the gate of the TCM forward path drives its pin directly.
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 74 passed, 0 failed, no known failure (6 unit testbenches, 68 top-level tests, seed 1); since then `unit/comparator_seed2` and `unit/comparator_seed7` were added, and both pass when run alone on the testbench at seeds 1 to 30 | `make test` |
-| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped stored page bit per held write bounded at depth 21 at two writes and four beats | `make formal` |
+| Unit and top-level tests | 90 passed, 0 failed, no known failure (6 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 82 top-level tests at seed 1) | `make test` |
+| Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped bit per held write among its page, page parity, error-burst flag and both copies of its split and finished flags, bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
-| Mutants | 59 rows, 57 killed, 2 waived with reasons (M052, M054); 10 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
-| Coverage with exclusions | line 98.0 %, branch 98.1 % (target 90 %), no cover point in the RTL (the beat RAM's same-word case is an assertion) | `make coverage` |
+| Mutants | 65 rows, 63 killed, 2 waived: M052 by a written argument, M076 proved equivalent by `formal/mutant_m076.eqy`; 16 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
+| Coverage with exclusions | line 99.0 %, branch 98.7 % (target 90 %), all 32 cover points of the test plan hit | `make coverage` |
 | Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
@@ -328,11 +328,15 @@ checks.
   cycle of a rollback start and waited for a done after a rollback start in the cycle of the
   last check. Its sweep of the guardian states puts only 1 to 4 injections into the
   four-cycle restart state at each seed.
-- `make ci` took 27.5 minutes (1,649 s) on the 8 cores of this machine and 82 minutes
-  (4,929 s) confined to 2 cores with taskset, without the package installs. Both runs shared the
-  machine with a layout run, a synthesis run and each other (load average 8 to 22), so
-  they are upper bounds. The 2-core figure stays under the CI limit of 120 minutes with
-  little margin to spare if the suite grows.
+- `make ci` took 44 minutes (2,614 s) in a clean clone on the 8 cores of this machine,
+  without the package installs, while a layout, a synthesis and a gate-level run shared the
+  machine for most of it (test 1,214 s, mutants 1,313 s, formal 866 s beside them). That is
+  past the half hour we aim at. The last run confined to 2 cores took 82 minutes on a suite
+  with 17 fewer top-level tests and 13 fewer mutant rows, so a 2-core machine may now come
+  close to the CI limit of 120 minutes. The mutant and test stages are the ones to shorten.
+- The commit buffer's write-side BMC with one flipped bit per held write took 1,800 s of
+  wall-clock time at a load average near 20, so the task time-out of `make formal` is now
+  2,700 s.
 - The Rumur models were written alongside the RTL of the memory path, not ahead of it.
 - The RTL holds about 9,500 lines, against the 15,000 to 20,000 lines the requirements give
   as a guide.
