@@ -482,16 +482,139 @@ done faults below.
 Cover points
 ------------
 
-The test plan's cover points are the ``cover property`` statements of the RTL, and every one
-must be hit by the tests of ``make test``. ``make coverage`` fails on a missed cover point
-unless the list below names it with its reason. It also fails on a listed point that gives
-no reason or that the RTL does not have. An item gives the file and the label, each as a
-literal, then a comma and the reason.
+The test plan's cover points are the ``cover property`` statements at the end of the RTL
+modules, in the assertion section that synthesis leaves out. They mark the corner cases of
+the requirements and those meetings of the interface specification (Requests that meet)
+for which a module has a clear condition in one cycle. Each point sits in the module that
+sees its condition. Where a corner case cannot be seen whole in one place, the point takes
+what the module observes. The guardian, for example, sees a mismatch on the last bit of an
+end-of-frame as an error flag that starts in the recessive run before bus idle, and a reset
+in mid-checkpoint is seen as the slot check after reset finding one slot torn and the other
+valid.
 
-The list is empty. The RTL has no cover point at present. The one it had, a read and a
-write of one beat RAM word in one cycle, is now an assertion of the RAM wrapper
-(``a_no_same_address``), because no user of the beat RAM can make that access (see `Held
-beat check` in the interface specification).
+The table gives the tests that hit each point at seed 1, read from the coverage data of
+``make test``. A unit testbench name stands for its own random traffic.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Module and point
+     - Case
+     - Hit by
+   * - ``flm_ckpt_ctrl`` ``c_reset_torn_slot``
+     - Reset during a checkpoint, seen at the slot check after reset
+     - ``top/reset_mid_ckpt``, ``dv/unit/rollback``
+   * - ``flm_fault`` ``c_mismatch_after_rearm``
+     - Second mismatch during a rollback, after the re-arm (fatal)
+     - ``top/mismatch_in_rollback``
+   * - ``flm_fault`` ``c_mismatch_before_rearm``
+     - Second mismatch before the re-arm (part of the first event)
+     - ``top/faults_rollback`` and most rollback tests
+   * - ``flm_top`` ``c_high_water_store``
+     - Snapshot requested at the high-water mark with a store presented
+     - ``top/high_water``, ``top/ports_same_doubleword``
+   * - ``flm_undo_log`` ``c_high_water_append``
+     - Log at the high-water mark with a store's append in flight
+     - ``top/high_water``, ``top/rollback_full``
+   * - ``flm_can_bittiming`` ``c_flag_at_frame_end``
+     - Error flag starting in the recessive run at the end of a frame
+     - ``top/can_eof_last_bit``
+   * - ``flm_mode_ctrl`` ``c_entry_waits_for_bus``
+     - Lockstep entry waiting for bus idle with a frame on the bus
+     - ``top/split_to_lockstep``
+   * - ``flm_mode_ctrl`` ``c_entry_timeout``
+     - Lockstep entry at ENTRY_TIMEOUT with a channel still busy
+     - ``top/entry_timeout``
+   * - ``flm_can_guardian`` ``c_entry_held``
+     - Busy channel placed in Held at the entry
+     - ``top/entry_timeout``
+   * - ``flm_top`` ``c_commit_with_mismatch``
+     - Commit and mismatch detected in one cycle
+     - ``top/faults_rollback``, ``top/se_read_upset``
+   * - ``flm_top`` ``c_rollback_before_snap_ack``
+     - Rollback of a checkpoint that waits for its ``snap_ack``
+     - ``top/ports_snap_ack_write``
+   * - ``flm_top`` ``c_rollback_after_snap_ack``
+     - Rollback while the state words stream, after the ``snap_ack``
+     - ``top/mismatch_in_rollback``, ``top/rollback_full``
+   * - ``flm_ckpt_ctrl`` ``c_snap_ack_at_rollback_start``
+     - ``snap_ack`` in the rollback start cycle
+     - missed, see below
+   * - ``flm_ckpt_ctrl`` ``c_trigger_before_snap_ack``
+     - Timer or software trigger during a checkpoint, before its ``snap_ack``
+     - ``top/release_bound``
+   * - ``flm_ckpt_ctrl`` ``c_trigger_after_snap_ack``
+     - Trigger during a checkpoint, after its ``snap_ack``
+     - ``top/selftest_checkpoints``, ``top/ports_snap_ack_write``
+   * - ``flm_cb_write`` ``c_full_snapshot``
+     - Snapshot of a checkpoint forced by a full buffer
+     - ``top/buffer_full``
+   * - ``flm_tcm_tap`` ``c_store_at_full_log``
+     - Store presented while the log holds 1,024 live entries
+     - ``top/rollback_full``, ``dv/unit/tcm_log``
+   * - ``flm_tcm_tap`` ``c_store_after_store``
+     - Stores to one doubleword in back-to-back cycles
+     - ``top/ports_same_doubleword``
+   * - ``flm_tcm_tap`` ``c_load_forwarded``
+     - Load in the cycle after a store to its doubleword
+     - ``top/ports_same_doubleword``
+   * - ``flm_tcm_tap`` ``c_discard_at_rollback``
+     - TCM handshake in the rollback start cycle
+     - ``top/ports_same_doubleword``, ``top/irq_rollback``
+   * - ``flm_undo_log`` ``c_replay_corrected``
+     - Corrected log entry in the replay
+     - ``dv/unit/tcm_log``
+   * - ``flm_fault`` ``c_log_ue``
+     - Uncorrectable log entry in the replay (fatal)
+     - ``top/log_ue``
+   * - ``flm_cb_read`` ``c_rollback_se_in_flight``
+     - Rollback with the recorded side-effecting read on the bus
+     - ``top/se_read_rollback``
+   * - ``flm_lockstep_shell`` ``c_irq_masked``
+     - Interrupt held back while a record waits for its re-executed read
+     - ``top/irq_rollback``
+   * - ``flm_fault`` ``c_cb_ue``
+     - Uncorrectable held beat or command
+     - ``top/held_beat_upset``, ``top/held_cmd_upset``
+   * - ``flm_fault`` ``c_can_failsilent``
+     - Guardian disagreement in fail-silent mode
+     - ``top/can_failsilent``
+   * - ``flm_fault`` ``c_guardian_with_can_slice``
+     - Guardian disagreement and CAN slice mismatch of one cycle
+     - ``top/can_1m`` and the other CAN tests
+   * - ``flm_fault`` ``c_clear_with_backlog``
+     - Write to CNT_CORRECTED while corrections wait
+     - ``top/cnt_corrected_clear``, ``dv/unit/comparator``
+   * - ``flm_mode_ctrl`` ``c_request_in_rollback``
+     - MODE write during a rollback
+     - ``dv/unit/comparator``
+   * - ``flm_regs`` ``c_clear_meets_event``
+     - Counter write and the increment of its event
+     - ``dv/unit/regs``
+   * - ``flm_regs`` ``c_w1c_meets_event``
+     - W1C write to IRQ_STATUS and the event of that bit
+     - ``dv/unit/regs``
+   * - ``flm_regs`` ``c_key_refused``
+     - KEY write after KEY_LOCK
+     - ``top/apb``
+
+``make coverage`` fails on a missed cover point unless the list below names it with its
+reason. It also fails on a listed point that gives no reason or that the RTL does not have.
+An item gives the file and the label, each as a literal, then a comma and the reason.
+
+The one missed point has its reason below. It marks a rule of the checkpoint controller
+that no test reaches yet.
+
+- ``rtl/flm_ckpt_ctrl.sv`` ``c_snap_ack_at_rollback_start``, no test of ``make test`` puts
+  the main's ``snap_ack`` in the rollback start cycle, so the rule that the target slot
+  then keeps its valid bit and is not counted torn is not simulated. A mismatch timed to
+  the ``snap_ack`` in ``top/ports_snap_ack_write`` or in the rollback unit testbench
+  would reach it.
+
+A read and a write of one beat RAM word in one cycle is not a cover point but an assertion
+of the RAM wrapper (``a_no_same_address``), because no user of the beat RAM can make that
+access (see `Held beat check` in the interface specification).
 
 Self-test against stuck nets
 ----------------------------
