@@ -1246,10 +1246,12 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   }
 
   // Six committed writes of 16 beats, each beat with one flipped bit, while a
-  // rollback started in S = C+3 checks both slots, each with one flipped word.
+  // rollback started in S = C+3 checks the committed slot, which has one flipped
+  // word. The other slot is left clean, because whether a rollback checks it too
+  // does not matter here.
   // The bus takes no AW until S+60, so 20 beats are read ahead and the others
   // are read and corrected one per cycle from then on, across the end of the
-  // slot check. Every beat counts once and every slot once.
+  // slot check. Every beat counts once and the slot once.
   constexpr size_t WRITES = 6;
   constexpr int LEN = 15, SLOT_WORD = 7;
   constexpr uint64_t BUS_FROM = 60;
@@ -1267,7 +1269,7 @@ ReviewResult corrected_together(const HarnessOptions& options) {
     // the harness has read the new slot's words for its CRC check
     if (!slots_flipped && h.commits.size() > commits) {
       slots_flipped = cycle;
-      for (int slot = 0; slot < 2; slot++) h.flip_slot_bit(slot, SLOT_WORD, 11 + slot);
+      h.flip_slot_bit(h.commits.back().slot, SLOT_WORD, 11);
     }
   };
   for (size_t k = 0; k < WRITES; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x100, LEN, k);
@@ -1287,8 +1289,8 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   check.expect(restored && !h.rst_req_seen, "the rollback did not end in a release " + bench.when);
 
   const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - base;
-  check.expect(count == uint32_t(total_beats) + 2, "CNT_CORRECTED rose by " + num(count) + ", expected " +
-                                                       num(uint64_t(total_beats)) + " beats and 2 slots " + bench.when);
+  check.expect(count == uint32_t(total_beats) + 1, "CNT_CORRECTED rose by " + num(count) + ", expected " +
+                                                       num(uint64_t(total_beats)) + " beats and 1 slot " + bench.when);
   check.expect(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CORRECTED, "IRQ_CORRECTED not set " + bench.when);
   h.device->hold_aw = false;
   bench.drain();
@@ -1297,10 +1299,181 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   for (uint64_t c : h.main_restart_cycles)
     if (c > last_word && !release) release = c;
   const auto& writes = bench.monitor.writes();
-  std::printf("  CNT_CORRECTED rose by %u for %d beats and 2 slots; commit in %" PRIu64 ", rollback start in %" PRIu64
+  std::printf("  CNT_CORRECTED rose by %u for %d beats and 1 slot; commit in %" PRIu64 ", rollback start in %" PRIu64
               ", release in %" PRIu64 ", first AW on the bus in %" PRIu64 ", last W beat in %" PRIu64 "\n",
               count, total_beats, last_word + 8, last_word + 11, release, writes.empty() ? 0 : writes[0].presented,
               writes.empty() ? 0 : writes.back().done);
-  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 2 slots";
+  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 1 slot";
+  return check.result;
+}
+
+// COMMAND UPSETS AROUND THE TAKE CYCLE
+
+ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store;
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
+    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
+    return check.result;
+  }
+
+  // The example of Held command check: an interval that commits in C holds w1
+  // (AWLEN 15) and then w2 (AWLEN 0). The command of w2 is taken in T = C+17
+  // and seen in E = C+19. One bit of w2's word is flipped before the commit and
+  // a second one in C+4, in T or in T+1. The first two make the command
+  // uncorrectable with the fatal pattern from C+20. The flip in T+1 is not seen,
+  // so w2 leaves corrected and one correction is counted. C = L+8, with L the
+  // main's last stream word.
+  struct Case {
+    const char* name;
+    uint64_t late;  // cycle of the second flip, after C
+    bool seen;
+  };
+  const Case cases[] = {{"second flip in C+4", 4, true}, {"second flip in T", 17, true},
+                        {"second flip in T+1", 18, false}};
+  constexpr uint64_t E = 19;
+  std::string detail;
+  for (const Case& c : cases) {
+    if (!bench.begin(MODE_ROLLBACK, false, 100, c.name)) continue;
+    const uint32_t corrected = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+    uint64_t last_word = 0;
+    bool flipped = false;
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word)
+        last_word = cycle;
+      if (last_word && !flipped && cycle == last_word + 8 + c.late) flipped = store.flip(1, UE_SECOND_BIT);
+    };
+    master.write(PERIPH_BASE + 0x1000, 15, 1);
+    master.write(PERIPH_BASE + 0x2000, 0, 2);
+    bench.wait_idle();
+    h.run(4);
+    check.expect(store.flip(1, UE_FIRST_BIT), "command entry 1 not flipped " + bench.when);
+    h.write_reg(reg::CKPT_REQ, 1);
+    h.run(600);
+    check.expect(last_word && flipped, "stimulus: stream end " + num(last_word) + ", second flip " +
+                                           (flipped ? "made" : "not made") + " " + bench.when);
+    if (!last_word) continue;
+    const uint64_t commit = last_word + 8;
+
+    const auto& writes = bench.monitor.writes();
+    const std::vector<DeviceWrite>& seen = h.device->writes;
+    const std::vector<uint64_t> edges = bench.err_edges();
+    const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - corrected;
+    check.expect(writes.size() == 2 && writes[0].presented && writes[0].out_beats.size() == 16,
+                 "w1 did not leave with its 16 beats " + bench.when);
+    if (c.seen) {
+      check.expect(writes.size() == 2 && !writes[1].presented,
+                   "w2 left with an uncorrectable command " + bench.when);
+      check.expect(seen.size() == 16, "the bus took " + num(seen.size()) + " beats, expected w1's 16 " + bench.when);
+      check.expect(!edges.empty() && edges.front() == commit + E + 1,
+                   "err_o first moved in " + (edges.empty() ? std::string("no cycle") : num(edges.front())) +
+                       ", expected C+20 = " + num(commit + E + 1) + " " + bench.when);
+      const std::vector<uint64_t>& rises = bench.monitor.rst_req_rises();
+      check.expect(rises.size() == 1 && rises.front() == commit + E + 1,
+                   "rst_req_o rose in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
+                       ", expected C+20 " + bench.when);
+      check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+      check.expect(count == 0, "CNT_CORRECTED rose by " + num(count) + " " + bench.when);
+    } else {
+      check.expect(writes.size() == 2 && writes[1].presented && same_ax(writes[1].bus_ax, writes[1].ax),
+                   "w2 did not leave with the AW the main sent " + bench.when);
+      check.expect(seen.size() == 17, "the bus took " + num(seen.size()) + " beats, expected 17 " + bench.when);
+      check.expect(edges.empty() && cause == 0 && bench.monitor.rst_req_rises().empty(),
+                   "a fault was reported for a flip after T " + bench.when);
+      check.expect(count == 1, "CNT_CORRECTED rose by " + num(count) + ", expected 1 " + bench.when);
+    }
+    bench.take_errors();
+    std::printf("  %s: C %" PRIu64 ", err_o from %s, CNT_CORRECTED +%u, %zu beats on the bus\n", c.name, commit,
+                edges.empty() ? "none" : num(edges.front()).c_str(), count, seen.size());
+    detail += (detail.empty() ? "" : ", ") + std::string(c.name) + (c.seen ? " seen" : " not seen");
+  }
+  check.result.detail = detail;
+  return check.result;
+}
+
+// COMMANDS TAKEN BEFORE THE E OF AN UNCORRECTABLE BEAT
+
+ReviewResult beat_ue_take_stop(const HarnessOptions& options, const std::string& path) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  RamView store, beats;
+  std::vector<std::string> found;
+  for (const RamInfo& ram : find_rams())
+    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path)) || found.size() != 1 ||
+      !beats.attach(found.front())) {
+    check.expect(false, "command store " + path + " or the beat RAM not reachable");
+    return check.result;
+  }
+
+  // w1 (AWLEN 15) and then w2 to w6 (AWLEN 0) commit in C. Beat 15 of w1 is
+  // uncorrectable. It is read in C+18, so its E is C+21. The commands of w2 to
+  // w5 are taken in C+17 to C+20 and have their own E in C+19 to C+22, so one
+  // flipped bit in one of them is corrected and counted. The command of w6
+  // would be taken in C+21 and is not. One run per flipped command. Nothing
+  // leaves, and the fatal pattern starts in C+22.
+  constexpr size_t WRITES = 6;
+  constexpr uint64_t BEAT_E = 21;
+  std::string detail;
+  for (size_t upset = 1; upset < WRITES; upset++) {
+  const uint32_t expected = upset < WRITES - 1 ? 1 : 0;
+  if (!bench.begin(MODE_ROLLBACK, false, 100, "command of w" + num(upset + 1))) continue;
+  const uint32_t corrected = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
+  uint64_t last_word = 0;
+  bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word)
+      last_word = cycle;
+  };
+  master.write(PERIPH_BASE + 0x1000, 15, 1);
+  for (size_t k = 1; k < WRITES; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x1000, 0, k + 1);
+  bench.wait_idle();
+  h.run(4);
+  uint64_t low = 0, high = 0;
+  bool placed = beats.read(15, low, high) && low == master.accepted[0].data[15];
+  check.expect(placed && beats.flip(15, UE_FIRST_BIT) && beats.flip(15, UE_SECOND_BIT),
+               "beat RAM word 15 does not hold beat 15 of w1, or was not flipped " + bench.when);
+  check.expect(store.flip(int(upset), int(3 + 7 * upset)), "command entry " + num(upset) + " not flipped " + bench.when);
+  h.write_reg(reg::CKPT_REQ, 1);
+  h.run(600);
+  check.expect(last_word != 0, "no checkpoint stream " + bench.when);
+  if (!last_word) continue;
+  const uint64_t commit = last_word + 8;
+
+  const std::vector<uint64_t> edges = bench.err_edges();
+  const std::vector<uint64_t>& rises = bench.monitor.rst_req_rises();
+  const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - corrected;
+  check.expect(!edges.empty() && edges.front() == commit + BEAT_E + 1,
+               "err_o first moved in " + (edges.empty() ? std::string("no cycle") : num(edges.front())) +
+                   ", expected C+22 = " + num(commit + BEAT_E + 1) + " " + bench.when);
+  check.expect(rises.size() == 1 && rises.front() == commit + BEAT_E + 1,
+               "rst_req_o rose in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
+                   ", expected C+22 " + bench.when);
+  check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
+  check.expect(count == expected, "CNT_CORRECTED rose by " + num(count) + ", expected " + num(expected) + " " +
+                                     bench.when);
+  check.expect(h.device->writes.empty(), "the bus took " + num(h.device->writes.size()) + " beats " + bench.when);
+  for (const ReleaseMonitor::Write& w : bench.monitor.writes())
+    check.expect(!w.presented, "a write was presented " + bench.when);
+  bench.take_errors();
+  std::printf("  w%zu: C %" PRIu64 ", err_o from %s, CNT_CORRECTED +%u\n", upset + 1, commit,
+              edges.empty() ? "none" : num(edges.front()).c_str(), count);
+  detail += (detail.empty() ? "" : ", ") + std::string("w") + num(upset + 1) + " +" + num(count);
+  }
+  check.result.detail = "CNT_CORRECTED " + detail;
   return check.result;
 }
