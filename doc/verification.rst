@@ -585,7 +585,11 @@ in mid-checkpoint is seen as the slot check after reset finding one slot torn an
 valid.
 
 The table gives the tests that hit each point at seed 1, read from the coverage data of
-``make test``. A unit testbench name stands for its own random traffic.
+``make test``. A unit testbench name stands for its own random traffic. The data are from
+one run of the six unit testbenches and 79 top-level tests on the present RTL, before
+``top/cmd_take_cycle``, ``top/beat_ue_take_stop`` and ``top/cnt_corrected_clear_seed6``
+were added. In that run ``top/corrected_together`` failed (CNT_CORRECTED one too high), so
+``make coverage`` failed on that test while every cover point was hit.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -596,7 +600,7 @@ The table gives the tests that hit each point at seed 1, read from the coverage 
      - Hit by
    * - ``flm_ckpt_ctrl`` ``c_reset_torn_slot``
      - Reset during a checkpoint, seen at the slot check after reset
-     - ``top/reset_mid_ckpt``, ``dv/unit/rollback``
+     - ``top/reset_mid_ckpt``, ``top/reset_ckpt_phases``
    * - ``flm_fault`` ``c_mismatch_after_rearm``
      - Second mismatch during a rollback, after the re-arm (fatal)
      - ``top/mismatch_in_rollback``
@@ -626,16 +630,16 @@ The table gives the tests that hit each point at seed 1, read from the coverage 
      - ``top/faults_rollback``, ``top/se_read_upset``
    * - ``flm_top`` ``c_rollback_before_snap_ack``
      - Rollback of a checkpoint that waits for its ``snap_ack``
-     - ``top/ports_snap_ack_write``
+     - ``top/ports_snap_ack_write``, ``top/rollback_ckpt_phases``
    * - ``flm_top`` ``c_rollback_after_snap_ack``
      - Rollback while the state words stream, after the ``snap_ack``
      - ``top/mismatch_in_rollback``, ``top/rollback_full``
    * - ``flm_ckpt_ctrl`` ``c_snap_ack_at_rollback_start``
      - ``snap_ack`` in the rollback start cycle
-     - missed, see below
+     - ``top/rollback_ckpt_phases``
    * - ``flm_ckpt_ctrl`` ``c_trigger_before_snap_ack``
      - Timer or software trigger during a checkpoint, before its ``snap_ack``
-     - ``top/release_bound``
+     - ``top/reset_ckpt_phases``, ``top/rollback_ckpt_phases``
    * - ``flm_ckpt_ctrl`` ``c_trigger_after_snap_ack``
      - Trigger during a checkpoint, after its ``snap_ack``
      - ``top/selftest_checkpoints``, ``top/ports_snap_ack_write``
@@ -695,14 +699,7 @@ The table gives the tests that hit each point at seed 1, read from the coverage 
 reason. It also fails on a listed point that gives no reason or that the RTL does not have.
 An item gives the file and the label, each as a literal, then a comma and the reason.
 
-The one missed point has its reason below. It marks a rule of the checkpoint controller
-that no test reaches yet.
-
-- ``rtl/flm_ckpt_ctrl.sv`` ``c_snap_ack_at_rollback_start``, no test of ``make test`` puts
-  the main's ``snap_ack`` in the rollback start cycle, so the rule that the target slot
-  then keeps its valid bit and is not counted torn is not simulated. A mismatch timed to
-  the ``snap_ack`` in ``top/ports_snap_ack_write`` or in the rollback unit testbench
-  would reach it.
+The list is empty, because every point is hit.
 
 A read and a write of one beat RAM word in one cycle is not a cover point but an assertion
 of the RAM wrapper (``a_no_same_address``), because no user of the beat RAM can make that

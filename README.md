@@ -192,7 +192,7 @@ because the requirements allow reduced sizes past 40,000 cells.
 | Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped stored page bit per held write bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
 | Mutants | 59 rows, 57 killed, 2 waived with reasons (M052, M054); 10 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
-| Coverage with exclusions | line 98.0 %, branch 98.1 % (target 90 %), no cover point in the RTL (the beat RAM's same-word case is an assertion) | `make coverage` |
+| Coverage with exclusions | line 98.8 %, branch 98.5 % (target 90 %), and all 32 cover points of the test plan hit at seed 1 | `make coverage` |
 | Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
