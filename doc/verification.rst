@@ -646,8 +646,9 @@ The table gives the tests that hit each point at seed 1, read from the coverage 
 ``make test``. A unit testbench name stands for its own random traffic. The data are from
 one run of the six unit testbenches and 79 top-level tests on the present RTL, before
 ``top/cmd_take_cycle``, ``top/beat_ue_take_stop`` and ``top/cnt_corrected_clear_seed6``
-were added. In that run ``top/corrected_together`` failed (CNT_CORRECTED one too high), so
-``make coverage`` failed on that test while every cover point was hit.
+were added. In that run ``top/corrected_together`` failed (CNT_CORRECTED one too high) on a
+stimulus that was corrected afterwards. The ``make ci`` run of the current RTL (see `Runs of
+the current RTL`_) hit every point as well, with no failed test.
 
 .. list-table:: Cover points
    :header-rows: 1
