@@ -268,3 +268,16 @@ class Harness {
   bool bus_ar_waiting_ = false;
   void watch_ports();
 };
+
+// COMMON STEPS
+inline void reset_block(Harness& h, int cycles = 8) {
+  h.set_reset(true);
+  h.run(cycles);
+  h.set_reset(false);
+}
+
+// The main half has retired a few instructions since the call.
+inline bool wait_running(Harness& h, uint64_t limit = 5000) {
+  uint64_t start = h.main_retired;
+  return h.run_until(limit, [&] { return h.main_retired > start + 10; });
+}

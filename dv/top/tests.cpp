@@ -64,17 +64,6 @@ static void take_errors(Result& r, Harness& h) {
     r.failures.push_back(std::to_string(h.errors.size() - 10) + " further scoreboard errors");
 }
 
-static void reset_block(Harness& h, int cycles = 8) {
-  h.set_reset(true);
-  h.run(cycles);
-  h.set_reset(false);
-}
-
-static bool wait_running(Harness& h, uint64_t limit = 5000) {
-  uint64_t start = h.main_retired;
-  return h.run_until(limit, [&] { return h.main_retired > start + 10; });
-}
-
 // (a) APB4 REGISTERS
 static Result test_apb() {
   Result r;

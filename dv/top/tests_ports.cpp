@@ -26,17 +26,6 @@ uint64_t byte_mask(uint64_t strb) {
   return mask;
 }
 
-void reset_block(Harness& h, int cycles = 8) {
-  h.set_reset(true);
-  h.run(cycles);
-  h.set_reset(false);
-}
-
-bool wait_running(Harness& h, uint64_t limit = 5000) {
-  uint64_t start = h.main_retired;
-  return h.run_until(limit, [&] { return h.main_retired > start + 10; });
-}
-
 class Board {
  public:
   std::vector<std::string> errors;

@@ -27,12 +27,6 @@ std::string ax_text(const AxiAx& a) {
          num(a.qos);
 }
 
-void reset_block(Harness& h) {
-  h.set_reset(true);
-  h.run(8);
-  h.set_reset(false);
-}
-
 bool start_mode(Harness& h, Check& c, Mode mode) {
   reset_block(h);
   h.configure_windows();

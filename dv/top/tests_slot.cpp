@@ -22,17 +22,6 @@ constexpr uint64_t RAM_SHOWS = 2;         // a slot write issued in t is in the 
 constexpr uint64_t ROLLBACK_LIMIT = 1300;
 constexpr int RESET_CYCLES = 3;
 
-void reset_block(Harness& h, int cycles = 8) {
-  h.set_reset(true);
-  h.run(cycles);
-  h.set_reset(false);
-}
-
-bool wait_running(Harness& h, uint64_t limit = 5000) {
-  uint64_t start = h.main_retired;
-  return h.run_until(limit, [&] { return h.main_retired > start + 10; });
-}
-
 // Two flipped bits make a word uncorrectable.
 void spoil_word(Harness& h, int slot, int word) {
   h.flip_slot_bit(slot, word, 5);
