@@ -1985,6 +1985,7 @@ int main(int argc, char** argv) {
       {"ports_stall", [] { auto s = ports_stall(options_for("stall30")); return Result{s.failures, s.detail}; }},
       {"ports_registers", [] { auto s = ports_registers(options_for("ports")); return Result{s.failures, s.detail}; }},
       {"ports_registers_seed3", [] { args.seed = 3; auto s = ports_registers(options_for("ports")); return Result{s.failures, s.detail}; }},
+      {"ports_registers_seed5", [] { args.seed = 5; auto s = ports_registers(options_for("ports")); return Result{s.failures, s.detail}; }},
       {"ports_snap_ack_write", [] { auto s = ports_snap_ack_write(options_for("writes33")); return Result{s.failures, s.detail}; }},
       {"ports_mode_change_write", [] { auto s = ports_mode_change_write(options_for("writes33")); return Result{s.failures, s.detail}; }},
       {"ports_held_reads", [] { auto s = ports_held_reads(options_for("basic"), options_for("sewrites")); return Result{s.failures, s.detail}; }},

@@ -1274,13 +1274,19 @@ PortsResult ports_registers(const HarnessOptions& options) {
 
   // CORRECTED SLOT WORD
   // One flipped bit in the committed slot is corrected by the slot check of the
-  // next rollback, which counts the slot once.
+  // next rollback, which counts the slot once. The flip waits until no checkpoint
+  // is open, because a checkpoint whose commit falls in the start cycle S of the
+  // rollback stands and is the one restored.
   if (h.slots_attached() && !h.commits.empty()) {
     h.run(300);
+    c.expect(h.run_until(3000, [&] { return !acked && !h.pins().main_ctrl.snap_req; }),
+             "no checkpoint open before the slot flip (stimulus)");
+    const size_t flipped_commits = h.commits.size();
     h.flip_slot_bit(h.commits.back().slot, 5, 17);
     size_t restores = h.restore_cycles.size();
     h.plan_fault({h.cycle(), false, S_RETIRE});
     c.expect(h.run_until(5000, [&] { return h.restore_cycles.size() > restores; }), "rollback with a corrected slot");
+    c.expect(h.commits.size() == flipped_commits, "a checkpoint committed after the slot flip (stimulus)");
     h.run(100);
     mismatches++;
     rollbacks++;
