@@ -1994,6 +1994,7 @@ int main(int argc, char** argv) {
       {"entry_timeout_seed2", [] { args.seed = 2; return test_entry_timeout(); }},
       {"selftest_checkpoints_seed2", [] { args.seed = 2; auto s = selftest_checkpoints(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear_seed6", [] { args.seed = 6; auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"cmd_ue_in_rollback_seed7", [] { args.seed = 7; auto s = cmd_ue_in_rollback(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
       {"release_bound", [] { auto s = release_bound(options_for("beats"), options_for("canwin")); return Result{s.failures, s.detail}; }},
       {"held_cmd_upset", [] { auto s = held_cmd_upset(options_for("beats"), options_for("canwin"), args.command_store); return Result{s.failures, s.detail}; }},
       {"b_out_of_order", [] { auto s = b_out_of_order(options_for("idle")); return Result{s.failures, s.detail}; }},
