@@ -37,10 +37,13 @@ that was also running layouts, a synthesis and a gate-level build for most of th
   and was stopped there. The other units were not laid out, so no routed netlist of the
   block exists and the gate-level checks have not run on one.
 
-On the RTL before these changes we ran every top-level test that draws from the seed at
-seeds 2 to 13 with ``make top-seeds``, the commit buffer's unit testbench at seeds 1 to 200
-and the other unit testbenches at further seeds (see `Runs at further seeds`_). On the
-current RTL only the tests named in the README's known issues ran at further seeds.
+On this RTL we ran every top-level test that draws from the seed at seeds 2 to 13 with
+``make top-seeds``, and the unit testbenches of the rollback engine, the undo log, the
+registers, the CAN guardian and the comparator at seeds 2 to 20 (see `Runs at further
+seeds`_). ``top/ports_registers`` failed at seeds 5 and 12 through its own stimulus, and
+``top/cmd_ue_in_rollback`` failed at seed 7 through the design. On the RTL before these
+changes every top-level test that draws from the seed had run at seeds 2 to 13, the commit
+buffer's unit testbench at seeds 1 to 200 and the other unit testbenches at further seeds.
 
 Synthesis checks
 ----------------
@@ -74,7 +77,90 @@ to 5, outside CI, on ``JOBS`` slots. These are the tests of ``TOP_TESTS`` except
 and the tests that set their own seed. A unit testbench runs at another seed with ``make
 unit-<name> SEED=n``.
 
+Current RTL
+~~~~~~~~~~~
+
+We built the harness once and ran ``make top-seeds`` on that build for seeds 2 to 5, 6 to 9
+and 10 to 13, with two tests at a time. The last run was made with ``-o top-build``, so
+that the test changes described below did not rebuild the harness in between. The unit
+testbenches ran one or two at a time with ``make unit-<name> SEED=n``.
+
 .. list-table:: Runs of the current RTL at further seeds
+   :header-rows: 1
+   :widths: 36 12 11 11 30
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failed
+     - Cause
+   * - The 76 top-level tests of ``make top-seeds``
+     - 2 to 5
+     - 303
+     - 1
+     - ``top/ports_registers`` at seed 5, the test's stimulus, described below
+   * - The 76 top-level tests of ``make top-seeds``
+     - 6 to 9
+     - 303
+     - 1
+     - ``top/cmd_ue_in_rollback`` at seed 7, the design, described below
+   * - The 76 top-level tests of ``make top-seeds``
+     - 10 to 13
+     - 303
+     - 1
+     - ``top/ports_registers`` at seed 12, the same stimulus
+   * - ``top/ports_registers`` after the change to its stimulus, and
+       ``top/ports_registers_seed5``
+     - 1 to 13
+     - 14
+     - 0
+     -
+   * - ``unit/rollback``, ``unit/tcm_log``, ``unit/regs``, ``unit/can_guardian`` and
+       ``unit/comparator``
+     - 2 to 20
+     - 95
+     - 0
+     -
+
+The seeds 2 to 5 took 36 minutes and the seeds 6 to 9 took 47 minutes, next to the unit
+runs and other builds at a load average of about 20. The seeds 10 to 13 took 17 minutes
+without the unit runs. A unit run took under 5 s, except ``unit/can_guardian`` (20 to 50 s)
+and ``unit/tcm_log`` (90 to 310 s).
+
+``top/ports_registers`` failed at seeds 5 and 12 in its corrected slot word case, with
+CNT_CORRECTED at 0 and IRQ_CORRECTED clear. At seed 5 the test flipped a bit of word 5 in
+the slot of the last commit (slot 1, sequence 7) in cycle 3327 and planned a checker retire
+fault in the same cycle. A checkpoint was still open, and its commit (slot 0, sequence 8)
+fell in cycle 3329, which was the rollback's S. A mismatch with D at L+6 or later leaves
+the commit standing (Checkpoints, Sequence), so the rollback restored slot 0, which held no
+flipped bit, and the design counted nothing, as the specification requires. The test now
+flips the bit only while no checkpoint is open, and a commit between the flip and the
+rollback fails it as a stimulus error. The changed test ran on a second build of the
+harness, made from the same RTL, and passed at seeds 1 to 13. We did not trace seed 12,
+which failed the same two checks and passes after the change. ``top/ports_registers_seed5``
+keeps the seed. The corrected case of ``top/slot_upset_single`` has the same exposure and
+did not fail at these seeds.
+
+``top/cmd_ue_in_rollback`` failed at seed 7 in its case with an uncorrectable command behind
+four writes of 12 beats. The rollback started in cycle 15034, and the committed writes
+drained during it. The uncorrectable command reached fault collection in E = 15147, the
+cycle in which the main took its last restore word. ``rst_req_o`` rose in 15148, the half
+resets followed in 15149 and ``halt`` never fell, as the specification requires (Held
+command check). In 15149 the rollback engine's assertion ``a_release_after_reset`` failed,
+and IRQ_STATUS read after the case had IRQ_RB_DONE set, which only a rollback release may
+set (Reset request and interrupt). Every other check of the case passed. The fault is in
+the design, and ``top/cmd_ue_in_rollback_seed7`` keeps the seed and is listed as a known
+failure until it is fixed. The test passes at seeds 1 to 6 and 8 to 13.
+
+39 of the 76 tests printed the same output at all twelve seeds from 2 to 13. Among them are
+the CAN flag tests, ``top/rollback_full``, ``top/log_ue`` and ``top/ports_tcm_rollback``,
+whose printed cycles did not move with the seed. For these the further seeds change the
+initial state and the bus delays, not the events they measure.
+
+Before the shared slot RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Runs of the RTL before the shared slot RAM at further seeds
    :header-rows: 1
    :widths: 36 12 11 11 30
 
