@@ -52,7 +52,7 @@ module flm_can_guardian
   logic [WaitW-1:0] wait_d;
   logic recover_q;  // disagreed and not yet re-armed
   logic recover_d;
-  logic [31:0] window_q;  // repeat window after a re-arm
+  logic [31:0] window_q;  // repeat window from the last disagreement
   logic [31:0] window_d;
   logic [Stagger-1:0] main_dly_q;
   logic [Stagger-1:0] rx_dly_q;  // RXD as the checker copy sees it
@@ -154,6 +154,7 @@ module flm_can_guardian
           state_d = bit_start_next ? ST_FLAG : ST_BLOCKED;
           bits_d = '0;
           recover_d = 1'b1;
+          window_d = ftti_i;
         end else if (fatal_i) begin
           if (bit_start_next) begin
             state_d = ST_SILENT;
@@ -215,7 +216,6 @@ module flm_can_guardian
         end else if (wait_q == WaitW'(RestartWait)) begin
           state_d   = ST_ARMED;
           recover_d = 1'b0;
-          window_d  = ftti_i;
         end
       end
 
@@ -266,7 +266,8 @@ module flm_can_guardian
       disagree_q <= detect;
       inject_armed_q <= inject_armed;
       compare_q <= differ;
-      repeat_q <= disagree && window_q != '0;
+      // The window holds FTTI+1-k in cycle D+k, so a value above one means k < FTTI.
+      repeat_q <= disagree && window_q[31:1] != '0;
       restart_q <= state_q == ST_HELD && state_d == ST_RESTART;
     end
   end

@@ -44,6 +44,10 @@ module flm_mode_ctrl
   flm_mode_e target_q;
   logic [31:0] wait_q;
   logic request_valid;
+  logic start_valid;  // request served from MC_IDLE
+  flm_mode_e start_mode;
+  logic next_valid_q;  // request written during a change
+  flm_mode_e next_mode_q;
   logic bus_ready;
   logic entering;
   logic done_d;
@@ -60,6 +64,11 @@ module flm_mode_ctrl
                          cfg_i.mode_req inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT};
   assign entering = mode_q == MODE_SPLIT && target_q != MODE_SPLIT;
 
+  // A MODE write during a change waits until that change has reached its target. The latest
+  // write wins.
+  assign start_valid = request_valid || next_valid_q;
+  assign start_mode = request_valid ? cfg_i.mode_req : next_mode_q;
+
   // A stuck or busy bus must not hold the pair forever, so the wait is bounded. The guardian
   // places every channel that is not idle at the clear in its Held state.
   assign bus_ready = &gd_bus_idle_i || wait_q >= cfg_i.entry_timeout;
@@ -75,9 +84,9 @@ module flm_mode_ctrl
 
     unique case (state_q)
       MC_IDLE: begin
-        if (request_valid && cfg_i.mode_req == mode_q) begin
+        if (start_valid && start_mode == mode_q) begin
           done_d = 1'b1;
-        end else if (request_valid) begin
+        end else if (start_valid) begin
           state_d = rb_active_i ? MC_WAIT_RB : MC_CKPT;
         end
       end
@@ -134,6 +143,8 @@ module flm_mode_ctrl
       state_q <= MC_IDLE;
       mode_q <= MODE_FAIL_SILENT;
       target_q <= MODE_FAIL_SILENT;
+      next_valid_q <= 1'b0;
+      next_mode_q <= MODE_FAIL_SILENT;
       wait_q <= '0;
       done_q <= 1'b0;
       restore_req_q <= 1'b0;
@@ -148,7 +159,13 @@ module flm_mode_ctrl
       clear_q <= clear_d;
       can_reset_q <= can_reset_d;
       split_q <= mode_d == MODE_SPLIT;
-      if (state_q == MC_IDLE && request_valid && !fatal_i) target_q <= cfg_i.mode_req;
+      if (state_q == MC_IDLE && start_valid && !fatal_i) target_q <= start_mode;
+      if (state_q == MC_IDLE && !fatal_i) begin
+        next_valid_q <= 1'b0;
+      end else if (request_valid && !fatal_i) begin
+        next_valid_q <= 1'b1;
+        next_mode_q  <= cfg_i.mode_req;
+      end
       if (state_q != MC_BUS_IDLE) wait_q <= '0;
       else if (wait_q != '1) wait_q <= wait_q + 32'd1;
     end
@@ -157,7 +174,7 @@ module flm_mode_ctrl
   // OUTPUTS
   assign mode_o = mode_q;
   assign split_o = split_q;
-  assign mode_pending_o = state_q != MC_IDLE;
+  assign mode_pending_o = state_q != MC_IDLE || next_valid_q;
   assign mode_done_o = done_q;
   assign mode_ckpt_req_o = state_q == MC_CKPT;
   assign mode_ckpt_hold_o = state_q inside {MC_CKPT, MC_BUS_IDLE, MC_RESTORE};
@@ -187,6 +204,9 @@ module flm_mode_ctrl
   a_frozen_by_fatal :
   assert property (fatal_i |=> $stable(state_q) && $stable(mode_q));
 
+  a_next_served :
+  assert property (state_q == MC_IDLE && next_valid_q && !fatal_i |=> !next_valid_q);
+
   a_entry_bounded :
   assert property (state_q == MC_BUS_IDLE && !fatal_i |-> wait_q <= cfg_i.entry_timeout);
 
@@ -206,6 +226,10 @@ module flm_mode_ctrl
   // Mode request during a rollback
   c_request_in_rollback :
   cover property (state_q == MC_WAIT_RB);
+
+  // Mode request during a change
+  c_request_in_change :
+  cover property (state_q != MC_IDLE && request_valid);
 `endif
 
 endmodule

@@ -184,6 +184,7 @@ module tb_can_guardian_ref
             next_state = next_boundary ? Flag : Blocked;
             bits_done  = 0;
             recovering = 1;
+            window     = (ftti_i > 0) ? longint'(ftti_i) - 1 : 0;
           end else if (fatal_i) next_state = next_boundary ? Silent : Armed;
           else if (!lockstep) next_state = Split;
         end
@@ -221,7 +222,6 @@ module tb_can_guardian_ref
           else if (restart_wait == Stagger + 2) begin
             next_state = Armed;
             recovering = 0;
-            window = longint'(ftti_i);
           end
         end
         default: next_state = Silent;
