@@ -1786,8 +1786,10 @@ A checkpoint is requested by any of:
 - a mode change.
 
 Checkpoints are taken in both lockstep modes. In split mode only a mode-change checkpoint is
-taken. A timer or software trigger that arrives while a checkpoint is in progress but before
-its ``snap_ack`` is served by that checkpoint. If a rollback abandons that checkpoint, the
+taken. A register write takes effect at the end of its access phase, so the trigger of a
+CKPT_REQ write arrives in the cycle after that phase. A timer or software trigger that
+arrives while a checkpoint is in progress but before its ``snap_ack`` is served by that
+checkpoint. If a rollback abandons that checkpoint, the
 software request is not repeated. A trigger that arrives after the ``snap_ack``, or during a
 rollback, is remembered and starts the next checkpoint after the current one commits or the
 rollback releases. The level triggers (log, buffer, held reads) stay raised only while a
