@@ -104,6 +104,7 @@ module flm_formal_detect
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .mode_i           (mode_i),
+    .cmp_enable_i     (mode_i != MODE_SPLIT),
     .cfg_i            (cfg_i),
     .cmp_flag_masked_i(flag_masked),
     .gd_disagree_i    ('0),

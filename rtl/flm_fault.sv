@@ -7,6 +7,7 @@ module flm_fault
   input  logic                               clk_i,
   input  logic                               rst_ni,
   input  flm_mode_e                          mode_i,
+  input  logic                               cmp_enable_i,
   // Only ftti of the register configuration are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   input  flm_regcfg_t                        cfg_i,
@@ -83,7 +84,7 @@ module flm_fault
   logic fatal_q;
 
   assign lockstep  = mode_i != MODE_SPLIT;
-  assign cmp_event = lockstep && |cmp_flag_masked_i;
+  assign cmp_event = cmp_enable_i && |cmp_flag_masked_i;
   // The guardian reports a disagreement of cycle D in D+1. It is delayed by one more cycle so
   // that its pin edge falls in D+3, together with the comparator's CAN slice.
   logic gd_disagree_q;
@@ -105,16 +106,20 @@ module flm_fault
 
   logic can_failsilent;
   logic failsilent_mismatch;
+  logic entry_mismatch;
   logic armed_mismatch;
 
+  // A rollback started in the commit cycle of a change to fail-silent runs on in the new mode,
+  // and its differences still belong to its own event until the re-arm.
   assign can_failsilent = mode_i == MODE_FAIL_SILENT && gd_event;
-  assign failsilent_mismatch = mode_i == MODE_FAIL_SILENT && cmp_event;
+  assign failsilent_mismatch = mode_i == MODE_FAIL_SILENT && rb_phase_q == RB_IDLE && cmp_event;
+  assign entry_mismatch = mode_i == MODE_SPLIT && cmp_event;  // restore of a lockstep entry
   assign armed_mismatch = rb_phase_q == RB_ARMED && cmp_event;
 
   always_comb begin
     cause_d = CAUSE_NONE;
     if (can_failsilent) cause_d = CAUSE_CAN_FAILSILENT;
-    else if (failsilent_mismatch) cause_d = CAUSE_MISMATCH;
+    else if (failsilent_mismatch || entry_mismatch) cause_d = CAUSE_MISMATCH;
     else if (armed_mismatch) cause_d = CAUSE_RB_MISMATCH;
     else if (log_ue_i) cause_d = CAUSE_LOG_UE;
     else if (rb_no_slot_i) cause_d = CAUSE_NO_SLOT;
@@ -353,7 +358,10 @@ module flm_fault
   assert property (rb_start_o |-> mode_i == MODE_ROLLBACK && !fatal_o);
 
   a_no_flag_in_split :
-  assert property (mode_i == MODE_SPLIT |-> !mismatch_o && !rb_start_o);
+  assert property (mode_i == MODE_SPLIT && !cmp_enable_i |-> !mismatch_o && !rb_start_o);
+
+  a_compare_in_lockstep :
+  assert property (lockstep |-> cmp_enable_i);
 
   a_phase_legal :
   assert property (rb_phase_q inside {RB_IDLE, RB_OPEN, RB_ARMED});

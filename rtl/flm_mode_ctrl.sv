@@ -14,6 +14,7 @@ module flm_mode_ctrl
   input  logic                               rb_active_i,
   input  logic                               ckpt_commit_i,
   input  logic                               restore_done_i,
+  input  logic                               cmp_rearm_i,
   input  logic        [Cfg.can_channels-1:0] gd_bus_idle_i,
   output flm_mode_e                          mode_o,
   output logic                               split_o,                // mode_o is MODE_SPLIT
@@ -59,6 +60,7 @@ module flm_mode_ctrl
   logic can_reset_d;
   logic can_reset_q;  // 1 in reset, so the controller copies leave reset with the block
   logic split_q;
+  logic entry_armed_q;  // comparator armed during the restore of a lockstep entry
 
   assign request_valid = cfg_i.mode_req_pulse &&
                          cfg_i.mode_req inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT};
@@ -151,6 +153,7 @@ module flm_mode_ctrl
       clear_q <= 1'b0;
       can_reset_q <= 1'b1;
       split_q <= 1'b0;
+      entry_armed_q <= 1'b0;
     end else begin
       state_q <= state_d;
       mode_q <= mode_d;
@@ -159,6 +162,7 @@ module flm_mode_ctrl
       clear_q <= clear_d;
       can_reset_q <= can_reset_d;
       split_q <= mode_d == MODE_SPLIT;
+      entry_armed_q <= state_d == MC_RESTORE && (entry_armed_q || cmp_rearm_i);
       if (state_q == MC_IDLE && start_valid && !fatal_i) target_q <= start_mode;
       if (state_q == MC_IDLE && !fatal_i) begin
         next_valid_q <= 1'b0;
@@ -182,8 +186,11 @@ module flm_mode_ctrl
   assign restore_req_o = restore_req_q;
   assign gd_clear_o = clear_q;
   assign mode_can_reset_o = {Cfg.can_channels{can_reset_q}};
-  assign cmp_enable_o = mode_q != MODE_SPLIT;
-  assign mode_cmp_clear_o = clear_q;
+  // The comparator of a lockstep entry is armed, and its pipeline cleared, by the re-arm of the
+  // restore, once both halves have held reset long enough. Its checks then run up to and
+  // through the release, as after a rollback.
+  assign cmp_enable_o = mode_q != MODE_SPLIT || entry_armed_q;
+  assign mode_cmp_clear_o = state_q == MC_RESTORE && cmp_rearm_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -211,8 +218,10 @@ module flm_mode_ctrl
   assert property (state_q == MC_BUS_IDLE && !fatal_i |-> wait_q <= cfg_i.entry_timeout);
 
   a_lockstep_entry_clears :
-  assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i
-                   |=> gd_clear_o && mode_cmp_clear_o);
+  assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i |=> gd_clear_o);
+
+  a_entry_armed_before_release :
+  assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i |-> entry_armed_q);
 
   // COVER POINTS
   // Lockstep entry waits for bus idle

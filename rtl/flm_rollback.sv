@@ -239,7 +239,7 @@ module flm_rollback
           ResetOn: begin
             if (reset_end) begin
               reset_q <= ResetOff;
-              rearm_q <= !restore_only_q;
+              rearm_q <= 1'b1;
             end else if (count_q != CountW'(CountMax)) begin
               count_q <= count_q + 1'b1;
             end

@@ -306,6 +306,7 @@ module tb_comparator;
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .mode_i           (mode),
+    .cmp_enable_i     (cmp_enable),
     .cfg_i            (cfg),
     .cmp_flag_masked_i(flag_masked),
     .gd_disagree_i    (gd_disagree),
@@ -355,6 +356,7 @@ module tb_comparator;
     .rb_active_i          (rb_active),
     .ckpt_commit_i        (ckpt_commit),
     .restore_done_i       (restore_done),
+    .cmp_rearm_i          (cmp_rearm),
     .gd_bus_idle_i        (gd_bus_idle),
     .mode_o               (mode),
     .split_o              (split),
@@ -475,6 +477,7 @@ module tb_comparator;
   // REFERENCE MODEL
   flm_mode_e m_mode;
   model_phase_e m_phase;
+  bit m_entry_armed;  // comparator re-armed in the restore of a lockstep entry
   model_pattern_e m_pattern;
   bit m_fatal;
   flm_cause_e m_cause;
@@ -506,6 +509,7 @@ module tb_comparator;
 
   function automatic void model_reset();
     m_phase = M_IDLE;
+    m_entry_armed = 1'b0;
     m_pattern = P_IDLE;
     m_fatal = 1'b0;
     m_cause = CAUSE_NONE;
@@ -570,7 +574,8 @@ module tb_comparator;
     // Several fatal causes in one cycle report the first of the specification's priority list.
     ftti_exp = m_ftti_run && !rb_done && m_ftti_left == 0;
     causes = '0;
-    causes[CAUSE_MISMATCH] = m_mode == MODE_FAIL_SILENT && cand_cmp;
+    causes[CAUSE_MISMATCH] = (m_mode == MODE_FAIL_SILENT && m_phase == M_IDLE && cand_cmp) ||
+        (m_mode == MODE_SPLIT && cand_cmp);
     causes[CAUSE_RB_MISMATCH] = m_phase == M_ARMED && cand_cmp;
     causes[CAUSE_LOG_UE] = log_ue;
     causes[CAUSE_NO_SLOT] = rb_no_slot;
@@ -813,7 +818,7 @@ module tb_comparator;
     fatal_before = m_fatal && rst_n;
     if (rst_n) begin
       cand_cmp = div_hist[slot(cycle-2)] && !clear_hist[slot(cycle-2)] &&
-          !clear_hist[slot(cycle-1)] && m_mode != MODE_SPLIT;
+          !clear_hist[slot(cycle-1)] && (m_mode != MODE_SPLIT || m_entry_armed);
       cand_gd = gd_seen && m_mode != MODE_SPLIT;
       if (mismatch !== cand_cmp) fail($sformatf("mismatch %0b, model %0b", mismatch, cand_cmp));
       selftest_model(exp_miss, exp_repeat, unit);
@@ -923,8 +928,14 @@ module tb_comparator;
       st_commit = commit_selftested;
     end
     if (!mode_ckpt_req) commit_armed = 1'b0;
-    if (restore_req) restore_at = int'(cycle) + 6;
+    // The restore of a lockstep entry re-arms the comparator once both halves have been reset.
+    if (restore_req) begin
+      restore_at  = int'(cycle) + 6;
+      rb_rearm_at = int'(cycle) + 3;
+    end
     if (int'(cycle) == restore_at) restore_done = 1'b1;
+    if (m_mode == MODE_SPLIT && cmp_rearm) m_entry_armed = 1'b1;
+    if (m_mode != MODE_SPLIT) m_entry_armed = 1'b0;
 
     // compared outputs of both halves
     for (int sl = 0; sl < NUM_SLICES; sl++) begin
@@ -2229,8 +2240,13 @@ module tb_comparator;
     while (!restore_req && cycle < t0 + 200) step();
     if (cycle - t0 < 50 || cycle - t0 > 53) fail($sformatf("entry waited %0d cycles", cycle - t0));
     if (mode_can_reset != '1) fail("CAN copies not reset");
-    while (!mode_done && cycle < t0 + 300) step();
-    if (!gd_clear || !mode_cmp_clear || mode != MODE_FAIL_SILENT) fail("entry release");
+    restore_seen = 1'b0;
+    while (!mode_done && cycle < t0 + 300) begin
+      if (mode_cmp_clear) restore_seen = 1'b1;
+      step();
+    end
+    if (!restore_seen) fail("comparator not cleared in the restore of the entry");
+    if (!gd_clear || mode != MODE_FAIL_SILENT) fail("entry release");
     m_mode = MODE_FAIL_SILENT;
     run(4);
     upset(int'(SLICE_CKPT), 0, 1'b0);
