@@ -1434,7 +1434,9 @@ Beat 0 of a write is read at the earliest in the cycle after its command is deco
 every later beat at the earliest in the cycle after the beat before it in release order. A
 beat is read in the first such cycle c in which, at the end of c-1, fewer than 20 beats
 have been read that have neither entered the W register of ``axi_req_o`` nor been carried
-on ``main_can_reg_o``. At most 20 checked beats therefore wait to be taken by the bus or
+on ``main_can_reg_o``. A beat enters the W register at the end of the cycle before it is
+presented on ``axi_req_o``, and a window beat counts as carried in the same way, at the end
+of the cycle before its access is presented on ``main_can_reg_o``. At most 20 checked beats therefore wait to be taken by the bus or
 the CAN copies, and one more waits in the W register. Fault collection sees the result of
 a beat read in cycle c in its E = c+3.
 
@@ -2244,7 +2246,8 @@ Second fault and repeats
   earlier than S+10, because the halves are in reset from S+8 and the delayed main side
   shows reset values from S+10, and no later than the rise of ``main_rst_no``.
 - From the re-arm on, a mismatch is fatal (CAUSE_RB_MISMATCH), with ``err_o`` inverting
-  at its own D+3.
+  at its own D+3. This holds up to and including the release cycle H. A mismatch that fault
+  collection sees in H+1 or later starts a new event in the effective mode.
 - A guardian disagreement during the rollback is a CAN slice mismatch and is handled by the
   same rules.
 - Released rollbacks that restored the same checkpoint are counted, and the count clears
@@ -2317,7 +2320,9 @@ handled in the old mode. The other changes switch later, as the table gives.
        CAN copies (the checker STAGGER cycles later), clears the comparator pipeline and
        the guardians' compare and flag state, sets base and next of the log to the
        checkpoint's mark, restores both halves from the committed slot, and releases them.
-       The effective mode changes when the half resets are asserted.
+       The comparator is re-armed by the restore as by a rollback (see `Second fault and
+       repeats`_), and a mismatch from the re-arm up to the release is fatal
+       (CAUSE_MISMATCH). The effective mode changes in the cycle after the release.
 
 On ENTRY_TIMEOUT expiry lockstep is entered anyway, and every channel that is not idle
 enters Held (recessive until bus idle, then Armed without a restart). While the block waits,
