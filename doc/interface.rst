@@ -2351,7 +2351,10 @@ bit is 1 + (PROP+1) + (PHASE1+1) + (PHASE2+1) quanta with the sample point at th
 phase segment 1. The timing follows the controller copies as they transmit, as seen at
 ``can_txd_o``. It receives ``can_rxd_i`` after the two-flop synchronizer and STAGGER more
 cycles, which is the RX that the checker copy sees. The channel's *bit boundary* is the
-first clock of a synchronization segment in this timing.
+first clock of a synchronization segment in this timing. The bus is *idle* from the cycle
+after the sample point of the eleventh consecutive recessive bit. A CAN_BTc write takes
+effect in the cycle after its access phase, also within a frame, so software changes the
+timing of a channel only while its bus is idle and its controller copies are stopped.
 
 Synchronization follows ISO 11898-1 for classical CAN, with these rules:
 
@@ -2452,8 +2455,8 @@ Recovery
 
 In rollback mode a disagreement is the CAN slice mismatch of that cycle and starts a
 rollback (see `Fault classes`_). The channel is masked out of the comparator from D+1. In
-Held, at bus idle, the guardian pulses ``main_can_ctl_o.restart`` for that channel (the
-checker copy gets it STAGGER cycles later). The channel is Armed, and the mask removed,
+Held, the guardian pulses ``main_can_ctl_o.restart`` for that channel in the second cycle
+of bus idle (the checker copy gets it STAGGER cycles later). The channel is Armed, and the mask removed,
 STAGGER+2 cycles after that pulse, once both copies have restarted. The controller
 configuration is kept, and the next frame goes out clean. A second disagreement on the same
 channel within FTTI cycles of the first is fatal.
@@ -2466,9 +2469,9 @@ Delimiter finishes its flag and delimiter and then stays recessive. Every other 
 goes recessive from its next bit boundary and stays recessive until reset. No channel is
 restarted.
 
-On a lockstep entry the compare and flag state of every channel is cleared and the channel
-is Armed from the release, because the bit timing has kept running and the entry waited for
-bus idle. A flipped main TX bit in the first bit after the entry is gated and flagged. A
+On a lockstep entry the compare and flag state and the repeat window of every channel are
+cleared, and the channel is Armed from the release, because the bit timing has kept running
+and the entry waited for bus idle. A flipped main TX bit in the first bit after the entry is gated and flagged. A
 channel that was put in Held by the entry (bus busy or stuck at ENTRY_TIMEOUT) is Armed at
 bus idle without a restart pulse, because both copies were reset at the entry.
 

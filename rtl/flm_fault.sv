@@ -85,13 +85,19 @@ module flm_fault
 
   assign lockstep  = mode_i != MODE_SPLIT;
   assign cmp_event = cmp_enable_i && |cmp_flag_masked_i;
-  // The guardian reports a disagreement of cycle D in D+1. It is delayed by one more cycle so
-  // that its pin edge falls in D+3, together with the comparator's CAN slice.
+  // The guardian reports a disagreement of cycle D, and its repeat, in D+1. Both are delayed
+  // by one more cycle so that the pin edge falls in D+3, together with the CAN slice.
   logic gd_disagree_q;
+  logic gd_repeat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) gd_disagree_q <= 1'b0;
-    else gd_disagree_q <= |gd_disagree_i;
+    if (!rst_ni) begin
+      gd_disagree_q <= 1'b0;
+      gd_repeat_q   <= 1'b0;
+    end else begin
+      gd_disagree_q <= |gd_disagree_i;
+      gd_repeat_q   <= gd_repeat_i;
+    end
   end
 
   assign gd_event = lockstep && gd_disagree_q;
@@ -125,7 +131,7 @@ module flm_fault
     else if (rb_no_slot_i) cause_d = CAUSE_NO_SLOT;
     else if (ftti_expired) cause_d = CAUSE_FTTI;
     else if (st_fatal) cause_d = CAUSE_SELFTEST;
-    else if (gd_repeat_i) cause_d = CAUSE_CAN_REPEAT;
+    else if (gd_repeat_q) cause_d = CAUSE_CAN_REPEAT;
     else if (rb_repeat_i) cause_d = CAUSE_RB_REPEAT;
     else if (cb_ue_i) cause_d = CAUSE_CB_UE;
     else if (cb_se_replay_i) cause_d = CAUSE_SE_REPLAY;

@@ -455,6 +455,7 @@ module tb_comparator;
   bit corrected_count_before;
   bit mode_done_before;
   bit gd_seen;  // guardian report as fault collection sees it
+  bit gd_repeat_seen;
 
   // ENVIRONMENT MODELS
   int rb_done_delay;  // 0 leaves the rollback unfinished
@@ -581,7 +582,7 @@ module tb_comparator;
     causes[CAUSE_NO_SLOT] = rb_no_slot;
     causes[CAUSE_FTTI] = ftti_exp;
     causes[CAUSE_SELFTEST] = miss && (m_mode == MODE_FAIL_SILENT || miss_repeat);
-    causes[CAUSE_CAN_REPEAT] = gd_repeat;
+    causes[CAUSE_CAN_REPEAT] = gd_repeat_seen;
     causes[CAUSE_RB_REPEAT] = rb_repeat;
     causes[CAUSE_CAN_FAILSILENT] = m_mode == MODE_FAIL_SILENT && cand_gd;
     causes[CAUSE_CB_UE] = cb_ue;
@@ -889,6 +890,7 @@ module tb_comparator;
     end
     // Fault collection takes the guardian's report one cycle after the guardian raises it.
     gd_seen = rst_n && |gd_disagree;
+    gd_repeat_seen = rst_n && gd_repeat;
 
     // next cycle
     @(negedge clk);
@@ -2353,6 +2355,7 @@ module tb_comparator;
     gd_chk_flip = '0;
     gd_live = 1'b0;
     gd_seen = 1'b0;
+    gd_repeat_seen = 1'b0;
     history_reset();
     model_reset();
     rb_starts = 0;
