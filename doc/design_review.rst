@@ -19,8 +19,10 @@ every path to the ports of the beat RAM for a read and a write of one word in on
 The next three rows come from a review of the change that puts both checkpoint slots in one
 single-port RAM. Its first form still chose the rollback's slot from the headers in the RAM.
 The next row is a fault found by reading the RTL of the page check and by its top-level
-test. The last row is a fault found by a top-level test of the held command check. Neither
-fix has had a review of its own. The specification states the resulting rule
+test. The next row is a fault found by a top-level test of the held command check. The last
+five rows are faults found by top-level tests written from the specification without the
+RTL, of the requests that meet, the detection timing and the CAN guardian. None of these
+fixes has had a review of its own. The specification states the resulting rule
 of every row. The last column names the test or run that covers the case. A unit testbench
 is named by its folder, with the case in parentheses, a top-level test by its result name,
 and a protocol model by its file, which ``make model`` runs.
@@ -497,3 +499,44 @@ and a protocol model by its file, which ``make model`` runs.
        for checked beats in the next cycle. A command is taken up to the cycle before the
        E of an uncorrectable beat, and its correction is counted in its own E.
      - ``top/beat_ue_take_stop``
+   * - In rollback mode MODE is written to 0, and 12 cycles after the ``snap_ack`` of the
+       mode-change checkpoint MODE is written to 2. The first change commits, and the
+       second request is dropped. MODE reads 0x00 with no change pending, and no second
+       mode-change checkpoint starts.
+     - serious
+     - A MODE write during a change is kept (the latest one wins) and starts its own change
+       once the running one has reached its target. MODE bit 4 and STATUS stay pending
+       until then.
+     - ``top/mode_write_in_mode_change``
+   * - A channel disagrees in D1 and is restarted 1,414 cycles later. A second disagreement
+       in D1+6,000 with FTTI 6,000 is fatal (CAUSE_CAN_REPEAT), because the repeat window
+       was loaded at the re-arm and ran FTTI cycles from there.
+     - lesser
+     - The window is loaded at the disagreement, so only a second D less than FTTI cycles
+       after the first is fatal.
+     - ``top/can_repeat_window``, ``dv/unit/can_guardian``
+   * - A repeat disagreement on a CAN channel in D showed its fatal edge on ``err_o`` and
+       ``rst_req_o`` in D+2, because fault collection took the guardian's repeat report in
+       the cycle it was raised and its disagreement report one cycle later.
+     - lesser
+     - The repeat report is delayed like the disagreement report, so both are seen in D+2
+       and the pin changes in D+3.
+     - ``top/can_masked``, ``top/can_repeat_window``
+   * - In rollback mode a change to fail-silent commits in C, and a mismatch seen in C
+       starts a rollback as the old mode requires. From C+1 the effective mode is
+       fail-silent, and the difference of the half resets in S+8 was taken as a fail-silent
+       mismatch, so the rollback turned fatal (CAUSE_MISMATCH) and never released.
+     - serious
+     - Fault collection takes a mismatch as a fail-silent one only while no rollback is
+       under way. Until the re-arm differences belong to the rollback's event, and after it
+       a mismatch is CAUSE_RB_MISMATCH.
+     - ``top/detect_cycles``
+   * - On a lockstep entry from split mode a checker output flipped for one cycle anywhere
+       from the rise of ``chk_rst_no`` to the cycle before the release (887 to 992 in the
+       test) is never detected, because the comparator was enabled by the effective mode,
+       which changes only after the release.
+     - serious
+     - The restore of an entry re-arms the comparator as a rollback does, once both halves
+       have held reset long enough, and a mismatch from then up to the release is fatal
+       (CAUSE_MISMATCH).
+     - ``top/detect_cycles``, ``dv/unit/comparator``
