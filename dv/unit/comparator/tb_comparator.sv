@@ -2298,6 +2298,34 @@ module tb_comparator;
     if (mode != MODE_FAIL_SILENT) fail("mode after rollback");
     run(40);
     end_case();
+
+    begin_case("mode write during a mode change");
+    enter(MODE_ROLLBACK);
+    cfg.mode_req = MODE_FAIL_SILENT;
+    cfg.mode_req_pulse = 1'b1;
+    step();
+    cfg.mode_req_pulse = 1'b0;
+    while (!mode_ckpt_req) step();
+    run(3);
+    cfg.mode_req = MODE_SPLIT;
+    cfg.mode_req_pulse = 1'b1;
+    step();
+    cfg.mode_req_pulse = 1'b0;
+    while (!mode_done) begin
+      if (!mode_pending) fail("change not pending before its commit");
+      step();
+    end
+    m_mode = mode;
+    if (mode != MODE_FAIL_SILENT) fail("first change did not reach its target");
+    step();
+    if (!mode_pending) fail("later MODE write not pending after the first change");
+    while (!mode_done) step();
+    m_mode = mode;
+    if (mode != MODE_SPLIT) fail("later MODE write not served");
+    step();
+    if (mode_pending) fail("change still pending after the later target");
+    run(10);
+    end_case();
   endtask
 
   task automatic test_random();
