@@ -2288,11 +2288,13 @@ Modes
      - The halves run independently on their own ports. Comparator, log, checkpoints,
        self-test and guardian compares off. The guardians pass the main copies' TX.
 
-Writing MODE sets the requested mode. Whenever the requested mode differs from the
-effective mode and no change is in progress, the block starts a change to the requested
-mode. A change runs to the target it started with. A later MODE write only updates the
-request, which may start another change afterwards. Writing the effective mode while no
-change is in progress does nothing. Every change takes effect at a committed mode-change
+Writing MODE sets the requested mode. A MODE write whose access phase is in cycle A and
+which starts or queues a change shows as pending (MODE bit 4, STATUS bit 7) from A+2, so a
+read whose setup phase is in A+2 or later returns the bit as 1. Whenever the requested
+mode differs from the effective mode and no change is in progress, the block starts a
+change to the requested mode. A change runs to the target it started with. A later MODE
+write only updates the request, which may start another change afterwards. Writing the
+effective mode while no change is in progress does nothing. Every change takes effect at a committed mode-change
 checkpoint with both halves halted. Between the two lockstep modes the effective mode
 changes in the cycle after the commit, so a mismatch detected in the commit cycle is
 handled in the old mode. The other changes switch later, as the table gives.

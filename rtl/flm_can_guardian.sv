@@ -140,6 +140,7 @@ module flm_can_guardian
     unique case (state_q)
       ST_SPLIT: begin
         recover_d = 1'b0;
+        window_d  = '0;
         if (fatal_i) begin
           if (bit_start_next) begin
             state_d = ST_SILENT;

@@ -176,6 +176,7 @@ module tb_can_guardian_ref
       case (state)
         Split: begin
           recovering = 0;
+          window = 0;
           if (fatal_i) next_state = next_boundary ? Silent : Split;
           else if (lockstep) next_state = idle ? Armed : Held;
         end
