@@ -1436,8 +1436,10 @@ beat is read in the first such cycle c in which, at the end of c-1, fewer than 2
 have been read that have neither entered the W register of ``axi_req_o`` nor been carried
 on ``main_can_reg_o``. A beat enters the W register at the end of the cycle before it is
 presented on ``axi_req_o``, and a window beat counts as carried in the same way, at the end
-of the cycle before its access is presented on ``main_can_reg_o``. At most 20 checked beats therefore wait to be taken by the bus or
-the CAN copies, and one more waits in the W register. Fault collection sees the result of
+of the cycle before its access is presented on ``main_can_reg_o``. An uncorrectable beat,
+which never leaves, stops counting at the end of the cycle before its E. At most 20
+checked beats therefore wait to be taken by the bus or the CAN copies, and one more waits
+in the W register. Fault collection sees the result of
 a beat read in cycle c in its E = c+3.
 
 A write is *presented* in cycle P, the cycle of its AW on ``axi_req_o`` or, for a write to
