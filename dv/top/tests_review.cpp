@@ -30,6 +30,19 @@ uint64_t beat_data(size_t write, int beat) {
   return (0x9e3779b97f4a7c15ull * (uint64_t(write) * 512 + uint64_t(beat) + 1)) ^ (uint64_t(write) << 52);
 }
 
+// the main's last checkpoint stream word, taken in this cycle
+bool stream_end(const BlockIn& in, const BlockOut& out) {
+  return in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready;
+}
+
+// UNCORRECTABLE WORDS
+bool flip_uncorrectable(RamView& ram, int word) { return ram.flip(word, UE_FIRST_BIT) && ram.flip(word, UE_SECOND_BIT); }
+
+bool holds(const RamView& ram, int word, uint64_t data) {
+  uint64_t low = 0, high = 0;
+  return ram.read(word, low, high) && low == data;
+}
+
 // SCRIPTED MASTER
 // The program of both halves (idle) makes no peripheral access, so the master
 // drives the main's AXI4 requests in its place. The checker presents the same
@@ -196,9 +209,24 @@ struct Bench {
   Bench(const HarnessOptions& options, Check& c) : h(options), check(c), monitor(h), master(h) {
     monitor.before_sample = [this](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
       master.update(cycle, in, out);
-      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready) stream_ends.push_back(cycle);
+      if (stream_end(in, out)) stream_ends.push_back(cycle);
       if (each_cycle) each_cycle(cycle, in, out);
     };
+  }
+
+  // command words of the held writes, path below flm_top
+  bool attach_store(RamView& store, const std::string& path) {
+    bool attached = !path.empty() && (store.attach(path) || store.attach("TOP.flm_top." + path));
+    return check.expect(attached, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
+  }
+
+  // The beat RAM is the one array of its size, whatever its path.
+  bool attach_beats(RamView& beats) {
+    std::vector<std::string> found;
+    for (const RamInfo& ram : find_rams())
+      if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
+    return check.expect(found.size() == 1 && beats.attach(found.front()),
+                        num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
   }
 
   bool begin(Mode mode, bool window, int ready_percent, const std::string& name) {
@@ -332,6 +360,61 @@ struct Bench {
     take_errors();
   }
 
+  // AFTER AN UNCORRECTABLE WORD
+  // The bus took the beats of writes 0 to count - 1, in order and unchanged.
+  void expect_bus_writes(size_t count) {
+    std::vector<DeviceWrite> want;
+    for (size_t k = 0; k < count; k++) {
+      const Master::Request& q = master.accepted[k];
+      for (size_t i = 0; i <= q.ax.len; i++) want.push_back({(q.ax.addr & ~7ull) + 8 * i, q.data[i], q.strb[i]});
+    }
+    const std::vector<DeviceWrite>& seen = h.device->writes;
+    bool same = seen.size() == want.size();
+    for (size_t i = 0; same && i < seen.size(); i++)
+      same = seen[i].addr == want[i].addr && seen[i].data == want[i].data && seen[i].strb == want[i].strb;
+    check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(want.size()) +
+                           " beats of the older writes in order " + when);
+  }
+
+  // Writes from first on never leave, so only the older ones have a release bound.
+  void expect_bound_before(size_t first) {
+    std::vector<std::string> late;
+    monitor.drop(first, monitor.writes().size());
+    ReleaseMonitor::Stats stats = monitor.check(late);
+    for (size_t i = 0; i < late.size() && i < 4; i++) check.expect(false, late[i] + " " + when);
+    check.expect(stats.writes == first,
+                 "the release bound was checked for " + num(stats.writes) + " writes, " + num(first) + " expected " + when);
+  }
+
+  void expect_never_presented(size_t first) {
+    const auto& writes = monitor.writes();
+    for (size_t k = first; k < writes.size(); k++)
+      check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) +
+                                             ", at or after the uncorrectable word " + when);
+  }
+
+  void expect_rst_req_once() {
+    check.expect(monitor.rst_req_rises().size() == 1, "rst_req_o rose " + num(monitor.rst_req_rises().size()) +
+                                                          " times " + when);
+  }
+
+  // err_o and rst_req_o both start in cycle, named as the test's timeline has it
+  void expect_fatal_from(uint64_t cycle, const std::string& name) {
+    const std::vector<uint64_t> edges = err_edges();
+    const std::vector<uint64_t>& rises = monitor.rst_req_rises();
+    check.expect(!edges.empty() && edges.front() == cycle,
+                 "err_o first moved in " + (edges.empty() ? std::string("no cycle") : num(edges.front())) +
+                     ", expected " + name + " = " + num(cycle) + " " + when);
+    check.expect(rises.size() == 1 && rises.front() == cycle,
+                 "rst_req_o rose in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
+                     ", expected " + name + " " + when);
+  }
+
+  void expect_cause(uint32_t cause, const std::string& name) {
+    uint32_t seen = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    check.expect(seen == cause, "FAULT_CAUSE " + num(seen) + ", expected " + name + " " + when);
+  }
+
   std::vector<uint64_t> err_edges() const {
     std::vector<uint64_t> edges;
     for (uint64_t c : h.err_edges)
@@ -350,10 +433,7 @@ ReviewResult b_out_of_order(const HarnessOptions& options) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
     const std::string name = mode == MODE_ROLLBACK ? "rollback" : "fail-silent";
@@ -508,10 +588,7 @@ ReviewResult release_bound_errors(const HarnessOptions& options) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   struct Case {
     const char* name;
@@ -571,10 +648,7 @@ ReviewResult window_write_behind_read(const HarnessOptions& options) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   std::string detail;
   for (int round = 0; round < 2; round++) {
@@ -656,16 +730,10 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store;
-  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
-    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
-    return check.result;
-  }
+  if (!bench.attach_store(store, path)) return check.result;
 
   // D relative to L, the main's last stream word: the commit is in C = L+8, the
   // head write's command is taken in C+1 and seen in E = C+3. A checker retire
@@ -684,7 +752,7 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
     size_t restores = h.restore_cycles.size();
     size_t faults = h.faults.size();
     bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
-      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
+      if (stream_end(in, out) && !last_word) {
         last_word = cycle;
         h.plan_fault({cycle + uint64_t(c.offset), false, S_RETIRE});
       }
@@ -693,8 +761,7 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
     for (size_t k = 0; k < 4; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x40, k == 1 ? 3 : 0, k);
     bench.wait_idle();
     h.run(4);
-    check.expect(store.flip(0, UE_FIRST_BIT) && store.flip(0, UE_SECOND_BIT),
-                 "command entry 0 not flipped " + bench.when);
+    check.expect(flip_uncorrectable(store, 0), "command entry 0 not flipped " + bench.when);
     h.write_reg(reg::CKPT_REQ, 1);
     h.run(600);
     if (!last_word) {
@@ -770,22 +837,12 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store;
-  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
-    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
-    return check.result;
-  }
+  if (!bench.attach_store(store, path)) return check.result;
   RamView beats;
-  std::vector<std::string> found;
-  for (const RamInfo& ram : find_rams())
-    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
-  check.expect(found.size() == 1 && beats.attach(found.front()),
-               num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
+  bench.attach_beats(beats);
 
   // Four writes ahead of the bad one, of 1 to 16 beats each, against a bus that
   // takes a third of the beats, so that the bad command is taken at several
@@ -806,7 +863,7 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
     uint64_t last_word = 0, resets = 0, fatal = 0;
     bool halves_in_reset = false;
     bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
-      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
+      if (stream_end(in, out) && !last_word) {
         last_word = cycle;
         h.plan_fault({cycle + 9, false, S_RETIRE});
       }
@@ -821,14 +878,11 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
     if (beat_upset) {
       // beats are stored from word 0 after reset, in acceptance order
       int word = int(OLDER) * (len + 1);
-      uint64_t low = 0, high = 0;
-      bool placed = beats.read(word, low, high) && low == master.accepted[BAD].data[0];
-      check.expect(placed && beats.flip(word, UE_FIRST_BIT) && beats.flip(word, UE_SECOND_BIT),
+      check.expect(holds(beats, word, master.accepted[BAD].data[0]) && flip_uncorrectable(beats, word),
                    "beat RAM word " + num(uint64_t(word)) + " does not hold write " + num(BAD) + " or was not flipped " +
                        bench.when);
     } else {
-      check.expect(store.flip(int(BAD), UE_FIRST_BIT) && store.flip(int(BAD), UE_SECOND_BIT),
-                   "command entry " + num(BAD) + " not flipped " + bench.when);
+      check.expect(flip_uncorrectable(store, int(BAD)), "command entry " + num(BAD) + " not flipped " + bench.when);
     }
     h.write_reg(reg::CKPT_REQ, 1);
     h.run(3000);
@@ -854,50 +908,28 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
     inside += during ? 1 : 0;
 
     // the older writes leave in full, the bad one and the one after it never
-    std::vector<DeviceWrite> want;
-    for (size_t k = 0; k < OLDER; k++) {
-      const Master::Request& q = master.accepted[k];
-      for (size_t i = 0; i <= q.ax.len; i++) want.push_back({(q.ax.addr & ~7ull) + 8 * i, q.data[i], q.strb[i]});
-    }
-    const std::vector<DeviceWrite>& seen = h.device->writes;
-    bool same = seen.size() == want.size();
-    for (size_t i = 0; same && i < seen.size(); i++)
-      same = seen[i].addr == want[i].addr && seen[i].data == want[i].data && seen[i].strb == want[i].strb;
-    check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(want.size()) +
-                           " beats of the older writes in order " + bench.when);
-    const auto& writes = bench.monitor.writes();
-    for (size_t k = BAD; k < writes.size(); k++)
-      check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) +
-                                             ", at or after the uncorrectable command " + bench.when);
+    bench.expect_bus_writes(OLDER);
+    bench.expect_never_presented(BAD);
 
     // one rollback, then the fatal fault, and the halves stay in reset
-    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    bench.expect_cause(FLM_CAUSE_CB_UE, "CAUSE_CB_UE");
     uint32_t rollbacks = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
     uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
-    check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
     check.expect(rollbacks == 1 && mismatches == 1, "CNT_ROLLBACK " + num(rollbacks) + " and CNT_MISMATCH " +
                                                         num(mismatches) + ", expected 1 each " + bench.when);
-    check.expect(bench.monitor.rst_req_rises().size() == 1,
-                 "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+    bench.expect_rst_req_once();
     if (during)
       check.expect(!release, "the halves were released in " + num(release) + " after the fatal fault in " + num(fatal) +
                                  " during the rollback " + bench.when);
     check.expect(halves_in_reset, "the halves are out of reset 3000 cycles after the fatal fault " + bench.when);
-    // the release bound of the writes that still leave; the bad write and the
-    // one after it never leave and are taken out
-    std::vector<std::string> late;
-    bench.monitor.drop(BAD, bench.monitor.writes().size());
-    ReleaseMonitor::Stats stats = bench.monitor.check(late);
-    for (size_t i = 0; i < late.size() && i < 4; i++) check.expect(false, late[i] + " " + bench.when);
-    check.expect(stats.writes == OLDER, "the release bound was checked for " + num(stats.writes) + " writes, " +
-                                            num(OLDER) + " expected " + bench.when);
+    bench.expect_bound_before(BAD);
     for (uint64_t c : h.main_restart_cycles)
       check.expect(c < fatal, "the main restarted in " + num(c) + ", after the fatal fault in " + num(fatal) + " " +
                                   bench.when);
     bench.take_errors();
     std::printf("  %s: rollback start in %" PRIu64 ", half resets in %" PRIu64 ", rst_req_o in %" PRIu64
                 ", release %s, %zu beats on the bus\n",
-                name.c_str(), start, resets, fatal, release ? num(release).c_str() : "none", seen.size());
+                name.c_str(), start, resets, fatal, release ? num(release).c_str() : "none", h.device->writes.size());
     auto& count = placed[beat_upset ? "beat" : "command"];
     (during ? count.first : count.second)++;
   }
@@ -916,21 +948,11 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store, beats;
-  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
-    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
-    return check.result;
-  }
-  std::vector<std::string> found;
-  for (const RamInfo& ram : find_rams())
-    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
-  check.expect(found.size() == 1 && beats.attach(found.front()),
-               num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
+  if (!bench.attach_store(store, path)) return check.result;
+  bench.attach_beats(beats);
 
   // Fail-silent mode releases each write once the comparator has cleared it.
   // Four writes of eight beats go ahead of the bad one on a bus that takes a
@@ -953,18 +975,17 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
     bench.each_cycle = [&](uint64_t cycle, const BlockIn&, const BlockOut& out) {
       const auto& writes = bench.monitor.writes();
       if (!flip_at && writes.size() > BAD) {
-        uint64_t low = 0, high = 0;
         if (!beat_upset) flip_at = cycle + 2;
-        else if (beats.read(word, low, high) && low == master.accepted[BAD].data[0]) flip_at = cycle + 1;
+        else if (holds(beats, word, master.accepted[BAD].data[0])) flip_at = cycle + 1;
       }
       if (!flipped && flip_at && cycle >= flip_at) {
         flipped = true;
         if (beat_upset) {
-          check.expect(beats.flip(word, UE_FIRST_BIT) && beats.flip(word, UE_SECOND_BIT),
-                       "beat RAM word " + num(uint64_t(word)) + " not flipped " + bench.when);
+          check.expect(flip_uncorrectable(beats, word), "beat RAM word " + num(uint64_t(word)) + " not flipped " +
+                                                            bench.when);
         } else {
-          check.expect(store.flip(int(BAD), UE_FIRST_BIT) && store.flip(int(BAD), UE_SECOND_BIT),
-                       "command entry " + num(BAD) + " not flipped " + bench.when);
+          check.expect(flip_uncorrectable(store, int(BAD)), "command entry " + num(BAD) + " not flipped " +
+                                                                bench.when);
         }
       }
       if (!planned && writes.size() > BAD + 1 && writes[BAD + 1].wlast) {
@@ -990,24 +1011,11 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
                                            " from the mismatch seen in " + num(seen_at) + " " + bench.when);
 
     // the older writes leave in full, the bad one and the one after it never
-    std::vector<DeviceWrite> want;
-    for (size_t k = 0; k < OLDER; k++) {
-      const Master::Request& q = master.accepted[k];
-      for (size_t i = 0; i <= q.ax.len; i++) want.push_back({(q.ax.addr & ~7ull) + 8 * i, q.data[i], q.strb[i]});
-    }
-    const std::vector<DeviceWrite>& seen = h.device->writes;
-    bool same = seen.size() == want.size();
-    for (size_t i = 0; same && i < seen.size(); i++)
-      same = seen[i].addr == want[i].addr && seen[i].data == want[i].data && seen[i].strb == want[i].strb;
-    check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(want.size()) +
-                           " beats of the older writes in order " + bench.when);
+    bench.expect_bus_writes(OLDER);
+    bench.expect_never_presented(BAD);
     const auto& writes = bench.monitor.writes();
     uint64_t last_older = 0;
-    for (size_t k = 0; k < writes.size(); k++) {
-      if (k < OLDER) last_older = std::max(last_older, writes[k].done);
-      else check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) +
-                                                  ", at or after the uncorrectable word " + bench.when);
-    }
+    for (size_t k = 0; k < OLDER && k < writes.size(); k++) last_older = std::max(last_older, writes[k].done);
     check.expect(last_older > seen_at, "stimulus: the older writes had left by " + num(last_older) +
                                            ", before the mismatch was seen in " + num(seen_at) + " " + bench.when);
 
@@ -1020,23 +1028,14 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
     for (size_t i = 0; i < edges.size() && i < 4; i++) text += " " + num(edges[i]);
     check.expect(edges == pattern, text + ", expected the fatal pattern from " + num(seen_at + 1) + " alone " +
                                        bench.when);
-    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
-    check.expect(cause == FLM_CAUSE_MISMATCH, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_MISMATCH " + bench.when);
-    // the release bound of the writes that still leave; the bad write and the
-    // one after it never leave and are taken out
-    std::vector<std::string> late;
-    bench.monitor.drop(BAD, bench.monitor.writes().size());
-    ReleaseMonitor::Stats stats = bench.monitor.check(late);
-    for (size_t i = 0; i < late.size() && i < 4; i++) check.expect(false, late[i] + " " + bench.when);
-    check.expect(stats.writes == OLDER, "the release bound was checked for " + num(stats.writes) + " writes, " +
-                                            num(OLDER) + " expected " + bench.when);
-    check.expect(bench.monitor.rst_req_rises().size() == 1,
-                 "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+    bench.expect_cause(FLM_CAUSE_MISMATCH, "CAUSE_MISMATCH");
+    bench.expect_bound_before(BAD);
+    bench.expect_rst_req_once();
     bench.take_errors();
     std::printf("  %s: flipped in %" PRIu64 ", mismatch seen in %" PRIu64 ", last older beat taken in %" PRIu64
                 ", %zu beats on the bus\n",
-                name.c_str(), flip_at, seen_at, last_older, seen.size());
-    detail += (detail.empty() ? "" : ", ") + name + " " + num(seen.size()) + " beats";
+                name.c_str(), flip_at, seen_at, last_older, h.device->writes.size());
+    detail += (detail.empty() ? "" : ", ") + name + " " + num(h.device->writes.size()) + " beats";
   }
   check.result.detail = detail;
   return check.result;
@@ -1049,10 +1048,7 @@ ReviewResult page_finished_upset(const HarnessOptions& options, const std::strin
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   struct Copy {
     const char* name;
@@ -1139,19 +1135,10 @@ ReviewResult window_beat_ue(const HarnessOptions& options) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView beats;
-  std::vector<std::string> found;
-  for (const RamInfo& ram : find_rams())
-    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
-  if (found.size() != 1 || !beats.attach(found.front())) {
-    check.expect(false, num(found.size()) + " RAM arrays of 128 words of 80 bits, expected the beat RAM alone");
-    return check.result;
-  }
+  if (!bench.attach_beats(beats)) return check.result;
 
   // A window write of four beats, a bus write of two, then the bad window write
   // of four beats with two bits of its third beat flipped, a one-beat window
@@ -1180,9 +1167,7 @@ ReviewResult window_beat_ue(const HarnessOptions& options) {
   for (size_t k = 0; k < std::size(posts); k++) master.write(posts[k].addr, posts[k].len, k);
   bench.wait_idle();
   h.run(4);
-  uint64_t low = 0, high = 0;
-  bool placed = beats.read(BAD_WORD, low, high) && low == master.accepted[BAD].data[BAD_BEAT];
-  check.expect(placed && beats.flip(BAD_WORD, UE_FIRST_BIT) && beats.flip(BAD_WORD, UE_SECOND_BIT),
+  check.expect(holds(beats, BAD_WORD, master.accepted[BAD].data[BAD_BEAT]) && flip_uncorrectable(beats, BAD_WORD),
                "beat RAM word " + num(uint64_t(BAD_WORD)) + " does not hold beat " + num(uint64_t(BAD_BEAT)) +
                    " of write " + num(BAD) + ", or was not flipped " + bench.when);
   bench.checkpoint();
@@ -1209,15 +1194,10 @@ ReviewResult window_beat_ue(const HarnessOptions& options) {
     same = seen[i].addr == bus.ax.addr + 8 * i && seen[i].data == bus.data[i] && seen[i].strb == bus.strb[i];
   check.expect(same, "the bus took " + num(seen.size()) + " beats, expected the " + num(bus.ax.len + 1) +
                          " beats of write 1 " + bench.when);
-  const auto& writes = bench.monitor.writes();
-  for (size_t k = BAD; k < writes.size(); k++)
-    check.expect(!writes[k].presented, "write " + num(k) + " presented in " + num(writes[k].presented) + " " +
-                                           bench.when);
+  bench.expect_never_presented(BAD);
 
-  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
-  check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
-  check.expect(bench.monitor.rst_req_rises().size() == 1,
-               "rst_req_o rose " + num(bench.monitor.rst_req_rises().size()) + " times " + bench.when);
+  bench.expect_cause(FLM_CAUSE_CB_UE, "CAUSE_CB_UE");
+  bench.expect_rst_req_once();
   bench.take_errors();
   std::printf("  %zu and %zu window accesses on the main and checker ports, %zu beats on the bus\n",
               main_access.size(), chk_access.size(), seen.size());
@@ -1231,19 +1211,10 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView beats;
-  std::vector<std::string> found;
-  for (const RamInfo& ram : find_rams())
-    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
-  if (found.size() != 1 || !beats.attach(found.front()) || !h.slots_attached()) {
-    check.expect(false, num(found.size()) + " beat RAMs of 128 words of 80 bits found, or the slot RAMs not reachable");
-    return check.result;
-  }
+  if (!bench.attach_beats(beats) || !check.expect(h.slots_attached(), "slot RAMs not reachable")) return check.result;
 
   // Six committed writes of 16 beats, each beat with one flipped bit, while a
   // rollback started in S = C+3 checks the committed slot, which has one flipped
@@ -1261,7 +1232,7 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   const size_t commits = h.commits.size();
   uint64_t last_word = 0, slots_flipped = 0;
   bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
-    if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
+    if (stream_end(in, out) && !last_word) {
       last_word = cycle;
       h.plan_fault({cycle + 9, false, S_RETIRE});
     }
@@ -1313,16 +1284,10 @@ ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& pa
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store;
-  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path))) {
-    check.expect(false, "command store " + path + " not reachable (TOP_CMD in dv/top/top.mk)");
-    return check.result;
-  }
+  if (!bench.attach_store(store, path)) return check.result;
 
   // The example of Held command check: an interval that commits in C holds w1
   // (AWLEN 15) and then w2 (AWLEN 0). The command of w2 is taken in T = C+17
@@ -1346,7 +1311,7 @@ ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& pa
     uint64_t last_word = 0;
     bool flipped = false;
     bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
-      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word)
+      if (stream_end(in, out) && !last_word)
         last_word = cycle;
       if (last_word && !flipped && cycle == last_word + 8 + c.late) flipped = store.flip(1, UE_SECOND_BIT);
     };
@@ -1373,13 +1338,7 @@ ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& pa
       check.expect(writes.size() == 2 && !writes[1].presented,
                    "w2 left with an uncorrectable command " + bench.when);
       check.expect(seen.size() == 16, "the bus took " + num(seen.size()) + " beats, expected w1's 16 " + bench.when);
-      check.expect(!edges.empty() && edges.front() == commit + E + 1,
-                   "err_o first moved in " + (edges.empty() ? std::string("no cycle") : num(edges.front())) +
-                       ", expected C+20 = " + num(commit + E + 1) + " " + bench.when);
-      const std::vector<uint64_t>& rises = bench.monitor.rst_req_rises();
-      check.expect(rises.size() == 1 && rises.front() == commit + E + 1,
-                   "rst_req_o rose in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
-                       ", expected C+20 " + bench.when);
+      bench.expect_fatal_from(commit + E + 1, "C+20");
       check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
       check.expect(count == 0, "CNT_CORRECTED rose by " + num(count) + " " + bench.when);
     } else {
@@ -1405,20 +1364,10 @@ ReviewResult beat_ue_take_stop(const HarnessOptions& options, const std::string&
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store, beats;
-  std::vector<std::string> found;
-  for (const RamInfo& ram : find_rams())
-    if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
-  if (path.empty() || (!store.attach(path) && !store.attach("TOP.flm_top." + path)) || found.size() != 1 ||
-      !beats.attach(found.front())) {
-    check.expect(false, "command store " + path + " or the beat RAM not reachable");
-    return check.result;
-  }
+  if (!bench.attach_store(store, path) || !bench.attach_beats(beats)) return check.result;
 
   // w1 (AWLEN 15) and then w2 to w6 (AWLEN 0) commit in C. Beat 15 of w1 is
   // uncorrectable. It is read in C+18, so its E is C+21. The commands of w2 to
@@ -1435,16 +1384,14 @@ ReviewResult beat_ue_take_stop(const HarnessOptions& options, const std::string&
   const uint32_t corrected = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
   uint64_t last_word = 0;
   bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
-    if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word)
+    if (stream_end(in, out) && !last_word)
       last_word = cycle;
   };
   master.write(PERIPH_BASE + 0x1000, 15, 1);
   for (size_t k = 1; k < WRITES; k++) master.write(PERIPH_BASE + 0x1000 + k * 0x1000, 0, k + 1);
   bench.wait_idle();
   h.run(4);
-  uint64_t low = 0, high = 0;
-  bool placed = beats.read(15, low, high) && low == master.accepted[0].data[15];
-  check.expect(placed && beats.flip(15, UE_FIRST_BIT) && beats.flip(15, UE_SECOND_BIT),
+  check.expect(holds(beats, 15, master.accepted[0].data[15]) && flip_uncorrectable(beats, 15),
                "beat RAM word 15 does not hold beat 15 of w1, or was not flipped " + bench.when);
   check.expect(store.flip(int(upset), int(3 + 7 * upset)), "command entry " + num(upset) + " not flipped " + bench.when);
   h.write_reg(reg::CKPT_REQ, 1);
@@ -1454,16 +1401,9 @@ ReviewResult beat_ue_take_stop(const HarnessOptions& options, const std::string&
   const uint64_t commit = last_word + 8;
 
   const std::vector<uint64_t> edges = bench.err_edges();
-  const std::vector<uint64_t>& rises = bench.monitor.rst_req_rises();
-  const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  bench.expect_fatal_from(commit + BEAT_E + 1, "C+22");
+  bench.expect_cause(FLM_CAUSE_CB_UE, "CAUSE_CB_UE");
   const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - corrected;
-  check.expect(!edges.empty() && edges.front() == commit + BEAT_E + 1,
-               "err_o first moved in " + (edges.empty() ? std::string("no cycle") : num(edges.front())) +
-                   ", expected C+22 = " + num(commit + BEAT_E + 1) + " " + bench.when);
-  check.expect(rises.size() == 1 && rises.front() == commit + BEAT_E + 1,
-               "rst_req_o rose in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) +
-                   ", expected C+22 " + bench.when);
-  check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_CB_UE " + bench.when);
   check.expect(count == expected, "CNT_CORRECTED rose by " + num(count) + ", expected " + num(expected) + " " +
                                      bench.when);
   check.expect(h.device->writes.empty(), "the bus took " + num(h.device->writes.size()) + " beats " + bench.when);
