@@ -5,6 +5,7 @@
 #include <cstring>
 #include <functional>
 #include <map>
+#include <optional>
 #include <string>
 
 #include "harness.h"
@@ -50,11 +51,12 @@ static HarnessOptions options_for(const std::string& program, const std::string&
 struct Result {
   std::vector<std::string> failures;
   std::string detail;
-  void expect(bool condition, const std::string& text) {
+  bool expect(bool condition, const std::string& text) {
     if (!condition) {
       failures.push_back(text);
       std::printf("  FAIL: %s\n", text.c_str());
     }
+    return condition;
   }
 };
 
@@ -64,14 +66,22 @@ static void take_errors(Result& r, Harness& h) {
     r.failures.push_back(std::to_string(h.errors.size() - 10) + " further scoreboard errors");
 }
 
+// COMMON SET-UP
+// Out of reset with the address windows set and CKPT_TIMER written where a
+// timer is given, then the mode entered. Fail-silent is the mode after reset.
+static void bring_up(Result& r, Harness& h, Mode mode, std::optional<uint32_t> timer = std::nullopt) {
+  reset_block(h);
+  h.configure_windows();
+  if (timer) h.write_reg(reg::CKPT_TIMER, *timer);
+  if (mode == MODE_ROLLBACK) r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (mode == MODE_SPLIT) r.expect(h.set_mode(MODE_SPLIT), "split mode entered");
+}
+
 // (a) APB4 REGISTERS
 static Result test_apb() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   h.check_reset_values = true;
   h.set_reset(true);
   h.run(6);
@@ -148,13 +158,8 @@ static Result test_apb() {
 static Result test_lockstep_failsilent() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  h.write_reg(reg::CKPT_TIMER, 1500);
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_FAIL_SILENT, 1500);
   r.expect(wait_running(h), "main half runs");
   h.run(30000);
   size_t index = h.main->index();
@@ -174,15 +179,9 @@ static Result test_lockstep_failsilent() {
 static Result test_lockstep_clean() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   ReleaseMonitor release(h);
-  reset_block(h);
-  h.configure_windows();
-  h.write_reg(reg::CKPT_TIMER, 1500);
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  bring_up(r, h, MODE_ROLLBACK, 1500);
   r.expect(wait_running(h), "main half runs");
   h.run(40000);
   // final checkpoint so that every write of the run is released
@@ -257,10 +256,7 @@ static Result test_faults(Mode mode) {
   for (int half = 0; half < 2; half++) {
     for (int s = 0; s < NUM_FAULT_SLICES; s++) {
       Harness h(options_for("basic"));
-      if (!h.ok()) {
-        r.expect(false, h.load_error());
-        return r;
-      }
+      if (!r.expect(h.ok(), h.load_error())) return r;
       reset_block(h);
       h.configure_windows();
       h.write_reg(reg::CKPT_TIMER, 700);
@@ -355,14 +351,8 @@ static Result test_faults(Mode mode) {
 static Result test_rollback_full() {
   Result r;
   Harness h(options_for("fill"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  h.write_reg(reg::CKPT_TIMER, 0);
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK, 0);
   r.expect(wait_running(h), "main half runs");
   // Slow streams keep the high-water checkpoint open, so stores fill the log.
   h.main->set_stream_delay(600);
@@ -420,10 +410,7 @@ static Result test_stall() {
   const uint64_t count = 30000;
   Harness split(options_for("stores30"));
   Harness rollback(options_for("stores30"));
-  if (!split.ok()) {
-    r.expect(false, split.load_error());
-    return r;
-  }
+  if (!r.expect(split.ok(), split.load_error())) return r;
   size_t stores = 0;
   for (const Insn& insn : split.main_log.insns) stores += insn.store && in_tcm(insn.addr);
   std::printf("  TCM stores are %.1f %% of the retired instructions\n",
@@ -453,14 +440,8 @@ static Result test_stall() {
 static Result test_reset_mid_checkpoint() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  h.write_reg(reg::CKPT_TIMER, 800);
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK, 800);
   r.expect(h.run_until(20000, [&] { return h.commits.size() >= 2; }), "two commits");
   size_t commits = h.commits.size();
   uint32_t committed_seq = h.commits.empty() ? 0 : h.commits.back().seq;
@@ -495,14 +476,8 @@ static Result test_reset_mid_checkpoint() {
 static Result test_mismatch_in_rollback() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  h.write_reg(reg::CKPT_TIMER, 700);
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK, 700);
   wait_running(h);
   h.run(3000);
   h.fault_window = true;
@@ -638,10 +613,7 @@ static Result test_can_flag(Mode mode, int bit_clocks, bool last_eof_bit, const 
   HarnessOptions o = options_for("basic", vcd);
   o.can_bit_clocks = bit_clocks;
   Harness h(o);
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   reset_block(h);
   h.configure_windows();
   if (bit_clocks != 80) {
@@ -706,14 +678,9 @@ static Result test_can_flag(Mode mode, int bit_clocks, bool last_eof_bit, const 
 static Result test_can_checker_only() {
   Result r;
   Harness h(options_for("basic", "can_chk_only.vcd"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   const int bit = 80;
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  bring_up(r, h, MODE_ROLLBACK);
   h.chk_can[0].queue(CanFrame{0x0f0, {0x5a}}, h.cycle() + 20 * bit);
   h.fault_window = true;
   h.run(200 * bit);
@@ -741,13 +708,8 @@ static Result test_can_checker_only() {
 static Result test_split_to_lockstep_frame() {
   Result r;
   Harness h(options_for("basic", "split_switch.vcd"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_SPLIT), "split mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_SPLIT);
   CanFrame frame{0x2a5, {1, 2, 3, 4, 5, 6, 7, 8}};
   h.main_can[1].queue(frame, h.cycle() + 100);
   h.chk_can[1].queue(frame, h.cycle() + 100 + STAGGER);
@@ -766,13 +728,8 @@ static Result test_split_to_lockstep_frame() {
 static Result test_buffer_full() {
   Result r;
   Harness h(options_for("writes33"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK);
   r.expect(wait_running(h), "main half runs");
   h.run(30000);
   r.expect(h.commits.size() >= 3, "full buffer forces checkpoints");
@@ -790,13 +747,8 @@ static Result test_se_read_rollback() {
   HarnessOptions o = options_for("basic");
   o.axi_max_delay = 60;
   Harness h(o);
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK);
   wait_running(h);
   for (int round = 0; round < 3; round++) {
     // a mismatch while the device holds a side-effecting read
@@ -823,14 +775,8 @@ static Result test_se_read_rollback() {
 static Result test_slot_upset(int bits) {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  h.write_reg(reg::CKPT_TIMER, 3000);
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK, 3000);
   r.expect(h.slots_attached(), "slot RAMs reachable");
   if (!h.slots_attached()) return r;
   h.run_until(30000, [&] { return h.commits.size() >= 2; });
@@ -856,13 +802,8 @@ static Result test_slot_upset(int bits) {
 static Result test_high_water() {
   Result r;
   Harness h(options_for("fill"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK);
   r.expect(wait_running(h), "main half runs");
   // Stores are accepted in every cycle up to the high-water snapshot, then a
   // rollback goes back to exactly that checkpoint.
@@ -882,13 +823,8 @@ static Result test_high_water() {
 static Result test_can_after_entry() {
   Result r;
   Harness h(options_for("basic", "can_entry.vcd"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_SPLIT), "split mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_SPLIT);
   r.expect(h.set_mode(MODE_ROLLBACK), "lockstep with rollback entered");
   // a flipped main TX bit in the first frame after the entry is gated and flagged
   CanFrame frame{0x155, {0x12, 0x34}};
@@ -911,10 +847,7 @@ static Result test_can_after_entry() {
 static Result test_reset_traffic() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   h.check_reset_values = true;
   for (int round = 0; round < 3; round++) {
     reset_block(h, 4 + round);
@@ -947,14 +880,9 @@ static Result test_irq_rollback() {
   HarnessOptions o = options_for("basic");
   o.axi_max_delay = 60;
   Harness h(o);
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   h.irq_toggle = true;
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  bring_up(r, h, MODE_ROLLBACK);
   r.expect(wait_running(h), "main half runs");
   r.expect(h.irq_masked_cycles.empty(), "main_irq_o not masked before any rollback");
   int pending_rounds = 0;
@@ -1019,10 +947,7 @@ static Result test_irq_rollback() {
 static Result test_can_window() {
   Result r;
   Harness h(options_for("canwin"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   const uint32_t window = 0x5000;
   std::vector<DeviceWrite> expected;
   std::vector<size_t> expected_index;
@@ -1091,13 +1016,8 @@ static Result test_can_window() {
 static Result test_ar_held_rollback() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK);
   r.expect(wait_running(h), "main half runs");
   h.run(1500);
   h.device->hold_ar = true;
@@ -1150,13 +1070,8 @@ static Result test_ar_held_rollback() {
 static Result test_rb_repeat() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_ROLLBACK);
   r.expect(wait_running(h), "main half runs");
   h.run(2000);
   uint32_t limit = h.read_reg(reg::RB_LIMIT) & 0xff;
@@ -1205,10 +1120,7 @@ static Result test_rb_repeat() {
 static Result test_entry_timeout() {
   Result r;
   Harness h(options_for("basic"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   const uint32_t timeout = 4000;
   const int stuck = 1;
   reset_block(h);
@@ -1284,17 +1196,12 @@ static Result test_entry_timeout() {
 static Result test_log_ue() {
   Result r;
   Harness h(options_for("fill"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   RamView log;
   bool attached = log.attach("TOP.flm_top.u_log.u_ram.mem") || log.attach("u_log.u_ram.mem");
   r.expect(attached, "log RAM u_log.u_ram.mem reachable");
   if (!attached) return r;
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  bring_up(r, h, MODE_ROLLBACK);
   r.expect(wait_running(h), "main half runs");
   h.run(400);
   h.write_reg(reg::IRQ_STATUS, 0xffffffffu);
@@ -1333,12 +1240,8 @@ static Result test_log_ue() {
 static Result test_reset_each() {
   Result r;
   Harness h(options_for("basic", "reset_each.vcd"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
-  reset_block(h);
-  h.configure_windows();
+  if (!r.expect(h.ok(), h.load_error())) return r;
+  bring_up(r, h, MODE_FAIL_SILENT);
   r.expect(wait_running(h), "main half runs");
   h.run_until(20000, [&] { return h.pins().axi.aw_valid; });
 
@@ -1443,14 +1346,9 @@ static Result test_se_read_after_writes(bool rollback) {
   HarnessOptions o = options_for("sewrites");
   o.axi_max_delay = 60;
   Harness h(o);
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   if (rollback) h.device->set_read_latency(50, 200);
-  reset_block(h);
-  h.configure_windows();
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  bring_up(r, h, MODE_ROLLBACK);
   r.expect(wait_running(h), "main half runs");
   h.run(2000);
 
@@ -1545,10 +1443,7 @@ static Result test_split_programs_to_lockstep() {
   o.chk_log = args.progs + "/splitchk.log";
   o.chk_image = args.progs + "/splitchk.bin";
   Harness h(o);
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   int busy_cycles = 0;
   auto chk_ports_idle = [&] {
     const BlockOut& p = h.pins();
@@ -1557,8 +1452,7 @@ static Result test_split_programs_to_lockstep() {
     busy_cycles += busy;
     return false;
   };
-  reset_block(h);
-  h.configure_windows();
+  bring_up(r, h, MODE_FAIL_SILENT);
   r.expect(wait_running(h), "main half runs");
   h.run_until(3000, chk_ports_idle);
   r.expect(busy_cycles == 0, "checker AXI4 and TCM ports busy in lockstep before split");
@@ -1708,18 +1602,12 @@ static Result test_split_programs_to_lockstep() {
 static Result test_quiesce_slow_reads() {
   Result r;
   Harness h(options_for("slowreads"));
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   const uint64_t stray_addr = PERIPH_BASE + 0x3ff8;
   h.device->set_read_latency(50, 200);
   h.main->set_read_ahead(4);
   h.chk->set_read_ahead(4);
-  reset_block(h);
-  h.configure_windows();
-  h.write_reg(reg::CKPT_TIMER, 2000);
-  r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  bring_up(r, h, MODE_ROLLBACK, 2000);
   r.expect(wait_running(h), "main half runs");
   h.run(3000);
 
@@ -1823,10 +1711,7 @@ static Result test_selftest() {
   HarnessOptions o = options_for("basic", "selftest.vcd");
   o.loopback = true;
   Harness h(o);
-  if (!h.ok()) {
-    r.expect(false, h.load_error());
-    return r;
-  }
+  if (!r.expect(h.ok(), h.load_error())) return r;
   h.mode = MODE_SPLIT;
   reset_block(h);
   h.run(2);
