@@ -289,10 +289,7 @@ struct Flip {
 BeatsResult held_beat_upset(const HarnessOptions& options) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   h.main->set_burst_writes(HeldBeatModel::MAX_BURST);
   h.chk->set_burst_writes(HeldBeatModel::MAX_BURST);
   Bench bench(h, check);
@@ -495,10 +492,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
 BeatsResult split_long_burst(const HarnessOptions& options) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   const int longest = 256;
   h.main->set_burst_writes(longest);
   h.chk->set_burst_writes(longest);

@@ -416,10 +416,7 @@ HeldResult release_bound(const HarnessOptions& beats, const HarnessOptions& wind
   std::string detail;
   {
     Harness h(beats);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return check.result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return check.result;
     h.main->set_burst_writes(HeldBeatModel::MAX_BURST);
     h.chk->set_burst_writes(HeldBeatModel::MAX_BURST);
     run_bound_cases(check, h,
@@ -431,10 +428,7 @@ HeldResult release_bound(const HarnessOptions& beats, const HarnessOptions& wind
   }
   {
     Harness h(window);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return check.result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return check.result;
     run_bound_cases(check, h,
                     {{"window, rollback, ready bus", MODE_ROLLBACK, 100},
                      {"window, fail-silent, backpressure", MODE_FAIL_SILENT, 35}},
@@ -704,10 +698,7 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
   int cases = 0, corrected_total = 0;
   {
     Harness h(beats);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return check.result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return check.result;
     h.main->set_burst_writes(HeldBeatModel::MAX_BURST);
     h.chk->set_burst_writes(HeldBeatModel::MAX_BURST);
     Bench bench(h, check, HeldBeatModel::MAX_BURST);
@@ -967,10 +958,7 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
   // register ports and on the bus.
   {
     Harness h(window);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return check.result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return check.result;
     Bench bench(h, check, 1);
     if (!bench.attach(store_path)) return check.result;
     struct WindowCase {
@@ -1054,10 +1042,7 @@ HeldResult cnt_corrected_clear(const HarnessOptions& options, const std::string&
   HarnessOptions o = options;
   o.axi_ready_percent = 100;
   Harness h(o);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   h.main->set_burst_writes(1);
   h.chk->set_burst_writes(1);
   Bench bench(h, check, 1);

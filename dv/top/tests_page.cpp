@@ -447,10 +447,7 @@ bool rounds_usable(Check& check, const PageBench& bench, size_t count) {
 PageResult page_upset(const HarnessOptions& options, const std::string& store, const std::string& parity) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   PageBench bench(h, check);
   const size_t count = size_t(PAGE_BITS) * 3;
   if (!rounds_usable(check, bench, count) || !bench.attach(store)) return check.result;
@@ -543,10 +540,7 @@ PageResult page_upset(const HarnessOptions& options, const std::string& store, c
 PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& paths) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   PageBench bench(h, check);
 
   // The fill-side flags are flipped once the B toward the main is done, because
@@ -640,10 +634,7 @@ PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& p
 PageResult page_hold_bus(const HarnessOptions& options) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   PageBench bench(h, check);
   const size_t count = 12;
   if (!rounds_usable(check, bench, count)) return check.result;
@@ -800,10 +791,7 @@ uint64_t byte_mask(uint64_t strb) {
 PageResult can_window_bursts(const HarnessOptions& options) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   const std::vector<WindowCase> cases = window_cases();
 
   // write beats: every lane of the beat, or a part of them in every third beat

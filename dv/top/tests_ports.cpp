@@ -600,10 +600,7 @@ PortsResult ports_backpressure(const HarnessOptions& options, Mode mode) {
   o.axi_max_delay = 12;
   o.axi_ready_percent = 35;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   Traffic traffic;
   traffic.b_low = 40;
   traffic.r_low = 40;
@@ -727,10 +724,7 @@ PortsResult ports_rollback_sweep(const HarnessOptions& options) {
     uint64_t x = 0;
     {
       SweepRun dry = sweep_setup(options);
-      if (!dry.h->ok()) {
-        c.expect(false, dry.h->load_error());
-        return c.result;
-      }
+      if (!c.expect(dry.h->ok(), dry.h->load_error())) return c.result;
       Harness& h = *dry.h;
       h.run(20);
       // A new request is offered when its valid rises or the one before was
@@ -811,10 +805,7 @@ PortsResult ports_rollback_sweep(const HarnessOptions& options) {
 PortsResult ports_same_doubleword(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   AxiBoard axi(h, AxiBoard::Options{});
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
@@ -884,10 +875,7 @@ PortsResult ports_stall(const HarnessOptions& options) {
   const uint64_t count = 30000;
   Harness split(options);
   Harness rollback(options);
-  if (!split.ok()) {
-    c.expect(false, split.load_error());
-    return c.result;
-  }
+  if (!c.expect(split.ok(), split.load_error())) return c.result;
   AxiBoard split_axi(split, AxiBoard::Options{}), rollback_axi(rollback, AxiBoard::Options{});
   TcmBoard split_tcm(split), rollback_tcm(rollback);
   hook(split, &split_axi, &split_tcm);
@@ -1037,10 +1025,7 @@ bool apb_write(Harness& h, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
 PortsResult ports_registers(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   AxiBoard::Options board;
   board.map_writes = false;
   AxiBoard axi(h, board);
@@ -1346,10 +1331,7 @@ PortsResult ports_snap_ack_write(const HarnessOptions& options) {
   o.axi_ready_percent = 15;
   o.axi_max_delay = 20;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{});
   h.check_release_lag = false;
   AxiBoard::Options board;
@@ -1442,10 +1424,7 @@ PortsResult held_reads_run(const HarnessOptions& options, Mode mode, const char*
   o.axi_max_delay = 10;
   o.axi_ready_percent = 50;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   AxiBoard::Options board;
   board.se_enabled = mode == MODE_ROLLBACK;
   AxiBoard axi(h, board);
@@ -1540,10 +1519,7 @@ PortsResult ports_reset(const HarnessOptions& options) {
   o.axi_max_delay = 10;
   o.axi_ready_percent = 40;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{4, 4, 20, 20});
   AxiBoard::Options board;
   board.map_writes = false;
@@ -1699,10 +1675,7 @@ PortsResult ports_mode_change_write(const HarnessOptions& options) {
   HarnessOptions o = options;
   o.axi_ready_percent = 30;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{});
   h.check_release_lag = false;
   AxiBoard::Options board;
@@ -1857,10 +1830,7 @@ void tcm_edge_case(Check& c, const HarnessOptions& options, bool store, uint64_t
   {
     TcmEdgeRun dry;
     tcm_edge_setup(dry, options);
-    if (!dry.h->ok()) {
-      c.expect(false, dry.h->load_error());
-      return;
-    }
+    if (!c.expect(dry.h->ok(), dry.h->load_error())) return;
     Harness& h = *dry.h;
     const uint64_t settled = h.cycle() + 10;  // the mismatch is planned two cycles ahead
     bool found = h.run_until(20000, [&] {

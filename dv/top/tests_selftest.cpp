@@ -326,10 +326,7 @@ SelftestResult selftest_checkpoints(const HarnessOptions& options) {
   SelftestResult result;
   Check check{result};
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return result;
   Watch w(h);
   std::string probe_error;
   check.expect(w.attach_probes(probe_error), probe_error);
@@ -546,10 +543,7 @@ SelftestResult selftest_miss_rollback(const HarnessOptions& options) {
   SelftestResult result;
   Check check{result};
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return result;
   Watch w(h);
   std::string probe_error;
   check.expect(w.attach_probes(probe_error), probe_error);
@@ -735,10 +729,7 @@ SelftestResult selftest_stuck_copy(const HarnessOptions& options, const std::str
     return result;
   }
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return result;
   Watch w(h);
   if (!start_lockstep(h, check, MODE_ROLLBACK, 300)) {
     take_errors(result, h);
@@ -848,10 +839,7 @@ SelftestResult selftest_failsilent_write(const HarnessOptions& options) {
   for (int window = 0; window < 2; window++) {
     std::string kind = window ? "CAN window write" : "bus write";
     Harness h(options);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return result;
     Watch w(h);
     if (!start_lockstep(h, check, MODE_FAIL_SILENT, 120)) return result;
     h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
