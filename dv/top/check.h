@@ -46,3 +46,9 @@ inline bool same_ax(const AxiAx& a, const AxiAx& b) {
   return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
          a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
 }
+
+inline std::string ax_text(const AxiAx& a) {
+  return "id " + num(a.id) + " addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " +
+         num(a.burst) + " lock " + num(a.lock) + " cache " + num(a.cache) + " prot " + num(a.prot) + " qos " +
+         num(a.qos);
+}

@@ -21,11 +21,6 @@ constexpr int BEAT_CHECK = HeldBeatModel::CHECK_BIT;
 
 using Check = ResultCheck<BeatsResult>;
 
-std::string ax_text(const AxiAx& a) {
-  return "addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " + num(a.burst) +
-         " id " + num(a.id);
-}
-
 // PORT RECORD
 struct Beat {
   uint64_t data = 0, strb = 0;

@@ -70,11 +70,6 @@ constexpr int BEAT_CHECK = HeldBeatModel::CHECK_BIT;
 
 using Check = ResultCheck<HeldResult>;
 
-std::string ax_text(const AxiAx& a) {
-  return "addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " + num(a.burst) +
-         " id " + num(a.id);
-}
-
 void take_errors(Check& check, Harness& h, const std::string& when) {
   for (size_t i = 0; i < h.errors.size() && i < 5; i++) check.expect(false, h.errors[i] + " (" + when + ")");
   h.errors.clear();

@@ -21,12 +21,6 @@ constexpr uint32_t CAUSE_SE_REPLAY = 11;
 
 using Check = ResultCheck<SeResult>;
 
-std::string ax_text(const AxiAx& a) {
-  return "id " + num(a.id) + " addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " +
-         num(a.burst) + " lock " + num(a.lock) + " cache " + num(a.cache) + " prot " + num(a.prot) + " qos " +
-         num(a.qos);
-}
-
 bool start_mode(Harness& h, Check& c, Mode mode) {
   reset_block(h);
   h.configure_windows();
