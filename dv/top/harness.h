@@ -281,3 +281,10 @@ inline bool wait_running(Harness& h, uint64_t limit = 5000) {
   uint64_t start = h.main_retired;
   return h.run_until(limit, [&] { return h.main_retired > start + 10; });
 }
+
+// Cycles the main takes to retire count more instructions, 0 when it needs over 4 per instruction
+inline uint64_t retire_cycles(Harness& h, uint64_t count) {
+  uint64_t start_cycle = h.cycle(), start = h.main_retired;
+  if (!h.run_until(count * 4, [&] { return h.main_retired >= start + count; })) return 0;
+  return h.cycle() - start_cycle;
+}

@@ -400,9 +400,7 @@ static uint64_t cycles_to_retire(Mode mode, uint64_t count, Harness& h) {
   h.write_reg(reg::CKPT_TIMER, 0);
   if (mode != MODE_FAIL_SILENT) h.set_mode(mode);
   wait_running(h);
-  uint64_t start_cycle = h.cycle(), start = h.main_retired;
-  if (!h.run_until(count * 4, [&] { return h.main_retired >= start + count; })) return 0;
-  return h.cycle() - start_cycle;
+  return retire_cycles(h, count);
 }
 
 static Result test_stall() {
