@@ -676,6 +676,14 @@ struct Bench {
     check.expect(h.read_reg(reg::STATUS) & STATUS_FATAL, "STATUS fatal bit not set " + when);
   }
 
+  // The release stops at an uncorrectable word with the writes before it gone.
+  void expect_stop(const HeldCommandModel::Release& outcome, int corrected) {
+    drain(outcome.leave);
+    expect_release(0, outcome.leave, true);
+    expect_fatal(0);
+    expect_corrected(corrected);
+  }
+
   void finish() { take_errors(check, h, when); }
 };
 
@@ -795,10 +803,7 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       bench.commit();
       HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
       check.expect(outcome.uncorrectable && outcome.bad_write == 5 && outcome.corrected == 2, "model: write 5 stays " + bench.when);
-      bench.drain(outcome.leave);
-      bench.expect_release(0, outcome.leave, true);
-      bench.expect_fatal(0);
-      bench.expect_corrected(outcome.corrected);
+      bench.expect_stop(outcome, outcome.corrected);
       bench.finish();
       cases++;
     }
@@ -881,31 +886,30 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
     // In one write: one event at the command's E, beats never read. Then the
     // command of write 5 and the last beat of write 4: the release stops at the
     // beat of write 4 with a single event, whichever result comes first.
-    if (bench.begin(MODE_ROLLBACK, IRQ_FATAL, "command and beat of write 2") && bench.wait_round(0)) {
-      bench.flip_group(2, group_index("len"), true);
-      bench.flip_beat(2, 1, BEAT_DATA + 3);
-      bench.flip_beat(2, 1, BEAT_CHECK + 2);
+    struct BothCase {
+      const char* name;
+      size_t command_write;
+      const char* group;
+      size_t beat_write;
+      int beat, first_bit, second_bit;
+      bool bad_command;  // the release stops at the command, otherwise at the beat
+      size_t bad_write;
+    };
+    const BothCase both[] = {
+        {"command and beat of write 2", 2, "len", 2, 1, BEAT_DATA + 3, BEAT_CHECK + 2, true, 2},
+        {"command of write 5 and last beat of write 4", 5, "addr", 4, 15, BEAT_DATA + 40, BEAT_DATA + 41, false, 4},
+    };
+    for (const BothCase& c : both) {
+      if (!bench.begin(MODE_ROLLBACK, IRQ_FATAL, c.name) || !bench.wait_round(0)) continue;
+      bench.flip_group(c.command_write, group_index(c.group), true);
+      bench.flip_beat(c.beat_write, c.beat, c.first_bit);
+      bench.flip_beat(c.beat_write, c.beat, c.second_bit);
       bench.commit();
       HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
-      check.expect(outcome.uncorrectable && outcome.bad_command && outcome.bad_write == 2, "model: stops at command 2 " + bench.when);
-      bench.drain(outcome.leave);
-      bench.expect_release(0, outcome.leave, true);
-      bench.expect_fatal(0);
-      bench.expect_corrected(0);
-      bench.finish();
-      cases++;
-    }
-    if (bench.begin(MODE_ROLLBACK, IRQ_FATAL, "command of write 5 and last beat of write 4") && bench.wait_round(0)) {
-      bench.flip_group(5, group_index("addr"), true);
-      bench.flip_beat(4, 15, BEAT_DATA + 40);
-      bench.flip_beat(4, 15, BEAT_DATA + 41);
-      bench.commit();
-      HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
-      check.expect(outcome.uncorrectable && !outcome.bad_command && outcome.bad_write == 4, "model: stops at beat of write 4 " + bench.when);
-      bench.drain(outcome.leave);
-      bench.expect_release(0, outcome.leave, true);
-      bench.expect_fatal(0);
-      bench.expect_corrected(0);
+      check.expect(outcome.uncorrectable && outcome.bad_command == c.bad_command && outcome.bad_write == c.bad_write,
+                   "model: does not stop at the " + std::string(c.bad_command ? "command" : "beat") + " of write " +
+                       num(c.bad_write) + " " + bench.when);
+      bench.expect_stop(outcome, 0);
       bench.finish();
       cases++;
     }
