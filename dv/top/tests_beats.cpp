@@ -267,6 +267,15 @@ struct Bench {
     check.expect(h.read_reg(reg::STATUS) & STATUS_FATAL, "STATUS fatal bit not set " + when);
   }
 
+  // The release stops at an uncorrectable beat with the writes before it gone.
+  // first is the first write of the interval, seen the E of the beat.
+  void expect_stop(const HeldBeatModel::Release& release, size_t first, uint64_t seen, const std::string& when) {
+    drain(first + release.leave);
+    expect_bus(first + release.leave, when);
+    expect_fatal(seen, when);
+    expect_corrected(release.corrected, when);
+  }
+
   void take_errors(const std::string& when) {
     for (size_t i = 0; i < h.errors.size() && i < 5; i++) check.expect(false, h.errors[i] + " (" + when + ")");
     h.errors.clear();
@@ -368,10 +377,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
     uint64_t r = bench.commit();
     HeldBeatModel::Release release = bench.model.release(0, ROUND_WRITES);
     check.expect(release.uncorrectable && release.bad_write == 0 && release.leave == 0, "model: first write stays " + when);
-    bench.drain(release.leave);
-    bench.expect_bus(release.leave, when);
-    bench.expect_fatal(HeldBeatModel::seen_cycle(r, release.bad_beat), when);
-    bench.expect_corrected(release.corrected, when);
+    bench.expect_stop(release, 0, HeldBeatModel::seen_cycle(r, release.bad_beat), when);
   }
   bench.take_errors("first write uncorrectable");
 
@@ -397,10 +403,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
       HeldBeatModel::Release release = bench.model.release(first, first + ROUND_WRITES);
       check.expect(release.uncorrectable && release.bad_write == first + 4 && release.corrected == 1,
                    "model: write 4 of the round stays " + when);
-      bench.drain(first + release.leave);
-      bench.expect_bus(first + release.leave, when);
-      bench.expect_fatal(0, when);
-      bench.expect_corrected(release.corrected, when);
+      bench.expect_stop(release, first, 0, when);
     }
   }
   bench.take_errors("uncorrectable behind older writes");
@@ -414,10 +417,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
     bench.commit();
     HeldBeatModel::Release release = bench.model.release(0, ROUND_WRITES);
     check.expect(release.uncorrectable && release.bad_write == 5 && release.corrected == 1, "model: last write stays " + when);
-    bench.drain(release.leave);
-    bench.expect_bus(release.leave, when);
-    bench.expect_fatal(0, when);
-    bench.expect_corrected(release.corrected, when);
+    bench.expect_stop(release, 0, 0, when);
   }
   bench.take_errors("uncorrectable check bits");
 
@@ -472,10 +472,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
       h.device->set_latency(8, 70);
       HeldBeatModel::Release release = bench.model.release(0, ROUND_WRITES);
       check.expect(release.uncorrectable && release.bad_write == 5 && release.corrected == 1, "model: last write stays " + when);
-      bench.drain(release.leave);
-      bench.expect_bus(release.leave, when);
-      bench.expect_fatal(0, when);
-      bench.expect_corrected(release.corrected, when);
+      bench.expect_stop(release, 0, 0, when);
     }
   }
   bench.take_errors("fail-silent");
