@@ -95,13 +95,9 @@ class Master {
     history_.assign(STAGGER, BitVec{});
   }
 
+  // INCR bursts of doublewords
   void write(uint64_t addr, int len, uint64_t id) {
-    Request q;
-    q.ax.addr = addr;
-    q.ax.len = uint64_t(len);
-    q.ax.id = id;
-    q.ax.size = 3;
-    q.ax.burst = 1;
+    Request q = request(addr, len, id);
     for (int i = 0; i <= len; i++) {
       q.data.push_back(beat_data(queued_, i));
       q.strb.push_back(i == 1 ? 0x3c : 0xff);
@@ -109,15 +105,7 @@ class Master {
     queued_++;
     aw_.push_back(q);
   }
-  void read(uint64_t addr, int len, uint64_t id) {
-    Request q;
-    q.ax.addr = addr;
-    q.ax.len = uint64_t(len);
-    q.ax.id = id;
-    q.ax.size = 3;
-    q.ax.burst = 1;
-    ar_.push_back(q);
-  }
+  void read(uint64_t addr, int len, uint64_t id) { ar_.push_back(request(addr, len, id)); }
   bool idle() const { return aw_.empty() && w_.empty(); }
   bool reads_done() const { return ar_.empty() && r_due_ == 0; }
   size_t reads_open() const { return ar_.size() + size_t(r_due_ > 0); }
@@ -163,6 +151,16 @@ class Master {
   }
 
  private:
+  static Request request(uint64_t addr, int len, uint64_t id) {
+    Request q;
+    q.ax.addr = addr;
+    q.ax.len = uint64_t(len);
+    q.ax.id = id;
+    q.ax.size = 3;
+    q.ax.burst = 1;
+    return q;
+  }
+
   AxiReq drive() {
     AxiReq q;
     q.b_ready = true;
