@@ -247,8 +247,7 @@ struct Bench {
     h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
     h.write_reg(reg::CKPT_TIMER, 0);
     if (window) {
-      h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
-      h.can_window = CAN_WINDOW;
+      h.open_can_window(CAN_WINDOW);
     }
     if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
       check.expect(false, "mode " + num(mode) + " not entered " + when);
@@ -728,10 +727,9 @@ ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::stri
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store;
-  if (!bench.attach_store(store, path)) return check.result;
+  if (!check.expect(h.ok(), h.load_error()) || !bench.attach_store(store, path)) return check.result;
 
   // D relative to L, the main's last stream word: the commit is in C = L+8, the
   // head write's command is taken in C+1 and seen in E = C+3. A checker retire
@@ -835,10 +833,9 @@ ReviewResult cmd_ue_in_rollback(const HarnessOptions& options, const std::string
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store;
-  if (!bench.attach_store(store, path)) return check.result;
+  if (!check.expect(h.ok(), h.load_error()) || !bench.attach_store(store, path)) return check.result;
   RamView beats;
   bench.attach_beats(beats);
 
@@ -946,10 +943,9 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store, beats;
-  if (!bench.attach_store(store, path)) return check.result;
+  if (!check.expect(h.ok(), h.load_error()) || !bench.attach_store(store, path)) return check.result;
   bench.attach_beats(beats);
 
   // Fail-silent mode releases each write once the comparator has cleared it.
@@ -1133,10 +1129,9 @@ ReviewResult window_beat_ue(const HarnessOptions& options) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView beats;
-  if (!bench.attach_beats(beats)) return check.result;
+  if (!check.expect(h.ok(), h.load_error()) || !bench.attach_beats(beats)) return check.result;
 
   // A window write of four beats, a bus write of two, then the bad window write
   // of four beats with two bits of its third beat flipped, a one-beat window
@@ -1209,10 +1204,11 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView beats;
-  if (!bench.attach_beats(beats) || !check.expect(h.slots_attached(), "slot RAMs not reachable")) return check.result;
+  if (!check.expect(h.ok(), h.load_error()) || !bench.attach_beats(beats) ||
+      !check.expect(h.slots_attached(), "slot RAMs not reachable"))
+    return check.result;
 
   // Six committed writes of 16 beats, each beat with one flipped bit, while a
   // rollback started in S = C+3 checks the committed slot, which has one flipped
@@ -1282,10 +1278,9 @@ ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& pa
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store;
-  if (!bench.attach_store(store, path)) return check.result;
+  if (!check.expect(h.ok(), h.load_error()) || !bench.attach_store(store, path)) return check.result;
 
   // The example of Held command check: an interval that commits in C holds w1
   // (AWLEN 15) and then w2 (AWLEN 0). The command of w2 is taken in T = C+17
@@ -1362,10 +1357,10 @@ ReviewResult beat_ue_take_stop(const HarnessOptions& options, const std::string&
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   RamView store, beats;
-  if (!bench.attach_store(store, path) || !bench.attach_beats(beats)) return check.result;
+  if (!check.expect(h.ok(), h.load_error()) || !bench.attach_store(store, path) || !bench.attach_beats(beats))
+    return check.result;
 
   // w1 (AWLEN 15) and then w2 to w6 (AWLEN 0) commit in C. Beat 15 of w1 is
   // uncorrectable. It is read in C+18, so its E is C+21. The commands of w2 to
