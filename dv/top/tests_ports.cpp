@@ -118,6 +118,12 @@ class AxiBoard : public Board {
   AxiReq last_req_;
 };
 
+AxiBoard::Options writes_unmapped() {
+  AxiBoard::Options options;
+  options.map_writes = false;
+  return options;
+}
+
 void AxiBoard::clear_epoch() {
   epoch_++;
   expected_r_.clear();
@@ -699,9 +705,7 @@ SweepRun sweep_setup(const HarnessOptions& options) {
   if (!h.ok()) return run;
   set_traffic(h, Traffic{});
   h.device->set_read_latency(20, 60);
-  AxiBoard::Options board;
-  board.map_writes = false;
-  run.axi = std::make_unique<AxiBoard>(h, board);
+  run.axi = std::make_unique<AxiBoard>(h, writes_unmapped());
   run.tcm = std::make_unique<TcmBoard>(h);
   hook(h, run.axi.get(), run.tcm.get());
   reset_block(h);
@@ -1024,9 +1028,7 @@ PortsResult ports_registers(const HarnessOptions& options) {
   Check c;
   Harness h(options);
   if (!c.expect(h.ok(), h.load_error())) return c.result;
-  AxiBoard::Options board;
-  board.map_writes = false;
-  AxiBoard axi(h, board);
+  AxiBoard axi(h, writes_unmapped());
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
   // A rollback that starts after the main's snap_ack counts the target slot
@@ -1332,9 +1334,7 @@ PortsResult ports_snap_ack_write(const HarnessOptions& options) {
   if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{});
   h.check_release_lag = false;
-  AxiBoard::Options board;
-  board.map_writes = false;
-  AxiBoard axi(h, board);
+  AxiBoard axi(h, writes_unmapped());
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
   reset_block(h);
@@ -1519,9 +1519,7 @@ PortsResult ports_reset(const HarnessOptions& options) {
   Harness h(o);
   if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{4, 4, 20, 20});
-  AxiBoard::Options board;
-  board.map_writes = false;
-  AxiBoard axi(h, board);
+  AxiBoard axi(h, writes_unmapped());
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
   h.check_reset_values = true;
@@ -1676,9 +1674,7 @@ PortsResult ports_mode_change_write(const HarnessOptions& options) {
   if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{});
   h.check_release_lag = false;
-  AxiBoard::Options board;
-  board.map_writes = false;
-  AxiBoard axi(h, board);
+  AxiBoard axi(h, writes_unmapped());
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
   uint64_t ack = 0, accepted = 0;
