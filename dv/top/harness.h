@@ -91,6 +91,11 @@ class Harness {
   bool write_reg(uint32_t addr, uint32_t value);  // returns PSLVERR
   bool set_mode(Mode mode, uint64_t limit = 200000);
   void configure_windows();
+  // CAN_WIN enabled at base (address bits 31:16), and the harness told of it
+  void open_can_window(uint32_t base) {
+    write_reg(reg::CAN_WIN, (base << 16) | 1);
+    can_window = base;
+  }
 
   // FAULTS
   void plan_fault(const FaultPlan& plan) { plans_.push_back(plan); }

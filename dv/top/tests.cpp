@@ -957,8 +957,7 @@ static Result test_can_window() {
   }
   reset_block(h);
   h.configure_windows();
-  h.write_reg(reg::CAN_WIN, (window << 16) | 1);
-  h.can_window = window;
+  h.open_can_window(window);
   r.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
   r.expect(wait_running(h), "main half runs");
   h.run(8000);

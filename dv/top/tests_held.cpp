@@ -366,8 +366,7 @@ void run_bound_cases(Check& check, Harness& h, const std::vector<BoundCase>& cas
     h.configure_windows();
     h.write_reg(reg::CKPT_TIMER, 700);
     if (window) {
-      h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
-      h.can_window = CAN_WINDOW;
+      h.open_can_window(CAN_WINDOW);
     }
     if (c.mode != MODE_FAIL_SILENT && !h.set_mode(c.mode)) {
       check.expect(false, std::string(c.name) + ": mode not entered");
@@ -503,8 +502,7 @@ struct Bench {
     h.device->set_latency(8, 70);
     h.configure_windows();
     if (window) {
-      h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
-      h.can_window = CAN_WINDOW;
+      h.open_can_window(CAN_WINDOW);
     }
     if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
       check.expect(false, "mode " + num(mode) + " not entered " + when);

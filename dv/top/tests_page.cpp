@@ -882,8 +882,7 @@ PageResult can_window_bursts(const HarnessOptions& options) {
         seen_r.push_back({out.main_axi.r_data, out.main_axi.r_resp, out.main_axi.r_last});
     };
     h.configure_windows();
-    h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
-    h.can_window = CAN_WINDOW;
+    h.open_can_window(CAN_WINDOW);
     if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) check.expect(false, "mode not entered " + when);
 
     bool done = h.run_until(60000, [&] { return seen_r.size() >= expected_r.size(); });

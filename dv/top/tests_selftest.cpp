@@ -842,8 +842,7 @@ SelftestResult selftest_failsilent_write(const HarnessOptions& options) {
     if (!check.expect(h.ok(), h.load_error())) return result;
     Watch w(h);
     if (!start_lockstep(h, check, MODE_FAIL_SILENT, 120)) return result;
-    h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
-    h.can_window = CAN_WINDOW;
+    h.open_can_window(CAN_WINDOW);
     h.write_reg(reg::IRQ_ENABLE, IRQ_FATAL);
     h.write_reg(reg::IRQ_STATUS, 0x3ff);
     uint32_t mismatches = counter(h, reg::CNT_MISMATCH);
