@@ -9,8 +9,6 @@ namespace {
 
 constexpr uint32_t IRQ_FATAL = 1u << 1;
 constexpr uint32_t IRQ_CORRECTED = 1u << 3;
-constexpr uint32_t STATUS_FATAL = 1u << 3;
-constexpr uint32_t CAUSE_CB_UE = 10;
 
 // writes of one round of the program beats, and their beats
 constexpr int ROUND_WRITES = 6;
@@ -238,33 +236,9 @@ struct Bench {
     check.expect(cause == 0, "FAULT_CAUSE is " + num(cause) + " " + when);
   }
 
-  // Fatal CAUSE_CB_UE seen in E (0 when E is not predicted). IRQ_FATAL is the
-  // only enabled interrupt.
   void expect_fatal(uint64_t seen, const std::string& when) {
-    std::vector<uint64_t> edges = err_edges();
-    check.expect(!edges.empty(), "err_o never moved " + when);
-    uint64_t pin = seen ? seen + 1 : edges.empty() ? 0 : edges.front();
-    if (!edges.empty()) {
-      PinModel expected;
-      expected.event(pin, PinModel::Kind::FATAL);
-      std::vector<uint64_t> want = expected.edges(h.cycle() - 1, 0, false);
-      std::string text = "err_o edges " + when + " at";
-      for (size_t i = 0; i < edges.size() && i < 4; i++) text += " " + num(edges[i]);
-      text += ", fatal pattern from " + num(pin) + " expected";
-      check.expect(want == edges, text);
-    }
-
-    check.expect(log.rst_req_rises.size() == 1 && log.rst_req_rises.front() == pin,
-                 "rst_req_o rises at " + (log.rst_req_rises.empty() ? std::string("no cycle") : num(log.rst_req_rises.front())) +
-                     " " + when + ", expected " + (pin ? num(pin) : std::string("with err_o")));
-    // irq_o is loaded from IRQ_STATUS, so it rises one cycle after the pin (E+2)
-    check.expect(!log.irq_rises.empty() && log.irq_rises.front() == pin + 1,
-                 "irq_o (IRQ_FATAL) rises at " + (log.irq_rises.empty() ? std::string("no cycle") : num(log.irq_rises.front())) +
-                     " " + when + ", expected " + (pin ? num(pin + 1) : std::string("a cycle after err_o")));
-    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
-    check.expect(cause == CAUSE_CB_UE, "FAULT_CAUSE is " + num(cause) + " " + when + ", expected CAUSE_CB_UE (10)");
-    check.expect(h.read_reg(reg::IRQ_STATUS) & IRQ_FATAL, "IRQ_FATAL not set " + when);
-    check.expect(h.read_reg(reg::STATUS) & STATUS_FATAL, "STATUS fatal bit not set " + when);
+    uint64_t irq = log.irq_rises.empty() ? 0 : log.irq_rises.front();
+    expect_fatal_event(check, h, seen, err_edges(), log.rst_req_rises, irq, when);
   }
 
   // The release stops at an uncorrectable beat with the writes before it gone.

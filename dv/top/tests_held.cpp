@@ -10,8 +10,6 @@ namespace {
 
 constexpr uint32_t IRQ_FATAL = 1u << 1;
 constexpr uint32_t IRQ_CORRECTED = 1u << 3;
-constexpr uint32_t STATUS_FATAL = 1u << 3;
-constexpr uint32_t CAUSE_CB_UE = 10;
 constexpr uint32_t CAN_WINDOW = 0x5000;
 
 // release stages on an idle bus: command taken in R, beat i read in R+2+i, AW
@@ -646,32 +644,8 @@ struct Bench {
     check.expect(cause == 0, "FAULT_CAUSE is " + num(cause) + " " + when);
   }
 
-  // Fatal CAUSE_CB_UE seen in E (0 when E is not predicted). IRQ_FATAL is the
-  // only enabled interrupt.
   void expect_fatal(uint64_t seen) {
-    std::vector<uint64_t> edges = err_edges();
-    check.expect(!edges.empty(), "err_o never moved " + when);
-    uint64_t pin = seen ? seen + 1 : edges.empty() ? 0 : edges.front();
-    if (!edges.empty()) {
-      PinModel expected;
-      expected.event(pin, PinModel::Kind::FATAL);
-      std::vector<uint64_t> want = expected.edges(h.cycle() - 1, 0, false);
-      std::string text = "err_o edges " + when + " at";
-      for (size_t i = 0; i < edges.size() && i < 4; i++) text += " " + num(edges[i]);
-      text += ", one fatal pattern from " + num(pin) + " expected";
-      check.expect(want == edges, text);
-    }
-    const std::vector<uint64_t>& rises = monitor.rst_req_rises();
-    check.expect(rises.size() == 1 && rises.front() == pin,
-                 "rst_req_o rises in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) + " " + when +
-                     ", expected " + num(pin));
-    uint64_t irq = first_irq(start_cycle);
-    check.expect(irq == pin + 1, "irq_o (IRQ_FATAL) rises in " + (irq ? num(irq) : std::string("no cycle")) + " " +
-                                     when + ", expected " + num(pin + 1));
-    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
-    check.expect(cause == CAUSE_CB_UE, "FAULT_CAUSE is " + num(cause) + " " + when + ", expected CAUSE_CB_UE (10)");
-    check.expect(h.read_reg(reg::IRQ_STATUS) & IRQ_FATAL, "IRQ_FATAL not set " + when);
-    check.expect(h.read_reg(reg::STATUS) & STATUS_FATAL, "STATUS fatal bit not set " + when);
+    expect_fatal_event(check, h, seen, err_edges(), monitor.rst_req_rises(), first_irq(start_cycle), when);
   }
 
   // The release stops at an uncorrectable word with the writes before it gone.
