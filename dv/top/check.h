@@ -76,8 +76,9 @@ void expect_fatal_event(ResultCheck<Result>& check, Harness& h, uint64_t seen, c
                "rst_req_o rises in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) + " " + when +
                    ", expected " + num(pin));
   // irq_o is loaded from IRQ_STATUS, so it rises one cycle after the pin (E+2)
-  check.expect(first_irq == pin + 1, "irq_o (IRQ_FATAL) rises in " + (first_irq ? num(first_irq) : std::string("no cycle")) +
-                                         " " + when + ", expected " + num(pin + 1));
+  check.expect(first_irq == pin + 1,
+               "irq_o (IRQ_FATAL) rises in " + (first_irq ? num(first_irq) : std::string("no cycle")) + " " + when +
+                   ", expected " + num(pin + 1));
   uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
   check.expect(cause == FLM_CAUSE_CB_UE, "FAULT_CAUSE is " + num(cause) + " " + when + ", expected CAUSE_CB_UE (10)");
   check.expect(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_FATAL, "IRQ_FATAL not set " + when);

@@ -363,9 +363,7 @@ void run_bound_cases(Check& check, Harness& h, const std::vector<BoundCase>& cas
     h.device->set_latency(8, 70);
     h.configure_windows();
     h.write_reg(reg::CKPT_TIMER, 700);
-    if (window) {
-      h.open_can_window(CAN_WINDOW);
-    }
+    if (window) h.open_can_window(CAN_WINDOW);
     if (c.mode != MODE_FAIL_SILENT && !h.set_mode(c.mode)) {
       check.expect(false, std::string(c.name) + ": mode not entered");
       continue;
@@ -499,9 +497,7 @@ struct Bench {
     h.can_reg_writes.clear();
     h.device->set_latency(8, 70);
     h.configure_windows();
-    if (window) {
-      h.open_can_window(CAN_WINDOW);
-    }
+    if (window) h.open_can_window(CAN_WINDOW);
     if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
       check.expect(false, "mode " + num(mode) + " not entered " + when);
       return false;

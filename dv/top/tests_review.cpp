@@ -36,7 +36,9 @@ bool stream_end(const BlockIn& in, const BlockOut& out) {
 }
 
 // UNCORRECTABLE WORDS
-bool flip_uncorrectable(RamView& ram, int word) { return ram.flip(word, UE_FIRST_BIT) && ram.flip(word, UE_SECOND_BIT); }
+bool flip_uncorrectable(RamView& ram, int word) {
+  return ram.flip(word, UE_FIRST_BIT) && ram.flip(word, UE_SECOND_BIT);
+}
 
 bool holds(const RamView& ram, int word, uint64_t data) {
   uint64_t low = 0, high = 0;
@@ -246,9 +248,7 @@ struct Bench {
     h.device->set_latency(8, 100);
     h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
     h.write_reg(reg::CKPT_TIMER, 0);
-    if (window) {
-      h.open_can_window(CAN_WINDOW);
-    }
+    if (window) h.open_can_window(CAN_WINDOW);
     if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
       check.expect(false, "mode " + num(mode) + " not entered " + when);
       return false;
@@ -379,8 +379,8 @@ struct Bench {
     monitor.drop(first, monitor.writes().size());
     ReleaseMonitor::Stats stats = monitor.check(late);
     for (size_t i = 0; i < late.size() && i < 4; i++) check.expect(false, late[i] + " " + when);
-    check.expect(stats.writes == first,
-                 "the release bound was checked for " + num(stats.writes) + " writes, " + num(first) + " expected " + when);
+    check.expect(stats.writes == first, "the release bound was checked for " + num(stats.writes) + " writes, " +
+                                            num(first) + " expected " + when);
   }
 
   void expect_never_presented(size_t first) {
