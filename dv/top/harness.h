@@ -112,6 +112,12 @@ class Harness {
 
   // OBSERVATIONS
   std::vector<uint64_t> err_edges;
+  std::vector<uint64_t> err_edges_from(uint64_t first) const {
+    std::vector<uint64_t> edges;
+    for (uint64_t c : err_edges)
+      if (c >= first) edges.push_back(c);
+    return edges;
+  }
   std::vector<uint64_t> irq_rises;
   uint64_t rst_req_rise = 0;
   uint64_t main_rst_rise = 0, chk_rst_rise = 0;

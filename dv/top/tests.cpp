@@ -1572,9 +1572,7 @@ static Result test_split_programs_to_lockstep() {
   r.expect(h.commits.size() > commits + 2, "checkpoints commit in lockstep after the entry");
   size_t committed = h.commits.empty() ? 0 : h.commits[h.commits.size() - 2].index;
   r.expect(h.device->writes.size() >= h.model->writes_before(committed).size(), "committed writes released");
-  std::vector<uint64_t> edges;
-  for (uint64_t e : h.err_edges)
-    if (e > h.release_cycle) edges.push_back(e);
+  std::vector<uint64_t> edges = h.err_edges_from(h.release_cycle + 1);
   r.expect(edges.empty(), "error pin edges " + edge_text(edges) + " across the split run and the entry");
   r.expect(!h.rst_req(), "no reset request");
   r.expect((h.read_reg(reg::FAULT_CAUSE) & 0xf) == 0, "FAULT_CAUSE stays CAUSE_NONE");

@@ -222,12 +222,7 @@ struct Bench {
                  "CNT_CORRECTED rose by " + num(count - corrected_base) + " " + when + ", expected " + num(total));
   }
 
-  std::vector<uint64_t> err_edges() const {
-    std::vector<uint64_t> edges;
-    for (uint64_t c : h.err_edges)
-      if (c >= start_cycle) edges.push_back(c);
-    return edges;
-  }
+  std::vector<uint64_t> err_edges() const { return h.err_edges_from(start_cycle); }
 
   void expect_quiet(const std::string& when) {
     check.expect(err_edges().empty(), "err_o moved " + when);

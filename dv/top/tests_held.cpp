@@ -621,12 +621,7 @@ struct Bench {
                  "CNT_CORRECTED rose by " + num(count - corrected_base) + " " + when + ", expected " + num(total));
   }
 
-  std::vector<uint64_t> err_edges() const {
-    std::vector<uint64_t> edges;
-    for (uint64_t c : h.err_edges)
-      if (c >= start_cycle) edges.push_back(c);
-    return edges;
-  }
+  std::vector<uint64_t> err_edges() const { return h.err_edges_from(start_cycle); }
   uint64_t first_irq(uint64_t from) const {
     for (uint64_t c : h.irq_rises)
       if (c >= from) return c;

@@ -304,11 +304,8 @@ class PageBench {
   }
 
   void check_quiet() {
-    for (uint64_t edge : h.err_edges)
-      if (edge >= start_) {
-        check_.expect(false, "err_o moved in " + num(edge) + " " + when);
-        break;
-      }
+    std::vector<uint64_t> edges = h.err_edges_from(start_);
+    if (!edges.empty()) check_.expect(false, "err_o moved in " + num(edges.front()) + " " + when);
     check_.expect(!h.rst_req_seen, "rst_req_o raised " + when);
     uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
     check_.expect(cause == 0, "FAULT_CAUSE is " + num(cause) + " " + when);
@@ -956,11 +953,8 @@ PageResult can_window_bursts(const HarnessOptions& options) {
           break;
         }
     }
-    for (uint64_t edge : h.err_edges)
-      if (edge > h.release_cycle) {
-        check.expect(false, "err_o moved in " + num(edge) + " " + when);
-        break;
-      }
+    std::vector<uint64_t> edges = h.err_edges_from(h.release_cycle + 1);
+    if (!edges.empty()) check.expect(false, "err_o moved in " + num(edges.front()) + " " + when);
     take_errors(check, h, when);
     h.main->set_bursts(nullptr);
     h.chk->set_bursts(nullptr);

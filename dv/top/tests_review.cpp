@@ -412,12 +412,7 @@ struct Bench {
     check.expect(seen == cause, "FAULT_CAUSE " + num(seen) + ", expected " + name + " " + when);
   }
 
-  std::vector<uint64_t> err_edges() const {
-    std::vector<uint64_t> edges;
-    for (uint64_t c : h.err_edges)
-      if (c >= start) edges.push_back(c);
-    return edges;
-  }
+  std::vector<uint64_t> err_edges() const { return h.err_edges_from(start); }
 };
 
 uint64_t page_of(uint64_t addr) { return addr >> 12; }
