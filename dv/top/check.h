@@ -55,6 +55,14 @@ inline std::string ax_text(const AxiAx& a) {
          num(a.qos);
 }
 
+// MODE ENTRY
+// Fail-silent is the mode after reset and takes no request.
+template <typename Result>
+bool enter_mode(ResultCheck<Result>& check, Harness& h, Mode mode, const std::string& when) {
+  return mode == MODE_FAIL_SILENT ||
+         check.expect(h.set_mode(mode), "mode " + num(mode) + " not entered" + (when.empty() ? "" : " ") + when);
+}
+
 // FATAL EVENT
 // One fatal CAUSE_CB_UE event seen in E (seen, 0 when E is not predicted) with
 // IRQ_FATAL the only enabled interrupt. edges and rises are those since the

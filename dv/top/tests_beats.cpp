@@ -127,10 +127,7 @@ struct Bench {
     h.mode = MODE_FAIL_SILENT;
     h.device->set_latency(8, 70);
     h.configure_windows();
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
-      check.expect(false, "mode " + num(mode) + " not entered");
-      return false;
-    }
+    if (!enter_mode(check, h, mode, "")) return false;
     h.run(200);
     h.write_reg(reg::IRQ_STATUS, 0x3ff);
     h.write_reg(reg::IRQ_ENABLE, irq_enable);

@@ -364,10 +364,7 @@ void run_bound_cases(Check& check, Harness& h, const std::vector<BoundCase>& cas
     h.configure_windows();
     h.write_reg(reg::CKPT_TIMER, 700);
     if (window) h.open_can_window(CAN_WINDOW);
-    if (c.mode != MODE_FAIL_SILENT && !h.set_mode(c.mode)) {
-      check.expect(false, std::string(c.name) + ": mode not entered");
-      continue;
-    }
+    if (!enter_mode(check, h, c.mode, "(" + std::string(c.name) + ")")) continue;
     h.run(100);
     h.device->set_latency(8, c.ready_percent);
     size_t edges = h.err_edges.size();
@@ -498,10 +495,7 @@ struct Bench {
     h.device->set_latency(8, 70);
     h.configure_windows();
     if (window) h.open_can_window(CAN_WINDOW);
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
-      check.expect(false, "mode " + num(mode) + " not entered " + when);
-      return false;
-    }
+    if (!enter_mode(check, h, mode, when)) return false;
     h.run(200);
     h.write_reg(reg::IRQ_STATUS, 0x3ff);
     h.write_reg(reg::IRQ_ENABLE, irq_enable);

@@ -184,10 +184,7 @@ class PageBench {
     h.device->set_latency(8, 70);
     h.mode = MODE_FAIL_SILENT;
     h.configure_windows();
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
-      check_.expect(false, "mode " + num(mode) + " not entered " + when);
-      return false;
-    }
+    if (!enter_mode(check_, h, mode, when)) return false;
     h.write_reg(reg::IRQ_STATUS, 0x3ff);
     corrected_base_ = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
     start_ = h.cycle();
@@ -880,7 +877,7 @@ PageResult can_window_bursts(const HarnessOptions& options) {
     };
     h.configure_windows();
     h.open_can_window(CAN_WINDOW);
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) check.expect(false, "mode not entered " + when);
+    enter_mode(check, h, mode, when);
 
     bool done = h.run_until(60000, [&] { return seen_r.size() >= expected_r.size(); });
     check.expect(done, "only " + num(seen_r.size()) + " of " + num(expected_r.size()) +

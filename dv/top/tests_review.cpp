@@ -249,10 +249,7 @@ struct Bench {
     h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
     h.write_reg(reg::CKPT_TIMER, 0);
     if (window) h.open_can_window(CAN_WINDOW);
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
-      check.expect(false, "mode " + num(mode) + " not entered " + when);
-      return false;
-    }
+    if (!enter_mode(check, h, mode, when)) return false;
     h.run(200);
     h.write_reg(reg::IRQ_STATUS, 0x3ff);
     h.device->set_latency(8, ready_percent);
