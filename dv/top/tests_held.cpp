@@ -10,8 +10,6 @@ namespace {
 
 constexpr uint32_t IRQ_FATAL = 1u << 1;
 constexpr uint32_t IRQ_CORRECTED = 1u << 3;
-constexpr uint32_t STATUS_FATAL = 1u << 3;
-constexpr uint32_t CAUSE_CB_UE = 10;
 constexpr uint32_t CAN_WINDOW = 0x5000;
 
 // release stages on an idle bus: command taken in R, beat i read in R+2+i, AW
@@ -69,11 +67,6 @@ constexpr int BEAT_DATA = 0;
 constexpr int BEAT_CHECK = HeldBeatModel::CHECK_BIT;
 
 using Check = ResultCheck<HeldResult>;
-
-std::string ax_text(const AxiAx& a) {
-  return "addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " + num(a.burst) +
-         " id " + num(a.id);
-}
 
 void take_errors(Check& check, Harness& h, const std::string& when) {
   for (size_t i = 0; i < h.errors.size() && i < 5; i++) check.expect(false, h.errors[i] + " (" + when + ")");
@@ -370,14 +363,8 @@ void run_bound_cases(Check& check, Harness& h, const std::vector<BoundCase>& cas
     h.device->set_latency(8, 70);
     h.configure_windows();
     h.write_reg(reg::CKPT_TIMER, 700);
-    if (window) {
-      h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
-      h.can_window = CAN_WINDOW;
-    }
-    if (c.mode != MODE_FAIL_SILENT && !h.set_mode(c.mode)) {
-      check.expect(false, std::string(c.name) + ": mode not entered");
-      continue;
-    }
+    if (window) h.open_can_window(CAN_WINDOW);
+    if (!enter_mode(check, h, c.mode, "(" + std::string(c.name) + ")")) continue;
     h.run(100);
     h.device->set_latency(8, c.ready_percent);
     size_t edges = h.err_edges.size();
@@ -416,10 +403,7 @@ HeldResult release_bound(const HarnessOptions& beats, const HarnessOptions& wind
   std::string detail;
   {
     Harness h(beats);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return check.result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return check.result;
     h.main->set_burst_writes(HeldBeatModel::MAX_BURST);
     h.chk->set_burst_writes(HeldBeatModel::MAX_BURST);
     run_bound_cases(check, h,
@@ -431,10 +415,7 @@ HeldResult release_bound(const HarnessOptions& beats, const HarnessOptions& wind
   }
   {
     Harness h(window);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return check.result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return check.result;
     run_bound_cases(check, h,
                     {{"window, rollback, ready bus", MODE_ROLLBACK, 100},
                      {"window, fail-silent, backpressure", MODE_FAIL_SILENT, 35}},
@@ -513,14 +494,8 @@ struct Bench {
     h.can_reg_writes.clear();
     h.device->set_latency(8, 70);
     h.configure_windows();
-    if (window) {
-      h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
-      h.can_window = CAN_WINDOW;
-    }
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
-      check.expect(false, "mode " + num(mode) + " not entered " + when);
-      return false;
-    }
+    if (window) h.open_can_window(CAN_WINDOW);
+    if (!enter_mode(check, h, mode, when)) return false;
     h.run(200);
     h.write_reg(reg::IRQ_STATUS, 0x3ff);
     h.write_reg(reg::IRQ_ENABLE, irq_enable);
@@ -640,12 +615,7 @@ struct Bench {
                  "CNT_CORRECTED rose by " + num(count - corrected_base) + " " + when + ", expected " + num(total));
   }
 
-  std::vector<uint64_t> err_edges() const {
-    std::vector<uint64_t> edges;
-    for (uint64_t c : h.err_edges)
-      if (c >= start_cycle) edges.push_back(c);
-    return edges;
-  }
+  std::vector<uint64_t> err_edges() const { return h.err_edges_from(start_cycle); }
   uint64_t first_irq(uint64_t from) const {
     for (uint64_t c : h.irq_rises)
       if (c >= from) return c;
@@ -659,32 +629,16 @@ struct Bench {
     check.expect(cause == 0, "FAULT_CAUSE is " + num(cause) + " " + when);
   }
 
-  // Fatal CAUSE_CB_UE seen in E (0 when E is not predicted). IRQ_FATAL is the
-  // only enabled interrupt.
   void expect_fatal(uint64_t seen) {
-    std::vector<uint64_t> edges = err_edges();
-    check.expect(!edges.empty(), "err_o never moved " + when);
-    uint64_t pin = seen ? seen + 1 : edges.empty() ? 0 : edges.front();
-    if (!edges.empty()) {
-      PinModel expected;
-      expected.event(pin, PinModel::Kind::FATAL);
-      std::vector<uint64_t> want = expected.edges(h.cycle() - 1, 0, false);
-      std::string text = "err_o edges " + when + " at";
-      for (size_t i = 0; i < edges.size() && i < 4; i++) text += " " + num(edges[i]);
-      text += ", one fatal pattern from " + num(pin) + " expected";
-      check.expect(want == edges, text);
-    }
-    const std::vector<uint64_t>& rises = monitor.rst_req_rises();
-    check.expect(rises.size() == 1 && rises.front() == pin,
-                 "rst_req_o rises in " + (rises.empty() ? std::string("no cycle") : num(rises.front())) + " " + when +
-                     ", expected " + num(pin));
-    uint64_t irq = first_irq(start_cycle);
-    check.expect(irq == pin + 1, "irq_o (IRQ_FATAL) rises in " + (irq ? num(irq) : std::string("no cycle")) + " " +
-                                     when + ", expected " + num(pin + 1));
-    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
-    check.expect(cause == CAUSE_CB_UE, "FAULT_CAUSE is " + num(cause) + " " + when + ", expected CAUSE_CB_UE (10)");
-    check.expect(h.read_reg(reg::IRQ_STATUS) & IRQ_FATAL, "IRQ_FATAL not set " + when);
-    check.expect(h.read_reg(reg::STATUS) & STATUS_FATAL, "STATUS fatal bit not set " + when);
+    expect_fatal_event(check, h, seen, err_edges(), monitor.rst_req_rises(), first_irq(start_cycle), when);
+  }
+
+  // The release stops at an uncorrectable word with the writes before it gone.
+  void expect_stop(const HeldCommandModel::Release& outcome, int corrected) {
+    drain(outcome.leave);
+    expect_release(0, outcome.leave, true);
+    expect_fatal(0);
+    expect_corrected(corrected);
   }
 
   void finish() { take_errors(check, h, when); }
@@ -704,10 +658,7 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
   int cases = 0, corrected_total = 0;
   {
     Harness h(beats);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return check.result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return check.result;
     h.main->set_burst_writes(HeldBeatModel::MAX_BURST);
     h.chk->set_burst_writes(HeldBeatModel::MAX_BURST);
     Bench bench(h, check, HeldBeatModel::MAX_BURST);
@@ -809,10 +760,7 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
       bench.commit();
       HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
       check.expect(outcome.uncorrectable && outcome.bad_write == 5 && outcome.corrected == 2, "model: write 5 stays " + bench.when);
-      bench.drain(outcome.leave);
-      bench.expect_release(0, outcome.leave, true);
-      bench.expect_fatal(0);
-      bench.expect_corrected(outcome.corrected);
+      bench.expect_stop(outcome, outcome.corrected);
       bench.finish();
       cases++;
     }
@@ -895,31 +843,30 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
     // In one write: one event at the command's E, beats never read. Then the
     // command of write 5 and the last beat of write 4: the release stops at the
     // beat of write 4 with a single event, whichever result comes first.
-    if (bench.begin(MODE_ROLLBACK, IRQ_FATAL, "command and beat of write 2") && bench.wait_round(0)) {
-      bench.flip_group(2, group_index("len"), true);
-      bench.flip_beat(2, 1, BEAT_DATA + 3);
-      bench.flip_beat(2, 1, BEAT_CHECK + 2);
+    struct BothCase {
+      const char* name;
+      size_t command_write;
+      const char* group;
+      size_t beat_write;
+      int beat, first_bit, second_bit;
+      bool bad_command;  // the release stops at the command, otherwise at the beat
+      size_t bad_write;
+    };
+    const BothCase both[] = {
+        {"command and beat of write 2", 2, "len", 2, 1, BEAT_DATA + 3, BEAT_CHECK + 2, true, 2},
+        {"command of write 5 and last beat of write 4", 5, "addr", 4, 15, BEAT_DATA + 40, BEAT_DATA + 41, false, 4},
+    };
+    for (const BothCase& c : both) {
+      if (!bench.begin(MODE_ROLLBACK, IRQ_FATAL, c.name) || !bench.wait_round(0)) continue;
+      bench.flip_group(c.command_write, group_index(c.group), true);
+      bench.flip_beat(c.beat_write, c.beat, c.first_bit);
+      bench.flip_beat(c.beat_write, c.beat, c.second_bit);
       bench.commit();
       HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
-      check.expect(outcome.uncorrectable && outcome.bad_command && outcome.bad_write == 2, "model: stops at command 2 " + bench.when);
-      bench.drain(outcome.leave);
-      bench.expect_release(0, outcome.leave, true);
-      bench.expect_fatal(0);
-      bench.expect_corrected(0);
-      bench.finish();
-      cases++;
-    }
-    if (bench.begin(MODE_ROLLBACK, IRQ_FATAL, "command of write 5 and last beat of write 4") && bench.wait_round(0)) {
-      bench.flip_group(5, group_index("addr"), true);
-      bench.flip_beat(4, 15, BEAT_DATA + 40);
-      bench.flip_beat(4, 15, BEAT_DATA + 41);
-      bench.commit();
-      HeldCommandModel::Release outcome = bench.predict(counts, 0, ROUND_WRITES);
-      check.expect(outcome.uncorrectable && !outcome.bad_command && outcome.bad_write == 4, "model: stops at beat of write 4 " + bench.when);
-      bench.drain(outcome.leave);
-      bench.expect_release(0, outcome.leave, true);
-      bench.expect_fatal(0);
-      bench.expect_corrected(0);
+      check.expect(outcome.uncorrectable && outcome.bad_command == c.bad_command && outcome.bad_write == c.bad_write,
+                   "model: does not stop at the " + std::string(c.bad_command ? "command" : "beat") + " of write " +
+                       num(c.bad_write) + " " + bench.when);
+      bench.expect_stop(outcome, 0);
       bench.finish();
       cases++;
     }
@@ -967,10 +914,7 @@ HeldResult held_cmd_upset(const HarnessOptions& beats, const HarnessOptions& win
   // register ports and on the bus.
   {
     Harness h(window);
-    if (!h.ok()) {
-      check.expect(false, h.load_error());
-      return check.result;
-    }
+    if (!check.expect(h.ok(), h.load_error())) return check.result;
     Bench bench(h, check, 1);
     if (!bench.attach(store_path)) return check.result;
     struct WindowCase {
@@ -1054,10 +998,7 @@ HeldResult cnt_corrected_clear(const HarnessOptions& options, const std::string&
   HarnessOptions o = options;
   o.axi_ready_percent = 100;
   Harness h(o);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   h.main->set_burst_writes(1);
   h.chk->set_burst_writes(1);
   Bench bench(h, check, 1);
