@@ -119,6 +119,10 @@ module tb_commit_buf;
     int page_flips;  // flips applied to the stored page bits
     int plan_bits[$];  // command bits flipped in the cycle after acceptance
     int load_bit;  // command bit flipped in the acceptance cycle, -1 if none
+    bit held;  // accepted in a lockstep mode, so its command and beats are checked
+    longint may_leave;  // R, the first cycle in which it may leave
+    longint take;  // cycle in which its command is taken, -1 before
+    int beats_read;
   endclass
 
   class Rd;
@@ -179,20 +183,22 @@ module tb_commit_buf;
   int stat_bus_err = 0;
   longint unsigned bus_err_owed[$];
 
-  // Held beat check: corrections and uncorrectable beats seen and owed
+  // Held beat and command checks: results seen, and the cycles in which they are owed
   int ce_seen = 0;
   int ce_expected = 0;
   int ue_seen = 0;
   int ue_expected = 0;
+  int cmd_ce_seen = 0;
+  int cmd_ce_expected = 0;
   bit ue_since_reset = 1'b0;
   longint ce_cycles[$];
   longint ue_cycles[$];
-
-  // Held command check: corrections seen and owed, and the command entries in release order
-  int cmd_ce_seen = 0;
-  int cmd_ce_expected = 0;
   longint cmd_ce_cycles[$];
-  bit ue_second_ok = 1'b0;  // a directed test expects a second uncorrectable result
+  longint ce_owed[$];
+  longint ue_owed[$];
+  longint cmd_ce_owed[$];
+
+  // Command entries in release order
   Wr cmd_list[$];  // accepted writes, error bursts included, until they leave or are dropped
   int entry_alloc = 0;
   int seq_next = 0;
@@ -253,6 +259,7 @@ module tb_commit_buf;
   bit [15:0] hold_b_ids = '0;  // bus B of these IDs held back
   int p_flip = 0;  // share of beats stored with one flipped bit
   int p_cmd_flip = 0;  // share of commands with one flipped bit before and after the take
+  int p_ue = 0;  // share of writes with one uncorrectable beat
   bit w_ready_free = 1'b0;  // bus W ready in every cycle
 
   // MAIN MASTER
@@ -283,6 +290,7 @@ module tb_commit_buf;
     if (p_flip != 0 && !w.long_burst) begin
       foreach (w.data[i]) if (chance(p_flip)) set_flip(w, i, 1);
     end
+    if (p_ue != 0 && !w.long_burst && chance(p_ue)) set_flip(w, pick(0, len), 2);
     w.can = in_can(addr);
     w.qos = 4'($urandom());
     w.prot = 3'($urandom());
@@ -291,6 +299,8 @@ module tb_commit_buf;
     w.cmd_seen = 0;
     w.page_flips = 0;
     w.load_bit = -1;
+    w.may_leave = -1;
+    w.take = -1;
     w.aw_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
     return w;
   endfunction
@@ -334,13 +344,6 @@ module tb_commit_buf;
     cflip_at.push_back(at);
     if (seen) w.cmd_seen++;
     if (b >= PageLowBit && b <= PageHighBit) w.page_flips++;
-  endfunction
-
-  // Beats with one flipped bit below beat upto
-  function automatic int singles(Wr w, int upto);
-    int n = 0;
-    for (int b = 0; b < upto && b <= w.len; b++) if (w.flips[b] == 1) n++;
-    return n;
   endfunction
 
   function automatic int pick(int low, int high);
@@ -523,6 +526,8 @@ module tb_commit_buf;
       w.committed = mode == MODE_SPLIT;
       w.done_cycle = -1;
       w.seq = seq_next++;
+      w.held = mode != MODE_SPLIT;
+      if (w.held) held_q.push_back(w);
       w.entry = entry_alloc;
       entry_alloc = (entry_alloc + 1) % Writes;
       cmd_list.push_back(w);
@@ -530,7 +535,9 @@ module tb_commit_buf;
       if (mode != MODE_SPLIT && chance(p_cmd_flip))
         flip_cmd(w, pick(0, BeatWordW - 1), cycle + 1, 1'b1);
       foreach (w.plan_bits[i]) flip_cmd(w, w.plan_bits[i], cycle + 1, 1'b1);
-      if (!w.long_burst) exp_release.push_back(w);
+      // a write accepted once the release has stopped stays held too
+      if (!w.long_burst && ue_since_reset) ue_held.push_back(w);
+      else if (!w.long_burst) exp_release.push_back(w);
       if (!w.long_burst && mode != MODE_SPLIT) begin
         w.base_word = word_alloc;
         word_alloc  = (word_alloc + w.len + 1) % BeatWords;
@@ -888,12 +895,10 @@ module tb_commit_buf;
     end
   endfunction
 
-  // A write that leaves passes every error burst ahead of it. Each command with one flip
-  // seen by the check was corrected once.
+  // A write that leaves passes every error burst ahead of it.
   function automatic void retire_cmds(Wr w);
     while (cmd_list.size() != 0) begin
       Wr x = cmd_list.pop_front();
-      if (x.cmd_seen == 1) cmd_ce_expected++;
       if (x == w) return;
       if (!x.long_burst) fail($sformatf("write %0d passed by the release", x.uid));
     end
@@ -918,7 +923,6 @@ module tb_commit_buf;
     if (mode != MODE_SPLIT && chance(p_cmd_flip))
       flip_cmd(w, pick(0, BeatWordW - 1), cycle + 1, 1'b0);
     if (w.ue_beat >= 0) fail($sformatf("write %0d with an uncorrectable beat released", w.uid));
-    ce_expected += singles(w, w.len + 1);
     if (w.can) fail("expected a CAN window write next");
     if (w.addr != bus_req.aw.addr || w.id != bus_req.aw.id || w.len != int'(bus_req.aw.len))
       fail($sformatf(
@@ -942,14 +946,20 @@ module tb_commit_buf;
     bus_aw_q.push_back(op);
   endfunction
 
+  // The write whose beat the bus W channel carries
+  function automatic Wr bus_w_owner();
+    if (bus_w_list.size() != 0) return bus_w_list[0];
+    if (exp_release.size() != 0) return exp_release[0];
+    return null;
+  endfunction
+
   function automatic void bus_w_seen();
-    Wr w;
-    if (bus_w_list.size() != 0) w = bus_w_list[0];
-    else if (exp_release.size() != 0) w = exp_release[0];
-    else begin
+    Wr w = bus_w_owner();
+    if (w == null) begin
       fail("W beat with no write");
       return;
     end
+    if (w.held) beats_gone++;
     if (!w.committed) fail("W beat of an uncommitted write");
     if (w.w_seen > w.len) fail("too many W beats");
     else begin
@@ -1004,12 +1014,12 @@ module tb_commit_buf;
       retire_cmds(can_cur);
       if (!can_cur.committed) fail("uncommitted CAN window write");
       if (can_cur.ue_beat >= 0) fail("CAN window write with an uncorrectable beat released");
-      ce_expected += singles(can_cur, can_cur.len + 1);
       if (bus_w_list.size() != 0) fail("CAN write overtook a bus write");
     end
     if (can_req.addr != 12'(can_cur.addr + 32'(can_beat * 8)) || can_req.wdata != can_cur.data[can_beat]
         || can_req.strb != can_cur.strb[can_beat])
       fail("CAN register write differs");
+    if (can_cur.held) beats_gone++;
     can_writes++;
     can_beat++;
     if (can_beat > can_cur.len) begin
@@ -1022,26 +1032,34 @@ module tb_commit_buf;
   // Writes that stay held behind an uncorrectable beat, oldest first
   Wr ue_held[$];
 
+  // A result is owed in its E. Two uncorrectable results of one cycle show as one.
+  function automatic void match_result(bit seen, ref longint owed[$], ref longint seen_at[$],
+                                       ref int count, input string what);
+    int hits = 0;
+    for (int i = owed.size() - 1; i >= 0; i--) begin
+      if (owed[i] == longint'(cycle)) begin
+        owed.delete(i);
+        hits++;
+      end
+    end
+    if (seen) begin
+      count++;
+      seen_at.push_back(longint'(cycle));
+      if (hits == 0) fail($sformatf("%s reported in a cycle that owes none", what));
+    end else if (hits != 0) begin
+      fail($sformatf("%s owed in this cycle not reported", what));
+    end
+  endfunction
+
   function automatic void secded_monitor();
     int idx = -1;
     Wr  stop;
-    if (cb_cmd_ce) begin
-      cmd_ce_seen++;
-      cmd_ce_cycles.push_back(longint'(cycle));
-    end
-    if (cb_ce) begin
-      ce_seen++;
-      ce_cycles.push_back(longint'(cycle));
-      if (ue_since_reset && !ue_second_ok) fail("beat checked after an uncorrectable result");
-    end
-    if (!cb_ue) return;
-    ue_seen++;
-    ue_cycles.push_back(longint'(cycle));
-    if (ue_since_reset) begin
-      if (!ue_second_ok) fail("second uncorrectable result reported");
-      return;
-    end
+    match_result(cb_cmd_ce, cmd_ce_owed, cmd_ce_cycles, cmd_ce_seen, "corrected command");
+    match_result(cb_ce, ce_owed, ce_cycles, ce_seen, "corrected beat");
+    match_result(cb_ue, ue_owed, ue_cycles, ue_seen, "uncorrectable result");
+    if (!cb_ue || ue_since_reset) return;
     ue_since_reset = 1'b1;
+
     // The release stops at the oldest write with an uncorrectable command or beat.
     foreach (cmd_list[i])
     if (idx < 0 && (cmd_list[i].cmd_seen >= 2 || cmd_list[i].ue_beat >= 0)) idx = i;
@@ -1051,15 +1069,95 @@ module tb_commit_buf;
     end
     stop = cmd_list[idx];
     if (!stop.committed) fail("uncorrectable result of a write that may not leave");
-    ue_expected++;
-    // A stop at a beat follows a decoded command, which may have been corrected.
-    if (stop.cmd_seen < 2) begin
-      ce_expected += singles(stop, stop.ue_beat);
-      if (stop.cmd_seen == 1) cmd_ce_expected++;
-    end
     while (exp_release.size() != 0 && exp_release[exp_release.size()-1].seq >= stop.seq)
     ue_held.push_front(exp_release.pop_back());
     while (cmd_list.size() > idx) void'(cmd_list.pop_back());
+  endfunction
+
+  // RELEASE SCHEDULE
+  // Take and beat read cycles of the held writes as the held command and beat checks give
+  // them, and the result owed in the E of each. Takes are decided one cycle late, because a
+  // take in t depends on whether the last beat of the write before is read in t+1.
+  localparam int unsigned ReadAhead = 20;  // checked beats waiting for the bus or CAN copies
+  Wr held_q[$];  // held writes in release order, error bursts included, until read in full
+  Wr last_taken;
+  longint last_take = -1;
+  longint beat_stop = -1;  // E of the first uncorrectable beat
+  bit cmd_stop = 1'b0;  // an uncorrectable command was taken
+  int beats_read = 0;
+  int beats_gone = 0;  // beats read that entered the W register or went to the CAN copies
+
+  function automatic void owe(ref longint owed[$], ref int count, input longint at);
+    owed.push_back(at);
+    count++;
+  endfunction
+
+  function automatic void schedule_reset();
+    held_q.delete();
+    last_taken = null;
+    last_take  = -1;
+    beat_stop  = -1;
+    cmd_stop   = 1'b0;
+    beats_read = 0;
+    beats_gone = 0;
+    ce_owed.delete();
+    ue_owed.delete();
+    cmd_ce_owed.delete();
+  endfunction
+
+  // Writes that a rollback or a fatal fault drops were never taken.
+  function automatic void schedule_drop();
+    Wr keep[$];
+    foreach (held_q[i]) if (held_q[i].committed) keep.push_back(held_q[i]);
+    held_q = keep;
+  endfunction
+
+  function automatic void release_schedule();
+    longint now = longint'(cycle);
+    int waiting = beats_read - beats_gone;
+    Wr owner = bus_w_owner();
+    Wr next;
+
+    // Beat read in this cycle
+    if (bus_req.w_valid && owner != null && owner.held) waiting--;
+    owner = can_cur != null ? can_cur : exp_release.size() != 0 ? exp_release[0] : null;
+    if (can_req.valid && can_req.write && owner != null && owner.held) waiting--;
+    foreach (held_q[i])
+    if (next == null && !held_q[i].long_burst && held_q[i].beats_read <= held_q[i].len)
+      next = held_q[i];
+    if (next != null && next.take >= 0 && next.cmd_seen < 2 && waiting < ReadAhead
+        && (next.beats_read != 0 || next.take <= now - 2)) begin
+      int b = next.beats_read;
+      next.beats_read++;
+      beats_read++;
+      // no beat after the first uncorrectable one is checked
+      if (beat_stop < 0 && next.flips[b] == 1) owe(ce_owed, ce_expected, now + 3);
+      if (beat_stop < 0 && next.flips[b] >= 2) begin
+        owe(ue_owed, ue_expected, now + 3);
+        beat_stop = now + 3;
+      end
+    end
+
+    // Command take in the cycle before
+    next = null;
+    foreach (held_q[i]) if (next == null && held_q[i].take < 0) next = held_q[i];
+    if (next != null && !cmd_stop && (beat_stop < 0 || now - 1 < beat_stop) && next.committed
+        && next.may_leave <= now - 1 && last_take < now - 1
+        && (last_taken == null || last_taken.long_burst || last_taken.beats_read > last_taken.len))
+    begin
+      next.take  = now - 1;
+      last_taken = next;
+      last_take  = now - 1;
+      if (next.cmd_seen == 1) owe(cmd_ce_owed, cmd_ce_expected, now + 1);
+      if (next.cmd_seen >= 2) begin
+        owe(ue_owed, ue_expected, now + 1);
+        cmd_stop = 1'b1;
+      end
+    end
+
+    while (held_q.size() != 0 && held_q[0].take >= 0
+        && (held_q[0].long_burst || held_q[0].beats_read > held_q[0].len))
+    void'(held_q.pop_front());
   endfunction
 
   // Upsets are applied between clock edges, after the beat has been written.
@@ -1114,6 +1212,12 @@ module tb_commit_buf;
 
   longint commit_cycle = -1;
 
+  function automatic void may_leave_from(Wr w, longint at);
+    if (w.committed) return;
+    w.committed = 1'b1;
+    w.may_leave = at;
+  endfunction
+
   function automatic void checkpoint_model();
     if (ckpt_commit) commit_cycle = longint'(cycle);
     if (log_snap) begin
@@ -1122,11 +1226,12 @@ module tb_commit_buf;
     end
     if (ckpt_commit) begin
       committed_interval = snapped_interval;
-      foreach (cmd_list[i]) begin
-        if (cmd_list[i].interval <= committed_interval) cmd_list[i].committed = 1'b1;
-      end
+      // in fail-silent mode a write may leave from t+5 whatever commits
+      foreach (cmd_list[i])
+      if (mode == MODE_ROLLBACK && cmd_list[i].interval <= committed_interval)
+        may_leave_from(cmd_list[i], longint'(cycle) + 1);
     end
-    if (mode == MODE_SPLIT) foreach (cmd_list[i]) cmd_list[i].committed = 1'b1;
+    if (mode == MODE_SPLIT) foreach (cmd_list[i]) may_leave_from(cmd_list[i], longint'(cycle) + 1);
     ckpt_commit <= 1'b0;
     if (rb_start || master_reset) begin
       ck_state = CK_IDLE;
@@ -1173,7 +1278,7 @@ module tb_commit_buf;
     foreach (cmd_list[i]) begin
       if (!fs_halted && cmd_list[i].done_cycle >= 0
           && longint'(cycle) >= cmd_list[i].done_cycle + 5)
-        cmd_list[i].committed = 1'b1;
+        may_leave_from(cmd_list[i], cmd_list[i].done_cycle + 5);
     end
     if (!mismatch && !fatal_seen) return;
     fs_halted = 1'b1;
@@ -1182,6 +1287,15 @@ module tb_commit_buf;
     keep.delete();
     foreach (cmd_list[i]) if (cmd_list[i].committed) keep.push_back(cmd_list[i]);
     cmd_list = keep;
+    schedule_drop();
+  endfunction
+
+  function automatic void idle_main();
+    main_req.aw_valid <= 1'b0;
+    main_req.w_valid  <= 1'b0;
+    main_req.ar_valid <= 1'b0;
+    main_req.b_ready  <= 1'b0;
+    main_req.r_ready  <= 1'b0;
   endfunction
 
   // One ordered update per clock edge, sampling the values before the edge
@@ -1192,28 +1306,18 @@ module tb_commit_buf;
       ckpt_commit <= 1'b0;
       bus_rsp <= '0;
       can_rsp <= '0;
-      main_req.aw_valid <= 1'b0;
-      main_req.w_valid <= 1'b0;
-      main_req.ar_valid <= 1'b0;
-      main_req.b_ready <= 1'b0;
-      main_req.r_ready <= 1'b0;
+      idle_main();
     end else begin
       cycle_checks();
       secded_monitor();
       open_model();
       fail_silent_model();
       bus_b_monitor();
-      if (master_reset) begin
-        main_req.aw_valid <= 1'b0;
-        main_req.w_valid  <= 1'b0;
-        main_req.ar_valid <= 1'b0;
-        main_req.b_ready  <= 1'b0;
-        main_req.r_ready  <= 1'b0;
-      end else begin
-        main_monitor();
-      end
+      if (master_reset) idle_main();
+      else main_monitor();
       record_model();
       checkpoint_model();
+      release_schedule();
       bus_monitor();
       drive_bus();
     end
@@ -1258,19 +1362,12 @@ module tb_commit_buf;
   // Rollback start in the current cycle
   task automatic rollback_now(int wait_cycles, bit expect_mask = 1'b0);
     rb_start = 1'b1;
-    master_reset = 1'b1;
+    clear_main();
     @(posedge clk);
     #2;
     rb_start = 1'b0;
     if (expect_mask && !irq_mask)
       fail("interrupts not masked in the cycle after the rollback start");
-    aw_todo.delete();
-    w_todo.delete();
-    ar_todo.delete();
-    w_active.delete();
-    exp_b.delete();
-    for (int id = 0; id < 16; id++) rd_out[id].delete();
-    beats_owed = 0;
     rollback_finish(wait_cycles);
   endtask
 
@@ -1308,6 +1405,7 @@ module tb_commit_buf;
       end
       cmd_list = keep;
     end
+    schedule_drop();
     rebuild_arch();
     master_reset = 1'b0;
   endtask
@@ -1407,12 +1505,12 @@ module tb_commit_buf;
     ce_cycles.delete();
     ue_cycles.delete();
     cmd_list.delete();
+    schedule_reset();
     entry_alloc = 0;
     cflip_entry.delete();
     cflip_bit.delete();
     cflip_at.delete();
     cmd_ce_cycles.delete();
-    ue_second_ok = 1'b0;
     w_ready_free = 1'b0;
     halt = 1'b0;
     mc_next = 1'b0;
@@ -1442,6 +1540,7 @@ module tb_commit_buf;
     stream_max = 30;
     p_flip = 0;
     p_cmd_flip = 0;
+    p_ue = 0;
   endtask
 
   // CASE SET-UPS
@@ -1465,47 +1564,44 @@ module tb_commit_buf;
   endtask
 
   // A write offered to the port at once
-  function automatic Wr push_now(bit [31:0] addr, int len, bit [3:0] id);
-    Wr w = new_write(addr, len, id);
+  function automatic void push_at_once(Wr w);
     w.aw_delay = 0;
     push_write(w);
+  endfunction
+
+  function automatic Wr push_now(bit [31:0] addr, int len, bit [3:0] id);
+    Wr w = new_write(addr, len, id);
+    push_at_once(w);
     return w;
   endfunction
 
   task automatic finish_test(string name);
-    // Committed error bursts at the head have been passed once the release has had time.
     tick(8);
-    if (!ue_since_reset) begin
-      while (cmd_list.size() != 0 && cmd_list[0].long_burst && cmd_list[0].committed) begin
-        Wr x = cmd_list.pop_front();
-        if (x.cmd_seen == 1) cmd_ce_expected++;
-      end
-    end
-    if (cmd_ce_expected != 0 || cmd_ce_seen != 0)
-      $display("  held commands: %0d corrected (%0d expected)", cmd_ce_seen, cmd_ce_expected);
-    if (cmd_ce_seen != cmd_ce_expected)
-      fail($sformatf("%0d corrected commands reported, %0d expected", cmd_ce_seen, cmd_ce_expected
-           ));
-    cmd_ce_seen = 0;
-    cmd_ce_expected = 0;
     $display("  %0d writes released, %0d main B, %0d of %0d read beats checked, %0d bus errors",
              stat_released, stat_main_b, stat_read_beats, stat_read_all, stat_bus_err);
-    if (ce_expected != 0 || ue_expected != 0 || ce_seen != 0 || ue_seen != 0)
+    if (ce_expected + ue_expected + cmd_ce_expected + ce_seen + ue_seen + cmd_ce_seen != 0)
       $display(
-          "  held beats: %0d corrected (%0d expected), %0d uncorrectable (%0d expected)",
+          "  held check results (seen of owed): corrected beats %0d of %0d, corrected commands %0d of %0d, uncorrectable %0d of %0d",
           ce_seen,
           ce_expected,
+          cmd_ce_seen,
+          cmd_ce_expected,
           ue_seen,
           ue_expected
       );
-    if (ce_seen != ce_expected)
-      fail($sformatf("%0d corrected beats reported, %0d expected", ce_seen, ce_expected));
-    if (ue_seen != ue_expected)
-      fail($sformatf("%0d uncorrectable beats reported, %0d expected", ue_seen, ue_expected));
+    if (ce_owed.size() + ue_owed.size() + cmd_ce_owed.size() != 0)
+      fail($sformatf(
+           "results still owed at the end: %0d corrected beats, %0d corrected commands, %0d uncorrectable",
+           ce_owed.size(),
+           cmd_ce_owed.size(),
+           ue_owed.size()
+           ));
     ce_seen = 0;
     ce_expected = 0;
     ue_seen = 0;
     ue_expected = 0;
+    cmd_ce_seen = 0;
+    cmd_ce_expected = 0;
     stat_read_all = 0;
     stat_released = 0;
     stat_main_b = 0;
@@ -1581,10 +1677,8 @@ module tb_commit_buf;
   endtask
 
   task automatic t_back_to_back(int count, int len, string name);
-    do_reset();
-    seen_full = 1'b0;
-    mode = MODE_ROLLBACK;
-    set_defaults();
+    start_case(MODE_ROLLBACK);
+    seen_full  = 1'b0;
     ckpt_timer = 1000000;
     ready_bus();
     for (int i = 0; i < count; i++) begin
@@ -1631,9 +1725,7 @@ module tb_commit_buf;
     start_case(MODE_ROLLBACK);
     manual_checkpoints(0);
     for (int k = 0; k < 12; k++) begin
-      Wr w = new_write(rand_addr(1), 1, 4'(k % 4));
-      w.aw_delay = 0;
-      push_write(w);
+      void'(push_now(rand_addr(1), 1, 4'(k % 4)));
       tick(k % 4);
       ck_force = 1'b1;
       tick(k / 3);
@@ -1704,9 +1796,7 @@ module tb_commit_buf;
     // an isolated write on an idle bus shows the release latency
     ready_bus();
     begin
-      Wr w = new_write(MemBase + 32'h100, 0, 4'd1);
-      w.aw_delay = 0;
-      push_write(w);
+      Wr w = push_now(MemBase + 32'h100, 0, 4'd1);
       while (w.rel_cycle == 0) tick();
       $display("  fail-silent release: AW on the bus %0d cycles after the last W beat",
                w.rel_cycle - w.done_cycle);
@@ -1722,15 +1812,7 @@ module tb_commit_buf;
     mismatch   = 1'b1;
     tick();
     mismatch = 1'b0;
-    fatal = 1'b1;
-    master_reset = 1'b1;
-    aw_todo.delete();
-    w_todo.delete();
-    ar_todo.delete();
-    w_active.delete();
-    exp_b.delete();
-    for (int id = 0; id < 16; id++) rd_out[id].delete();
-    beats_owed = 0;
+    take_fatal();
     // Committed writes drain under the fatal hold; nothing else may leave.
     begin
       int n = 0;
@@ -1867,20 +1949,26 @@ module tb_commit_buf;
     finish_test("record outlives a commit whose snapshot came before the answer");
   endtask
 
-  // A rollback with a record that was answered before the last commit. Interrupts are
-  // masked from the cycle after the rollback start, checked against the model every cycle.
-  task automatic t_se_mask_window();
+  // A side-effecting read answered and committed, then a rollback with its record pending
+  task automatic se_answered_rollback(bit [31:0] addr);
     int first;
     start_case(MODE_ROLLBACK);
-    cfg.se_en  = 4'b0001;
+    cfg.se_en = 4'b0001;
     manual_checkpoints(4);
-    push_read(new_read(SeBase + 32'h28, 0, 4'd2));
+    push_read(new_read(addr, 0, 4'd2));
     tick(3);
     ck_force = 1'b1;
     first = se_answers.size();
     wait_answer(first, "side-effecting read");
     tick(2);
     rollback(15, 1'b1);
+  endtask
+
+  // A rollback with a record that was answered before the last commit. Interrupts are
+  // masked from the cycle after the rollback start, checked against the model every cycle.
+  task automatic t_se_mask_window();
+    int first;
+    se_answered_rollback(SeBase + 32'h28);
     first = se_answers.size();
     push_read(new_read(SeBase + 32'h28, 0, 4'd2));
     wait_answer(first, "re-executed side-effecting read");
@@ -1897,16 +1985,7 @@ module tb_commit_buf;
   // interrupt mask in place, so the re-executed read after it still comes from the record.
   task automatic t_se_pending_other_read();
     int first;
-    start_case(MODE_ROLLBACK);
-    cfg.se_en  = 4'b0001;
-    manual_checkpoints(4);
-    push_read(new_read(SeBase + 32'h30, 0, 4'd2));
-    tick(3);
-    ck_force = 1'b1;
-    first = se_answers.size();
-    wait_answer(first, "side-effecting read");
-    tick(2);
-    rollback(15, 1'b1);
+    se_answered_rollback(SeBase + 32'h30);
 
     // ordinary read before the re-executed one
     push_read(new_read(MemBase + 32'h40, 0, 4'd3));
@@ -2153,7 +2232,20 @@ module tb_commit_buf;
       tick();
       n++;
     end
-    if (n >= limit) fail($sformatf("older writes did not leave: %0d waiting", exp_release.size()));
+    if (n < limit) return;
+    fail($sformatf("older writes did not leave: %0d waiting", exp_release.size()));
+    if (exp_release.size() != 0)
+      $display(
+          "  oldest waiting: write %0d seq %0d len %0d window %0d, taken in %0d, %0d beats read, %0d on the bus",
+          exp_release[0].uid,
+          exp_release[0].seq,
+          exp_release[0].len,
+          exp_release[0].can,
+          exp_release[0].take,
+          exp_release[0].beats_read,
+          exp_release[0].w_seen
+      );
+    if (ue_held.size() != 0) $display("  held from seq %0d", ue_held[0].seq);
   endtask
 
   // One write on an idle buffer. Its command is taken in R and decoded in R+1, beat i is read
@@ -2303,10 +2395,7 @@ module tb_commit_buf;
     set_flip(ws[1], MaxBurst - 1, 1);
     set_flip(ws[2], 0, 2);
     set_flip(ws[3], 0, 1);
-    foreach (ws[i]) begin
-      ws[i].aw_delay = 0;
-      push_write(ws[i]);
-    end
+    foreach (ws[i]) push_at_once(ws[i]);
     wait_accepted();
     commit_now();
     tick(10);
@@ -2349,10 +2438,7 @@ module tb_commit_buf;
     set_flip(ws[3], 0, 1);
     set_flip(ws[3], 1, 2);
     set_flip(ws[4], 0, 1);
-    foreach (ws[i]) begin
-      ws[i].aw_delay = 0;
-      push_write(ws[i]);
-    end
+    foreach (ws[i]) push_at_once(ws[i]);
     wait_accepted();
     tick(10);
     take_fatal();
@@ -2435,12 +2521,10 @@ module tb_commit_buf;
     w = new_write(MemBase + 32'h400, 2, 4'd1);
     set_flip(older, 1, 1);
     set_flip(w, 0, 1);
-    older.aw_delay = 0;
-    push_write(older);
+    push_at_once(older);
     wait_accepted();
     tick(3);
-    w.aw_delay = 0;
-    push_write(w);
+    push_at_once(w);
     wait_accepted();
     wait_cycle(w.done_cycle + longint'(offset));
     fatal_seen = 1'b1;
@@ -2493,10 +2577,7 @@ module tb_commit_buf;
     set_flip(held[0], 3, 1);
     set_flip(held[1], 1, 1);
     set_flip(held[2], MaxBurst - 1, 1);
-    foreach (held[i]) begin
-      held[i].aw_delay = 0;
-      push_write(held[i]);
-    end
+    foreach (held[i]) push_at_once(held[i]);
     wait_accepted();
     commit_now();
     for (int n = 0; n < 200 && exp_b.size() != 0; n++) tick();
@@ -2527,9 +2608,7 @@ module tb_commit_buf;
 
     // error burst in entry 0
     begin
-      Wr w = new_write(MemBase + 32'h000, MaxBurst, 4'd1);
-      w.aw_delay = 0;
-      push_write(w);
+      Wr w = push_now(MemBase + 32'h000, MaxBurst, 4'd1);
       drain();
       if (w.entry != 0) fail($sformatf("error burst loaded into entry %0d", w.entry));
     end
@@ -2544,8 +2623,7 @@ module tb_commit_buf;
     tick(2);
     foreach (split_writes[i]) begin
       split_writes[i] = new_write(MemBase + 32'h800 + 32'(i * 'h100), 3, 4'(i));
-      split_writes[i].aw_delay = 0;
-      push_write(split_writes[i]);
+      push_at_once(split_writes[i]);
     end
     drain();
     first  = split_writes[0];
@@ -2736,10 +2814,7 @@ module tb_commit_buf;
   // Waits for every write to be accepted and, in rollback mode, commits them. R of each
   // write follows.
   task automatic cmd_release(Wr ws[$], ref longint r[$]);
-    foreach (ws[i]) begin
-      ws[i].aw_delay = 0;
-      push_write(ws[i]);
-    end
+    foreach (ws[i]) push_at_once(ws[i]);
     wait_accepted();
     if (mode == MODE_ROLLBACK) commit_now();
     r.delete();
@@ -2908,8 +2983,6 @@ module tb_commit_buf;
     longint t[$];
     longint want_ue[$];
     cmd_setup(m);
-    // the older write's corrected beat comes after the uncorrectable command
-    ue_second_ok = 1'b1;
     ws.push_back(new_write(MemBase + 32'h000, 1, 4'd0));
     ws.push_back(new_write(MemBase + 32'h1000, 3, 4'd1));
     set_flip(ws[0], 1, 1);
@@ -2940,7 +3013,6 @@ module tb_commit_buf;
       longint want_ue[$];
       longint want_ce[$];
       cmd_setup(m);
-      ue_second_ok = 1'b1;
       ws.push_back(new_write(MemBase + 32'h000, 3, 4'd0));
       ws.push_back(new_write(MemBase + 32'h1000, 0, 4'd1));
       set_flip(ws[0], 3, v == 0 ? 2 : 1);
@@ -2951,7 +3023,6 @@ module tb_commit_buf;
       want_ue.push_back(t[1] + 2);
       if (v == 0) begin
         want_ue.push_back(t[0] + 2 + 3 + 3);
-        ue_expected++;
       end else begin
         want_ce.push_back(t[0] + 2 + 3 + 3);
       end
@@ -2964,6 +3035,122 @@ module tb_commit_buf;
       if (v == 1 && ws[0].w_seen != ws[0].len + 1) fail("older write did not leave in full");
       if (ws[1].rel_cycle != 0) fail("write with an uncorrectable command presented");
     end
+    finish_test(name);
+  endtask
+
+  // An uncorrectable beat d beats before the end of w0, and one or two flipped bits in the
+  // command of the single-beat write w1 behind it. With E the beat's E, w1 is taken in
+  // E-4+d, so its result comes before E, in E and after E for d = 1 to 3, and for d = 4 it
+  // is never taken. Two uncorrectable results in one cycle show as one.
+  task automatic t_cmd_after_ue_beat(flm_mode_e m, string name);
+    for (int d = 0; d <= 4; d++) begin
+      for (int n = 1; n <= 2; n++) begin
+        Wr ws[$];
+        longint r[$];
+        longint t[$];
+        longint want_ce[$];
+        longint want_ue[$];
+        longint none[$];
+        longint e;
+        int errors_before = errors;
+        cmd_setup(m);
+        ws.push_back(new_write(MemBase + 32'h000, 4, 4'd0));
+        ws.push_back(new_write(MemBase + 32'h1000, 0, 4'd1));
+        set_flip(ws[0], 4 - d, 2);
+        ws[1].plan_bits.push_back(12);
+        if (n == 2) ws[1].plan_bits.push_back(75);
+        cmd_release(ws, r);
+        predict_takes(ws, r, t);
+        e = t[0] + 9 - longint'(d);
+        if (m == MODE_ROLLBACK && t[1] != e - 4 + longint'(d))
+          fail($sformatf("w1 taken in E%0d, planned in E%0d", t[1] - e, d - 4));
+
+        want_ue.push_back(e);
+        if (t[1] < e && n == 1) want_ce.push_back(t[1] + 2);
+        if (t[1] < e && n == 2 && t[1] + 2 < e) want_ue.push_front(t[1] + 2);
+        if (t[1] < e && n == 2 && t[1] + 2 > e) want_ue.push_back(t[1] + 2);
+
+        wait_ue(200);
+        wait_older_left();
+        tick(40);
+        expect_cycles("corrected commands", cmd_ce_cycles, want_ce, r[0]);
+        expect_cycles("uncorrectable results", ue_cycles, want_ue, r[0]);
+        expect_cycles("corrected beats", ce_cycles, none, r[0]);
+        if (ws[0].rel_cycle != 0 || ws[1].rel_cycle != 0)
+          fail("write with an uncorrectable beat, or one behind it, presented");
+        if (errors != errors_before)
+          $display("  case: bad beat %0d of 5, %0d flips in the later command", 4 - d, n);
+        cfg.can_win_en = 1'b0;
+      end
+    end
+    finish_test(name);
+  endtask
+
+  // Behind a bad single beat, the commands of an error burst, a window write and two bus
+  // writes are taken in the four cycles before E, each with a corrected bit, and the next
+  // one is not taken in E.
+  task automatic t_cmd_run_after_ue_beat();
+    Wr ws[$];
+    longint r[$];
+    longint t[$];
+    longint want_ce[$];
+    longint want_ue[$];
+    longint e;
+    int bits[6] = '{0, 63, 62, 30, 5, 79};
+    cmd_setup(MODE_ROLLBACK);
+    ws.push_back(new_write(MemBase + 32'h000, 0, 4'd0));
+    ws.push_back(new_write(MemBase + 32'h2000, MaxBurst + 1, 4'd1));
+    ws.push_back(new_write(CanBase + 32'h040, 0, 4'd2));
+    ws.push_back(new_write(MemBase + 32'h3000, 0, 4'd3));
+    ws.push_back(new_write(MemBase + 32'h4000, 0, 4'd0));
+    ws.push_back(new_write(MemBase + 32'h5000, 0, 4'd1));
+    set_flip(ws[0], 0, 2);
+    for (int i = 1; i < 6; i++) ws[i].plan_bits.push_back(bits[i]);
+    cmd_release(ws, r);
+    predict_takes(ws, r, t);
+    e = t[0] + 5;
+    for (int i = 1; i < 6; i++) if (t[i] < e) want_ce.push_back(t[i] + 2);
+    if (want_ce.size() != 4)
+      fail($sformatf("%0d commands planned before E, not 4", want_ce.size()));
+    want_ue.push_back(e);
+    wait_ue(200);
+    wait_older_left();
+    tick(40);
+    expect_cycles("corrected commands", cmd_ce_cycles, want_ce, r[0]);
+    expect_cycles("uncorrectable results", ue_cycles, want_ue, r[0]);
+    foreach (ws[i])
+      if (ws[i].rel_cycle != 0 || ws[i].can_done)
+        fail($sformatf("write %0d left behind an uncorrectable beat", i));
+    cfg.can_win_en = 1'b0;
+    finish_test("commands of a run of writes behind an uncorrectable beat, taken up to E-1");
+  endtask
+
+  // Random traffic with corrected beats and commands, to the bus and the CAN window, until an
+  // uncorrectable beat stops the release. The older writes then leave and the next run
+  // starts from reset.
+  task automatic t_random_ue(flm_mode_e m, string name);
+    int stops = 0;
+    for (int run = 0; run < 8; run++) begin
+      start_case(m);
+      cfg.can_win_en = 1'b1;
+      can_share = 20;
+      p_flip = 10;
+      p_cmd_flip = 30;
+      p_ue = 4;
+      p_awready = pick(20, 100);
+      p_wready = pick(20, 100);
+      gen_enable = 1;
+      for (int n = 0; n < 4000 && !ue_since_reset; n++) tick();
+      gen_enable = 0;
+      if (ue_since_reset) begin
+        stops++;
+        take_fatal();
+        wait_older_left();
+      end
+      tick(100);
+      cfg.can_win_en = 1'b0;
+    end
+    $display("  runs stopped by an uncorrectable result: %0d of 8", stops);
     finish_test(name);
   endtask
 
@@ -2986,16 +3173,12 @@ module tb_commit_buf;
       ws[1].plan_bits.push_back(77);
       open_write = new_write(MemBase + 32'h2000, 1, 4'd2);
       open_write.plan_bits.push_back(5);
-      foreach (ws[i]) begin
-        ws[i].aw_delay = 0;
-        push_write(ws[i]);
-      end
+      foreach (ws[i]) push_at_once(ws[i]);
       wait_accepted();
       start = longint'(cycle);
       ck_force = 1'b1;
       while (ck_state != CK_STREAM) tick();
-      open_write.aw_delay = 0;
-      push_write(open_write);
+      push_at_once(open_write);
       while (commit_cycle < start) tick();
       r.delete();
       r.push_back(commit_cycle + 1);
@@ -3330,19 +3513,13 @@ module tb_commit_buf;
   task automatic t_page_blind_read();
     Wr w;
     Rd r;
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 2;
-    stream_max = 2;
+    start_case(MODE_ROLLBACK);
+    manual_checkpoints(2);
     p_awready = 100;
     p_wready = 100;
     p_arready = 100;
     hold_aw_ready = 1'b1;
-    w = new_write(MemBase + 32'h0006_0000, 0, 4'd1);
-    w.aw_delay = 0;
-    push_write(w);
+    w = push_now(MemBase + 32'h0006_0000, 0, 4'd1);
     wait_accepted();
     commit_now();
     flip_cmd(w, PageLowBit, cycle + 1, 1'b0);
@@ -3365,8 +3542,7 @@ module tb_commit_buf;
     longint ar_at;
     page_case();
     ws[0] = new_write(MemBase + 32'h0004_0000, 1, 4'd1);
-    ws[0].aw_delay = 0;
-    push_write(ws[0]);
+    push_at_once(ws[0]);
     wait_accepted();
     commit_now();
     for (int n = 0; n < 50 && exp_b.size() != 0; n++) tick();
@@ -3462,12 +3638,8 @@ module tb_commit_buf;
   end
 
   task automatic meet_setup(bit window);
-    do_reset();
-    mode = MODE_ROLLBACK;
-    set_defaults();
-    ckpt_auto = 1'b0;
-    stream_min = 40;
-    stream_max = 40;
+    start_case(MODE_ROLLBACK);
+    manual_checkpoints(40);
     p_awready = 100;
     w_ready_free = 1'b1;
     cfg.can_win_en = window;
@@ -3540,21 +3712,15 @@ module tb_commit_buf;
     longint c;
 
     meet_setup(1'b0);
-    w = new_write(MemBase + 32'h2000, 0, 4'd0);
-    w.aw_delay = 0;
-    push_write(w);
+    w = push_now(MemBase + 32'h2000, 0, 4'd0);
     drain();
     for (int i = 0; i < BeatWords / MaxBurst - 1; i++) begin
-      w = new_write(MemBase + 32'(i * 'h100), MaxBurst - 1, 4'(i % 4));
-      w.aw_delay = 0;
-      push_write(w);
+      w = push_now(MemBase + 32'(i * 'h100), MaxBurst - 1, 4'(i % 4));
     end
     wait_accepted();
     meet_snap();
     w_pause = 1'b1;
-    w = new_write(MemBase + 32'h1000, MaxBurst - 1, 4'd3);
-    w.aw_delay = 0;
-    push_write(w);
+    w = push_now(MemBase + 32'h1000, MaxBurst - 1, 4'd3);
     meet_aw_taken();
     repeat (MaxBurst - 1) meet_beat();
     meet_commit(c);
@@ -3562,18 +3728,12 @@ module tb_commit_buf;
     meet_finish(c + 3, BeatWords - 1, "beat RAM write one word behind the read of a full RAM");
 
     meet_setup(1'b1);
-    w = new_write(MemBase, 0, 4'd0);
-    w.aw_delay = 0;
-    push_write(w);
+    w = push_now(MemBase, 0, 4'd0);
     wait_accepted();
     meet_snap();
     w_pause = 1'b1;
-    w = new_write(MemBase + 32'h200, MaxBurst, 4'd1);
-    w.aw_delay = 0;
-    push_write(w);
-    w = new_write(CanBase + 32'h40, 0, 4'd2);
-    w.aw_delay = 0;
-    push_write(w);
+    w = push_now(MemBase + 32'h200, MaxBurst, 4'd1);
+    w = push_now(CanBase + 32'h40, 0, 4'd2);
     meet_aw_taken();
     repeat (MaxBurst + 1) meet_beat();
     meet_commit(c);
@@ -3581,21 +3741,15 @@ module tb_commit_buf;
     meet_finish(c + 3, 1, "beat RAM window write one word ahead of the read, past an error burst");
 
     meet_setup(1'b0);
-    w = new_write(MemBase, MaxBurst - 1, 4'd0);
-    w.aw_delay = 0;
-    push_write(w);
+    w = push_now(MemBase, MaxBurst - 1, 4'd0);
     wait_accepted();
     meet_snap();
-    w = new_write(MemBase + 32'h400, 1, 4'd1);
-    w.aw_delay = 0;
-    push_write(w);
+    w = push_now(MemBase + 32'h400, 1, 4'd1);
     wait_accepted();
     meet_commit(c);
     rollback_now(3);
     w_pause = 1'b1;
-    w = new_write(MemBase + 32'h800, 0, 4'd2);
-    w.aw_delay = 0;
-    push_write(w);
+    w = push_now(MemBase + 32'h800, 0, 4'd2);
     meet_aw_taken();
     meet_at(c + 2 + longint'(MaxBurst));
     meet_finish(c + 2 + longint'(MaxBurst), 1,
@@ -3679,6 +3833,11 @@ module tb_commit_buf;
                           "uncorrectable command behind a write still checked, rollback");
     t_cmd_ue_behind_check(MODE_FAIL_SILENT,
                           "uncorrectable command behind a write still checked, fail-silent");
+    t_cmd_after_ue_beat(MODE_ROLLBACK, "command behind an uncorrectable beat, rollback");
+    t_cmd_after_ue_beat(MODE_FAIL_SILENT, "command behind an uncorrectable beat, fail-silent");
+    t_cmd_run_after_ue_beat();
+    t_random_ue(MODE_ROLLBACK, "random traffic up to an uncorrectable beat, rollback");
+    t_random_ue(MODE_FAIL_SILENT, "random traffic up to an uncorrectable beat, fail-silent");
     t_cmd_rollback_decode();
     t_random(MODE_FAIL_SILENT, 3000, 5, 0,
              "random fail-silent traffic with corrected beats and commands", 10, 30);
