@@ -1118,8 +1118,11 @@ module tb_commit_buf;
     Wr owner = bus_w_owner();
     Wr next;
 
-    // Beat read in this cycle
+    // Beat read in this cycle. A beat presented on the W channel or the CAN port now left the
+    // room at the end of the cycle before, and so did the first uncorrectable beat from its E
+    // on, although it never leaves.
     if (bus_req.w_valid && owner != null && owner.held) waiting--;
+    if (beat_stop >= 0 && now >= beat_stop) waiting--;
     owner = can_cur != null ? can_cur : exp_release.size() != 0 ? exp_release[0] : null;
     if (can_req.valid && can_req.write && owner != null && owner.held) waiting--;
     foreach (held_q[i])
@@ -3125,6 +3128,43 @@ module tb_commit_buf;
     finish_test("commands of a run of writes behind an uncorrectable beat, taken up to E-1");
   endtask
 
+  // The bus holds its AW, so from the read of the bad beat 0 of w2 in c on, 20 read beats
+  // wait. The bad beat frees its place at the end of c+2, beat 1 of w2 is read in E = c+3,
+  // and the command of w3 is taken in E-1.
+  task automatic t_cmd_after_ue_beat_full();
+    Wr ws[$];
+    longint r[$];
+    longint t[$];
+    longint want_ce[$];
+    longint want_ue[$];
+    longint e;
+    cmd_setup(MODE_ROLLBACK);
+    w_ready_free  = 1'b0;
+    hold_aw_ready = 1'b1;
+    ws.push_back(new_write(MemBase + 32'h000, MaxBurst - 1, 4'd0));
+    ws.push_back(new_write(MemBase + 32'h1000, 3, 4'd1));
+    ws.push_back(new_write(MemBase + 32'h2000, 1, 4'd2));
+    ws.push_back(new_write(MemBase + 32'h3000, 0, 4'd3));
+    set_flip(ws[2], 0, 2);
+    ws[3].plan_bits.push_back(40);
+    cmd_release(ws, r);
+    predict_takes(ws, r, t);
+    e = t[2] + 5;
+    want_ue.push_back(e);
+    want_ce.push_back(e + 1);
+    wait_ue(200);
+    hold_aw_ready = 1'b0;
+    wait_older_left();
+    tick(40);
+    expect_cycles("uncorrectable results", ue_cycles, want_ue, r[0]);
+    expect_cycles("corrected commands", cmd_ce_cycles, want_ce, r[0]);
+    if (ws[0].w_seen != ws[0].len + 1 || ws[1].w_seen != ws[1].len + 1)
+      fail("older write did not leave in full");
+    if (ws[2].rel_cycle != 0 || ws[3].rel_cycle != 0) fail("write at or behind the bad beat left");
+    cfg.can_win_en = 1'b0;
+    finish_test("command behind an uncorrectable beat with 20 beats waiting");
+  endtask
+
   // Random traffic with corrected beats and commands, to the bus and the CAN window, until an
   // uncorrectable beat stops the release. The older writes then leave and the next run
   // starts from reset.
@@ -3836,6 +3876,7 @@ module tb_commit_buf;
     t_cmd_after_ue_beat(MODE_ROLLBACK, "command behind an uncorrectable beat, rollback");
     t_cmd_after_ue_beat(MODE_FAIL_SILENT, "command behind an uncorrectable beat, fail-silent");
     t_cmd_run_after_ue_beat();
+    t_cmd_after_ue_beat_full();
     t_random_ue(MODE_ROLLBACK, "random traffic up to an uncorrectable beat, rollback");
     t_random_ue(MODE_FAIL_SILENT, "random traffic up to an uncorrectable beat, fail-silent");
     t_cmd_rollback_decode();
