@@ -146,6 +146,17 @@ unit-<name> SEED=n``.
      - 0
      - 1
      - the testbench's data check, described below
+   * - ``unit/commit_buf`` with the held check results expected in their own E, described
+       below
+     - 1 to 60
+     - 49
+     - 11
+     - an uncorrectable beat's place among the 20 checked beats, described below
+   * - ``unit/commit_buf`` after that rule was settled
+     - 1 to 60
+     - 60
+     - 0
+     -
 
 A top-level run of four seeds took about 38 minutes with two tests at a time and 19
 minutes with three, on a machine that was running other builds at a load average of about
@@ -181,6 +192,49 @@ command check in the interface specification), and the testbench had the same ga
 A read that passes a write whose page flips cancel in the parity is now not checked for
 data. The unit case "read of the word of a write with two flipped page bits" failed with
 wrong R data on the current RTL before that change, and it passes with it.
+
+The commit buffer's unit testbench used to count the corrections of a held write when it
+left, and at an uncorrectable beat it dropped the corrections of later writes whose
+commands had been taken before the beat's E. It now works out the take cycle of every held
+command and the read cycle of every held beat from the Held command check and Held beat
+check sections, the room for 20 checked beats included, and expects each correction and
+uncorrectable result in its own E. We added these cases, ahead of the random command cases,
+which therefore draw other numbers than before at every seed:
+
+- "command behind an uncorrectable beat", in both lockstep modes, puts the uncorrectable
+  beat 0 to 4 beats before the end of a 5-beat write, with one or two flipped bits in the
+  command of a one-beat write behind it. In rollback mode that command is taken in E-4 to
+  E-1 of the beat, so its result comes two cycles before E, one before, in E and one
+  after, and in E it is not taken. Two uncorrectable results in one cycle show as one.
+- "commands of a run of writes behind an uncorrectable beat" has the commands of an error
+  burst, a window write and two bus writes taken in E-4 to E-1 behind a bad single beat,
+  each with one corrected bit, and the command of the fifth write not taken in E.
+- "command behind an uncorrectable beat with 20 beats waiting" holds the bus AW, so 20
+  read beats wait from the read of a bad first beat in c. The bad beat's write has one more
+  beat, read in E = c+3, and the command of the one-beat write behind it is taken in E-1
+  and its correction counts.
+- "random traffic up to an uncorrectable beat", in both lockstep modes, runs eight times
+  from reset with corrected beats and commands to the bus and the window until a write
+  with an uncorrectable beat stops the release.
+
+Our first version counted a window beat against the 20 checked beats until the end of its
+access cycle, and the cases "uncorrectable last beat of a CAN write, rollback" and
+"uncorrectable last beat behind waiting writes, fail-silent" then expected the result one
+cycle late at seeds 1 to 3. The Held beat check section now states that a window beat
+counts as carried at the end of the cycle before its access is presented, as a bus beat
+enters the W register, and with that rule every case passes.
+
+For the runs at seeds 2 to 60 we built the testbench once with ``make unit-commit_buf
+SEED=1`` and ran its binary with ``+seed=n``, which is the run step of that target. The
+first run of seeds 1 to 60 failed at seeds 6, 14, 16, 23, 29, 44, 45, 51, 52, 57
+and 60, each time in the random case with one correction of a command that the testbench
+did not expect, right after an uncorrectable beat. At seed 6 a window write's bad first beat
+was read in cycle 56489 (E = 56492) while 20 read beats waited. The testbench kept the bad
+beat in that count, as it never leaves, so the write's second beat could be read only in
+56493 and the command of the next write, which had one flipped bit, was never taken. The
+RTL took that command in 56491 and counted it. The Held beat check section now states the
+RTL's rule: an uncorrectable beat stops counting at the end of the cycle before its E. The
+testbench follows it, and the 20-beat case above holds it at seed 1.
 
 The comparator's unit testbench failed at seeds 2, 7, 11, 13, 14, 17, 18 and 20, always in
 its random upsets in rollback mode, where self-test runs start at random beside upsets,
