@@ -9,6 +9,7 @@
 
 #include "harness.h"
 #include "tests_beats.h"
+#include "tests_detect.h"
 #include "tests_held.h"
 #include "tests_page.h"
 #include "tests_ports.h"
@@ -2018,6 +2019,20 @@ int main(int argc, char** argv) {
       {"rollback_ckpt_phases", [] { auto s = rollback_ckpt_phases(options_for("basic"), options_for("sparse")); return Result{s.failures, s.detail}; }},
       {"reset_ckpt_phases", [] { auto s = reset_ckpt_phases(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"rollback_one_entry", [] { auto s = rollback_one_entry(options_for("sparse")); return Result{s.failures, s.detail}; }},
+      {"detect_every_bit", [] { auto s = detect_every_bit(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"detect_fields_failsilent", [] { auto s = detect_fields_failsilent(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"detect_cycles", [] {
+         // An AW waits at the main's port only on a full buffer, so program writes33 runs on a slow bus.
+         auto s = detect_cycles([](const std::string& program) {
+           HarnessOptions o = options_for(program);
+           if (program == "writes33") {
+             o.axi_ready_percent = 10;
+             o.axi_max_delay = 30;
+           }
+           return o;
+         });
+         return Result{s.failures, s.detail};
+       }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
