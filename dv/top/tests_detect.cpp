@@ -426,10 +426,14 @@ DetectResult detect_every_bit(const HarnessOptions& options) {
   for (const Field& f : FIELDS)
     for (int i = 0; i < f.width; i++)
       rows.push_back({"checker " + field_bit(f, i), false, f.port, f.lsb + i, f.valid, f.port == P_CAN});
+  // The main's requests act on the system, so only fields without a valid of their
+  // own are flipped there, while the channel is idle, and the retire trace.
   for (const Field& f : FIELDS) {
-    if (f.port != P_RETIRE) continue;
-    rows.push_back({"main " + field_bit(f, 0), true, f.port, f.lsb, -1, false});
-    if (f.width > 1) rows.push_back({"main " + field_bit(f, f.width - 1), true, f.port, f.lsb + f.width - 1, -1, false});
+    int idle = f.port == P_TCM ? 88 : f.valid;
+    bool request = (f.port == P_AXI && f.valid >= 0 && f.lsb != f.valid) || (f.port == P_TCM && f.lsb != 88);
+    if (f.port != P_RETIRE && !request) continue;
+    rows.push_back({"main " + field_bit(f, 0), true, f.port, f.lsb, idle, false});
+    if (f.width > 1) rows.push_back({"main " + field_bit(f, f.width - 1), true, f.port, f.lsb + f.width - 1, idle, false});
   }
 
   Latency latency;
@@ -631,6 +635,8 @@ const Case CASES[] = {
      CAUSE_MISMATCH, 1, Stall::NONE, MODE_FAIL_SILENT},
     {"five cycles after the release of a lockstep entry", MODE_SPLIT, Anchor::ENTERED, 5, false, P_RETIRE,
      RETIRE_VALID, Want::FATAL, CAUSE_MISMATCH, 1, Stall::NONE, MODE_FAIL_SILENT},
+    {"five cycles after the release of a lockstep entry into rollback mode", MODE_SPLIT, Anchor::ENTERED, 5, false,
+     P_RETIRE, RETIRE_PC2, Want::RECOVERABLE, 0, 1, Stall::NONE, MODE_ROLLBACK},
     // mode changes, halves halted
     {"fail-silent to rollback, E before the commit", MODE_FAIL_SILENT, Anchor::MODE, -3, false, P_RETIRE, RETIRE_PC2,
      Want::FATAL, CAUSE_MISMATCH, 1, Stall::NONE, MODE_ROLLBACK},

@@ -12,7 +12,8 @@ struct DetectResult {
 };
 
 // Every compared bit of the checker flipped for one cycle, one rollback each,
-// and the fields of the main's retire trace (rollback mode, one run)
+// and the low and high bit of the main's retire fields and of its AXI4 and TCM
+// request fields while idle (rollback mode, one run)
 DetectResult detect_every_bit(const HarnessOptions& options);
 // The low and high bit of every compared field in fail-silent mode, one run each
 DetectResult detect_fields_failsilent(const HarnessOptions& options);
