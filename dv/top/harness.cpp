@@ -174,7 +174,13 @@ void Harness::drive() {
   CoreHalf* halves[2] = {main.get(), chk.get()};
   for (int h = 0; h < 2; h++) {
     bool is_main = h == 0;
-    const HalfOutputs& o = halves[h]->outputs();
+    // A half drives 0 on every output from the first cycle of its reset. The
+    // replay model sees the reset one edge late, so its outputs are replaced
+    // while the reset pin is low. The pin comes from a flop, so its value in
+    // this cycle is known before the inputs are applied.
+    static const HalfOutputs reset_outputs{};
+    bool held = !options_.loopback && !(is_main ? dut_->main_rst_no : dut_->chk_rst_no);
+    const HalfOutputs& o = held ? reset_outputs : halves[h]->outputs();
 
     // architectural state corruption, seen only by a later checkpoint
     for (size_t i = 0; i < plans_.size(); i++) {
