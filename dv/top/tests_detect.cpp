@@ -538,7 +538,7 @@ enum class Anchor {
   STALL,      // the main was held up in D-2
 };
 
-enum class Want { RECOVERABLE, FATAL, NONE, EITHER };
+enum class Want { RECOVERABLE, FATAL, NONE };
 
 enum class Stall { NONE, AW, W, AR, B, R, TCM };
 
@@ -586,7 +586,7 @@ const Case CASES[] = {
      CAUSE_RB_MISMATCH},
     {"E in the cycle before the release", MODE_ROLLBACK, Anchor::RELEASE, -3, false, P_RETIRE, RETIRE_PC2,
      Want::FATAL, CAUSE_RB_MISMATCH},
-    {"E in the release cycle", MODE_ROLLBACK, Anchor::RELEASE, -2, false, P_RETIRE, RETIRE_PC2, Want::EITHER,
+    {"E in the release cycle", MODE_ROLLBACK, Anchor::RELEASE, -2, false, P_RETIRE, RETIRE_PC2, Want::FATAL,
      CAUSE_RB_MISMATCH},
     {"E in the cycle after the release", MODE_ROLLBACK, Anchor::RELEASE, -1, false, P_RETIRE, RETIRE_PC2,
      Want::RECOVERABLE},
@@ -745,7 +745,7 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
   Latency latency;
   // The release of the first rollback, recorded once for the release cases
   uint64_t release = 0;
-  int cases = 0, either_fatal = 0, either_recoverable = 0;
+  int cases = 0;
   for (const Case& k : CASES) {
     const std::string name = k.name;
     const char* program = k.stall == Stall::AW    ? "writes33"
@@ -853,14 +853,7 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
     std::vector<Event> events;
     if (first_d) events.push_back({first_d, Kind::RECOVERABLE, 0});
     if (k.anchor == Anchor::FIRST && k.mode == MODE_FAIL_SILENT) events.back() = {first_d, Kind::FATAL, CAUSE_MISMATCH};
-    Want want = k.want;
-    if (want == Want::EITHER) {
-      // one of the two readings of the release cycle, decided by what the block did
-      h.run(10);
-      want = h.rst_req() ? Want::FATAL : Want::RECOVERABLE;
-      (want == Want::FATAL ? either_fatal : either_recoverable)++;
-      std::printf("  %s: handled as %s\n", name.c_str(), want == Want::FATAL ? "fatal" : "recoverable");
-    }
+    const Want want = k.want;
     if (want == Want::RECOVERABLE) events.push_back({d, Kind::RECOVERABLE, 0});
     if (want == Want::FATAL) events.push_back({d, Kind::FATAL, k.cause});
     if (k.mode == MODE_SPLIT && k.anchor == Anchor::RUN) events.clear();
@@ -878,7 +871,6 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
     take_errors(c, h, name);
   }
   latency.print("timed cases");
-  c.result.detail = num(uint64_t(cases)) + " cases, release cycle read as fatal " + num(uint64_t(either_fatal)) +
-                    " and recoverable " + num(uint64_t(either_recoverable)) + " times";
+  c.result.detail = num(uint64_t(cases)) + " cases";
   return c.result;
 }
