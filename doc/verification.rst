@@ -891,6 +891,85 @@ On the 1.0 RTL the tests fail on the old timing (W taken in its AW's cycle, the 
 doubleword written under every strobe, a TCM request taken in S, ``irq_o`` one cycle
 early), which shows that the scoreboards see it.
 
+Detection tests
+---------------
+
+The tests named ``top/detect_*`` flip bits of the halves' outputs on their way to the
+block, through the harness's port hook, and judge each mismatch from the ports and the
+registers. A flip lasts one cycle unless the case says otherwise. A flip of the checker
+diverges in its own cycle, which is D, and a flip of the main diverges STAGGER cycles
+later. For every fault event the tests check:
+
+- the ``err_o`` edge in D+3 and every later edge up to the end of the case, with the
+  recoverable pattern ending after the release or the fatal pattern running on,
+- for a rollback, the half resets in S+8 = D+10, and for a fatal fault, ``halt`` from D+3
+  and the half resets from D+4,
+- ``rst_req_o`` from D+3 of the first fatal fault, and ``irq_o`` from D+4 where the case
+  enables IRQ_RECOVERABLE and IRQ_FATAL,
+- FAULT_CAUSE, one CNT_MISMATCH count per event, the CNT_ROLLBACK count and IRQ_STATUS.
+
+In the two sweeps an AXI4 field is flipped only while its channel is idle in the flipped
+half, so no waiting request changes. The cases of a stalled main flip a waiting request on
+purpose. The interrupt lines are inputs of the halves and are not compared, so no case
+flips them.
+
+A half must drive 0 on every output from the first cycle of its reset (Half resets). The
+replay model of a half sees its reset one edge late, so the harness hands the block zeros
+for a half in every cycle in which that half's reset pin is low.
+
+.. list-table:: Detection tests, seed 1
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus
+   * - ``detect_every_bit``
+     - Every compared bit of the checker (497 bits in the eight slices), and the low and
+       high bit of every retire field of the main and of every AXI4 and TCM request
+       field of the main other than a valid, one after another in one run in rollback
+       mode with RB_LIMIT at 0, so 551 rollbacks
+   * - ``detect_fields_failsilent``
+     - The low and high bit of every compared field of the checker and each CAN channel,
+       71 runs in fail-silent mode. A CAN flip waits until every guardian is Armed, which
+       after reset takes the first bus idle, and expects CAUSE_CAN_FAILSILENT and IRQ_CAN
+   * - ``detect_cycles``
+     - 57 cases, each its own run: flips of 2, 3, 4 and 10 cycles; a second flip in D,
+       D+1, D+2, S+3 and S+7 of a rollback and in D+1 and D+3 of a fatal fault; flips from
+       the rise of ``chk_rst_no`` after a rollback's half reset and in its restore; flips
+       whose E falls ten cycles before, one cycle before, in and after the cycle of the
+       release, placed by a recorded run; the first cycles after a block reset; the
+       ``snap_ack``, a stream word, the last word and the commit cycle of a checkpoint in
+       both lockstep modes; a self-test injection cycle with a flip on another slice; a
+       lockstep entry from split mode into either lockstep mode; the commit of the
+       changes between the two lockstep modes, with both halves halted; the main holding
+       an AW (program ``writes33`` on a slow bus), a W, an AR or a TCM request (program
+       ``fill`` on a full log) or holding back a B or an R two cycles before D; and split
+       mode
+
+On the RTL before the fixes of the lockstep entry and of a rollback begun in a commit,
+``detect_every_bit`` and ``detect_fields_failsilent`` passed at seeds 1 and 2, with each of
+their 622 faults on the pin in exactly D+3, and ``detect_cycles`` failed in four cases at
+both seeds:
+
+- A rollback that started in the commit cycle of a change from rollback to fail-silent mode
+  turned fatal with CAUSE_MISMATCH in its own half reset. The first difference was in S+8,
+  where the checker in reset drives 0 and the main drove ``halt_ack`` = 1 two cycles
+  earlier.
+- No flip from the rise of ``chk_rst_no`` at a lockstep entry up to the cycle before the
+  release was detected, in three cases. Further runs that moved D found the first detected
+  D in the release cycle.
+
+A mismatch seen in the release cycle of a rollback was already fatal there, and the case now
+requires it (Second fault and repeats). On the current RTL the three tests pass at seed 1,
+with 688 faults on the pin in exactly D+3. Before the fixes, and with the harness change for
+a half in reset, every top-level test ran at seed 1 with ``make top-test`` on two job slots:
+84 passed and ``top/detect_cycles`` failed as above. The unit testbenches were not run by
+us.
+
+The main's checkpoint stream never waited in our runs, because ``ckpt_ready`` stayed 1
+under every presented word in 30,000 cycles of program ``ports``. A mismatch while a
+checkpoint word waits is therefore not tested.
+
 Side-effecting reads, held responses, pages and window bursts
 -------------------------------------------------------------
 
