@@ -933,13 +933,13 @@ for a half in every cycle in which that half's reset pin is low.
        71 runs in fail-silent mode. A CAN flip waits until every guardian is Armed, which
        after reset takes the first bus idle, and expects CAUSE_CAN_FAILSILENT and IRQ_CAN
    * - ``detect_cycles``
-     - 57 cases, each its own run: flips of 2, 3, 4 and 10 cycles; a second flip in D,
+     - 59 cases, each its own run: flips of 2, 3, 4 and 10 cycles; a second flip in D,
        D+1, D+2, S+3 and S+7 of a rollback and in D+1 and D+3 of a fatal fault; flips from
        the rise of ``chk_rst_no`` after a rollback's half reset and in its restore; flips
        whose E falls ten cycles before, one cycle before, in and after the cycle of the
        release, placed by a recorded run; the first cycles after a block reset; the
-       ``snap_ack``, a stream word, the last word and the commit cycle of a checkpoint in
-       both lockstep modes; a self-test injection cycle with a flip on another slice; a
+       ``snap_ack``, a stream word of either half, the last word and the commit cycle of a
+       checkpoint in both lockstep modes; a self-test injection cycle with a flip on another slice; a
        lockstep entry from split mode into either lockstep mode; the commit of the
        changes between the two lockstep modes, with both halves halted; the main holding
        an AW (program ``writes33`` on a slow bus), a W, an AR or a TCM request (program
@@ -960,11 +960,12 @@ both seeds:
   D in the release cycle.
 
 A mismatch seen in the release cycle of a rollback was already fatal there, and the case now
-requires it (Second fault and repeats). On the current RTL the three tests pass at seed 1,
-with 688 faults on the pin in exactly D+3. Before the fixes, and with the harness change for
-a half in reset, every top-level test ran at seed 1 with ``make top-test`` on two job slots:
-84 passed and ``top/detect_cycles`` failed as above. The unit testbenches were not run by
-us.
+requires it (Second fault and repeats). On the current RTL the three tests pass at seeds 1
+and 2, with 690 faults on the pin in exactly D+3 at each seed. With the harness change for
+a half in reset, every top-level test ran at seed 1 with ``make top-test`` on two job
+slots, before the fixes (84 passed and ``top/detect_cycles`` failed as above) and after
+them (all 85 passed, with the 57 cases ``detect_cycles`` had then). The unit testbenches
+were not run by us.
 
 The main's checkpoint stream never waited in our runs, because ``ckpt_ready`` stayed 1
 under every presented word in 30,000 cycles of program ``ports``. A mismatch while a

@@ -116,7 +116,7 @@ struct Flip {
   bool event = true;  // a new fault for the harness's unanswered-load rule
   uint64_t first = 0;  // cycle of the first flip, 0 while pending
   int done = 0;
-  bool late = false;  // the anchor was known only after the cycle
+  bool late = false;  // its cycle passed without the flip
   uint64_t d() const { return first + (main ? STAGGER : 0); }
 };
 
@@ -615,6 +615,9 @@ const Case CASES[] = {
      Want::RECOVERABLE},
     {"stream word, rollback", MODE_ROLLBACK, Anchor::STREAM, 0, false, P_STAT, STAT_DATA63, Want::RECOVERABLE},
     {"last word, rollback", MODE_ROLLBACK, Anchor::LAST_WORD, 0, false, P_STAT, STAT_CKPT_LAST, Want::RECOVERABLE},
+    {"main's stream word, rollback", MODE_ROLLBACK, Anchor::STREAM, 1, true, P_STAT, STAT_DATA10, Want::RECOVERABLE},
+    {"main's stream word, fail-silent", MODE_FAIL_SILENT, Anchor::STREAM, 1, true, P_STAT, STAT_DATA63, Want::FATAL,
+     CAUSE_MISMATCH},
     // self-test injections, A+3+k for slice k, with a mismatch on another slice
     {"AW self-test injection, retire mismatch", MODE_ROLLBACK, Anchor::SNAP_ACK, 1, false, P_RETIRE, RETIRE_PC2,
      Want::RECOVERABLE},

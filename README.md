@@ -177,7 +177,7 @@ All figures below come from runs of the current RTL unless the row says otherwis
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Mismatch to error pin, every injected fault | exactly 3 cycles | 3 cycles (min and max) over 36 random faults in each lockstep mode, 551 faults in rollback mode (every compared bit of the checker and the main's request and retire fields), 71 in fail-silent mode (every field) and 66 in 57 timed cases | `make test` (top/faults_rollback, top/faults_failsilent, top/detect_every_bit, top/detect_fields_failsilent, top/detect_cycles) |
+| Mismatch to error pin, every injected fault | exactly 3 cycles | 3 cycles (min and max) over 36 random faults in each lockstep mode, 551 faults in rollback mode (every compared bit of the checker and the main's request and retire fields), 71 in fail-silent mode (every field) and 68 in 59 timed cases | `make test` (top/faults_rollback, top/faults_failsilent, top/detect_every_bit, top/detect_fields_failsilent, top/detect_cycles) |
 | Rollback, full log and 96 words, pin edge to restarted fetch | at most 1,300 cycles | 1,037 cycles | `make test` (top/rollback_full) |
 | Rollback, one log entry and 96 words | at most 1,300 cycles | 114 cycles | `make test` (top/rollback_one_entry) |
 | Guardian transmit delay | exactly 2 clocks | 2 clocks on every bit | `make test` (unit/can_guardian) |
@@ -229,7 +229,7 @@ so the gate of the TCM forward path drives its pin directly.
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 90 passed, 0 failed, no known failure in the last full run (6 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 82 top-level tests at seed 1). The top-level tests ran again with the three detection tests and the harness change for a half in reset (see the verification notes, Detection tests). The unit testbenches did not run again | `make test` |
+| Unit and top-level tests | 90 passed, 0 failed, no known failure in the last full run (6 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 82 top-level tests at seed 1). Since then all 85 top-level tests passed at seed 1 with the three detection tests and the harness change for a half in reset (see the verification notes, Detection tests). The unit testbenches did not run again | `make test` |
 | Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped bit per held write among its page, page parity, error-burst flag and both copies of its split and finished flags, bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
 | Mutants | 65 rows, 63 killed, 2 waived: M052 by a written argument, M076 proved equivalent by `formal/mutant_m076.eqy`; 16 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
