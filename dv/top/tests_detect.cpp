@@ -534,7 +534,7 @@ enum class Anchor {
   COMMIT,     // the commit, L+8
   MODE,       // the commit of the mode-change checkpoint
   ENTRY,      // the rise of chk_rst_no of a lockstep entry from split mode
-  ENTERED,    // the fall of the main's halt at the release of that entry
+  ENTERED,    // the fall of the main's halt at the release of an entry or mode change
   STALL,      // the main was held up in D-2
 };
 
@@ -653,6 +653,14 @@ const Case CASES[] = {
      Want::RECOVERABLE, 0, 1, Stall::NONE, MODE_FAIL_SILENT},
     {"rollback to fail-silent, E after the commit", MODE_ROLLBACK, Anchor::MODE, -1, false, P_RETIRE, RETIRE_PC2,
      Want::FATAL, CAUSE_MISMATCH, 1, Stall::NONE, MODE_FAIL_SILENT},
+    {"fail-silent to split, E before the commit", MODE_FAIL_SILENT, Anchor::MODE, -3, false, P_RETIRE, RETIRE_PC2,
+     Want::FATAL, CAUSE_MISMATCH, 1, Stall::NONE, MODE_SPLIT},
+    {"rollback to split, E before the commit", MODE_ROLLBACK, Anchor::MODE, -3, false, P_RETIRE, RETIRE_PC2,
+     Want::RECOVERABLE, 0, 1, Stall::NONE, MODE_SPLIT},
+    {"fail-silent to split, five cycles after the release", MODE_FAIL_SILENT, Anchor::ENTERED, 5, false, P_RETIRE,
+     RETIRE_PC2, Want::NONE, 0, 1, Stall::NONE, MODE_SPLIT},
+    {"split to fail-silent, E before the commit", MODE_SPLIT, Anchor::MODE, -3, false, P_RETIRE, RETIRE_PC2,
+     Want::NONE, 0, 1, Stall::NONE, MODE_FAIL_SILENT},
     // the main held up two cycles before
     {"AW waiting", MODE_ROLLBACK, Anchor::STALL, 0, false, P_AXI, AW_ADDR3, Want::RECOVERABLE, 0, 1, Stall::AW},
     {"W waiting", MODE_ROLLBACK, Anchor::STALL, 0, false, P_AXI, W_DATA63, Want::RECOVERABLE, 0, 1, Stall::W},
