@@ -602,6 +602,9 @@ const Case CASES[] = {
      Want::FATAL, CAUSE_MISMATCH},
     {"main's second cycle after a block reset", MODE_FAIL_SILENT, Anchor::RESET, 1, true, P_RETIRE, RETIRE_VALID,
      Want::FATAL, CAUSE_MISMATCH},
+    // The guardians are Held until the first bus idle after reset, so only the CAN slice sees this.
+    {"CAN TX while the guardians are Held after reset", MODE_FAIL_SILENT, Anchor::RESET, 20, false, P_CAN, 2,
+     Want::FATAL, CAUSE_MISMATCH},
     // checkpoints
     {"checker's snap_ack, fail-silent", MODE_FAIL_SILENT, Anchor::SNAP_ACK, 0, false, P_STAT, STAT_SNAP_ACK,
      Want::FATAL, CAUSE_MISMATCH},
