@@ -533,6 +533,7 @@ enum class Anchor {
   LAST_WORD,  // L, the main's last checkpoint word
   COMMIT,     // the commit, L+8
   MODE,       // the commit of the mode-change checkpoint
+  MODE_REARM,  // the rise of chk_rst_no after a rollback begun in that commit cycle
   ENTRY,      // the rise of chk_rst_no of a lockstep entry from split mode
   ENTERED,    // the fall of the main's halt at the release of an entry or mode change
   STALL,      // the main was held up in D-2
@@ -654,6 +655,8 @@ const Case CASES[] = {
      Want::RECOVERABLE, 0, 1, Stall::NONE, MODE_FAIL_SILENT},
     {"rollback to fail-silent, E in the commit cycle", MODE_ROLLBACK, Anchor::MODE, -2, false, P_RETIRE, RETIRE_PC2,
      Want::RECOVERABLE, 0, 1, Stall::NONE, MODE_FAIL_SILENT},
+    {"rollback to fail-silent, E in the commit cycle, then after the re-arm", MODE_ROLLBACK, Anchor::MODE_REARM, 1,
+     false, P_TCM, TCM_ADDR3, Want::FATAL, CAUSE_RB_MISMATCH, 1, Stall::NONE, MODE_FAIL_SILENT},
     {"rollback to fail-silent, E after the commit", MODE_ROLLBACK, Anchor::MODE, -1, false, P_RETIRE, RETIRE_PC2,
      Want::FATAL, CAUSE_MISMATCH, 1, Stall::NONE, MODE_FAIL_SILENT},
     {"fail-silent to split, E before the commit", MODE_FAIL_SILENT, Anchor::MODE, -3, false, P_RETIRE, RETIRE_PC2,
@@ -697,12 +700,22 @@ bool stalled(const MainCycle& m, Stall stall) {
 
 const int FIRST_FLIP_GAP = 400;  // cycles from the end of the preparation to a first mismatch
 
+// The commit of the mode-change checkpoint, the one streamed with the halves
+// halted, once its last word is in
+uint64_t mode_commit(const Bench* bench, uint64_t mark) {
+  for (size_t i = 0; i < bench->last_words.size(); i++)
+    if (bench->last_words[i] >= mark && bench->last_halted[i]) return bench->last_words[i] + COMMIT_AFTER_LAST;
+  return 0;
+}
+
 struct CaseRun {
   std::unique_ptr<Harness> h;
   std::unique_ptr<Bench> b;
   uint64_t from = 0;
   Counts before;
   uint64_t first_d = 0;  // the first mismatch of a two-fault case
+  size_t first_index = 0;  // its flip, when its cycle is found during the run
+  bool first_found = false;
   bool ok = false;
 };
 
@@ -726,7 +739,8 @@ CaseRun start_case(const HarnessOptions& options, const Case& k, Check& c) {
       half->set_ready_low(30, 30);
     }
   }
-  const bool change = k.anchor == Anchor::MODE || k.anchor == Anchor::ENTRY || k.anchor == Anchor::ENTERED;
+  const bool change = k.anchor == Anchor::MODE || k.anchor == Anchor::MODE_REARM || k.anchor == Anchor::ENTRY ||
+                      k.anchor == Anchor::ENTERED;
   const bool fill = k.stall == Stall::TCM;
   if (!prepare(h, c, k.mode, change || fill ? 0 : 400, !change)) return run;
   // Slow streams keep the high-water checkpoint open, so the stores fill the log.
@@ -747,6 +761,17 @@ CaseRun start_case(const HarnessOptions& options, const Case& k, Check& c) {
   if (change) {
     h.write_reg(reg::MODE, uint32_t(k.target));
     run.from = h.cycle();
+  }
+  if (k.anchor == Anchor::MODE_REARM) {
+    Flip first;
+    first.port = P_RETIRE;
+    first.bit = RETIRE_PC2 + 1;
+    const uint64_t mark = run.from;
+    const Bench* bench = &b;
+    first.anchor = [bench, mark] { return mode_commit(bench, mark); };
+    first.offset = -2;
+    run.first_index = b.add(first);
+    run.first_found = true;
   }
   run.ok = true;
   return run;
@@ -791,7 +816,8 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
     // the flip of the main is two cycles ahead of its D
     const int64_t shift = int64_t(k.offset) - (k.main ? STAGGER : 0);
     f.offset = shift;
-    f.event = k.anchor != Anchor::FIRST && k.anchor != Anchor::REARM && k.anchor != Anchor::RELEASE;
+    f.event = k.anchor != Anchor::FIRST && k.anchor != Anchor::REARM && k.anchor != Anchor::RELEASE &&
+              k.anchor != Anchor::MODE_REARM;
     Bench* bench = &b;
     const uint64_t mark = h.cycle();
     const uint64_t first_d = run.first_d;
@@ -825,12 +851,12 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
       case Anchor::COMMIT:
         f.anchor = [bench, mark] { return first_from(bench->last_words, mark) ? first_from(bench->last_words, mark) + COMMIT_AFTER_LAST : 0; };
         break;
-      case Anchor::MODE:
-        // the mode-change checkpoint is the one streamed with the halves halted
-        f.anchor = [bench, mark] {
-          for (size_t i = 0; i < bench->last_words.size(); i++)
-            if (bench->last_words[i] >= mark && bench->last_halted[i]) return bench->last_words[i] + COMMIT_AFTER_LAST;
-          return uint64_t(0);
+      case Anchor::MODE: f.anchor = [bench, mark] { return mode_commit(bench, mark); }; break;
+      case Anchor::MODE_REARM:
+        f.anchor = [bench, &run] {
+          const Flip& first = bench->flips[run.first_index];
+          uint64_t rise = first.first ? first_from(bench->rst_rises, first.d()) : 0;
+          return rise ? rise + STAGGER : 0;
         };
         break;
       case Anchor::ENTRY:
@@ -861,11 +887,12 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
     }
     cases++;
     const uint64_t d = flip.d();
-    const uint64_t d1 = first_d ? first_d : d;
+    const uint64_t before_d = run.first_found ? b.flips[run.first_index].d() : first_d;
+    const uint64_t d1 = before_d ? before_d : d;
     const bool irq = k.anchor != Anchor::REARM && k.anchor != Anchor::RELEASE && k.anchor != Anchor::RESET;
 
     std::vector<Event> events;
-    if (first_d) events.push_back({first_d, Kind::RECOVERABLE, 0});
+    if (before_d) events.push_back({before_d, Kind::RECOVERABLE, 0});
     if (k.anchor == Anchor::FIRST && k.mode == MODE_FAIL_SILENT) events.back() = {first_d, Kind::FATAL, CAUSE_MISMATCH};
     const Want want = k.want;
     if (want == Want::RECOVERABLE) events.push_back({d, Kind::RECOVERABLE, 0});
