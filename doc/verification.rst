@@ -972,7 +972,13 @@ were not run by us.
 
 The main's checkpoint stream never waited in our runs, because ``ckpt_ready`` stayed 1
 under every presented word in 30,000 cycles of program ``ports``. A mismatch while a
-checkpoint word waits is therefore not tested.
+checkpoint word waits is therefore not tested. The tests leave out these flips as well:
+
+- a valid, a ready or a checkpoint handshake bit of the main, which would act on the
+  system (``faults_rollback`` and ``faults_failsilent`` flip the main's readies at random),
+- any flip of a half while its reset pin is low, because a half in reset must drive 0,
+- every bit in fail-silent mode, where each run ends in a fatal fault and only the low and
+  high bit of each field are taken.
 
 Side-effecting reads, held responses, pages and window bursts
 -------------------------------------------------------------
