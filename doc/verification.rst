@@ -933,7 +933,7 @@ for a half in every cycle in which that half's reset pin is low.
        71 runs in fail-silent mode. A CAN flip waits until every guardian is Armed, which
        after reset takes the first bus idle, and expects CAUSE_CAN_FAILSILENT and IRQ_CAN
    * - ``detect_cycles``
-     - 65 cases, each its own run: flips of 2, 3, 4 and 10 cycles; a second flip in D, D+1,
+     - 66 cases, each its own run: flips of 2, 3, 4 and 10 cycles; a second flip in D, D+1,
        D+2, S+3 and S+7 of a rollback and in D+1 and D+3 of a fatal fault; flips from the
        rise of ``chk_rst_no`` after a rollback's half reset and in its restore; flips whose
        E falls ten cycles before, one cycle before, in and after the cycle of the release,
@@ -942,11 +942,11 @@ for a half in every cycle in which that half's reset pin is low.
        either half, the last word and the commit cycle of a checkpoint in both lockstep
        modes; a self-test injection cycle with a flip on another slice; a lockstep entry
        from split mode into either lockstep mode; the commit of the changes between the two
-       lockstep modes, with both halves halted, and a second flip after the re-arm of the
-       rollback begun in such a commit; the changes into and out of split mode before their
-       commit and after the release; the main holding an AW (program ``writes33`` on a slow
-       bus), a W, an AR or a TCM request (program ``fill`` on a full log) or holding back a
-       B or an R two cycles before D; and split mode
+       lockstep modes, with both halves halted, and a second flip after the re-arm and
+       after the release of the rollback begun in such a commit; the changes into and out
+       of split mode before their commit and after the release; the main holding an AW
+       (program ``writes33`` on a slow bus), a W, an AR or a TCM request (program ``fill``
+       on a full log) or holding back a B or an R two cycles before D; and split mode
 
 On the RTL before the fixes of the lockstep entry and of a rollback begun in a commit,
 ``detect_every_bit`` and ``detect_fields_failsilent`` passed at seeds 1 and 2, with each of
@@ -964,7 +964,7 @@ both seeds:
 A mismatch seen in the release cycle of a rollback was already fatal there, and the case now
 requires it (Second fault and repeats). On the current RTL ``detect_cycles`` and
 ``detect_every_bit`` pass at seeds 1 to 5 and ``detect_fields_failsilent`` at seeds 1 to
-4, with 695 faults on the pin in exactly D+3 at each seed. With the harness change for
+4, with 697 faults on the pin in exactly D+3 at each seed. With the harness change for
 a half in reset, every top-level test ran at seed 1 with ``make top-test`` on two job
 slots, before the fixes (84 passed and ``top/detect_cycles`` failed as above) and after
 them (all 85 passed, with the 57 cases ``detect_cycles`` had then). The unit testbenches

@@ -534,6 +534,7 @@ enum class Anchor {
   COMMIT,     // the commit, L+8
   MODE,       // the commit of the mode-change checkpoint
   MODE_REARM,  // the rise of chk_rst_no after a rollback begun in that commit cycle
+  MODE_RELEASE,  // the fall of the main's halt at the release of that rollback
   ENTRY,      // the rise of chk_rst_no of a lockstep entry from split mode
   ENTERED,    // the fall of the main's halt at the release of an entry or mode change
   STALL,      // the main was held up in D-2
@@ -657,6 +658,8 @@ const Case CASES[] = {
      Want::RECOVERABLE, 0, 1, Stall::NONE, MODE_FAIL_SILENT},
     {"rollback to fail-silent, E in the commit cycle, then after the re-arm", MODE_ROLLBACK, Anchor::MODE_REARM, 1,
      false, P_TCM, TCM_ADDR3, Want::FATAL, CAUSE_RB_MISMATCH, 1, Stall::NONE, MODE_FAIL_SILENT},
+    {"rollback to fail-silent, E in the commit cycle, then after the release", MODE_ROLLBACK, Anchor::MODE_RELEASE,
+     5, false, P_RETIRE, RETIRE_VALID, Want::FATAL, CAUSE_MISMATCH, 1, Stall::NONE, MODE_FAIL_SILENT},
     {"rollback to fail-silent, E after the commit", MODE_ROLLBACK, Anchor::MODE, -1, false, P_RETIRE, RETIRE_PC2,
      Want::FATAL, CAUSE_MISMATCH, 1, Stall::NONE, MODE_FAIL_SILENT},
     {"fail-silent to split, E before the commit", MODE_FAIL_SILENT, Anchor::MODE, -3, false, P_RETIRE, RETIRE_PC2,
@@ -739,7 +742,8 @@ CaseRun start_case(const HarnessOptions& options, const Case& k, Check& c) {
       half->set_ready_low(30, 30);
     }
   }
-  const bool change = k.anchor == Anchor::MODE || k.anchor == Anchor::MODE_REARM || k.anchor == Anchor::ENTRY ||
+  const bool after_commit = k.anchor == Anchor::MODE_REARM || k.anchor == Anchor::MODE_RELEASE;
+  const bool change = k.anchor == Anchor::MODE || after_commit || k.anchor == Anchor::ENTRY ||
                       k.anchor == Anchor::ENTERED;
   const bool fill = k.stall == Stall::TCM;
   if (!prepare(h, c, k.mode, change || fill ? 0 : 400, !change)) return run;
@@ -762,7 +766,7 @@ CaseRun start_case(const HarnessOptions& options, const Case& k, Check& c) {
     h.write_reg(reg::MODE, uint32_t(k.target));
     run.from = h.cycle();
   }
-  if (k.anchor == Anchor::MODE_REARM) {
+  if (after_commit) {
     Flip first;
     first.port = P_RETIRE;
     first.bit = RETIRE_PC2 + 1;
@@ -817,7 +821,7 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
     const int64_t shift = int64_t(k.offset) - (k.main ? STAGGER : 0);
     f.offset = shift;
     f.event = k.anchor != Anchor::FIRST && k.anchor != Anchor::REARM && k.anchor != Anchor::RELEASE &&
-              k.anchor != Anchor::MODE_REARM;
+              k.anchor != Anchor::MODE_REARM && k.anchor != Anchor::MODE_RELEASE;
     Bench* bench = &b;
     const uint64_t mark = h.cycle();
     const uint64_t first_d = run.first_d;
@@ -857,6 +861,12 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
           const Flip& first = bench->flips[run.first_index];
           uint64_t rise = first.first ? first_from(bench->rst_rises, first.d()) : 0;
           return rise ? rise + STAGGER : 0;
+        };
+        break;
+      case Anchor::MODE_RELEASE:
+        f.anchor = [bench, &run] {
+          const Flip& first = bench->flips[run.first_index];
+          return first.first ? first_from(bench->halt_falls, first.d() + 2 + QUIESCE) : 0;
         };
         break;
       case Anchor::ENTRY:

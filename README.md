@@ -177,7 +177,7 @@ All figures below come from runs of the current RTL unless the row says otherwis
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Mismatch to error pin, every injected fault | exactly 3 cycles | 3 cycles (min and max) over 36 random faults in each lockstep mode, 551 faults in rollback mode (every compared bit of the checker and the main's request and retire fields), 71 in fail-silent mode (every field) and 73 in 65 timed cases | `make test` (top/faults_rollback, top/faults_failsilent, top/detect_every_bit, top/detect_fields_failsilent, top/detect_cycles) |
+| Mismatch to error pin, every injected fault | exactly 3 cycles | 3 cycles (min and max) over 36 random faults in each lockstep mode, 551 faults in rollback mode (every compared bit of the checker and the main's request and retire fields), 71 in fail-silent mode (every field) and 75 in 66 timed cases | `make test` (top/faults_rollback, top/faults_failsilent, top/detect_every_bit, top/detect_fields_failsilent, top/detect_cycles) |
 | Rollback, full log and 96 words, pin edge to restarted fetch | at most 1,300 cycles | 1,037 cycles | `make test` (top/rollback_full) |
 | Rollback, one log entry and 96 words | at most 1,300 cycles | 114 cycles | `make test` (top/rollback_one_entry) |
 | Guardian transmit delay | exactly 2 clocks | 2 clocks on every bit | `make test` (unit/can_guardian) |
