@@ -717,8 +717,8 @@ struct CaseRun {
   uint64_t from = 0;
   Counts before;
   uint64_t first_d = 0;  // the first mismatch of a two-fault case
-  size_t first_index = 0;  // its flip, when its cycle is found during the run
-  bool first_found = false;
+  size_t first_index = 0;  // its flip, when its cycle is found only during the run
+  bool first_anchored = false;
   bool ok = false;
 };
 
@@ -775,7 +775,7 @@ CaseRun start_case(const HarnessOptions& options, const Case& k, Check& c) {
     first.anchor = [bench, mark] { return mode_commit(bench, mark); };
     first.offset = -2;
     run.first_index = b.add(first);
-    run.first_found = true;
+    run.first_anchored = true;
   }
   run.ok = true;
   return run;
@@ -897,7 +897,7 @@ DetectResult detect_cycles(const std::function<HarnessOptions(const std::string&
     }
     cases++;
     const uint64_t d = flip.d();
-    const uint64_t before_d = run.first_found ? b.flips[run.first_index].d() : first_d;
+    const uint64_t before_d = run.first_anchored ? b.flips[run.first_index].d() : first_d;
     const uint64_t d1 = before_d ? before_d : d;
     const bool irq = k.anchor != Anchor::REARM && k.anchor != Anchor::RELEASE && k.anchor != Anchor::RESET;
 
