@@ -10,6 +10,7 @@
 #include "harness.h"
 #include "tests_beats.h"
 #include "tests_held.h"
+#include "tests_meet.h"
 #include "tests_page.h"
 #include "tests_ports.h"
 #include "tests_review.h"
@@ -2019,6 +2020,11 @@ int main(int argc, char** argv) {
       {"reset_ckpt_phases", [] { auto s = reset_ckpt_phases(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"rollback_one_entry", [] { auto s = rollback_one_entry(options_for("sparse")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"replay_corrected", [] { auto s = replay_corrected(options_for("fill")); return Result{s.failures, s.detail}; }},
+      {"mode_write_in_rollback", [] { auto s = mode_write_in_rollback(options_for("sparse")); return Result{s.failures, s.detail}; }},
+      {"clear_meets_event", [] { auto s = clear_meets_event(options_for("sparse")); return Result{s.failures, s.detail}; }},
+      {"trigger_meets_checkpoint", [] { auto s = trigger_meets_checkpoint(options_for("idle"), options_for("slowreads")); return Result{s.failures, s.detail}; }},
+      {"mode_write_in_mode_change", [] { auto s = mode_write_in_mode_change(options_for("idle")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {
