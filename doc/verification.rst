@@ -648,7 +648,10 @@ one run of the six unit testbenches and 79 top-level tests on the present RTL, b
 ``top/cmd_take_cycle``, ``top/beat_ue_take_stop`` and ``top/cnt_corrected_clear_seed6``
 were added. In that run ``top/corrected_together`` failed (CNT_CORRECTED one too high) on a
 stimulus that was corrected afterwards. The ``make ci`` run of the current RTL (see `Runs of
-the current RTL`_) hit every point as well, with no failed test.
+the current RTL`_) hit every point as well, with no failed test. The top-level tests named
+for ``c_replay_corrected``, ``c_request_in_rollback``, ``c_clear_meets_event`` and
+``c_w1c_meets_event`` were added later. We read their hits from the coverage data of single
+runs at seed 1 on the current RTL, and ``make coverage`` has not run since.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -719,7 +722,7 @@ the current RTL`_) hit every point as well, with no failed test.
      - ``top/ports_same_doubleword``, ``top/irq_rollback``
    * - ``flm_undo_log`` ``c_replay_corrected``
      - Corrected log entry in the replay
-     - ``dv/unit/tcm_log``
+     - ``top/replay_corrected``, ``dv/unit/tcm_log``
    * - ``flm_fault`` ``c_log_ue``
      - Uncorrectable log entry in the replay (fatal)
      - ``top/log_ue``
@@ -743,13 +746,13 @@ the current RTL`_) hit every point as well, with no failed test.
      - ``top/cnt_corrected_clear``, ``dv/unit/comparator``
    * - ``flm_mode_ctrl`` ``c_request_in_rollback``
      - MODE write during a rollback
-     - ``dv/unit/comparator``
+     - ``top/mode_write_in_rollback``, ``dv/unit/comparator``
    * - ``flm_regs`` ``c_clear_meets_event``
      - Counter write and the increment of its event
-     - ``dv/unit/regs``
+     - ``top/clear_meets_event``, ``dv/unit/regs``
    * - ``flm_regs`` ``c_w1c_meets_event``
      - W1C write to IRQ_STATUS and the event of that bit
-     - ``dv/unit/regs``
+     - ``top/clear_meets_event``, ``dv/unit/regs``
    * - ``flm_regs`` ``c_key_refused``
      - KEY write after KEY_LOCK
      - ``top/apb``
@@ -1115,6 +1118,220 @@ test follows it. The table of requests that meet says instead that the waiting
 corrections are added after the clear, so the two disagree. Log replay corrections come
 one per cycle and cannot build a backlog alone, and the specification does not give their
 cycle at the ports, so the write falls in the release of held writes and not in a replay.
+
+Requests that meet at the top level
+-----------------------------------
+
+We went through the table of requests that meet in the interface specification and looked
+in ``dv/top`` for a test that shows each outcome at the ports. The table gives the tests
+that aim at each case, without the ``top/`` prefix. A case marked none has no top-level
+test, and the rows where a test sees only part of the outcome say so.
+
+.. list-table:: Requests that meet, top-level tests
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Tests
+   * - Store, then a load of the same doubleword
+     - ``ports_same_doubleword``
+   * - Load, then a store to the same doubleword
+     - ``ports_same_doubleword``, ``ports_tcm_rollback``
+   * - Stores to one doubleword back to back
+     - ``ports_same_doubleword``
+   * - Store accepted in the ``snap_ack`` cycle
+     - none aimed at it. The TCM check after every rollback would see a wrong outcome
+   * - Store waiting unaccepted at ``snap_ack``
+     - ``rollback_full``
+   * - Store at 1,024 live entries
+     - ``rollback_full``, ``high_water``
+   * - Stores in the tap at the rollback start
+     - ``ports_tcm_rollback``, ``ports_rollback_sweep``
+   * - AW or AR in the ``snap_ack`` cycle
+     - ``ports_backpressure_*``
+   * - AW waiting at ``snap_ack`` (full buffer)
+     - ``ports_snap_ack_write``, ``buffer_full``
+   * - Commit and mismatch in one cycle
+     - ``faults_rollback``, ``rollback_ckpt_phases``, ``se_read_upset``
+   * - Mismatch before the commit cycle
+     - ``rollback_ckpt_phases``, ``mismatch_in_rollback``
+   * - Rollback and a slot write in flight
+     - ``rollback_ckpt_phases``
+   * - Trigger during a checkpoint, before its ``snap_ack``
+     - ``trigger_meets_checkpoint``, ``rollback_ckpt_phases``
+   * - Trigger after the ``snap_ack``
+     - ``trigger_meets_checkpoint``
+   * - Software request of an abandoned checkpoint
+     - ``rollback_ckpt_phases``
+   * - Trigger during a rollback
+     - ``trigger_meets_checkpoint``
+   * - Two triggers in one cycle
+     - ``trigger_meets_checkpoint`` (see below)
+   * - Read to a page held by a write
+     - ``ports_held_reads``, ``page_upset``, ``page_hold_bus``
+   * - Side-effecting read and page hold together
+     - ``ports_held_reads``, ``se_read_after_writes``
+   * - Rollback while a side-effecting read waits
+     - ``se_read_rollback``, ``se_read_upset``
+   * - Rollback or fatal fault in t+1 to t+4 of a side-effecting read
+     - ``se_read_upset``
+   * - Rollback with the side-effecting read on the bus
+     - ``se_read_rollback``
+   * - Rollback after the side-effecting read was answered
+     - ``irq_rollback``
+   * - Rollback with AR, AW or W on ``axi_req_o``
+     - ``ar_held_rollback``, ``ports_rollback_sweep``
+   * - Bus response and rollback start in one cycle
+     - ``ports_rollback_sweep``
+   * - B or R to the main at a rollback start or fatal fault
+     - ``ports_response_hold``
+   * - AW, W or AR handshake in S
+     - ``ports_rollback_sweep``
+   * - Re-run read with a different AR field
+     - ``se_read_upset``
+   * - Two writes to one address in one interval
+     - ``lockstep``, ``buffer_full`` (device write order)
+   * - Write and CAN window write
+     - ``can_window``, ``window_beat_ue``, ``release_bound``
+   * - Uncorrectable held beat behind older writes
+     - ``held_beat_upset``
+   * - Uncorrectable held beat in a window write
+     - ``window_beat_ue``
+   * - Upset held beat of a dropped write
+     - ``held_beat_upset``
+   * - Beat RAM read and write in one cycle
+     - none, not visible at the ports (assertion ``a_no_same_address``)
+   * - Uncorrectable held beat or command in a rollback
+     - ``cmd_ue_in_rollback``
+   * - Uncorrectable held word and recoverable mismatch in one cycle
+     - ``cmd_ue_with_mismatch``
+   * - Uncorrectable held word after an earlier fatal fault
+     - ``cmd_ue_after_fatal``
+   * - Corrected held beat and corrected log entry or slot check in one cycle
+     - ``corrected_together`` (slot check only, the cycle is not shown)
+   * - Uncorrectable held command behind older writes
+     - ``held_cmd_upset``, ``cmd_ue_in_rollback``
+   * - Uncorrectable command and beat of one write
+     - ``held_cmd_upset``
+   * - Uncorrectable later command while an older last beat is read
+     - ``held_cmd_upset``
+   * - Uncorrectable beat and a later command taken before its E
+     - ``beat_ue_take_stop``
+   * - Command upset in or before its take cycle, and after it
+     - ``cmd_take_cycle``
+   * - Upset held command of a dropped write
+     - ``held_cmd_upset``
+   * - Bus B of a younger write first
+     - ``b_out_of_order``, ``page_finished_upset``
+   * - Window read and released window write
+     - ``window_write_behind_read`` (the write waits for a read). The other two orders have no test
+   * - Flipped error-burst flag
+     - ``held_cmd_upset``, ``page_flag_upset``
+   * - Corrected held command and beat in one cycle
+     - ``cnt_corrected_clear`` (counts only, the cycle is not shown)
+   * - APB write to a counter and its increment
+     - ``clear_meets_event``
+   * - W1C write and the event of that bit
+     - ``clear_meets_event``
+   * - MODE write during a mode change
+     - ``mode_write_in_mode_change`` (fails)
+   * - MODE write during a rollback
+     - ``mode_write_in_rollback``
+   * - Lockstep entry and a frame on the bus
+     - ``split_to_lockstep``, ``entry_timeout``
+   * - Mismatch during an injection, on another bit
+     - ``selftest_miss_rollback``
+   * - Divergence on the injected bit in T
+     - ``selftest_miss_rollback``
+   * - Second mismatch before the re-arm
+     - none aimed at it
+   * - Second mismatch after the re-arm
+     - ``mismatch_in_rollback``
+   * - Guardian disagreement and CAN slice mismatch
+     - ``can_1m`` and the other CAN tests
+   * - Several fatal causes in one cycle
+     - none
+   * - Injection into a masked CAN channel
+     - ``selftest_checkpoints``
+   * - CAN copies disagree in a guardian's injection cycle
+     - none
+   * - First miss and a mismatch in one cycle
+     - none
+   * - Second miss and a recoverable mismatch in one cycle
+     - none
+   * - Miss and another fatal cause in one cycle
+     - none
+   * - First miss at RB_LIMIT
+     - none
+   * - Miss during a mode-change checkpoint
+     - none
+   * - Rollback before the repeated bit is checked
+     - none
+   * - Divergence on the injected AW or W bit at a write's last handshake
+     - ``selftest_failsilent_write``
+   * - Write to CNT_CORRECTED while corrections wait
+     - ``cnt_corrected_clear``
+   * - Reset during a checkpoint
+     - ``reset_ckpt_phases``, ``reset_mid_ckpt``
+   * - Trigger or mode request during the slot check
+     - ``ckpt_after_reset_check``
+   * - Reset during a rollback
+     - ``ports_reset``
+   * - KEY_LOCK and a later KEY_OPEN
+     - ``apb``
+
+Most of the cases without a test are self-test misses that meet something else. They can
+be reached at the ports, with the harness's control of the checker's outputs in the
+injection cycle, and they are the next ones to write.
+
+The tests added for this table run at seed 1 in the top-level suite:
+
+- ``top/replay_corrected`` commits a software checkpoint on program ``fill``, lets 600
+  stores follow it and starts a rollback. In the cycle of the half resets (S+8) one bit of
+  every log RAM word is flipped, a different bit position in each word, so every replayed
+  entry is corrected and the entries older than base are not read. CNT_CORRECTED must read
+  the number of stores accepted after the ``snap_ack`` and before S, and the harness
+  compares the TCM and both halves with the model at the restart. It reads 600, and the
+  rollback stays within its bound.
+- ``top/mode_write_in_rollback`` writes MODE to fail-silent 30 cycles into a rollback and,
+  in a second round, in S. MODE and STATUS must show rollback mode with the change pending
+  four cycles after the write, no ``snap_req`` may rise before the release, and the
+  mode-change checkpoint must follow the release with ``halt``. MODE is read in every other
+  cycle around its commit, in even cycles in one round and odd ones in the other, and must
+  show the new mode from the cycle after the commit. A mismatch afterwards must be fatal
+  with CAUSE_MISMATCH. It passes.
+- ``top/clear_meets_event`` writes CNT_COMMIT, IRQ_STATUS (IRQ_COMMIT), CNT_ROLLBACK and
+  IRQ_STATUS (IRQ_RECOVERABLE) with the access phase from three cycles before to two cycles
+  after the commit or S, 24 cases. The read right after the write and one 40 cycles later
+  must hold the events of the access cycle and later, with a counter event shown from t+2
+  and an interrupt event from t+1. It passes.
+- ``top/trigger_meets_checkpoint`` writes CKPT_REQ twice, the second time at every gap up
+  to two cycles past the first one's commit, on program ``idle``, where the core
+  acknowledges in the cycle after ``snap_req``, and on ``slowreads``, where bus reads of 50
+  to 200 cycles delay the ``snap_ack``. A software trigger is taken to arrive in the cycle
+  after its access phase, because the write takes effect at the end of it. One arriving
+  before the ``snap_ack`` must be served by the running checkpoint. One arriving later
+  must start exactly one more checkpoint, after the commit. One arriving in the
+  ``snap_ack`` cycle may do either, because the specification leaves that cycle open.
+  Requests in S and in S+10 of a rollback must be served by one checkpoint after the
+  release. Last, with CKPT_TIMER at 300, a software request is placed from two cycles
+  before to two cycles after the timer's trigger, and the timer must count again from the
+  last commit. The ports do not show the cycle in which either trigger reaches the
+  controller, so the test can show two triggers in one cycle only as one checkpoint at one
+  of the five offsets. All five gave one checkpoint, and the test passes.
+- ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
+  ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
+  second, and from split to rollback with fail-silent written second. It fails. Both first
+  changes complete, and the second request is lost: MODE bit 4 and STATUS bit 7 read 0 from
+  the cycle after the first commit, and no second change starts. The test is listed in
+  ``dv/known_failures.txt``.
+
+Two readings of the specification were needed. The pending bit of MODE rises a few
+cycles after the write (a read set up in the cycle after the access phase still shows 0),
+and the specification gives no cycle for it, so the test reads it four cycles later. The
+arrival cycle of a software trigger is not stated either. A second request whose access
+phase is in the ``snap_req`` cycle, with the ``snap_ack`` one cycle later, starts another
+checkpoint, which fits an arrival in the cycle after the access phase.
 
 Gate-level checks
 -----------------

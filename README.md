@@ -315,11 +315,16 @@ checks.
   not change any port of the block, because the checkpoint controller reads that pulse only
   during the slot check after reset. The unit testbench kills it with a check of that
   internal handshake (one slot check end per reset), not at the ports.
-- Three cover points are hit only by unit testbenches (`c_replay_corrected`,
-  `c_request_in_rollback`, `c_clear_meets_event`). A mismatch on the last bit of a CAN end
-  of frame and a reset in mid-checkpoint are covered through what the RTL can see of them
-  (an error flag in the recessive run before bus idle, and a torn slot beside a valid one at
-  the slot check after reset).
+- A mismatch on the last bit of a CAN end of frame and a reset in mid-checkpoint are covered
+  through what the RTL can see of them (an error flag in the recessive run before bus idle,
+  and a torn slot beside a valid one at the slot check after reset).
+- `top/mode_write_in_mode_change` fails. A MODE write that arrives while a mode change runs
+  is dropped when that change completes, so the block stays in the first target and no
+  second change starts. The specification serves the later request after the running
+  change (Modes, and Requests that meet).
+- Some cases of the table of requests that meet have no top-level test, mostly self-test
+  misses that meet a mismatch, a mode change or RB_LIMIT, and several fatal causes in one
+  cycle (see the verification notes, Requests that meet at the top level).
 - `top/corrected_together` shows that a slot correction falls inside a stream of beat
   corrections and that each counts once, but the ports do not show that the two met in one
   cycle.
