@@ -1140,7 +1140,7 @@ test, and the rows where a test sees only part of the outcome say so.
    * - Stores to one doubleword back to back
      - ``ports_same_doubleword``
    * - Store accepted in the ``snap_ack`` cycle
-     - none aimed at it. The TCM check after every rollback would see a wrong outcome
+     - none. The core model withdraws a waiting TCM request when it acknowledges, so no store is accepted in that cycle
    * - Store waiting unaccepted at ``snap_ack``
      - ``rollback_full``
    * - Store at 1,024 live entries
@@ -1250,7 +1250,7 @@ test, and the rows where a test sees only part of the outcome say so.
    * - Guardian disagreement and CAN slice mismatch
      - ``can_1m`` and the other CAN tests
    * - Several fatal causes in one cycle
-     - none
+     - ``fatal_causes_together``
    * - Injection into a masked CAN channel
      - ``selftest_checkpoints``
    * - CAN copies disagree in a guardian's injection cycle
@@ -1319,6 +1319,13 @@ The tests added for this table run at seed 1 in the top-level suite:
   last commit. The ports do not show the cycle in which either trigger reaches the
   controller, so the test can show two triggers in one cycle only as one checkpoint at one
   of the five offsets. All five gave one checkpoint, and the test passes.
+- ``top/fatal_causes_together`` puts a checker retire flip from one cycle before to one
+  cycle after a checker CAN TX flip in fail-silent mode, with every guardian channel Armed,
+  and a mismatch after the re-arm from one cycle before to one cycle after the FTTI expiry
+  in S+FTTI (FTTI 60, program ``idle``), one run from reset per case. FAULT_CAUSE must be
+  CAUSE_CAN_FAILSILENT or CAUSE_RB_MISMATCH where the two meet, the cause of the earlier
+  fault otherwise, and ``rst_req_o`` must rise in E+1 of the first. CNT_MISMATCH counts one
+  event for the CAN and retire flips. It passes.
 - ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
   ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
   second, and from split to rollback with fail-silent written second. It fails. Both first

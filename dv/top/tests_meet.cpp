@@ -1,5 +1,6 @@
 #include "tests_meet.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <functional>
@@ -109,6 +110,22 @@ class PortWatch {
   bool halt_ = false;
 };
 
+// Out of reset with configuration open and the timer off, then in rollback
+// mode with the main running when rollback is set
+bool start(Check& c, Harness& h, bool rollback, const std::string& label = "") {
+  if (!c.expect(h.ok(), label + h.load_error())) return false;
+  reset_block(h);
+  h.restart_program();
+  h.mode = MODE_FAIL_SILENT;
+  h.fault_window = false;
+  h.rst_req_seen = false;
+  h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
+  h.write_reg(reg::CKPT_TIMER, 0);
+  if (!rollback) return true;
+  if (!c.expect(h.set_mode(MODE_ROLLBACK), label + "rollback mode entered")) return false;
+  return c.expect(wait_running(h), label + "main half runs");
+}
+
 // A checker retire flip in cycle d, so the mismatch is seen in d+2
 void mismatch_at(Harness& h, uint64_t d) {
   h.fault_window = true;
@@ -194,14 +211,10 @@ void second_request_sweep(Check& c, Harness& h, PortWatch& watch, const std::str
 MeetResult replay_corrected(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  if (!c.expect(h.ok(), h.load_error())) return c.result;
+  PortWatch watch(h);
   RamView log;
   const bool attached = log.attach("TOP.flm_top.u_log.u_ram.mem") || log.attach("u_log.u_ram.mem");
-  if (!c.expect(attached, "log RAM u_log.u_ram.mem reachable")) return c.result;
-  PortWatch watch(h);
-  reset_block(h);
-  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
-  c.expect(wait_running(h), "main half runs");
+  if (!c.expect(attached, "log RAM u_log.u_ram.mem reachable") || !start(c, h, true)) return c.result;
 
   // a commit, then REPLAYED stores of its interval
   PortWatch::Checkpoint committed;
@@ -271,11 +284,8 @@ MeetResult replay_corrected(const HarnessOptions& options) {
 MeetResult mode_write_in_rollback(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  if (!c.expect(h.ok(), h.load_error())) return c.result;
   PortWatch watch(h);
-  reset_block(h);
-  h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
-  h.write_reg(reg::CKPT_TIMER, 0);
+  if (!start(c, h, false)) return c.result;
 
   std::string detail;
   for (int round = 0; round < 2; round++) {
@@ -376,11 +386,8 @@ MeetResult mode_write_in_rollback(const HarnessOptions& options) {
 MeetResult clear_meets_event(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  if (!c.expect(h.ok(), h.load_error())) return c.result;
   PortWatch watch(h);
-  reset_block(h);
-  h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
-  h.write_reg(reg::CKPT_TIMER, 0);
+  if (!start(c, h, false)) return c.result;
   h.write_reg(reg::RB_LIMIT, 0);
   c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
   c.expect(wait_running(h), "main half runs");
@@ -475,13 +482,8 @@ MeetResult clear_meets_event(const HarnessOptions& options) {
 MeetResult trigger_meets_checkpoint(const HarnessOptions& options, const HarnessOptions& reads) {
   Check c;
   Harness h(options);
-  if (!c.expect(h.ok(), h.load_error())) return c.result;
   PortWatch watch(h);
-  reset_block(h);
-  h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
-  h.write_reg(reg::CKPT_TIMER, 0);
-  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
-  c.expect(wait_running(h), "main half runs");
+  if (!start(c, h, true)) return c.result;
 
   // checkpoints requested in or after a cycle and before now
   auto requested = [&](uint64_t from) {
@@ -515,14 +517,9 @@ MeetResult trigger_meets_checkpoint(const HarnessOptions& options, const Harness
   {
     // the same with bus reads of 50 to 200 cycles, which put the snap_ack later
     Harness slow(reads);
-    if (!c.expect(slow.ok(), slow.load_error())) return c.result;
     PortWatch slow_watch(slow);
-    slow.device->set_read_latency(50, 200);
-    reset_block(slow);
-    slow.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
-    slow.write_reg(reg::CKPT_TIMER, 0);
-    c.expect(slow.set_mode(MODE_ROLLBACK), "slow reads: rollback mode entered");
-    c.expect(wait_running(slow), "slow reads: main half runs");
+    if (slow.ok()) slow.device->set_read_latency(50, 200);
+    if (!start(c, slow, true, "slow reads: ")) return c.result;
     slow.run(2000);
     second_request_sweep(c, slow, slow_watch, "slow reads: ", measured->commit() - access + 2, counts);
     c.take(slow.errors, "slow reads: ");
@@ -629,11 +626,8 @@ MeetResult trigger_meets_checkpoint(const HarnessOptions& options, const Harness
 MeetResult mode_write_in_mode_change(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  if (!c.expect(h.ok(), h.load_error())) return c.result;
   PortWatch watch(h);
-  reset_block(h);
-  h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
-  h.write_reg(reg::CKPT_TIMER, 0);
+  if (!start(c, h, false)) return c.result;
 
   struct Round {
     Mode from, first, second;
@@ -697,6 +691,84 @@ MeetResult mode_write_in_mode_change(const HarnessOptions& options) {
     detail += name + "second write in snap_ack+" + num(second_access - change.ack) + ", modes " + path + "; ";
   }
   c.expect(!h.rst_req(), "fatal fault");
+  c.take(h.errors);
+  c.result.detail = detail;
+  return c.result;
+}
+
+// SEVERAL FATAL CAUSES IN ONE CYCLE
+// In fail-silent mode a checker retire flip is placed from one cycle before to
+// one after a checker CAN TX flip, whose guardian disagreement and CAN slice
+// mismatch are CAUSE_CAN_FAILSILENT. In rollback mode a mismatch after the
+// re-arm is placed from one cycle before to one after the FTTI expiry in S+FTTI.
+// FAULT_CAUSE takes the first of the order in Fault classes when both come in
+// one cycle, and the earlier fault otherwise.
+MeetResult fatal_causes_together(const HarnessOptions& options) {
+  Check c;
+  Harness h(options);
+  PortWatch watch(h);
+  std::string detail;
+
+  // CAN DISAGREEMENT AND MISMATCH, FAIL-SILENT MODE
+  for (int offset = -1; offset <= 1; offset++) {
+    const std::string name = "retire flip at CAN flip" + std::string(offset < 0 ? "-1" : offset ? "+1" : "+0") + ": ";
+    if (!start(c, h, false, name)) return c.result;
+    c.expect(wait_running(h), name + "main half runs");
+    const bool armed = h.run_until(20000, [&] {
+      return ((h.read_reg(reg::STATUS) & FLM_STATUS_CAN_ARMED_MASK) >> FLM_STATUS_CAN_ARMED_SHIFT) == 0xf;
+    });
+    if (!c.expect(armed, name + "CAN channels never Armed")) break;
+    h.write_reg(reg::IRQ_STATUS, FLM_IRQ_ALL);
+    const uint64_t d = h.cycle() + 6;
+    const uint64_t retire = uint64_t(int64_t(d) + offset);
+    h.fault_window = true;
+    h.plan_fault({d, false, S_CAN});
+    h.plan_fault({retire, false, S_RETIRE});
+    h.run(200);
+    const uint64_t first = std::min(d, retire) + FAULT_SEEN;
+    const uint32_t want = retire < d ? FLM_CAUSE_MISMATCH : FLM_CAUSE_CAN_FAILSILENT;
+    const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+    const uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & FLM_COUNT_MASK;
+    const uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+    c.expect(h.faults.size() == 2, name + num(h.faults.size()) + " flips applied, expected 2");
+    c.expect(cause == want, name + "FAULT_CAUSE " + num(cause) + ", expected " + num(want));
+    c.expect(h.rst_req() && h.rst_req_rise == first + 1,
+             name + "rst_req_o rose in D+" + num(h.rst_req_rise - d) + ", expected D+" + num(first + 1 - d));
+    c.expect(mismatches == 1, name + "CNT_MISMATCH " + num(mismatches) + ", expected one event");
+    c.expect((irq & FLM_IRQ_FATAL) && (irq & FLM_IRQ_CAN), name + "IRQ_STATUS 0x" + hex(irq));
+    detail += name + "cause " + num(cause) + "; ";
+    h.faults.clear();
+  }
+
+  // MISMATCH AFTER THE RE-ARM AND FTTI EXPIRY
+  const uint64_t ftti = 60;
+  for (int offset = -1; offset <= 1; offset++) {
+    const std::string name = "mismatch at FTTI expiry" + std::string(offset < 0 ? "-1" : offset ? "+1" : "+0") + ": ";
+    if (!start(c, h, false, name)) return c.result;
+    h.write_reg(reg::FTTI, uint32_t(ftti));
+    if (!c.expect(h.set_mode(MODE_ROLLBACK), name + "rollback mode entered") ||
+        !c.expect(wait_running(h), name + "main half runs"))
+      break;
+    const uint64_t d = h.cycle() + 4;
+    const uint64_t s = d + FAULT_SEEN;
+    const uint64_t expiry = s + ftti;
+    const uint64_t second = uint64_t(int64_t(expiry - FAULT_SEEN) + offset);
+    mismatch_at(h, d);
+    h.plan_fault({second, false, S_RETIRE});
+    h.run(second + 200 - h.cycle());
+    const uint64_t first = std::min(expiry, second + FAULT_SEEN);
+    const uint32_t want = second + FAULT_SEEN <= expiry ? FLM_CAUSE_RB_MISMATCH : FLM_CAUSE_FTTI;
+    const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+    c.expect(h.main_rst_rise > s && h.main_rst_rise < second,
+             name + "main_rst_no rose in S+" + num(h.main_rst_rise - s) + ", not before the second mismatch in S+" +
+                 num(second - s) + " (stimulus)");
+    c.expect(watch.release_after(s) == 0, name + "the rollback released the main before the FTTI expiry (stimulus)");
+    c.expect(cause == want, name + "FAULT_CAUSE " + num(cause) + ", expected " + num(want));
+    c.expect(h.rst_req() && h.rst_req_rise == first + 1,
+             name + "rst_req_o rose in S+" + num(h.rst_req_rise - s) + ", expected S+" + num(first + 1 - s));
+    detail += name + "cause " + num(cause) + "; ";
+    h.faults.clear();
+  }
   c.take(h.errors);
   c.result.detail = detail;
   return c.result;

@@ -26,3 +26,6 @@ MeetResult trigger_meets_checkpoint(const HarnessOptions& options, const Harness
 // A MODE write while a change to another mode is under way, from rollback and
 // from split mode (program idle)
 MeetResult mode_write_in_mode_change(const HarnessOptions& options);
+// A CAN disagreement and a retire mismatch in fail-silent mode, and a mismatch
+// after the re-arm and the FTTI expiry, each in one cycle and one cycle apart
+MeetResult fatal_causes_together(const HarnessOptions& options);
