@@ -1256,17 +1256,17 @@ test, and the rows where a test sees only part of the outcome say so.
    * - CAN copies disagree in a guardian's injection cycle
      - none
    * - First miss and a mismatch in one cycle
-     - none
+     - ``selftest_meets_fault``
    * - Second miss and a recoverable mismatch in one cycle
-     - none
+     - ``selftest_meets_fault``
    * - Miss and another fatal cause in one cycle
      - none
    * - First miss at RB_LIMIT
-     - none
+     - ``selftest_meets_fault``
    * - Miss during a mode-change checkpoint
      - none
    * - Rollback before the repeated bit is checked
-     - none
+     - ``selftest_meets_fault``
    * - Divergence on the injected AW or W bit at a write's last handshake
      - ``selftest_failsilent_write``
    * - Write to CNT_CORRECTED while corrections wait
@@ -1280,9 +1280,12 @@ test, and the rows where a test sees only part of the outcome say so.
    * - KEY_LOCK and a later KEY_OPEN
      - ``apb``
 
-Most of the cases without a test are self-test misses that meet something else. They can
-be reached at the ports, with the harness's control of the checker's outputs in the
-injection cycle, and they are the next ones to write.
+The cases without a test can be reached at the ports, except the beat RAM access and the
+store in the ``snap_ack`` cycle, which the core model never makes. They are the next ones
+to write: a second mismatch before the re-arm, a disagreement of the CAN copies in a
+guardian channel's injection cycle, a miss with another fatal cause or during a mode-change
+checkpoint, the two other orders of a window read and write, and a corrected log entry in
+the cycle of a corrected held beat.
 
 The tests added for this table run at seed 1 in the top-level suite:
 
@@ -1326,6 +1329,18 @@ The tests added for this table run at seed 1 in the top-level suite:
   CAUSE_CAN_FAILSILENT or CAUSE_RB_MISMATCH where the two meet, the cause of the earlier
   fault otherwise, and ``rst_req_o`` must rise in E+1 of the first. CNT_MISMATCH counts one
   event for the CAN and retire flips. It passes.
+- ``top/selftest_meets_fault`` misses the injected bit of the TCM slice in rollback mode
+  (program ``basic``), one run from reset per case. A first miss together with a retire
+  mismatch in one cycle must give one recoverable event with its first ``err_o`` edge in
+  S+1, one count in each of CNT_ROLLBACK and CNT_MISMATCH and a release. The repeated
+  self-test then misses the same bit, again with a mismatch in that cycle, and must be fatal
+  with CAUSE_SELFTEST in E+1, with no rollback and neither counter moving. In the second
+  case a mismatch seen in A+5 ends the repeated self-test before the TCM check, and the miss
+  in the self-test after that must still be fatal. In the third, RB_LIMIT is 1 and a
+  mismatch has rolled back once to the last commit, so the first miss must start a rollback
+  that escalates (``err_o`` edges in T+3 and T+4, CAUSE_RB_REPEAT). It passes. With the
+  second and third misses left out of the test, the fatal checks fail, so they see the
+  repeat flag.
 - ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
   ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
   second, and from split to rollback with fail-silent written second. It fails. Both first

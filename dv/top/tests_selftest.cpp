@@ -956,3 +956,157 @@ SelftestResult selftest_failsilent_write(const HarnessOptions& options) {
   }
   return result;
 }
+
+// SELF-TEST MISSES THAT MEET ANOTHER FAULT
+// Rollback mode, one run from reset per case, with the TCM slice as the missed
+// slice and a retire flip as the ordinary mismatch, which never falls in the
+// retire slice's own injection cycle.
+SelftestResult selftest_meets_fault(const HarnessOptions& options) {
+  SelftestResult result;
+  Check check{result};
+  const int target = ST_TCM;
+  const int mismatch_bit = 3;  // of the retire slice
+  constexpr uint32_t CAUSE_RB_REPEAT = 8;
+  std::string detail;
+
+  // One self-tested checkpoint from cycle from on: the TCM slice's injected bit
+  // flipped in its injection cycle when miss is set, and a retire flip in
+  // mismatch_at cycles after the snap_ack when it is not 0.
+  struct Shot {
+    uint64_t snap = 0, inject = 0;
+    bool applied = false;
+  };
+  auto shoot = [&](Harness& h, Watch& w, uint64_t from, bool miss, uint64_t mismatch_at, Shot& shot) {
+    shot = Shot{};
+    if (!snap_from(h, w, from, 20000, shot.snap)) return false;
+    shot.inject = SelftestModel::inject_cycle(shot.snap, target);
+    const int bit = int(w.cycles[shot.snap].passed % uint64_t(SelftestModel::width(target)));
+    const size_t before = w.applied.size();
+    if (miss) w.flips.push_back({shot.inject, target, bit, false});
+    if (mismatch_at) w.flips.push_back({shot.snap + mismatch_at, ST_RETIRE, mismatch_bit, false});
+    const uint64_t last = std::max(shot.inject, shot.snap + mismatch_at);
+    h.run_until(last + 2 - h.cycle(), [&] { return h.cycle() > last; });
+    shot.applied = w.applied.size() == before + size_t(miss) + size_t(mismatch_at != 0);
+    return shot.applied;
+  };
+  auto first_edge = [&](Harness& h, uint64_t from) -> uint64_t {
+    for (uint64_t e : h.err_edges)
+      if (e > from) return e;
+    return 0;
+  };
+  struct Counts {
+    uint32_t mismatch = 0, rollback = 0;
+  };
+  auto counts = [&](Harness& h) { return Counts{counter(h, reg::CNT_MISMATCH), counter(h, reg::CNT_ROLLBACK)}; };
+
+  // A recoverable event seen in S: a rollback that releases, and the counters
+  auto recoverable = [&](Harness& h, const std::string& name, uint64_t s, Counts before, uint32_t mismatches) {
+    const bool released = h.run_until(5000, [&] { return release_after(h, s) != 0 || h.rst_req(); });
+    check.expect(released && !h.rst_req(), name + ": no release, or a reset request");
+    check.expect(first_edge(h, s - 2) == s + 1, name + ": first err_o edge in S+" +
+                                                    std::to_string(int64_t(first_edge(h, s - 2) - s)) + ", expected S+1");
+    Counts now = counts(h);
+    check.expect(now.rollback == before.rollback + 1 && now.mismatch == before.mismatch + mismatches,
+                 name + ": CNT_ROLLBACK +" + std::to_string(now.rollback - before.rollback) + " and CNT_MISMATCH +" +
+                     std::to_string(now.mismatch - before.mismatch) + ", expected +1 and +" +
+                     std::to_string(mismatches));
+    return release_after(h, s);
+  };
+  // A fatal event seen in E with the given cause and no rollback
+  auto fatal = [&](Harness& h, const std::string& name, uint64_t e, uint32_t cause, Counts before, uint32_t rollbacks) {
+    h.run(200);
+    const uint32_t seen = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+    check.expect(h.rst_req() && h.rst_req_rise == e + 1,
+                 name + ": rst_req_o rose in E+" + std::to_string(int64_t(h.rst_req_rise - e)) + ", expected E+1");
+    check.expect(seen == cause, name + ": FAULT_CAUSE " + std::to_string(seen) + ", expected " + std::to_string(cause));
+    Counts now = counts(h);
+    check.expect(now.rollback == before.rollback + rollbacks && now.mismatch == before.mismatch,
+                 name + ": CNT_ROLLBACK +" + std::to_string(now.rollback - before.rollback) + " and CNT_MISMATCH +" +
+                     std::to_string(now.mismatch - before.mismatch) + ", expected +" + std::to_string(rollbacks) +
+                     " and +0");
+    check.expect(release_after(h, e) == 0, name + ": main released after the fatal fault");
+  };
+
+  // FIRST MISS AND A MISMATCH, THEN A SECOND MISS AND A MISMATCH
+  // The first is one recoverable event. The repeat flag it sets makes the next
+  // miss of the bit fatal, and the mismatch of that cycle counts nothing.
+  {
+    Harness h(options);
+    if (!check.expect(h.ok(), h.load_error())) return result;
+    Watch w(h);
+    if (!start_lockstep(h, check, MODE_ROLLBACK, 300)) return result;
+    h.fault_window = true;
+    Counts before = counts(h);
+    Shot first;
+    if (check.expect(shoot(h, w, h.cycle(), true, target + 3, first), "miss and mismatch: flips not applied")) {
+      const uint64_t release = recoverable(h, "miss and mismatch", first.inject + 2, before, 1);
+      before = counts(h);
+      Shot second;
+      if (release && check.expect(shoot(h, w, release, true, target + 3, second), "second miss: flips not applied")) {
+        check.expect(w.cycles[second.snap].passed == w.cycles[first.snap].passed, "second miss: P moved");
+        fatal(h, "second miss and mismatch", second.inject + 2, CAUSE_SELFTEST, before, 0);
+      }
+      detail += "miss and mismatch in " + std::to_string(first.inject) + ", second in " +
+                std::to_string(second.inject) + "; ";
+    }
+    take_errors(result, h);
+  }
+
+  // A MISMATCH ENDS THE REPEATED SELF-TEST BEFORE THE BIT IS CHECKED
+  // The flag stays set, so the miss in the self-test after that is fatal.
+  {
+    Harness h(options);
+    if (!check.expect(h.ok(), h.load_error())) return result;
+    Watch w(h);
+    if (!start_lockstep(h, check, MODE_ROLLBACK, 300)) return result;
+    h.fault_window = true;
+    Counts before = counts(h);
+    Shot first, ended, third;
+    if (check.expect(shoot(h, w, h.cycle(), true, 0, first), "early mismatch: first miss not applied")) {
+      uint64_t release = recoverable(h, "early mismatch, first miss", first.inject + 2, before, 0);
+      before = counts(h);
+      // the mismatch is seen in A+5, before the TCM check in A+9
+      if (release && check.expect(shoot(h, w, release, false, 3, ended), "early mismatch: flip not applied"))
+        release = recoverable(h, "early mismatch", ended.snap + 5, before, 1);
+      before = counts(h);
+      if (release && check.expect(shoot(h, w, release, true, 0, third), "early mismatch: third miss not applied"))
+        fatal(h, "miss after the early mismatch", third.inject + 2, CAUSE_SELFTEST, before, 0);
+      detail += "miss again after a mismatch in A+3; ";
+    }
+    take_errors(result, h);
+  }
+
+  // FIRST MISS WHEN THE ROLLBACK COUNT HAS REACHED RB_LIMIT
+  // RB_LIMIT 1 and one released rollback to the checkpoint: the miss starts a
+  // rollback in T+2 that escalates in T+3.
+  {
+    Harness h(options);
+    if (!check.expect(h.ok(), h.load_error())) return result;
+    Watch w(h);
+    if (!start_lockstep(h, check, MODE_ROLLBACK, 300)) return result;
+    h.write_reg(reg::RB_LIMIT, 1);
+    h.fault_window = true;
+    Counts before = counts(h);
+    uint64_t committed = 0;
+    h.run_until(5000, [&] { return h.commits.size() > 0 && (committed = h.commits.back().cycle) + 20 < h.cycle(); });
+    const uint64_t d = h.cycle() + 4;
+    w.flips.push_back({d, ST_RETIRE, mismatch_bit, false});
+    h.run(8);
+    const uint64_t release = recoverable(h, "rollback before the limit", d + 2, before, 1);
+    check.expect(h.commits.empty() || h.commits.back().cycle == committed, "limit: a commit before the mismatch");
+    before = counts(h);
+    Shot miss;
+    if (release && check.expect(shoot(h, w, release, true, 0, miss), "limit: miss not applied")) {
+      h.run(200);
+      const std::vector<uint64_t> edges = edges_between(h, miss.inject, miss.inject + 6);
+      check.expect(edges.size() >= 2 && edges[0] == miss.inject + 3 && edges[1] == miss.inject + 4,
+                   "limit: err_o edges " + cycles_text(edges) + " after T " + std::to_string(miss.inject) +
+                       ", expected T+3 and T+4");
+      fatal(h, "miss at the limit", miss.inject + 3, CAUSE_RB_REPEAT, before, 1);
+      detail += "miss at RB_LIMIT escalates";
+    }
+    take_errors(result, h);
+  }
+  result.detail = detail;
+  return result;
+}

@@ -322,9 +322,10 @@ checks.
   is dropped when that change completes, so the block stays in the first target and no
   second change starts. The specification serves the later request after the running
   change (Modes, and Requests that meet).
-- Some cases of the table of requests that meet have no top-level test, mostly self-test
-  misses that meet a mismatch, a mode change or RB_LIMIT (see the verification notes,
-  Requests that meet at the top level).
+- Some cases of the table of requests that meet have no top-level test, among them a
+  second mismatch before the re-arm, a self-test miss with another fatal cause or during a
+  mode-change checkpoint, and a CAN disagreement in a guardian's injection cycle (see the
+  verification notes, Requests that meet at the top level).
 - `top/corrected_together` shows that a slot correction falls inside a stream of beat
   corrections and that each counts once, but the ports do not show that the two met in one
   cycle.
