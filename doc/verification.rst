@@ -649,9 +649,11 @@ one run of the six unit testbenches and 79 top-level tests on the present RTL, b
 were added. In that run ``top/corrected_together`` failed (CNT_CORRECTED one too high) on a
 stimulus that was corrected afterwards. The ``make ci`` run of the current RTL (see `Runs of
 the current RTL`_) hit every point as well, with no failed test. The top-level tests named
-for ``c_replay_corrected``, ``c_request_in_rollback``, ``c_clear_meets_event`` and
-``c_w1c_meets_event`` were added later. We read their hits from the coverage data of single
-runs at seed 1 on the current RTL, and ``make coverage`` has not run since.
+for ``c_replay_corrected``, ``c_request_in_rollback``, ``c_clear_meets_event``,
+``c_w1c_meets_event`` and the later point ``c_request_in_change`` were added afterwards. We
+read their hits from the coverage data of single runs at seed 1 on the current RTL, and
+``make coverage`` has not run since. No unit testbench run was read for
+``c_request_in_change``.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -747,6 +749,9 @@ runs at seed 1 on the current RTL, and ``make coverage`` has not run since.
    * - ``flm_mode_ctrl`` ``c_request_in_rollback``
      - MODE write during a rollback
      - ``top/mode_write_in_rollback``, ``dv/unit/comparator``
+   * - ``flm_mode_ctrl`` ``c_request_in_change``
+     - MODE write while a mode change runs
+     - ``top/mode_write_in_mode_change``
    * - ``flm_regs`` ``c_clear_meets_event``
      - Counter write and the increment of its event
      - ``top/clear_meets_event``, ``dv/unit/regs``
@@ -1234,7 +1239,7 @@ test, and the rows where a test sees only part of the outcome say so.
    * - W1C write and the event of that bit
      - ``clear_meets_event``
    * - MODE write during a mode change
-     - ``mode_write_in_mode_change`` (fails)
+     - ``mode_write_in_mode_change``
    * - MODE write during a rollback
      - ``mode_write_in_rollback``
    * - Lockstep entry and a frame on the bus
@@ -1244,7 +1249,7 @@ test, and the rows where a test sees only part of the outcome say so.
    * - Divergence on the injected bit in T
      - ``selftest_miss_rollback``
    * - Second mismatch before the re-arm
-     - none aimed at it
+     - ``mismatch_before_rearm``
    * - Second mismatch after the re-arm
      - ``mismatch_in_rollback``
    * - Guardian disagreement and CAN slice mismatch
@@ -1260,11 +1265,11 @@ test, and the rows where a test sees only part of the outcome say so.
    * - Second miss and a recoverable mismatch in one cycle
      - ``selftest_meets_fault``
    * - Miss and another fatal cause in one cycle
-     - none
+     - ``selftest_meets_fault`` (a mismatch in fail-silent mode)
    * - First miss at RB_LIMIT
      - ``selftest_meets_fault``
    * - Miss during a mode-change checkpoint
-     - none
+     - ``selftest_meets_fault``
    * - Rollback before the repeated bit is checked
      - ``selftest_meets_fault``
    * - Divergence on the injected AW or W bit at a write's last handshake
@@ -1282,10 +1287,9 @@ test, and the rows where a test sees only part of the outcome say so.
 
 The cases without a test can be reached at the ports, except the beat RAM access and the
 store in the ``snap_ack`` cycle, which the core model never makes. They are the next ones
-to write: a second mismatch before the re-arm, a disagreement of the CAN copies in a
-guardian channel's injection cycle, a miss with another fatal cause or during a mode-change
-checkpoint, the two other orders of a window read and write, and a corrected log entry in
-the cycle of a corrected held beat.
+to write: a disagreement of the CAN copies in a guardian channel's injection cycle, the
+two other orders of a window read and write, and a corrected log entry in the cycle of a
+corrected held beat.
 
 The tests added for this table run at seed 1 in the top-level suite:
 
@@ -1311,8 +1315,8 @@ The tests added for this table run at seed 1 in the top-level suite:
 - ``top/trigger_meets_checkpoint`` writes CKPT_REQ twice, the second time at every gap up
   to two cycles past the first one's commit, on program ``idle``, where the core
   acknowledges in the cycle after ``snap_req``, and on ``slowreads``, where bus reads of 50
-  to 200 cycles delay the ``snap_ack``. A software trigger is taken to arrive in the cycle
-  after its access phase, because the write takes effect at the end of it. One arriving
+  to 200 cycles delay the ``snap_ack``. A software trigger arrives in the cycle after its
+  access phase (see Triggers in the interface specification). One arriving
   before the ``snap_ack`` must be served by the running checkpoint. One arriving later
   must start exactly one more checkpoint, after the commit. One arriving in the
   ``snap_ack`` cycle may do either, because the specification leaves that cycle open.
@@ -1338,22 +1342,31 @@ The tests added for this table run at seed 1 in the top-level suite:
   case a mismatch seen in A+5 ends the repeated self-test before the TCM check, and the miss
   in the self-test after that must still be fatal. In the third, RB_LIMIT is 1 and a
   mismatch has rolled back once to the last commit, so the first miss must start a rollback
-  that escalates (``err_o`` edges in T+3 and T+4, CAUSE_RB_REPEAT). It passes. With the
-  second and third misses left out of the test, the fatal checks fail, so they see the
-  repeat flag.
+  that escalates (``err_o`` edges in T+3 and T+4, CAUSE_RB_REPEAT). In fail-silent mode a
+  miss and a mismatch in one cycle must give CAUSE_MISMATCH in T+3 with one mismatch
+  event. A miss in the mode-change checkpoint of a change to fail-silent must roll back
+  with the change still pending, and the checkpoint that serves the change must run with
+  the same P. It passes. With the second and third misses left out of the test, the fatal
+  checks fail, so they see the repeat flag.
+- ``top/mismatch_before_rearm`` flips the checker's retire output a second time 1, 5 and
+  9 cycles after a first mismatch in rollback mode, so the second D is at most S+7. Each
+  must join the first event, with no ``err_o`` edge of its own, no fatal fault and one
+  count in each of CNT_MISMATCH and CNT_ROLLBACK. It passes.
 - ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
   ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
-  second, and from split to rollback with fail-silent written second. It fails. Both first
-  changes complete, and the second request is lost: MODE bit 4 and STATUS bit 7 read 0 from
-  the cycle after the first commit, and no second change starts. The test is listed in
-  ``dv/known_failures.txt``.
+  second, and from split to rollback with fail-silent written second. The effective modes
+  must run through the first target to the second, with one mode-change checkpoint each.
+  On the RTL before the mode controller kept a request that arrives during a change, both
+  first changes completed and the second request was lost (MODE bit 4 and STATUS bit 7
+  read 0 from the cycle after the first commit). It passes on the current RTL.
 
-Two readings of the specification were needed. The pending bit of MODE rises a few
-cycles after the write (a read set up in the cycle after the access phase still shows 0),
-and the specification gives no cycle for it, so the test reads it four cycles later. The
-arrival cycle of a software trigger is not stated either. A second request whose access
-phase is in the ``snap_req`` cycle, with the ``snap_ack`` one cycle later, starts another
-checkpoint, which fits an arrival in the cycle after the access phase.
+The pending bit of MODE rises a few cycles after the write (a read set up in the cycle
+after the access phase still shows 0). The specification gives no cycle for it, so the
+tests read it four cycles later. The arrival cycle of a software trigger was not stated
+when ``top/trigger_meets_checkpoint`` was written. A second request whose access phase is
+in the ``snap_req`` cycle, with the ``snap_ack`` one cycle later, starts another checkpoint,
+and the specification now states that the trigger arrives in the cycle after the access
+phase, here the ``snap_ack`` cycle.
 
 Gate-level checks
 -----------------

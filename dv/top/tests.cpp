@@ -2026,6 +2026,7 @@ int main(int argc, char** argv) {
       {"trigger_meets_checkpoint", [] { auto s = trigger_meets_checkpoint(options_for("idle"), options_for("slowreads")); return Result{s.failures, s.detail}; }},
       {"fatal_causes_together", [] { auto s = fatal_causes_together(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"selftest_meets_fault", [] { auto s = selftest_meets_fault(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"mismatch_before_rearm", [] { auto s = mismatch_before_rearm(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"mode_write_in_mode_change", [] { auto s = mode_write_in_mode_change(options_for("idle")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);

@@ -16,6 +16,7 @@ constexpr uint64_t COMMIT_AFTER_LAST = 8;  // the commit is in L+8
 constexpr uint64_t FAULT_SEEN = 2;         // S = D+2
 constexpr uint64_t COUNT_SHOWS = 2;        // an event of cycle t reads from t+2
 constexpr uint64_t ROLLBACK_LIMIT = 1300;
+constexpr uint64_t RECOVERABLE_HALF_PERIOD = 8;  // err_o inversions of a recoverable event
 constexpr int LOG_WORDS = 1024;
 constexpr int LOG_WORD_BITS = 103;
 constexpr uint64_t PENDING_SHOWS = 4;   // cycles from a MODE write to reading its pending bit
@@ -771,5 +772,52 @@ MeetResult fatal_causes_together(const HarnessOptions& options) {
   }
   c.take(h.errors);
   c.result.detail = detail;
+  return c.result;
+}
+
+// SECOND MISMATCH BEFORE THE RE-ARM
+// A second checker flip 1, 5 and 9 cycles after the first, so its D is at most
+// S+7 and before the earliest re-arm in S+10. It belongs to the first event:
+// no edge of its own, no fatal fault and one count in each counter.
+MeetResult mismatch_before_rearm(const HarnessOptions& options) {
+  Check c;
+  Harness h(options);
+  PortWatch watch(h);
+  if (!start(c, h, false)) return c.result;
+  h.write_reg(reg::RB_LIMIT, 0);
+  if (!c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered")) return c.result;
+
+  std::string detail;
+  for (uint64_t gap : {1, 5, 9}) {
+    const std::string name = "second flip at D+" + num(gap) + ": ";
+    c.expect(wait_running(h), name + "main half runs");
+    const uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & FLM_COUNT_MASK;
+    const uint32_t rollbacks = h.read_reg(reg::CNT_ROLLBACK) & FLM_COUNT_MASK;
+    const uint64_t d = h.cycle() + 4;
+    mismatch_at(h, d);
+    h.plan_fault({d + gap, false, S_RETIRE});
+    const bool done = rollback_done(h, d);
+    h.fault_window = false;
+    c.expect(done && !h.rst_req(), name + "no release, or a reset request");
+    // the recoverable pattern of the first event inverts in D+3 and D+11 up to there
+    std::string edges;
+    bool own = false;
+    for (uint64_t e : h.err_edges) {
+      if (e <= d || e > d + gap + PIN_LATENCY) continue;
+      own |= e != d + PIN_LATENCY && e != d + PIN_LATENCY + RECOVERABLE_HALF_PERIOD;
+      edges += " D+" + num(e - d);
+    }
+    c.expect(!own && !edges.empty(), name + "err_o edges" + edges + ", expected those of the first event alone");
+    const uint32_t mismatches_after = h.read_reg(reg::CNT_MISMATCH) & FLM_COUNT_MASK;
+    const uint32_t rollbacks_after = h.read_reg(reg::CNT_ROLLBACK) & FLM_COUNT_MASK;
+    c.expect(mismatches_after == mismatches + 1 && rollbacks_after == rollbacks + 1,
+             name + "CNT_MISMATCH +" + num(mismatches_after - mismatches) + " and CNT_ROLLBACK +" +
+                 num(rollbacks_after - rollbacks) + ", expected one event");
+    c.expect(h.faults.size() == 2, name + num(h.faults.size()) + " flips applied, expected 2");
+    h.faults.clear();
+    detail += (detail.empty() ? "" : ", ") + num(gap);
+  }
+  c.take(h.errors);
+  c.result.detail = "second flips at D+" + detail + " joined the first event";
   return c.result;
 }

@@ -29,3 +29,5 @@ MeetResult mode_write_in_mode_change(const HarnessOptions& options);
 // A CAN disagreement and a retire mismatch in fail-silent mode, and a mismatch
 // after the re-arm and the FTTI expiry, each in one cycle and one cycle apart
 MeetResult fatal_causes_together(const HarnessOptions& options);
+// A second mismatch before the comparator is re-armed, in rollback mode
+MeetResult mismatch_before_rearm(const HarnessOptions& options);

@@ -958,7 +958,7 @@ SelftestResult selftest_failsilent_write(const HarnessOptions& options) {
 }
 
 // SELF-TEST MISSES THAT MEET ANOTHER FAULT
-// Rollback mode, one run from reset per case, with the TCM slice as the missed
+// One run from reset per case, with the TCM slice as the missed
 // slice and a retire flip as the ordinary mismatch, which never falls in the
 // retire slice's own injection cycle.
 SelftestResult selftest_meets_fault(const HarnessOptions& options) {
@@ -1104,6 +1104,73 @@ SelftestResult selftest_meets_fault(const HarnessOptions& options) {
                        ", expected T+3 and T+4");
       fatal(h, "miss at the limit", miss.inject + 3, CAUSE_RB_REPEAT, before, 1);
       detail += "miss at RB_LIMIT escalates";
+    }
+    take_errors(result, h);
+  }
+
+  // MISS AND A MISMATCH IN ONE CYCLE, FAIL-SILENT MODE
+  // Both are fatal, and CAUSE_MISMATCH comes first in the order of Fault classes.
+  {
+    Harness h(options);
+    if (!check.expect(h.ok(), h.load_error())) return result;
+    Watch w(h);
+    if (!start_lockstep(h, check, MODE_FAIL_SILENT, 300)) return result;
+    h.fault_window = true;
+    Counts before = counts(h);
+    Shot miss;
+    if (check.expect(shoot(h, w, h.cycle(), true, target + 3, miss), "fail-silent: flips not applied")) {
+      h.run(200);
+      const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+      check.expect(cause == 1, "fail-silent miss and mismatch: FAULT_CAUSE " + std::to_string(cause) +
+                                   ", expected CAUSE_MISMATCH");
+      check.expect(h.rst_req() && h.rst_req_rise == miss.inject + 3,
+                   "fail-silent miss and mismatch: rst_req_o rose in T+" +
+                       std::to_string(int64_t(h.rst_req_rise - miss.inject)) + ", expected T+3");
+      Counts now = counts(h);
+      check.expect(now.mismatch == before.mismatch + 1 && now.rollback == before.rollback,
+                   "fail-silent miss and mismatch: CNT_MISMATCH +" + std::to_string(now.mismatch - before.mismatch) +
+                       " and CNT_ROLLBACK +" + std::to_string(now.rollback - before.rollback) +
+                       ", expected one mismatch event and no rollback");
+      detail += "; fail-silent miss and mismatch give cause " + std::to_string(cause);
+    }
+    take_errors(result, h);
+  }
+
+  // MISS DURING A MODE-CHANGE CHECKPOINT
+  // Rollback mode with a change to fail-silent requested: the miss rolls back,
+  // the change stays pending, and the checkpoint that serves it repeats the bit.
+  {
+    Harness h(options);
+    if (!check.expect(h.ok(), h.load_error())) return result;
+    Watch w(h);
+    if (!start_lockstep(h, check, MODE_ROLLBACK, 0)) return result;
+    h.fault_window = true;
+    Counts before = counts(h);
+    const uint64_t from = h.cycle();
+    h.write_reg(reg::MODE, MODE_FAIL_SILENT);
+    Shot miss;
+    if (check.expect(shoot(h, w, from, true, 0, miss), "mode change: miss not applied")) {
+      check.expect(h.pins().main_ctrl.halt, "mode change: the missed checkpoint did not halt the main");
+      const uint64_t release = recoverable(h, "miss in the mode-change checkpoint", miss.inject + 2, before, 0);
+      const uint32_t mode = h.read_reg(reg::MODE);
+      check.expect((mode & 3) == MODE_ROLLBACK && (mode & 0x10),
+                   "mode change: MODE reads " + std::to_string(mode) + " after the release, expected the change pending");
+      const bool served = release && h.run_until(20000, [&] { return !w.snaps.empty() && w.snaps.back() >= release; });
+      check.expect(served, "mode change: no checkpoint after the release");
+      if (served) {
+        const uint64_t snap = *std::lower_bound(w.snaps.begin(), w.snaps.end(), release);
+        check.expect(w.cycles[snap].passed == w.cycles[miss.snap].passed,
+                     "mode change: P moved before the checkpoint that serves the change");
+      }
+      bool changed = false;
+      for (int i = 0; i < 250 && !changed; i++) {
+        h.run(20);
+        changed = (h.read_reg(reg::MODE) & 0x13) == MODE_FAIL_SILENT;
+      }
+      check.expect(changed, "mode change: fail-silent never became effective");
+      h.mode = MODE_FAIL_SILENT;
+      check.expect(!h.rst_req(), "mode change: reset request");
+      detail += "; miss in a mode-change checkpoint rolls back";
     }
     take_errors(result, h);
   }

@@ -41,7 +41,8 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   ckpt_after_reset_check slot_ue_header slot_ue_word rollback_ckpt_phases reset_ckpt_phases rollback_one_entry \
   cnt_corrected_clear_seed6 \
   replay_corrected mode_write_in_rollback clear_meets_event trigger_meets_checkpoint \
-  mode_write_in_mode_change fatal_causes_together selftest_meets_fault
+  mode_write_in_mode_change fatal_causes_together selftest_meets_fault \
+  mismatch_before_rearm
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))

@@ -168,7 +168,7 @@ the measured results and the known issues). Against the earlier 1.0 RTL the bloc
 - A command of a held write is taken up to the cycle before the E of an uncorrectable beat
   of an older write, so its correction is counted as the held command check states.
 - The beat RAM is never read and written at one word in one cycle, and its wrapper asserts
-  it. The RTL carries 32 cover points for the corner cases of the requirements and the
+  it. The RTL carries 33 cover points for the corner cases of the requirements and the
   meetings of the specification, and `make coverage` fails on a missed one.
 
 ## Measured results
@@ -318,13 +318,9 @@ checks.
 - A mismatch on the last bit of a CAN end of frame and a reset in mid-checkpoint are covered
   through what the RTL can see of them (an error flag in the recessive run before bus idle,
   and a torn slot beside a valid one at the slot check after reset).
-- `top/mode_write_in_mode_change` fails. A MODE write that arrives while a mode change runs
-  is dropped when that change completes, so the block stays in the first target and no
-  second change starts. The specification serves the later request after the running
-  change (Modes, and Requests that meet).
-- Some cases of the table of requests that meet have no top-level test, among them a
-  second mismatch before the re-arm, a self-test miss with another fatal cause or during a
-  mode-change checkpoint, and a CAN disagreement in a guardian's injection cycle (see the
+- Some cases of the table of requests that meet have no top-level test, among them a CAN
+  disagreement in a guardian's injection cycle, a window read that waits for a released
+  window write, and a corrected log entry in the cycle of a corrected held beat (see the
   verification notes, Requests that meet at the top level).
 - `top/corrected_together` shows that a slot correction falls inside a stream of beat
   corrections and that each counts once, but the ports do not show that the two met in one
