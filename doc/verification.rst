@@ -1281,7 +1281,7 @@ test, and the rows where a test sees only part of the outcome say so.
    * - Trigger or mode request during the slot check
      - ``ckpt_after_reset_check``
    * - Reset during a rollback
-     - ``ports_reset``
+     - ``reset_in_rollback``, ``ports_reset``
    * - KEY_LOCK and a later KEY_OPEN
      - ``apb``
 
@@ -1291,7 +1291,8 @@ to write: a disagreement of the CAN copies in a guardian channel's injection cyc
 two other orders of a window read and write, and a corrected log entry in the cycle of a
 corrected held beat.
 
-The tests added for this table run at seed 1 in the top-level suite:
+The tests added for this table run at seed 1 in the top-level suite. Each of them also
+passed at seeds 2 and 3, run one by one outside ``make top-seeds``:
 
 - ``top/replay_corrected`` commits a software checkpoint on program ``fill``, lets 600
   stores follow it and starts a rollback. In the cycle of the half resets (S+8) one bit of
@@ -1352,6 +1353,12 @@ The tests added for this table run at seed 1 in the top-level suite:
   9 cycles after a first mismatch in rollback mode, so the second D is at most S+7. Each
   must join the first event, with no ``err_o`` edge of its own, no fatal fault and one
   count in each of CNT_MISMATCH and CNT_ROLLBACK. It passes.
+- ``top/reset_in_rollback`` asserts ``rst_ni`` 20 cycles into the half resets of a
+  rollback on program ``idle``, with the committed slot from before the reset left valid.
+  MODE must read fail-silent after the reset and STATUS a valid slot and no rollback. The
+  first rollback after the change into rollback mode must restore the mode-change
+  checkpoint taken after the reset, which the harness checks against the model. It
+  passes. Program ``idle`` has no stores, so the partly replayed TCM is not part of it.
 - ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
   ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
   second, and from split to rollback with fail-silent written second. The effective modes

@@ -12,15 +12,15 @@ namespace {
 
 using Check = ResultCheck<MeetResult>;
 
-constexpr uint64_t COMMIT_AFTER_LAST = 8;  // the commit is in L+8
-constexpr uint64_t FAULT_SEEN = 2;         // S = D+2
-constexpr uint64_t COUNT_SHOWS = 2;        // an event of cycle t reads from t+2
+constexpr uint64_t COMMIT_AFTER_LAST = 8;        // the commit is in L+8
+constexpr uint64_t FAULT_SEEN = 2;               // S = D+2
+constexpr uint64_t COUNT_SHOWS = 2;              // an event of cycle t reads from t+2
 constexpr uint64_t ROLLBACK_LIMIT = 1300;
-constexpr uint64_t RECOVERABLE_HALF_PERIOD = 8;  // err_o inversions of a recoverable event
+constexpr uint64_t RECOVERABLE_HALF_PERIOD = 8;  // between err_o inversions of a recoverable event
 constexpr int LOG_WORDS = 1024;
 constexpr int LOG_WORD_BITS = 103;
-constexpr uint64_t PENDING_SHOWS = 4;   // cycles from a MODE write to reading its pending bit
-constexpr size_t REPLAYED = 600;  // live entries at the mismatch, below the 768 trigger
+constexpr uint64_t PENDING_SHOWS = 4;  // cycles from a MODE write to reading its pending bit
+constexpr size_t REPLAYED = 600;       // live entries at the mismatch, below the 768 trigger
 
 // PORT WATCH
 // Checkpoints, TCM stores and releases of the main as its ports show them
@@ -56,14 +56,6 @@ class PortWatch {
     for (const Checkpoint& t : checkpoints)
       if (t.request >= cycle) return &t;
     return nullptr;
-  }
-
-  // the last checkpoint whose commit is in or before a cycle, nullptr if none
-  const Checkpoint* committed_by(uint64_t cycle) const {
-    const Checkpoint* found = nullptr;
-    for (const Checkpoint& t : checkpoints)
-      if (t.commit() && t.commit() <= cycle) found = &t;
-    return found;
   }
 
   // the first fall of the main's halt after a cycle, 0 before it
@@ -819,5 +811,52 @@ MeetResult mismatch_before_rearm(const HarnessOptions& options) {
   }
   c.take(h.errors);
   c.result.detail = "second flips at D+" + detail + " joined the first event";
+  return c.result;
+}
+
+// RESET DURING A ROLLBACK
+// rst_ni in the restore of a rollback, with the committed slot from before the
+// reset still valid. The block comes back in fail-silent mode, and the next
+// rollback restores the checkpoint committed since the reset.
+MeetResult reset_in_rollback(const HarnessOptions& options) {
+  Check c;
+  Harness h(options);
+  PortWatch watch(h);
+  if (!start(c, h, true)) return c.result;
+  if (!c.expect(software_checkpoint(h, watch), "software checkpoint committed")) {
+    c.take(h.errors);
+    return c.result;
+  }
+
+  // rst_ni 20 cycles into the half resets
+  h.run(100);
+  const uint64_t d = h.cycle() + 4;
+  mismatch_at(h, d);
+  h.run_until(200, [&] { return h.main_in_reset(); });
+  h.run(20);
+  c.expect(h.read_reg(reg::STATUS) & FLM_STATUS_RB_ACTIVE, "rollback not under way at the reset (stimulus)");
+  if (!start(c, h, false)) return c.result;
+  const uint32_t mode = h.read_reg(reg::MODE);
+  c.expect(mode == MODE_FAIL_SILENT, "MODE reads 0x" + hex(mode) + " after the reset, expected fail-silent");
+  h.run(300);
+  const uint32_t status = h.read_reg(reg::STATUS);
+  c.expect(!(status & (FLM_STATUS_RB_ACTIVE | FLM_STATUS_FATAL)) &&
+               (status & (FLM_STATUS_SLOT0_VALID | FLM_STATUS_SLOT1_VALID)),
+           "STATUS reads 0x" + hex(status) + " after the slot check, expected a valid slot and no rollback");
+
+  // the first rollback after the reset restores the mode-change checkpoint
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered after the reset");
+  c.expect(wait_running(h), "main half runs after the reset");
+  const size_t commits = h.commits.size();
+  h.run(200);
+  const uint64_t second = h.cycle() + 4;
+  mismatch_at(h, second);
+  c.expect(rollback_done(h, second), "main never restarted after the rollback");
+  h.fault_window = false;
+  c.expect(commits > 0 && h.commits.size() == commits, "no commit recorded since the reset, or one during the rollback");
+  h.run(1000);
+  c.expect(!h.rst_req(), "fatal fault");
+  c.take(h.errors);
+  c.result.detail = "restored the checkpoint committed after the reset";
   return c.result;
 }

@@ -31,3 +31,5 @@ MeetResult mode_write_in_mode_change(const HarnessOptions& options);
 MeetResult fatal_causes_together(const HarnessOptions& options);
 // A second mismatch before the comparator is re-armed, in rollback mode
 MeetResult mismatch_before_rearm(const HarnessOptions& options);
+// rst_ni during the restore of a rollback, then a rollback after the reset
+MeetResult reset_in_rollback(const HarnessOptions& options);
