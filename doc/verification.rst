@@ -1229,7 +1229,7 @@ test, and the rows where a test sees only part of the outcome say so.
    * - Bus B of a younger write first
      - ``b_out_of_order``, ``page_finished_upset``
    * - Window read and released window write
-     - ``window_write_behind_read`` (the write waits for a read). The other two orders have no test
+     - ``window_write_behind_read``, ``window_read_meets_write`` (the order in a tie is not shown)
    * - Flipped error-burst flag
      - ``held_cmd_upset``, ``page_flag_upset``
    * - Corrected held command and beat in one cycle
@@ -1285,11 +1285,14 @@ test, and the rows where a test sees only part of the outcome say so.
    * - KEY_LOCK and a later KEY_OPEN
      - ``apb``
 
-The cases without a test can be reached at the ports, except the beat RAM access and the
-store in the ``snap_ack`` cycle, which the core model never makes. They are the next ones
-to write: a disagreement of the CAN copies in a guardian channel's injection cycle, the
-two other orders of a window read and write, and a corrected log entry in the cycle of a
-corrected held beat.
+Four cases have no top-level test. No user of the beat RAM can make its access, and the
+core model never has a store accepted in the ``snap_ack`` cycle. A disagreement of the CAN
+copies in a guardian channel's injection cycle gives the same events at the ports as a
+miss in that cycle would, apart from the repeat flag, and no port shows that flag for a
+guardian channel, because a guardian check cannot be made to miss from the ports. A
+corrected log entry in the cycle of a corrected held beat can be reached, and it is the
+next test to write. The tie of a window read and write that would start in one cycle is
+inside ``top/window_read_meets_write``, but the ports do not show which case it was.
 
 The tests added for this table run at seed 1 in the top-level suite. Each of them also
 passed at seeds 2 and 3, run one by one outside ``make top-seeds``:
@@ -1359,6 +1362,11 @@ passed at seeds 2 and 3, run one by one outside ``make top-seeds``:
   first rollback after the change into rollback mode must restore the mode-change
   checkpoint taken after the reset, which the harness checks against the model. It
   passes. Program ``idle`` has no stores, so the partly replayed TCM is not part of it.
+- ``top/window_read_meets_write`` commits a 4-beat window write in rollback mode and posts
+  a 16-beat window read of another page from L+1 to L+24, one run each. The accesses on
+  ``main_can_reg_o`` must change from one burst to the other exactly once, and the release
+  bound and every R beat are checked. The read went first in 13 runs and the write in 11,
+  and the test passes.
 - ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
   ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
   second, and from split to rollback with fail-silent written second. The effective modes

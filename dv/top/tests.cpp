@@ -2028,6 +2028,7 @@ int main(int argc, char** argv) {
       {"selftest_meets_fault", [] { auto s = selftest_meets_fault(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"mismatch_before_rearm", [] { auto s = mismatch_before_rearm(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"reset_in_rollback", [] { auto s = reset_in_rollback(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"window_read_meets_write", [] { auto s = window_read_meets_write(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"mode_write_in_mode_change", [] { auto s = mode_write_in_mode_change(options_for("idle")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);

@@ -650,6 +650,57 @@ ReviewResult window_write_behind_read(const HarnessOptions& options) {
   return check.result;
 }
 
+// WINDOW READ AGAINST A RELEASED WINDOW WRITE
+// A 4-beat window write commits, and a 16-beat window read of another page is
+// posted from one to 24 cycles after L, so that it starts before the write,
+// around the write's start and after it. The accesses of the two on
+// main_can_reg_o must never interleave, whichever starts first.
+ReviewResult window_read_meets_write(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!h.ok()) {
+    check.expect(false, h.load_error());
+    return check.result;
+  }
+  Master& master = bench.master;
+  int read_first = 0, write_first = 0;
+  for (uint64_t post = 1; post <= 24; post++) {
+    if (!bench.begin(MODE_ROLLBACK, true, 100, "window read posted in L+" + num(post))) continue;
+    std::vector<std::pair<uint64_t, bool>> accesses;  // cycle and write
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn&, const BlockOut& out) {
+      CanReg a = unpack_can_reg(out.main_can_reg);
+      if (a.valid) accesses.push_back({cycle, a.write});
+    };
+    master.write(WINDOW_BASE + 0x100, 3, 1);
+    bench.wait_idle();
+    const uint64_t last = bench.checkpoint();
+    if (!last) continue;
+    h.run(last + post - h.cycle());
+    master.read(WINDOW_BASE + 0x1000, 15, 2);
+    bench.drain();
+    bench.expect_release();
+
+    size_t writes = 0, reads = 0;
+    for (const auto& a : accesses) (a.second ? writes : reads)++;
+    if (!check.expect(writes == 4 && reads == 16, num(reads) + " read and " + num(writes) +
+                                                      " write accesses, expected 16 and 4 " + bench.when))
+      continue;
+    // one change from the first burst to the second
+    int changes = 0;
+    for (size_t i = 1; i < accesses.size(); i++) changes += accesses[i].second != accesses[i - 1].second;
+    check.expect(changes == 1, "read and write accesses interleave on main_can_reg_o " + bench.when);
+    accesses.front().second ? write_first++ : read_first++;
+    check.expect(master.r.size() == 16, num(master.r.size()) + " R beats to the main, expected 16 " + bench.when);
+  }
+  check.expect(read_first > 0 && write_first > 0, "the read went first in " + num(uint64_t(read_first)) +
+                                                      " cases and the write in " + num(uint64_t(write_first)) +
+                                                      ", both orders expected (stimulus)");
+  check.result.detail = "read first in " + num(uint64_t(read_first)) + " cases, write first in " +
+                        num(uint64_t(write_first));
+  return check.result;
+}
+
 // UNCORRECTABLE COMMAND AND A MISMATCH
 
 ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::string& path) {

@@ -16,6 +16,8 @@ ReviewResult b_out_of_order(const HarnessOptions& options);
 ReviewResult release_bound_errors(const HarnessOptions& options);
 // A window write released behind a 16-beat window read that the main takes slowly
 ReviewResult window_write_behind_read(const HarnessOptions& options);
+// A window read posted around the release of a committed window write
+ReviewResult window_read_meets_write(const HarnessOptions& options);
 // An uncorrectable command at the head of the release next to a mismatch in rollback mode.
 // store names the command words.
 ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::string& store);

@@ -318,10 +318,10 @@ checks.
 - A mismatch on the last bit of a CAN end of frame and a reset in mid-checkpoint are covered
   through what the RTL can see of them (an error flag in the recessive run before bus idle,
   and a torn slot beside a valid one at the slot check after reset).
-- Some cases of the table of requests that meet have no top-level test, among them a CAN
-  disagreement in a guardian's injection cycle, a window read that waits for a released
-  window write, and a corrected log entry in the cycle of a corrected held beat (see the
-  verification notes, Requests that meet at the top level).
+- Some cases of the table of requests that meet have no top-level test: a CAN disagreement
+  in a guardian's injection cycle, whose outcome the ports cannot tell from a miss, and a
+  corrected log entry in the cycle of a corrected held beat (see the verification notes,
+  Requests that meet at the top level).
 - `top/corrected_together` shows that a slot correction falls inside a stream of beat
   corrections and that each counts once, but the ports do not show that the two met in one
   cycle.
