@@ -104,8 +104,9 @@ class PortWatch {
 };
 
 // Out of reset with configuration open and the timer off, then in rollback
-// mode with the main running when rollback is set
-bool start(Check& c, Harness& h, bool rollback, const std::string& label = "") {
+// mode with the main running when rollback is set, and with RB_LIMIT off when
+// unlimited is set
+bool start(Check& c, Harness& h, bool rollback, const std::string& label = "", bool unlimited = false) {
   if (!c.expect(h.ok(), label + h.load_error())) return false;
   reset_block(h);
   h.restart_program();
@@ -114,6 +115,7 @@ bool start(Check& c, Harness& h, bool rollback, const std::string& label = "") {
   h.rst_req_seen = false;
   h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
   h.write_reg(reg::CKPT_TIMER, 0);
+  if (unlimited) h.write_reg(reg::RB_LIMIT, 0);
   if (!rollback) return true;
   if (!c.expect(h.set_mode(MODE_ROLLBACK), label + "rollback mode entered")) return false;
   return c.expect(wait_running(h), label + "main half runs");
@@ -380,10 +382,7 @@ MeetResult clear_meets_event(const HarnessOptions& options) {
   Check c;
   Harness h(options);
   PortWatch watch(h);
-  if (!start(c, h, false)) return c.result;
-  h.write_reg(reg::RB_LIMIT, 0);
-  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
-  c.expect(wait_running(h), "main half runs");
+  if (!start(c, h, true, "", true)) return c.result;
   c.expect(software_checkpoint(h, watch), "software checkpoint committed");
 
   struct Target {
@@ -774,10 +773,7 @@ MeetResult fatal_causes_together(const HarnessOptions& options) {
 MeetResult mismatch_before_rearm(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  PortWatch watch(h);
-  if (!start(c, h, false)) return c.result;
-  h.write_reg(reg::RB_LIMIT, 0);
-  if (!c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered")) return c.result;
+  if (!start(c, h, true, "", true)) return c.result;
 
   std::string detail;
   for (uint64_t gap : {1, 5, 9}) {

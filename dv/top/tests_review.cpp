@@ -659,10 +659,7 @@ ReviewResult window_read_meets_write(const HarnessOptions& options) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   Master& master = bench.master;
   int read_first = 0, write_first = 0;
   for (uint64_t post = 1; post <= 24; post++) {

@@ -994,6 +994,17 @@ SelftestResult selftest_meets_fault(const HarnessOptions& options) {
       if (e > from) return e;
     return 0;
   };
+  // One run from reset, with the flips in place
+  struct Run {
+    Harness h;
+    Watch w;
+    explicit Run(const HarnessOptions& o) : h(o), w(h) {}
+  };
+  auto begin = [&](Run& run, Mode mode, uint32_t timer) {
+    if (!check.expect(run.h.ok(), run.h.load_error()) || !start_lockstep(run.h, check, mode, timer)) return false;
+    run.h.fault_window = true;
+    return true;
+  };
   struct Counts {
     uint32_t mismatch = 0, rollback = 0;
   };
@@ -1031,11 +1042,10 @@ SelftestResult selftest_meets_fault(const HarnessOptions& options) {
   // The first is one recoverable event. The repeat flag it sets makes the next
   // miss of the bit fatal, and the mismatch of that cycle counts nothing.
   {
-    Harness h(options);
-    if (!check.expect(h.ok(), h.load_error())) return result;
-    Watch w(h);
-    if (!start_lockstep(h, check, MODE_ROLLBACK, 300)) return result;
-    h.fault_window = true;
+    Run run(options);
+    Harness& h = run.h;
+    Watch& w = run.w;
+    if (!begin(run, MODE_ROLLBACK, 300)) return result;
     Counts before = counts(h);
     Shot first;
     if (check.expect(shoot(h, w, h.cycle(), true, target + 3, first), "miss and mismatch: flips not applied")) {
@@ -1055,11 +1065,10 @@ SelftestResult selftest_meets_fault(const HarnessOptions& options) {
   // A MISMATCH ENDS THE REPEATED SELF-TEST BEFORE THE BIT IS CHECKED
   // The flag stays set, so the miss in the self-test after that is fatal.
   {
-    Harness h(options);
-    if (!check.expect(h.ok(), h.load_error())) return result;
-    Watch w(h);
-    if (!start_lockstep(h, check, MODE_ROLLBACK, 300)) return result;
-    h.fault_window = true;
+    Run run(options);
+    Harness& h = run.h;
+    Watch& w = run.w;
+    if (!begin(run, MODE_ROLLBACK, 300)) return result;
     Counts before = counts(h);
     Shot first, ended, third;
     if (check.expect(shoot(h, w, h.cycle(), true, 0, first), "early mismatch: first miss not applied")) {
@@ -1080,12 +1089,11 @@ SelftestResult selftest_meets_fault(const HarnessOptions& options) {
   // RB_LIMIT 1 and one released rollback to the checkpoint: the miss starts a
   // rollback in T+2 that escalates in T+3.
   {
-    Harness h(options);
-    if (!check.expect(h.ok(), h.load_error())) return result;
-    Watch w(h);
-    if (!start_lockstep(h, check, MODE_ROLLBACK, 300)) return result;
+    Run run(options);
+    Harness& h = run.h;
+    Watch& w = run.w;
+    if (!begin(run, MODE_ROLLBACK, 300)) return result;
     h.write_reg(reg::RB_LIMIT, 1);
-    h.fault_window = true;
     Counts before = counts(h);
     uint64_t committed = 0;
     h.run_until(5000, [&] { return h.commits.size() > 0 && (committed = h.commits.back().cycle) + 20 < h.cycle(); });
@@ -1111,11 +1119,10 @@ SelftestResult selftest_meets_fault(const HarnessOptions& options) {
   // MISS AND A MISMATCH IN ONE CYCLE, FAIL-SILENT MODE
   // Both are fatal, and CAUSE_MISMATCH comes first in the order of Fault classes.
   {
-    Harness h(options);
-    if (!check.expect(h.ok(), h.load_error())) return result;
-    Watch w(h);
-    if (!start_lockstep(h, check, MODE_FAIL_SILENT, 300)) return result;
-    h.fault_window = true;
+    Run run(options);
+    Harness& h = run.h;
+    Watch& w = run.w;
+    if (!begin(run, MODE_FAIL_SILENT, 300)) return result;
     Counts before = counts(h);
     Shot miss;
     if (check.expect(shoot(h, w, h.cycle(), true, target + 3, miss), "fail-silent: flips not applied")) {
@@ -1140,11 +1147,10 @@ SelftestResult selftest_meets_fault(const HarnessOptions& options) {
   // Rollback mode with a change to fail-silent requested: the miss rolls back,
   // the change stays pending, and the checkpoint that serves it repeats the bit.
   {
-    Harness h(options);
-    if (!check.expect(h.ok(), h.load_error())) return result;
-    Watch w(h);
-    if (!start_lockstep(h, check, MODE_ROLLBACK, 0)) return result;
-    h.fault_window = true;
+    Run run(options);
+    Harness& h = run.h;
+    Watch& w = run.w;
+    if (!begin(run, MODE_ROLLBACK, 0)) return result;
     Counts before = counts(h);
     const uint64_t from = h.cycle();
     h.write_reg(reg::MODE, MODE_FAIL_SILENT);
