@@ -1302,8 +1302,8 @@ passed at seeds 2 and 3, run one by one outside ``make top-seeds``:
   every log RAM word is flipped, a different bit position in each word, so every replayed
   entry is corrected and the entries older than base are not read. CNT_CORRECTED must read
   the number of stores accepted after the ``snap_ack`` and before S, and the harness
-  compares the TCM and both halves with the model at the restart. It reads 600, and the
-  rollback stays within its bound.
+  compares the TCM and both halves with the model at the restart. It read 602 at seed 1,
+  and the rollback stayed within its bound.
 - ``top/mode_write_in_rollback`` writes MODE to fail-silent 30 cycles into a rollback and,
   in a second round, in S. MODE and STATUS must show rollback mode with the change pending
   four cycles after the write, no ``snap_req`` may rise before the release, and the
@@ -1350,8 +1350,8 @@ passed at seeds 2 and 3, run one by one outside ``make top-seeds``:
   miss and a mismatch in one cycle must give CAUSE_MISMATCH in T+3 with one mismatch
   event. A miss in the mode-change checkpoint of a change to fail-silent must roll back
   with the change still pending, and the checkpoint that serves the change must run with
-  the same P. It passes. With the second and third misses left out of the test, the fatal
-  checks fail, so they see the repeat flag.
+  the same P. It passes. With the flips of the repeated misses left out of the first two
+  cases, their fatal checks fail, so the checks see the repeat flag.
 - ``top/mismatch_before_rearm`` flips the checker's retire output a second time 1, 5 and
   9 cycles after a first mismatch in rollback mode, so the second D is at most S+7. Each
   must join the first event, with no ``err_o`` edge of its own, no fatal fault and one
