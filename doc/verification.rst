@@ -748,7 +748,7 @@ read their hits from the coverage data of single runs at seed 1 on the current R
      - ``top/cnt_corrected_clear``, ``dv/unit/comparator``
    * - ``flm_mode_ctrl`` ``c_request_in_rollback``
      - MODE write during a rollback
-     - ``top/mode_write_in_rollback``, ``dv/unit/comparator``
+     - ``top/mode_write_in_rollback``, ``top/selftest_meets_fault``, ``dv/unit/comparator``
    * - ``flm_mode_ctrl`` ``c_request_in_change``
      - MODE write while a mode change runs
      - ``top/mode_write_in_mode_change``
@@ -1294,8 +1294,9 @@ corrected log entry in the cycle of a corrected held beat can be reached, and it
 next test to write. The tie of a window read and write that would start in one cycle is
 inside ``top/window_read_meets_write``, but the ports do not show which case it was.
 
-The tests added for this table run at seed 1 in the top-level suite. Each of them also
-passed at seeds 2 and 3, run one by one outside ``make top-seeds``:
+The tests added for this table run at seed 1 in the top-level suite. Each of them passed
+at seed 1 on the current RTL, and at seeds 2 and 3, run one by one outside ``make
+top-seeds``:
 
 - ``top/replay_corrected`` commits a software checkpoint on program ``fill``, lets 600
   stores follow it and starts a rollback. In the cycle of the half resets (S+8) one bit of
