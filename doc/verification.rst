@@ -1213,7 +1213,7 @@ test, and the rows where a test sees only part of the outcome say so.
    * - Uncorrectable held word after an earlier fatal fault
      - ``cmd_ue_after_fatal``
    * - Corrected held beat and corrected log entry or slot check in one cycle
-     - ``corrected_together`` (slot check only, the cycle is not shown)
+     - ``corrected_together``, ``corrected_log_and_beats`` (the cycle is not shown)
    * - Uncorrectable held command behind older writes
      - ``held_cmd_upset``, ``cmd_ue_in_rollback``
    * - Uncorrectable command and beat of one write
@@ -1285,14 +1285,13 @@ test, and the rows where a test sees only part of the outcome say so.
    * - KEY_LOCK and a later KEY_OPEN
      - ``apb``
 
-Four cases have no top-level test. No user of the beat RAM can make its access, and the
+Three cases have no top-level test. No user of the beat RAM can make its access, and the
 core model never has a store accepted in the ``snap_ack`` cycle. A disagreement of the CAN
 copies in a guardian channel's injection cycle gives the same events at the ports as a
 miss in that cycle would, apart from the repeat flag, and no port shows that flag for a
-guardian channel, because a guardian check cannot be made to miss from the ports. A
-corrected log entry in the cycle of a corrected held beat can be reached, and it is the
-next test to write. The tie of a window read and write that would start in one cycle is
-inside ``top/window_read_meets_write``, but the ports do not show which case it was.
+guardian channel, because a guardian check cannot be made to miss from the ports. The tie
+of a window read and write that would start in one cycle is inside
+``top/window_read_meets_write``, but the ports do not show which case it was.
 
 The tests added for this table run at seed 1 in the top-level suite. Each of them passed
 at seed 1 on the current RTL, and at seeds 2 and 3, run one by one outside ``make
@@ -1368,6 +1367,12 @@ top-seeds``:
   ``main_can_reg_o`` must change from one burst to the other exactly once, and the release
   bound and every R beat are checked. The read went first in 13 runs and the write in 11,
   and the test passes.
+- ``top/corrected_log_and_beats`` runs ``top/corrected_together`` on program ``stores30``
+  and flips one bit of every log RAM word in S+8 as well, so the stores accepted after the
+  committed ``snap_ack`` and before S are replayed corrected while the held beats are read.
+  CNT_CORRECTED must rise by the 96 beats, the slot word and those entries (31 at seed 1),
+  and the harness checks the TCM after the rollback. It passes. As in
+  ``top/corrected_together``, the ports do not show the cycles in which two corrections met.
 - ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
   ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
   second, and from split to rollback with fail-silent written second. The effective modes

@@ -1275,7 +1275,7 @@ ReviewResult window_beat_ue(const HarnessOptions& options) {
 
 // CORRECTIONS OF HELD BEATS AND SLOT WORDS TOGETHER
 
-ReviewResult corrected_together(const HarnessOptions& options) {
+ReviewResult corrected_together(const HarnessOptions& options, bool log) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
@@ -1290,6 +1290,11 @@ ReviewResult corrected_together(const HarnessOptions& options) {
     if (ram.depth == HeldBeatModel::WORDS && ram.width == HeldBeatModel::WORD_BITS) found.push_back(ram.path);
   if (found.size() != 1 || !beats.attach(found.front()) || !h.slots_attached()) {
     check.expect(false, num(found.size()) + " beat RAMs of 128 words of 80 bits found, or the slot RAMs not reachable");
+    return check.result;
+  }
+  RamView log_ram;
+  if (log && !log_ram.attach("TOP.flm_top.u_log.u_ram.mem") && !log_ram.attach("u_log.u_ram.mem")) {
+    check.expect(false, "log RAM u_log.u_ram.mem not reachable");
     return check.result;
   }
 
@@ -1308,7 +1313,18 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   const uint32_t base = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
   const size_t commits = h.commits.size();
   uint64_t last_word = 0, slots_flipped = 0;
+  // With log set, one bit of every log word is flipped in the cycle of the half
+  // resets, so the stores after the committed snap_ack are replayed corrected
+  // while the held beats are read.
+  uint64_t snap = 0, log_flipped = 0;
+  std::vector<uint64_t> stores;
   bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    if (in.main_tcm.valid && in.main_tcm.write && out.main_tcm.ready) stores.push_back(cycle);
+    if (in.main_stat.snap_ack && out.main_ctrl.snap_req && !last_word) snap = cycle;
+    if (log && last_word && !log_flipped && !out.main_rst_n) {
+      for (int i = 0; i < 1024; i++) log_ram.flip(i, (i * 37) % 103);
+      log_flipped = cycle;
+    }
     if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready && !last_word) {
       last_word = cycle;
       h.plan_fault({cycle + 9, false, S_RETIRE});
@@ -1336,9 +1352,16 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   for (uint64_t c : h.main_restart_cycles) restored |= c > last_word;
   check.expect(restored && !h.rst_req_seen, "the rollback did not end in a release " + bench.when);
 
+  // live entries: the stores after the committed snap_ack and before S = L+11
+  size_t entries = 0;
+  for (uint64_t c : stores) entries += log && c > snap && c < last_word + 11;
+  check.expect(!log || (log_flipped == last_word + 19 && entries > 0),
+               "stimulus: log flipped in " + num(log_flipped) + ", expected S+8, with " + num(entries) +
+                   " live entries " + bench.when);
   const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - base;
-  check.expect(count == uint32_t(total_beats) + 1, "CNT_CORRECTED rose by " + num(count) + ", expected " +
-                                                       num(uint64_t(total_beats)) + " beats and 1 slot " + bench.when);
+  check.expect(count == uint32_t(total_beats) + 1 + uint32_t(entries),
+               "CNT_CORRECTED rose by " + num(count) + ", expected " + num(uint64_t(total_beats)) + " beats, " +
+                   num(entries) + " log entries and 1 slot " + bench.when);
   check.expect(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CORRECTED, "IRQ_CORRECTED not set " + bench.when);
   h.device->hold_aw = false;
   bench.drain();
@@ -1347,11 +1370,13 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   for (uint64_t c : h.main_restart_cycles)
     if (c > last_word && !release) release = c;
   const auto& writes = bench.monitor.writes();
-  std::printf("  CNT_CORRECTED rose by %u for %d beats and 1 slot; commit in %" PRIu64 ", rollback start in %" PRIu64
+  std::printf("  CNT_CORRECTED rose by %u for %d beats, %zu log entries and 1 slot; commit in %" PRIu64
+              ", rollback start in %" PRIu64
               ", release in %" PRIu64 ", first AW on the bus in %" PRIu64 ", last W beat in %" PRIu64 "\n",
-              count, total_beats, last_word + 8, last_word + 11, release, writes.empty() ? 0 : writes[0].presented,
+              count, total_beats, entries, last_word + 8, last_word + 11, release, writes.empty() ? 0 : writes[0].presented,
               writes.empty() ? 0 : writes.back().done);
-  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 1 slot";
+  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats, " +
+                        num(entries) + " log entries and 1 slot";
   return check.result;
 }
 

@@ -33,8 +33,9 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
 ReviewResult page_finished_upset(const HarnessOptions& options, const std::string& done, const std::string& done_n);
 // An uncorrectable beat in a committed CAN window write, between window and bus writes
 ReviewResult window_beat_ue(const HarnessOptions& options);
-// Corrected held beats of committed writes while a rollback checks two slots with a corrected word
-ReviewResult corrected_together(const HarnessOptions& options);
+// Corrected held beats of committed writes while a rollback checks two slots with a corrected word,
+// and with log set while it replays corrected log entries
+ReviewResult corrected_together(const HarnessOptions& options, bool log);
 // The example of the held command check: command upsets before, in and after the take cycle.
 // store names the command words.
 ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& store);

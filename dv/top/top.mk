@@ -42,7 +42,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   cnt_corrected_clear_seed6 \
   replay_corrected mode_write_in_rollback clear_meets_event trigger_meets_checkpoint \
   mode_write_in_mode_change fatal_causes_together selftest_meets_fault \
-  mismatch_before_rearm reset_in_rollback window_read_meets_write
+  mismatch_before_rearm reset_in_rollback window_read_meets_write corrected_log_and_beats
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))

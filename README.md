@@ -318,13 +318,12 @@ checks.
 - A mismatch on the last bit of a CAN end of frame and a reset in mid-checkpoint are covered
   through what the RTL can see of them (an error flag in the recessive run before bus idle,
   and a torn slot beside a valid one at the slot check after reset).
-- Some cases of the table of requests that meet have no top-level test: a CAN disagreement
-  in a guardian's injection cycle, whose outcome the ports cannot tell from a miss, and a
-  corrected log entry in the cycle of a corrected held beat (see the verification notes,
+- A CAN disagreement in a guardian's injection cycle has no top-level test, because the
+  ports cannot tell its outcome from a miss in that cycle (see the verification notes,
   Requests that meet at the top level).
-- `top/corrected_together` shows that a slot correction falls inside a stream of beat
-  corrections and that each counts once, but the ports do not show that the two met in one
-  cycle.
+- `top/corrected_together` and `top/corrected_log_and_beats` show that slot and log entry
+  corrections fall inside a stream of beat corrections and that each counts once, but the
+  ports do not show that two of them met in one cycle.
 - The comparator's unit testbench passed at seeds 1 to 30. Its earlier failures at seeds 2,
   7, 11, 13, 14, 17, 18 and 20 came from its own self-test model, which took a start in the
   cycle of a rollback start and waited for a done after a rollback start in the cycle of the
