@@ -1305,8 +1305,10 @@ top-seeds``:
   compares the TCM and both halves with the model at the restart. It read 602 at seed 1,
   and the rollback stayed within its bound.
 - ``top/mode_write_in_rollback`` writes MODE to fail-silent 30 cycles into a rollback and,
-  in a second round, in S. MODE and STATUS must show rollback mode with the change pending
-  four cycles after the write, no ``snap_req`` may rise before the release, and the
+  in a second round, in S. MODE must show rollback mode with the change pending from A+2,
+  where A is the write's access phase (a read set up in A+1 in the first round returns the
+  bit clear, one set up in A+2 in the second returns it set), and STATUS must show the
+  rollback and the pending change. No ``snap_req`` may rise before the release, and the
   mode-change checkpoint must follow the release with ``halt``. MODE is read in every other
   cycle around its commit, in even cycles in one round and odd ones in the other, and must
   show the new mode from the cycle after the commit. A mismatch afterwards must be fatal
@@ -1381,13 +1383,11 @@ top-seeds``:
   first changes completed and the second request was lost (MODE bit 4 and STATUS bit 7
   read 0 from the cycle after the first commit). It passes on the current RTL.
 
-The pending bit of MODE rises a few cycles after the write (a read set up in the cycle
-after the access phase still shows 0). The specification gives no cycle for it, so the
-tests read it four cycles later. The arrival cycle of a software trigger was not stated
-when ``top/trigger_meets_checkpoint`` was written. A second request whose access phase is
-in the ``snap_req`` cycle, with the ``snap_ack`` one cycle later, starts another checkpoint,
-and the specification now states that the trigger arrives in the cycle after the access
-phase, here the ``snap_ack`` cycle.
+Two cycles were not stated when these tests were written, and the specification now gives
+both. The pending bit of MODE shows a write in A from A+2. A software trigger arrives in
+the cycle after the access phase, so a second request whose access phase is in the
+``snap_req`` cycle, with the ``snap_ack`` one cycle later, arrives in the ``snap_ack``
+cycle. The RTL starts another checkpoint for it.
 
 Gate-level checks
 -----------------

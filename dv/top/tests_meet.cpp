@@ -19,7 +19,7 @@ constexpr uint64_t ROLLBACK_LIMIT = 1300;
 constexpr uint64_t RECOVERABLE_HALF_PERIOD = 8;  // between err_o inversions of a recoverable event
 constexpr int LOG_WORDS = 1024;
 constexpr int LOG_WORD_BITS = 103;
-constexpr uint64_t PENDING_SHOWS = 4;  // cycles from a MODE write to reading its pending bit
+constexpr uint64_t PENDING_SHOWS = 2;  // a MODE write in A shows as pending from A+2
 constexpr size_t REPLAYED = 600;       // live entries at the mismatch, below the 768 trigger
 
 // PORT WATCH
@@ -300,12 +300,15 @@ MeetResult mode_write_in_rollback(const HarnessOptions& options) {
     const uint64_t access = h.cycle() + 1;
     c.expect(!h.write_reg(reg::MODE, MODE_FAIL_SILENT), name + "MODE write refused");
 
-    // The specification gives no cycle for the pending bit after a write, so it is read a few cycles later.
-    h.run(PENDING_SHOWS);
+    // pending from A+2: read set up in A+1 in the first round and in A+2 in the second
+    h.run(uint64_t(round));
+    const uint64_t setup = h.cycle();
     const uint32_t mode = h.read_reg(reg::MODE);
     const uint32_t status = h.read_reg(reg::STATUS);
-    c.expect((mode & FLM_MODE_MASK) == MODE_ROLLBACK && (mode & FLM_MODE_PENDING),
-             name + "MODE reads 0x" + hex(mode) + " in the rollback, expected rollback mode with the change pending");
+    const bool pending = setup >= access + PENDING_SHOWS;
+    c.expect((mode & FLM_MODE_MASK) == MODE_ROLLBACK && bool(mode & FLM_MODE_PENDING) == pending,
+             name + "MODE read set up in A+" + num(setup - access) + " returns 0x" + hex(mode) +
+                 " in the rollback, expected rollback mode" + (pending ? " with the change pending" : ""));
     c.expect((status & FLM_STATUS_RB_ACTIVE) && (status & FLM_STATUS_MODE_PENDING),
              name + "STATUS reads 0x" + hex(status) + " in the rollback");
     c.expect(!(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_MODE_DONE), name + "IRQ_MODE_DONE set in the rollback");
