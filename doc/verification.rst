@@ -724,7 +724,7 @@ read their hits from the coverage data of single runs at seed 1 on the current R
      - ``top/ports_same_doubleword``, ``top/irq_rollback``
    * - ``flm_undo_log`` ``c_replay_corrected``
      - Corrected log entry in the replay
-     - ``top/replay_corrected``, ``dv/unit/tcm_log``
+     - ``top/replay_corrected``, ``top/corrected_log_and_beats``, ``dv/unit/tcm_log``
    * - ``flm_fault`` ``c_log_ue``
      - Uncorrectable log entry in the replay (fatal)
      - ``top/log_ue``
