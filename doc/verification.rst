@@ -702,7 +702,12 @@ one run of the six unit testbenches and 79 top-level tests on the present RTL, b
 ``top/cmd_take_cycle``, ``top/beat_ue_take_stop`` and ``top/cnt_corrected_clear_seed6``
 were added. In that run ``top/corrected_together`` failed (CNT_CORRECTED one too high) on a
 stimulus that was corrected afterwards. The ``make ci`` run of the current RTL (see `Runs of
-the current RTL`_) hit every point as well, with no failed test.
+the current RTL`_) hit every point as well, with no failed test. The top-level tests named
+for ``c_replay_corrected``, ``c_request_in_rollback``, ``c_clear_meets_event``,
+``c_w1c_meets_event`` and the later point ``c_request_in_change`` were added afterwards. We
+read their hits from the coverage data of single runs at seed 1 on the current RTL, and
+``make coverage`` has not run since. No unit testbench run was read for
+``c_request_in_change``.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -773,7 +778,7 @@ the current RTL`_) hit every point as well, with no failed test.
      - ``top/ports_same_doubleword``, ``top/irq_rollback``
    * - ``flm_undo_log`` ``c_replay_corrected``
      - Corrected log entry in the replay
-     - ``dv/unit/tcm_log``
+     - ``top/replay_corrected``, ``top/corrected_log_and_beats``, ``dv/unit/tcm_log``
    * - ``flm_fault`` ``c_log_ue``
      - Uncorrectable log entry in the replay (fatal)
      - ``top/log_ue``
@@ -797,13 +802,16 @@ the current RTL`_) hit every point as well, with no failed test.
      - ``top/cnt_corrected_clear``, ``dv/unit/comparator``
    * - ``flm_mode_ctrl`` ``c_request_in_rollback``
      - MODE write during a rollback
-     - ``dv/unit/comparator``
+     - ``top/mode_write_in_rollback``, ``top/selftest_meets_fault``, ``dv/unit/comparator``
+   * - ``flm_mode_ctrl`` ``c_request_in_change``
+     - MODE write while a mode change runs
+     - ``top/mode_write_in_mode_change``
    * - ``flm_regs`` ``c_clear_meets_event``
      - Counter write and the increment of its event
-     - ``dv/unit/regs``
+     - ``top/clear_meets_event``, ``dv/unit/regs``
    * - ``flm_regs`` ``c_w1c_meets_event``
      - W1C write to IRQ_STATUS and the event of that bit
-     - ``dv/unit/regs``
+     - ``top/clear_meets_event``, ``dv/unit/regs``
    * - ``flm_regs`` ``c_key_refused``
      - KEY write after KEY_LOCK
      - ``top/apb``
@@ -1258,6 +1266,271 @@ test follows it. The table of requests that meet says instead that the waiting
 corrections are added after the clear, so the two disagree. Log replay corrections come
 one per cycle and cannot build a backlog alone, and the specification does not give their
 cycle at the ports, so the write falls in the release of held writes and not in a replay.
+
+Requests that meet at the top level
+-----------------------------------
+
+We went through the table of requests that meet in the interface specification and looked
+in ``dv/top`` for a test that shows each outcome at the ports. The table gives the tests
+that aim at each case, without the ``top/`` prefix. A case marked none has no top-level
+test, and the rows where a test sees only part of the outcome say so.
+
+.. list-table:: Requests that meet, top-level tests
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Tests
+   * - Store, then a load of the same doubleword
+     - ``ports_same_doubleword``
+   * - Load, then a store to the same doubleword
+     - ``ports_same_doubleword``, ``ports_tcm_rollback``
+   * - Stores to one doubleword back to back
+     - ``ports_same_doubleword``
+   * - Store accepted in the ``snap_ack`` cycle
+     - none. The core model withdraws a waiting TCM request when it acknowledges, so no store is accepted in that cycle
+   * - Store waiting unaccepted at ``snap_ack``
+     - ``rollback_full``
+   * - Store at 1,024 live entries
+     - ``rollback_full``, ``high_water``
+   * - Stores in the tap at the rollback start
+     - ``ports_tcm_rollback``, ``ports_rollback_sweep``
+   * - AW or AR in the ``snap_ack`` cycle
+     - ``ports_backpressure_*``
+   * - AW waiting at ``snap_ack`` (full buffer)
+     - ``ports_snap_ack_write``, ``buffer_full``
+   * - Commit and mismatch in one cycle
+     - ``faults_rollback``, ``rollback_ckpt_phases``, ``se_read_upset``
+   * - Mismatch before the commit cycle
+     - ``rollback_ckpt_phases``, ``mismatch_in_rollback``
+   * - Rollback and a slot write in flight
+     - ``rollback_ckpt_phases``
+   * - Trigger during a checkpoint, before its ``snap_ack``
+     - ``trigger_meets_checkpoint``, ``rollback_ckpt_phases``
+   * - Trigger after the ``snap_ack``
+     - ``trigger_meets_checkpoint``
+   * - Software request of an abandoned checkpoint
+     - ``rollback_ckpt_phases``
+   * - Trigger during a rollback
+     - ``trigger_meets_checkpoint``
+   * - Two triggers in one cycle
+     - ``trigger_meets_checkpoint`` (see below)
+   * - Read to a page held by a write
+     - ``ports_held_reads``, ``page_upset``, ``page_hold_bus``
+   * - Side-effecting read and page hold together
+     - ``ports_held_reads``, ``se_read_after_writes``
+   * - Rollback while a side-effecting read waits
+     - ``se_read_rollback``, ``se_read_upset``
+   * - Rollback or fatal fault in t+1 to t+4 of a side-effecting read
+     - ``se_read_upset``
+   * - Rollback with the side-effecting read on the bus
+     - ``se_read_rollback``
+   * - Rollback after the side-effecting read was answered
+     - ``irq_rollback``
+   * - Rollback with AR, AW or W on ``axi_req_o``
+     - ``ar_held_rollback``, ``ports_rollback_sweep``
+   * - Bus response and rollback start in one cycle
+     - ``ports_rollback_sweep``
+   * - B or R to the main at a rollback start or fatal fault
+     - ``ports_response_hold``
+   * - AW, W or AR handshake in S
+     - ``ports_rollback_sweep``
+   * - Re-run read with a different AR field
+     - ``se_read_upset``
+   * - Two writes to one address in one interval
+     - ``lockstep``, ``buffer_full`` (device write order)
+   * - Write and CAN window write
+     - ``can_window``, ``window_beat_ue``, ``release_bound``
+   * - Uncorrectable held beat behind older writes
+     - ``held_beat_upset``
+   * - Uncorrectable held beat in a window write
+     - ``window_beat_ue``
+   * - Upset held beat of a dropped write
+     - ``held_beat_upset``
+   * - Beat RAM read and write in one cycle
+     - none, not visible at the ports (assertion ``a_no_same_address``)
+   * - Uncorrectable held beat or command in a rollback
+     - ``cmd_ue_in_rollback``
+   * - Uncorrectable held word and recoverable mismatch in one cycle
+     - ``cmd_ue_with_mismatch``
+   * - Uncorrectable held word after an earlier fatal fault
+     - ``cmd_ue_after_fatal``
+   * - Corrected held beat and corrected log entry or slot check in one cycle
+     - ``corrected_together``, ``corrected_log_and_beats`` (the cycle is not shown)
+   * - Uncorrectable held command behind older writes
+     - ``held_cmd_upset``, ``cmd_ue_in_rollback``
+   * - Uncorrectable command and beat of one write
+     - ``held_cmd_upset``
+   * - Uncorrectable later command while an older last beat is read
+     - ``held_cmd_upset``
+   * - Uncorrectable beat and a later command taken before its E
+     - ``beat_ue_take_stop``
+   * - Command upset in or before its take cycle, and after it
+     - ``cmd_take_cycle``
+   * - Upset held command of a dropped write
+     - ``held_cmd_upset``
+   * - Bus B of a younger write first
+     - ``b_out_of_order``, ``page_finished_upset``
+   * - Window read and released window write
+     - ``window_write_behind_read``, ``window_read_meets_write`` (the order in a tie is not shown)
+   * - Flipped error-burst flag
+     - ``held_cmd_upset``, ``page_flag_upset``
+   * - Corrected held command and beat in one cycle
+     - ``cnt_corrected_clear`` (counts only, the cycle is not shown)
+   * - APB write to a counter and its increment
+     - ``clear_meets_event``
+   * - W1C write and the event of that bit
+     - ``clear_meets_event``
+   * - MODE write during a mode change
+     - ``mode_write_in_mode_change``
+   * - MODE write during a rollback
+     - ``mode_write_in_rollback``
+   * - Lockstep entry and a frame on the bus
+     - ``split_to_lockstep``, ``entry_timeout``
+   * - Mismatch during an injection, on another bit
+     - ``selftest_miss_rollback``
+   * - Divergence on the injected bit in T
+     - ``selftest_miss_rollback``
+   * - Second mismatch before the re-arm
+     - ``mismatch_before_rearm``
+   * - Second mismatch after the re-arm
+     - ``mismatch_in_rollback``
+   * - Guardian disagreement and CAN slice mismatch
+     - ``can_1m`` and the other CAN tests
+   * - Several fatal causes in one cycle
+     - ``fatal_causes_together``
+   * - Injection into a masked CAN channel
+     - ``selftest_checkpoints``
+   * - CAN copies disagree in a guardian's injection cycle
+     - none
+   * - First miss and a mismatch in one cycle
+     - ``selftest_meets_fault``
+   * - Second miss and a recoverable mismatch in one cycle
+     - ``selftest_meets_fault``
+   * - Miss and another fatal cause in one cycle
+     - ``selftest_meets_fault`` (a mismatch in fail-silent mode)
+   * - First miss at RB_LIMIT
+     - ``selftest_meets_fault``
+   * - Miss during a mode-change checkpoint
+     - ``selftest_meets_fault``
+   * - Rollback before the repeated bit is checked
+     - ``selftest_meets_fault``
+   * - Divergence on the injected AW or W bit at a write's last handshake
+     - ``selftest_failsilent_write``
+   * - Write to CNT_CORRECTED while corrections wait
+     - ``cnt_corrected_clear``
+   * - Reset during a checkpoint
+     - ``reset_ckpt_phases``, ``reset_mid_ckpt``
+   * - Trigger or mode request during the slot check
+     - ``ckpt_after_reset_check``
+   * - Reset during a rollback
+     - ``reset_in_rollback``, ``ports_reset``
+   * - KEY_LOCK and a later KEY_OPEN
+     - ``apb``
+
+Three cases have no top-level test. No user of the beat RAM can make its access, and the
+core model never has a store accepted in the ``snap_ack`` cycle. A disagreement of the CAN
+copies in a guardian channel's injection cycle gives the same events at the ports as a
+miss in that cycle would, apart from the repeat flag, and no port shows that flag for a
+guardian channel, because a guardian check cannot be made to miss from the ports. The tie
+of a window read and write that would start in one cycle is inside
+``top/window_read_meets_write``, but the ports do not show which case it was.
+
+The tests added for this table run at seed 1 in the top-level suite. Each of them passed
+at seed 1 on the current RTL, and at seeds 2 and 3, run one by one outside ``make
+top-seeds``:
+
+- ``top/replay_corrected`` commits a software checkpoint on program ``fill``, lets 600
+  stores follow it and starts a rollback. In the cycle of the half resets (S+8) one bit of
+  every log RAM word is flipped, a different bit position in each word, so every replayed
+  entry is corrected and the entries older than base are not read. CNT_CORRECTED must read
+  the number of stores accepted after the ``snap_ack`` and before S, and the harness
+  compares the TCM and both halves with the model at the restart. It read 602 at seed 1,
+  and the rollback stayed within its bound.
+- ``top/mode_write_in_rollback`` writes MODE to fail-silent 30 cycles into a rollback and,
+  in a second round, in S. MODE must show rollback mode with the change pending from A+2,
+  where A is the write's access phase (a read set up in A+1 in the first round returns the
+  bit clear, one set up in A+2 in the second returns it set), and STATUS must show the
+  rollback and the pending change. No ``snap_req`` may rise before the release, and the
+  mode-change checkpoint must follow the release with ``halt``. MODE is read in every other
+  cycle around its commit, in even cycles in one round and odd ones in the other, and must
+  show the new mode from the cycle after the commit. A mismatch afterwards must be fatal
+  with CAUSE_MISMATCH. It passes.
+- ``top/clear_meets_event`` writes CNT_COMMIT, IRQ_STATUS (IRQ_COMMIT), CNT_ROLLBACK and
+  IRQ_STATUS (IRQ_RECOVERABLE) with the access phase from three cycles before to two cycles
+  after the commit or S, 24 cases. The read right after the write and one 40 cycles later
+  must hold the events of the access cycle and later, with a counter event shown from t+2
+  and an interrupt event from t+1. It passes.
+- ``top/trigger_meets_checkpoint`` writes CKPT_REQ twice, the second time at every gap up
+  to two cycles past the first one's commit, on program ``idle``, where the core
+  acknowledges in the cycle after ``snap_req``, and on ``slowreads``, where bus reads of 50
+  to 200 cycles delay the ``snap_ack``. A software trigger arrives in the cycle after its
+  access phase (see Triggers in the interface specification). One arriving
+  before the ``snap_ack`` must be served by the running checkpoint. One arriving later
+  must start exactly one more checkpoint, after the commit. One arriving in the
+  ``snap_ack`` cycle may do either, because the specification leaves that cycle open.
+  Requests in S and in S+10 of a rollback must be served by one checkpoint after the
+  release. Last, with CKPT_TIMER at 300, a software request is placed from two cycles
+  before to two cycles after the timer's trigger, and the timer must count again from the
+  last commit. The ports do not show the cycle in which either trigger reaches the
+  controller, so the test can show two triggers in one cycle only as one checkpoint at one
+  of the five offsets. All five gave one checkpoint, and the test passes.
+- ``top/fatal_causes_together`` puts a checker retire flip from one cycle before to one
+  cycle after a checker CAN TX flip in fail-silent mode, with every guardian channel Armed,
+  and a mismatch after the re-arm from one cycle before to one cycle after the FTTI expiry
+  in S+FTTI (FTTI 60, program ``idle``), one run from reset per case. FAULT_CAUSE must be
+  CAUSE_CAN_FAILSILENT or CAUSE_RB_MISMATCH where the two meet, the cause of the earlier
+  fault otherwise, and ``rst_req_o`` must rise in E+1 of the first. CNT_MISMATCH counts one
+  event for the CAN and retire flips. It passes.
+- ``top/selftest_meets_fault`` misses the injected bit of the TCM slice in rollback mode
+  (program ``basic``), one run from reset per case. A first miss together with a retire
+  mismatch in one cycle must give one recoverable event with its first ``err_o`` edge in
+  S+1, one count in each of CNT_ROLLBACK and CNT_MISMATCH and a release. The repeated
+  self-test then misses the same bit, again with a mismatch in that cycle, and must be fatal
+  with CAUSE_SELFTEST in E+1, with no rollback and neither counter moving. In the second
+  case a mismatch seen in A+5 ends the repeated self-test before the TCM check, and the miss
+  in the self-test after that must still be fatal. In the third, RB_LIMIT is 1 and a
+  mismatch has rolled back once to the last commit, so the first miss must start a rollback
+  that escalates (``err_o`` edges in T+3 and T+4, CAUSE_RB_REPEAT). In fail-silent mode a
+  miss and a mismatch in one cycle must give CAUSE_MISMATCH in T+3 with one mismatch
+  event. A miss in the mode-change checkpoint of a change to fail-silent must roll back
+  with the change still pending, and the checkpoint that serves the change must run with
+  the same P. It passes. With the flips of the repeated misses left out of the first two
+  cases, their fatal checks fail, so the checks see the repeat flag.
+- ``top/mismatch_before_rearm`` flips the checker's retire output a second time 1, 5 and
+  9 cycles after a first mismatch in rollback mode, so the second D is at most S+7. Each
+  must join the first event, with no ``err_o`` edge of its own, no fatal fault and one
+  count in each of CNT_MISMATCH and CNT_ROLLBACK. It passes.
+- ``top/reset_in_rollback`` asserts ``rst_ni`` 20 cycles into the half resets of a
+  rollback on program ``idle``, with the committed slot from before the reset left valid.
+  MODE must read fail-silent after the reset and STATUS a valid slot and no rollback. The
+  first rollback after the change into rollback mode must restore the mode-change
+  checkpoint taken after the reset, which the harness checks against the model. It
+  passes. Program ``idle`` has no stores, so the partly replayed TCM is not part of it.
+- ``top/window_read_meets_write`` commits a 4-beat window write in rollback mode and posts
+  a 16-beat window read of another page from L+1 to L+24, one run each. The accesses on
+  ``main_can_reg_o`` must change from one burst to the other exactly once, and the release
+  bound and every R beat are checked. The read went first in 13 runs and the write in 11,
+  and the test passes.
+- ``top/corrected_log_and_beats`` runs ``top/corrected_together`` on program ``stores30``
+  and flips one bit of every log RAM word in S+8 as well, so the stores accepted after the
+  committed ``snap_ack`` and before S are replayed corrected while the held beats are read.
+  CNT_CORRECTED must rise by the 96 beats, the slot word and those entries (31 at seed 1),
+  and the harness checks the TCM after the rollback. It passes. As in
+  ``top/corrected_together``, the ports do not show the cycles in which two corrections met.
+- ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
+  ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
+  second, and from split to rollback with fail-silent written second. The effective modes
+  must run through the first target to the second, with one mode-change checkpoint each.
+  On the RTL before the mode controller kept a request that arrives during a change, both
+  first changes completed and the second request was lost (MODE bit 4 and STATUS bit 7
+  read 0 from the cycle after the first commit). It passes on the current RTL.
+
+Two cycles were not stated when these tests were written, and the specification now gives
+both. The pending bit of MODE shows a write in A from A+2. A software trigger arrives in
+the cycle after the access phase, so a second request whose access phase is in the
+``snap_req`` cycle, with the ``snap_ack`` one cycle later, arrives in the ``snap_ack``
+cycle. The RTL starts another checkpoint for it.
 
 Gate-level checks
 -----------------

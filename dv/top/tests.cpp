@@ -12,6 +12,7 @@
 #include "tests_beats.h"
 #include "tests_detect.h"
 #include "tests_held.h"
+#include "tests_meet.h"
 #include "tests_page.h"
 #include "tests_ports.h"
 #include "tests_review.h"
@@ -1884,7 +1885,8 @@ int main(int argc, char** argv) {
       {"cmd_ue_after_fatal", [] { auto s = cmd_ue_after_fatal(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
       {"page_finished_upset", [] { auto s = page_finished_upset(options_for("idle"), args.page_flags.done, args.page_flags.done_n); return Result{s.failures, s.detail}; }},
       {"window_beat_ue", [] { auto s = window_beat_ue(options_for("idle")); return Result{s.failures, s.detail}; }},
-      {"corrected_together", [] { auto s = corrected_together(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"corrected_together", [] { auto s = corrected_together(options_for("idle"), false); return Result{s.failures, s.detail}; }},
+      {"corrected_log_and_beats", [] { auto s = corrected_together(options_for("stores30"), true); return Result{s.failures, s.detail}; }},
       {"cmd_take_cycle", [] { auto s = cmd_take_cycle(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
       {"beat_ue_take_stop", [] { auto s = beat_ue_take_stop(options_for("idle"), args.command_store); return Result{s.failures, s.detail}; }},
       {"se_read_upset", [] { auto s = se_read_upset(options_for("sewrites")); return Result{s.failures, s.detail}; }},
@@ -1914,6 +1916,16 @@ int main(int argc, char** argv) {
          return Result{s.failures, s.detail};
        }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
+      {"replay_corrected", [] { auto s = replay_corrected(options_for("fill")); return Result{s.failures, s.detail}; }},
+      {"mode_write_in_rollback", [] { auto s = mode_write_in_rollback(options_for("sparse")); return Result{s.failures, s.detail}; }},
+      {"clear_meets_event", [] { auto s = clear_meets_event(options_for("sparse")); return Result{s.failures, s.detail}; }},
+      {"trigger_meets_checkpoint", [] { auto s = trigger_meets_checkpoint(options_for("idle"), options_for("slowreads")); return Result{s.failures, s.detail}; }},
+      {"fatal_causes_together", [] { auto s = fatal_causes_together(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"selftest_meets_fault", [] { auto s = selftest_meets_fault(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"mismatch_before_rearm", [] { auto s = mismatch_before_rearm(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"reset_in_rollback", [] { auto s = reset_in_rollback(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"window_read_meets_write", [] { auto s = window_read_meets_write(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"mode_write_in_mode_change", [] { auto s = mode_write_in_mode_change(options_for("idle")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

@@ -713,6 +713,54 @@ ReviewResult window_write_behind_read(const HarnessOptions& options) {
   return check.result;
 }
 
+// WINDOW READ AGAINST A RELEASED WINDOW WRITE
+// A 4-beat window write commits, and a 16-beat window read of another page is
+// posted from one to 24 cycles after L, so that it starts before the write,
+// around the write's start and after it. The accesses of the two on
+// main_can_reg_o must never interleave, whichever starts first.
+ReviewResult window_read_meets_write(const HarnessOptions& options) {
+  Check check;
+  Bench bench(options, check);
+  Harness& h = bench.h;
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
+  Master& master = bench.master;
+  int read_first = 0, write_first = 0;
+  for (uint64_t post = 1; post <= 24; post++) {
+    if (!bench.begin(MODE_ROLLBACK, true, 100, "window read posted in L+" + num(post))) continue;
+    std::vector<std::pair<uint64_t, bool>> accesses;  // cycle and write
+    bench.each_cycle = [&](uint64_t cycle, const BlockIn&, const BlockOut& out) {
+      CanReg a = unpack_can_reg(out.main_can_reg);
+      if (a.valid) accesses.push_back({cycle, a.write});
+    };
+    master.write(WINDOW_BASE + 0x100, 3, 1);
+    bench.wait_idle();
+    const uint64_t last = bench.checkpoint();
+    if (!last) continue;
+    h.run(last + post - h.cycle());
+    master.read(WINDOW_BASE + 0x1000, 15, 2);
+    bench.drain();
+    bench.expect_release();
+
+    size_t writes = 0, reads = 0;
+    for (const auto& a : accesses) (a.second ? writes : reads)++;
+    if (!check.expect(writes == 4 && reads == 16, num(reads) + " read and " + num(writes) +
+                                                      " write accesses, expected 16 and 4 " + bench.when))
+      continue;
+    // one change from the first burst to the second
+    int changes = 0;
+    for (size_t i = 1; i < accesses.size(); i++) changes += accesses[i].second != accesses[i - 1].second;
+    check.expect(changes == 1, "read and write accesses interleave on main_can_reg_o " + bench.when);
+    accesses.front().second ? write_first++ : read_first++;
+    check.expect(master.r.size() == 16, num(master.r.size()) + " R beats to the main, expected 16 " + bench.when);
+  }
+  check.expect(read_first > 0 && write_first > 0, "the read went first in " + num(uint64_t(read_first)) +
+                                                      " cases and the write in " + num(uint64_t(write_first)) +
+                                                      ", both orders expected (stimulus)");
+  check.result.detail = "read first in " + num(uint64_t(read_first)) + " cases, write first in " +
+                        num(uint64_t(write_first));
+  return check.result;
+}
+
 // UNCORRECTABLE COMMAND AND A MISMATCH
 
 ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::string& path) {
@@ -1192,7 +1240,7 @@ ReviewResult window_beat_ue(const HarnessOptions& options) {
 
 // CORRECTIONS OF HELD BEATS AND SLOT WORDS TOGETHER
 
-ReviewResult corrected_together(const HarnessOptions& options) {
+ReviewResult corrected_together(const HarnessOptions& options, bool log) {
   Check check;
   Bench bench(options, check);
   Harness& h = bench.h;
@@ -1201,6 +1249,11 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   if (!check.expect(h.ok(), h.load_error()) || !bench.attach_beats(beats) ||
       !check.expect(h.slots_attached(), "slot RAMs not reachable"))
     return check.result;
+  RamView log_ram;
+  if (log && !log_ram.attach("TOP.flm_top.u_log.u_ram.mem") && !log_ram.attach("u_log.u_ram.mem")) {
+    check.expect(false, "log RAM u_log.u_ram.mem not reachable");
+    return check.result;
+  }
 
   // Six committed writes of 16 beats, each beat with one flipped bit, while a
   // rollback started in S = C+3 checks the committed slot, which has one flipped
@@ -1217,7 +1270,18 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   const uint32_t base = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
   const size_t commits = h.commits.size();
   uint64_t last_word = 0, slots_flipped = 0;
+  // With log set, one bit of every log word is flipped in the cycle of the half
+  // resets, so the stores after the committed snap_ack are replayed corrected
+  // while the held beats are read.
+  uint64_t snap = 0, log_flipped = 0;
+  std::vector<uint64_t> stores;
   bench.each_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    if (in.main_tcm.valid && in.main_tcm.write && out.main_tcm.ready) stores.push_back(cycle);
+    if (in.main_stat.snap_ack && out.main_ctrl.snap_req && !last_word) snap = cycle;
+    if (log && last_word && !log_flipped && !out.main_rst_n) {
+      for (int i = 0; i < 1024; i++) log_ram.flip(i, (i * 37) % 103);
+      log_flipped = cycle;
+    }
     if (stream_end(in, out) && !last_word) {
       last_word = cycle;
       h.plan_fault({cycle + 9, false, S_RETIRE});
@@ -1245,9 +1309,16 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   for (uint64_t c : h.main_restart_cycles) restored |= c > last_word;
   check.expect(restored && !h.rst_req_seen, "the rollback did not end in a release " + bench.when);
 
+  // live entries: the stores after the committed snap_ack and before S = L+11
+  size_t entries = 0;
+  for (uint64_t c : stores) entries += log && c > snap && c < last_word + 11;
+  check.expect(!log || (log_flipped == last_word + 19 && entries > 0),
+               "stimulus: log flipped in " + num(log_flipped) + ", expected S+8, with " + num(entries) +
+                   " live entries " + bench.when);
   const uint32_t count = (h.read_reg(reg::CNT_CORRECTED) & 0xffff) - base;
-  check.expect(count == uint32_t(total_beats) + 1, "CNT_CORRECTED rose by " + num(count) + ", expected " +
-                                                       num(uint64_t(total_beats)) + " beats and 1 slot " + bench.when);
+  check.expect(count == uint32_t(total_beats) + 1 + uint32_t(entries),
+               "CNT_CORRECTED rose by " + num(count) + ", expected " + num(uint64_t(total_beats)) + " beats, " +
+                   num(entries) + " log entries and 1 slot " + bench.when);
   check.expect(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CORRECTED, "IRQ_CORRECTED not set " + bench.when);
   h.device->hold_aw = false;
   bench.drain();
@@ -1256,11 +1327,13 @@ ReviewResult corrected_together(const HarnessOptions& options) {
   for (uint64_t c : h.main_restart_cycles)
     if (c > last_word && !release) release = c;
   const auto& writes = bench.monitor.writes();
-  std::printf("  CNT_CORRECTED rose by %u for %d beats and 1 slot; commit in %" PRIu64 ", rollback start in %" PRIu64
+  std::printf("  CNT_CORRECTED rose by %u for %d beats, %zu log entries and 1 slot; commit in %" PRIu64
+              ", rollback start in %" PRIu64
               ", release in %" PRIu64 ", first AW on the bus in %" PRIu64 ", last W beat in %" PRIu64 "\n",
-              count, total_beats, last_word + 8, last_word + 11, release, writes.empty() ? 0 : writes[0].presented,
+              count, total_beats, entries, last_word + 8, last_word + 11, release, writes.empty() ? 0 : writes[0].presented,
               writes.empty() ? 0 : writes.back().done);
-  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats and 1 slot";
+  check.result.detail = "CNT_CORRECTED +" + num(count) + " for " + num(uint64_t(total_beats)) + " beats, " +
+                        num(entries) + " log entries and 1 slot";
   return check.result;
 }
 

@@ -168,7 +168,7 @@ the measured results and the known issues). Against the earlier 1.0 RTL the bloc
 - A command of a held write is taken up to the cycle before the E of an uncorrectable beat
   of an older write, so its correction is counted as the held command check states.
 - The beat RAM is never read and written at one word in one cycle, and its wrapper asserts
-  it. The RTL carries 32 cover points for the corner cases of the requirements and the
+  it. The RTL carries 33 cover points for the corner cases of the requirements and the
   meetings of the specification, and `make coverage` fails on a missed one.
 
 ## Measured results
@@ -317,14 +317,15 @@ checks.
   not change any port of the block, because the checkpoint controller reads that pulse only
   during the slot check after reset. The unit testbench kills it with a check of that
   internal handshake (one slot check end per reset), not at the ports.
-- Three cover points are hit only by unit testbenches (`c_replay_corrected`,
-  `c_request_in_rollback`, `c_clear_meets_event`). A mismatch on the last bit of a CAN end
-  of frame and a reset in mid-checkpoint are covered through what the RTL can see of them
-  (an error flag in the recessive run before bus idle, and a torn slot beside a valid one at
-  the slot check after reset).
-- `top/corrected_together` shows that a slot correction falls inside a stream of beat
-  corrections and that each counts once, but the ports do not show that the two met in one
-  cycle.
+- A mismatch on the last bit of a CAN end of frame and a reset in mid-checkpoint are covered
+  through what the RTL can see of them (an error flag in the recessive run before bus idle,
+  and a torn slot beside a valid one at the slot check after reset).
+- A CAN disagreement in a guardian's injection cycle has no top-level test, because the
+  ports cannot tell its outcome from a miss in that cycle (see the verification notes,
+  Requests that meet at the top level).
+- `top/corrected_together` and `top/corrected_log_and_beats` show that slot and log entry
+  corrections fall inside a stream of beat corrections and that each counts once, but the
+  ports do not show that two of them met in one cycle.
 - The comparator's unit testbench passed at seeds 1 to 30. Its earlier failures at seeds 2,
   7, 11, 13, 14, 17, 18 and 20 came from its own self-test model, which took a start in the
   cycle of a rollback start and waited for a done after a rollback start in the cycle of the
