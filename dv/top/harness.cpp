@@ -58,6 +58,7 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
     main_can.emplace_back(options.can_bit_clocks);
     chk_can.emplace_back(options.can_bit_clocks);
     can_node.emplace_back(options.can_bit_clocks);
+    can_bit_clocks_[c] = options.can_bit_clocks;
   }
   model = std::make_unique<RefModel>(main_log, image, 7);
   if (!chk_image.empty()) chk_model = std::make_unique<RefModel>(chk_log, chk_image, 7);
@@ -613,7 +614,7 @@ void Harness::watch_can() {
       continue;
     }
     std::string channel = "channel " + std::to_string(c);
-    uint64_t bit = options_.can_bit_clocks;
+    uint64_t bit = can_bit_clocks_[c];
     int gated = main_dly[c] | chk_tx[c];
     bool main_restart = (main_ctl.restart >> c) & 1;
     bool chk_restart = (chk_ctl.restart >> c) & 1;
@@ -635,7 +636,8 @@ void Harness::watch_can() {
     }
     switch (g.state) {
       case GuardState::ARMED:
-        if (txd[c] != gated && ++txd_violations < 5)
+        // After a fatal fault an Armed channel goes recessive at its next bit boundary.
+        if (txd[c] != gated && !(rst_req_ && txd[c] == 1) && ++txd_violations < 5)
           fail(channel + ": armed TXD is not main TX delayed by 2 OR checker TX");
         break;
       case GuardState::BLOCKED:
@@ -661,10 +663,15 @@ void Harness::watch_can() {
           if (mode == MODE_FAIL_SILENT) fail(channel + ": copies restarted in fail-silent mode");
           if (cycle_ < g.until + 8 * bit) fail(channel + ": copies restarted inside the error delimiter");
           g.chk_restart_due = cycle_ + STAGGER;
+          g.armed_at = cycle_ + STAGGER + 2;
           g.state = GuardState::REARM;
         }
         break;
-      case GuardState::REARM: g.state = GuardState::ARMED; break;
+      // Armed STAGGER+2 cycles after the restart pulse, recessive until then
+      case GuardState::REARM:
+        if (txd[c] == 0 && ++txd_violations < 5) fail(channel + ": TXD dominant before the re-arm");
+        if (cycle_ + 1 >= g.armed_at) g.state = GuardState::ARMED;
+        break;
     }
   }
 
@@ -685,6 +692,13 @@ void Harness::watch_can() {
     main_can[c].clock(cycle_, main_rx, ((main_ctl.restart | main_ctl.reset) >> c) & 1);
     chk_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
   }
+}
+
+void Harness::set_can_bit_clocks(int channel, int clocks) {
+  can_bit_clocks_[channel] = clocks;
+  main_can[channel].set_bit_clocks(clocks);
+  chk_can[channel].set_bit_clocks(clocks);
+  can_node[channel].set_bit_clocks(clocks);
 }
 
 // APB4

@@ -209,6 +209,8 @@ class Harness {
     main_snapshots.clear();
   }
   void close_vcd() { vcd_.close(); }
+  // Bit time of one channel for its copies, its bus node and the guardian checks
+  void set_can_bit_clocks(int channel, int clocks);
   Loopback& loopback() { return loopback_; }
 
  private:
@@ -253,8 +255,10 @@ class Harness {
     enum { ARMED, BLOCKED, FLAG, AFTER, REARM } state = ARMED;
     uint64_t until = 0;
     uint64_t chk_restart_due = 0;
+    uint64_t armed_at = 0;
   };
   std::array<GuardState, CAN_CHANNELS> guard_{};
+  std::array<int, CAN_CHANNELS> can_bit_clocks_{};
   PinVcd vcd_;
   std::deque<uint32_t> irq_hist_, main_irq_hist_;
   std::deque<BitVec> main_can_reg_hist_;

@@ -9,6 +9,7 @@
 
 #include "harness.h"
 #include "tests_beats.h"
+#include "tests_can.h"
 #include "tests_held.h"
 #include "tests_page.h"
 #include "tests_ports.h"
@@ -2018,6 +2019,12 @@ int main(int argc, char** argv) {
       {"rollback_ckpt_phases", [] { auto s = rollback_ckpt_phases(options_for("basic"), options_for("sparse")); return Result{s.failures, s.detail}; }},
       {"reset_ckpt_phases", [] { auto s = reset_ckpt_phases(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"rollback_one_entry", [] { auto s = rollback_one_entry(options_for("sparse")); return Result{s.failures, s.detail}; }},
+      {"can_fields", [] { auto s = can_fields(options_for("idle", "can_fields.vcd")); return Result{s.failures, s.detail}; }},
+      {"can_failsilent_others", [] { auto s = can_failsilent_others(options_for("idle", "can_failsilent_others.vcd")); return Result{s.failures, s.detail}; }},
+      {"can_other_flags", [] { auto s = can_other_flags(options_for("idle", "can_other_flags.vcd")); return Result{s.failures, s.detail}; }},
+      {"can_in_rollback", [] { auto s = can_in_rollback(options_for("idle", "can_in_rollback.vcd")); return Result{s.failures, s.detail}; }},
+      {"can_repeat_window", [] { auto s = can_repeat_window(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"can_split", [] { auto s = can_split(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);

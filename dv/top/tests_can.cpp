@@ -1,0 +1,1085 @@
+#include "tests_can.h"
+
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdio>
+#include <functional>
+
+#include "check.h"
+#include "flm_regs.h"
+
+namespace {
+
+using Check = ResultCheck<CanResult&>;
+
+constexpr uint64_t FTTI_CYCLES = 16384;  // reset value of FTTI
+constexpr int FLAG_BITS = 6;
+constexpr int DELIMITER_BITS = 8;
+constexpr int IDLE_BITS = 11;
+// The restart pulse is taken to come from one cycle before to three cycles after the
+// sample point of the eleventh recessive bit, which covers where the sample is taken
+// in the last quantum of phase segment 1 and a registered pulse.
+constexpr int64_t RESTART_EARLY = 1;
+constexpr int64_t RESTART_LATE = 3;
+
+// BIT TIMING
+struct Timing {
+  int brp, prop, phase1, phase2, sjw;
+  uint64_t quantum() const { return uint64_t(brp) + 1; }
+  uint64_t clocks() const { return quantum() * uint64_t(4 + prop + phase1 + phase2); }
+  // from the first clock of a bit to the end of phase segment 1
+  uint64_t sample() const { return quantum() * uint64_t(3 + prop + phase1); }
+  uint32_t reg() const {
+    return uint32_t(sjw) << FLM_CAN_BT_SJW_SHIFT | uint32_t(phase2) << FLM_CAN_BT_PHASE2_SHIFT |
+           uint32_t(phase1) << FLM_CAN_BT_PHASE1_SHIFT | uint32_t(prop) << FLM_CAN_BT_PROP_SHIFT |
+           uint32_t(brp) << FLM_CAN_BT_BRP_SHIFT;
+  }
+  std::string name() const {
+    return "brp " + num(brp) + " prop " + num(prop) + " phase1 " + num(phase1) + " phase2 " + num(phase2) +
+           " sjw " + num(sjw) + " (" + num(clocks()) + " clocks)";
+  }
+};
+
+// FRAMES
+struct FrameSpec {
+  uint32_t id = 0;
+  bool extended = false;
+  bool remote = false;
+  int dlc = 0;
+  std::vector<uint8_t> data;
+};
+
+// Stuffed bits from SOF to the last EOF bit, with the positions of the fields
+struct Frame {
+  std::vector<int> bits;
+  int id = 1, srr = -1, ide = -1, rtr = -1, dlc = -1, data = -1, crc_last = -1;
+  int first_stuff = -1, stuff_after_crc = -1;
+  int crc_delimiter = -1, ack_slot = -1, ack_delimiter = -1, eof_first = -1, eof_last = -1;
+  int stuff_bits = 0;
+};
+
+uint16_t crc15(const std::vector<int>& bits) {
+  uint16_t crc = 0;
+  for (int bit : bits) {
+    bool feedback = (bit ^ (crc >> 14)) & 1;
+    crc = uint16_t((crc << 1) & 0x7fff);
+    if (feedback) crc ^= 0x4599;
+  }
+  return crc;
+}
+
+Frame build_frame(const FrameSpec& spec) {
+  std::vector<int> raw;
+  auto put = [&](uint32_t value, int width) {
+    for (int i = width - 1; i >= 0; i--) raw.push_back(int((value >> i) & 1));
+  };
+  int raw_srr = -1, raw_ide = -1, raw_rtr = -1, raw_data = -1;
+
+  // arbitration and control fields
+  raw.push_back(0);
+  if (spec.extended) {
+    put(spec.id >> 18, 11);
+    raw_srr = int(raw.size());
+    raw.push_back(1);
+    raw_ide = int(raw.size());
+    raw.push_back(1);
+    put(spec.id & 0x3ffff, 18);
+    raw_rtr = int(raw.size());
+    raw.push_back(spec.remote);
+    put(0, 2);  // r1, r0
+  } else {
+    put(spec.id, 11);
+    raw_rtr = int(raw.size());
+    raw.push_back(spec.remote);
+    raw_ide = int(raw.size());
+    raw.push_back(0);
+    raw.push_back(0);  // r0
+  }
+  put(uint32_t(spec.dlc), 4);
+  int raw_dlc = int(raw.size()) - 1;
+
+  // data and CRC
+  int bytes = spec.remote ? 0 : std::min(spec.dlc, 8);
+  if (bytes) raw_data = int(raw.size()) + 4 * bytes;
+  for (int i = 0; i < bytes; i++) put(spec.data[i], 8);
+  put(crc15(raw), 15);
+
+  // bit stuffing from SOF to the end of the CRC sequence
+  Frame f;
+  std::vector<int> at(raw.size());
+  int run = 0, value = -1;
+  for (size_t i = 0; i < raw.size(); i++) {
+    at[i] = int(f.bits.size());
+    f.bits.push_back(raw[i]);
+    run = raw[i] == value ? run + 1 : 1;
+    value = raw[i];
+    if (run == 5) {
+      if (f.first_stuff < 0) f.first_stuff = int(f.bits.size());
+      if (i + 1 == raw.size()) f.stuff_after_crc = int(f.bits.size());
+      value = !value;
+      f.bits.push_back(value);
+      f.stuff_bits++;
+      run = 1;
+    }
+  }
+  if (raw_srr >= 0) f.srr = at[raw_srr];
+  f.ide = at[raw_ide];
+  f.rtr = at[raw_rtr];
+  f.dlc = at[raw_dlc];
+  if (raw_data >= 0) f.data = at[raw_data];
+  f.crc_last = at[raw.size() - 1];
+
+  // fixed-form tail, recessive from the transmitter
+  f.crc_delimiter = int(f.bits.size());
+  f.ack_slot = f.crc_delimiter + 1;
+  f.ack_delimiter = f.crc_delimiter + 2;
+  f.eof_first = f.crc_delimiter + 3;
+  f.eof_last = f.eof_first + 6;
+  f.bits.resize(f.eof_last + 1, 1);
+  return f;
+}
+
+// A base frame of one byte whose CRC ends in five equal bits, so a stuff bit
+// stands between the last CRC bit and the CRC delimiter
+FrameSpec crc_stuff_frame(int stuff_value) {
+  for (uint32_t id = 0x100; id < 0x800; id++) {
+    for (int byte = 0; byte < 256; byte++) {
+      FrameSpec spec{id, false, false, 1, {uint8_t(byte)}};
+      Frame f = build_frame(spec);
+      if (f.stuff_after_crc >= 0 && f.bits[f.stuff_after_crc] == stuff_value) return spec;
+    }
+  }
+  return FrameSpec{};
+}
+
+// COPIES, OTHER NODES AND PIN TRACE
+// Scripted copies replace the harness's controller copies on a channel: a copy
+// sends its bit list from its start cycle, with one bit inverted, and stops at the
+// restart pulse it gets or after its last bit.
+class CanBench {
+ public:
+  explicit CanBench(Harness& h) : h_(h), previous_port_(h.port_hook), previous_cycle_(h.cycle_hook) {
+    h_.port_hook = [this](bool main, BitVec& axi, BitVec& tcm, BitVec& retire, BitVec& stat, BitVec& can) {
+      if (previous_port_) previous_port_(main, axi, tcm, retire, stat, can);
+      drive(main, can);
+    };
+    h_.cycle_hook = [this](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (previous_cycle_) previous_cycle_(cycle, in, out);
+      record(cycle, in, out);
+    };
+  }
+  ~CanBench() {
+    h_.port_hook = previous_port_;
+    h_.cycle_hook = previous_cycle_;
+    h_.bus_stuck.fill(false);
+  }
+  CanBench(const CanBench&) = delete;
+  CanBench& operator=(const CanBench&) = delete;
+
+  struct Script {
+    int channel = 0;
+    bool main = true;
+    uint64_t start = 0;
+    uint64_t bit = 80;
+    std::vector<int> bits;
+    int flip = -1;
+    size_t last = 0;
+    uint64_t stop = ~0ull;
+    int tx(uint64_t cycle) const {
+      if (cycle < start || cycle >= stop) return 1;
+      uint64_t k = (cycle - start) / bit;
+      if (k > last || k >= bits.size()) return 1;
+      return bits[k] ^ (int(k) == flip);
+    }
+  };
+
+  // Both copies send the bits, the checker STAGGER cycles after the main, and
+  // the chosen copy inverts bit flip. Each stops after bit last.
+  void send(int channel, const std::vector<int>& bits, uint64_t start, uint64_t bit, int flip, bool flip_main,
+            size_t last) {
+    for (int side = 0; side < 2; side++) {
+      Script s;
+      s.channel = channel;
+      s.main = side == 0;
+      s.start = start + (s.main ? 0 : STAGGER);
+      s.bit = bit;
+      s.bits = bits;
+      s.flip = s.main == flip_main ? flip : -1;
+      s.last = last;
+      scripts_.push_back(s);
+    }
+  }
+  // One copy alone sends the bits
+  void send_one(int channel, bool main, const std::vector<int>& bits, uint64_t start, uint64_t bit) {
+    Script s;
+    s.channel = channel;
+    s.main = main;
+    s.start = start;
+    s.bit = bit;
+    s.bits = bits;
+    s.last = bits.size() - 1;
+    scripts_.push_back(s);
+  }
+  void clear_scripts() { scripts_.clear(); }
+
+  // Another node: returns its TX for a channel in a cycle (1 recessive)
+  std::array<std::function<int(uint64_t)>, CAN_CHANNELS> other;
+  // The checker TX of a channel is inverted in the cycles from first up to last
+  struct Window {
+    uint64_t first = 1, last = 0;
+  };
+  std::array<Window, CAN_CHANNELS> invert{};
+
+  struct Sample {
+    uint8_t txd = 0xf, main_tx = 0xf, chk_tx = 0xf, main_restart = 0, chk_restart = 0, chk_rx = 0xf;
+    bool err = false, rst_req = false;
+  };
+  const Sample& at(uint64_t cycle) const {
+    static const Sample idle;
+    return cycle < trace_.size() ? trace_[cycle] : idle;
+  }
+  int txd(int c, uint64_t t) const { return (at(t).txd >> c) & 1; }
+  int main_tx(int c, uint64_t t) const { return t < STAGGER ? 1 : (at(t).main_tx >> c) & 1; }
+  int chk_tx(int c, uint64_t t) const { return (at(t).chk_tx >> c) & 1; }
+  int gated(int c, uint64_t t) const { return t < STAGGER ? 1 : main_tx(c, t - STAGGER) | chk_tx(c, t); }
+  bool disagree(int c, uint64_t t) const { return t >= STAGGER && main_tx(c, t - STAGGER) != chk_tx(c, t); }
+  bool restart(int c, uint64_t t) const { return (at(t).main_restart >> c) & 1; }
+  bool chk_restart(int c, uint64_t t) const { return (at(t).chk_restart >> c) & 1; }
+  int chk_rx(int c, uint64_t t) const { return (at(t).chk_rx >> c) & 1; }
+
+ private:
+  void drive(bool main, BitVec& can) {
+    uint64_t now = h_.cycle();
+    for (const Script& s : scripts_)
+      if (s.main == main && !s.tx(now)) can.w[0] &= ~(1u << s.channel);
+    for (int c = 0; c < CAN_CHANNELS && !main; c++)
+      if (now >= invert[c].first && now <= invert[c].last) can.w[0] ^= 1u << c;
+    if (main)
+      for (int c = 0; c < CAN_CHANNELS; c++) h_.bus_stuck[c] = other[c] && !other[c](now);
+  }
+
+  void record(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+    if (trace_.size() <= cycle) trace_.resize(cycle + 1);
+    Sample& s = trace_[cycle];
+    s.txd = uint8_t(out.can_txd & 0xf);
+    s.main_tx = uint8_t(in.main_can_tx & 0xf);
+    s.chk_tx = uint8_t(in.chk_can_tx & 0xf);
+    s.main_restart = uint8_t(out.main_can_ctl.restart & 0xf);
+    s.chk_restart = uint8_t(out.chk_can_ctl.restart & 0xf);
+    s.chk_rx = uint8_t(out.chk_can_rx & 0xf);
+    s.err = out.err;
+    s.rst_req = out.rst_req;
+    // a restart ends a copy's frame from the next cycle
+    for (Script& script : scripts_) {
+      uint8_t pulse = script.main ? s.main_restart : s.chk_restart;
+      if ((pulse >> script.channel) & 1) script.stop = std::min(script.stop, cycle + 1);
+    }
+  }
+
+  Harness& h_;
+  std::function<void(bool, BitVec&, BitVec&, BitVec&, BitVec&, BitVec&)> previous_port_;
+  std::function<void(uint64_t, const BlockIn&, const BlockOut&)> previous_cycle_;
+  std::vector<Script> scripts_;
+  std::vector<Sample> trace_;
+};
+
+// STEPS
+bool status_bit(Harness& h, uint32_t mask) { return (h.read_reg(reg::STATUS) & mask) != 0; }
+
+// Channel Armed, no rollback running and the cycle not before not_before
+bool wait_ready(Harness& h, int channel, uint64_t not_before, uint64_t limit) {
+  uint64_t end = h.cycle() + limit;
+  while (h.cycle() < end) {
+    if (h.cycle() >= not_before) {
+      uint32_t status = h.read_reg(reg::STATUS);
+      bool armed = (status >> (FLM_STATUS_CAN_ARMED_SHIFT + channel)) & 1;
+      if (armed && !(status & FLM_STATUS_RB_ACTIVE)) return true;
+    }
+    h.run(40);
+  }
+  return false;
+}
+
+void set_timing(Harness& h, int channel, const Timing& timing) {
+  h.write_reg(reg::CAN_BT0 + 4 * channel, timing.reg());
+  h.set_can_bit_clocks(channel, int(timing.clocks()));
+}
+
+bool edge_at(const Harness& h, uint64_t cycle) {
+  return std::find(h.err_edges.begin(), h.err_edges.end(), cycle) != h.err_edges.end();
+}
+
+// FLAG CHECK
+// From the disagreement in d on: recessive up to the flag, the flag of six bit
+// times, then recessive to the re-arm, one restart pulse at bus idle and the
+// checker's STAGGER cycles later. flag_at is the expected flag start, or 0 when
+// it is only known to fall within one bit time of d.
+struct FlagTimes {
+  uint64_t flag = 0, restart = 0;
+};
+
+FlagTimes check_flag(Check& c, const CanBench& bench, int ch, const Timing& timing, uint64_t d, uint64_t flag_at,
+                     uint64_t end, bool expect_restart, const std::string& name) {
+  FlagTimes times;
+  const uint64_t bit = timing.clocks();
+  for (uint64_t t = d + 1; t < end && t <= d + bit; t++) {
+    if (!bench.txd(ch, t)) {
+      times.flag = t;
+      break;
+    }
+  }
+  if (!c.expect(times.flag != 0, name + ": no flag within one bit time of the disagreement")) return times;
+  if (flag_at)
+    c.expect(times.flag == flag_at, name + ": flag starts " + std::to_string(int64_t(times.flag - d)) +
+                                        " cycles after the disagreement, expected " + num(flag_at - d));
+  uint64_t flag_end = times.flag + FLAG_BITS * bit;
+  uint64_t recessive = 0;
+  for (uint64_t t = times.flag; t < flag_end && t < end; t++) recessive += bench.txd(ch, t);
+  c.expect(recessive == 0, name + ": flag recessive in " + num(recessive) + " of its cycles");
+  c.expect(bench.txd(ch, flag_end) == 1, name + ": TXD still dominant after six bit times");
+
+  for (uint64_t t = d + 1; t < end; t++) {
+    if (bench.restart(ch, t)) {
+      times.restart = t;
+      break;
+    }
+  }
+  if (!expect_restart) {
+    c.expect(times.restart == 0, name + ": copies restarted, which this mode never does");
+    uint64_t dominant = 0;
+    for (uint64_t t = flag_end; t < end; t++) dominant += !bench.txd(ch, t);
+    c.expect(dominant == 0, name + ": TXD dominant in " + num(dominant) + " cycles after the flag");
+    return times;
+  }
+  if (!c.expect(times.restart != 0, name + ": no restart pulse after the flag")) return times;
+  uint64_t idle = flag_end + (IDLE_BITS - 1) * bit + timing.sample();
+  int64_t offset = int64_t(times.restart) - int64_t(idle);
+  std::printf("  %s: flag at D+%" PRIu64 ", restart %+" PRId64 " cycles from the eleventh recessive sample point\n",
+              name.c_str(), times.flag - d, offset);
+  c.expect(times.restart >= flag_end + DELIMITER_BITS * bit, name + ": restart inside the error delimiter");
+  c.expect(offset >= -RESTART_EARLY && offset <= RESTART_LATE,
+           name + ": restart " + std::to_string(offset) + " cycles from the bus idle sample point");
+  uint64_t dominant = 0, pulses = 0;
+  for (uint64_t t = flag_end; t <= times.restart + STAGGER + 2 && t < end; t++) dominant += !bench.txd(ch, t);
+  for (uint64_t t = d + 1; t < end; t++) pulses += bench.restart(ch, t);
+  c.expect(dominant == 0, name + ": TXD dominant in " + num(dominant) + " cycles between the flag and the re-arm");
+  c.expect(pulses == 1, name + ": " + num(pulses) + " restart pulses");
+  c.expect(bench.chk_restart(ch, times.restart + STAGGER), name + ": checker restart not STAGGER cycles later");
+  return times;
+}
+
+// TXD passes the copies from first to last
+void check_passed(Check& c, const CanBench& bench, int ch, uint64_t first, uint64_t last, const std::string& name) {
+  uint64_t wrong = 0, at = 0;
+  for (uint64_t t = first; t <= last; t++) {
+    if (bench.txd(ch, t) != bench.gated(ch, t)) {
+      if (!wrong) at = t;
+      wrong++;
+    }
+  }
+  c.expect(wrong == 0, name + ": TXD differs from main TX delayed by 2 OR checker TX in " + num(wrong) +
+                           " cycles, first " + num(at));
+}
+
+// FIELD CASES
+enum Kind { BASE8, EXT8, BASE_REMOTE, EXT_REMOTE, CRC_STUFF0, CRC_STUFF1, MIXED };
+const char* const KIND_NAMES[] = {"base DLC 8", "extended DLC 8", "base remote", "extended remote",
+                                  "CRC stuff 0", "CRC stuff 1", "base mixed"};
+
+enum Target {
+  CLEAN, SOF, ID, SRR, IDE, RTR, DLC, DATA, STUFF, CRC_LAST, CRC_STUFF, CRC_DELIMITER, ACK_SLOT,
+  ACK_DELIMITER, EOF_FIRST, EOF_LAST
+};
+const char* const TARGET_NAMES[] = {"clean", "SOF", "ID", "SRR", "IDE", "RTR", "DLC", "DATA",
+                                    "stuff bit", "last CRC bit", "stuff bit after CRC", "CRC delimiter",
+                                    "ACK slot", "ACK delimiter", "first EOF bit", "last EOF bit"};
+
+int target_bit(const Frame& f, Target target) {
+  switch (target) {
+    case CLEAN: return -1;
+    case SOF: return 0;
+    case ID: return f.id;
+    case SRR: return f.srr;
+    case IDE: return f.ide;
+    case RTR: return f.rtr;
+    case DLC: return f.dlc;
+    case DATA: return f.data;
+    case STUFF: return f.first_stuff;
+    case CRC_LAST: return f.crc_last;
+    case CRC_STUFF: return f.stuff_after_crc;
+    case CRC_DELIMITER: return f.crc_delimiter;
+    case ACK_SLOT: return f.ack_slot;
+    case ACK_DELIMITER: return f.ack_delimiter;
+    case EOF_FIRST: return f.eof_first;
+    case EOF_LAST: return f.eof_last;
+  }
+  return -1;
+}
+
+struct FieldCase {
+  int channel;
+  Kind kind;
+  Target target;
+  bool flip_main;
+  bool back_to_back;  // the frame follows a clean one right after its intermission
+};
+
+struct ChannelState {
+  uint64_t last_disagreement = 0;
+  uint64_t last_restart = 0;
+};
+
+}  // namespace
+
+CanResult can_fields(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+
+  std::vector<FrameSpec> specs(7);
+  specs[BASE8] = {0x000, false, false, 8, std::vector<uint8_t>(8, 0)};
+  specs[EXT8] = {0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)};
+  specs[BASE_REMOTE] = {0x555, false, true, 8, {}};
+  specs[EXT_REMOTE] = {0x0aaaaaaa & 0x1fffffff, true, true, 3, {}};
+  specs[CRC_STUFF0] = crc_stuff_frame(0);
+  specs[CRC_STUFF1] = crc_stuff_frame(1);
+  specs[MIXED] = {0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}};
+  std::vector<Frame> frames;
+  for (const FrameSpec& spec : specs) frames.push_back(build_frame(spec));
+  c.expect(frames[CRC_STUFF0].stuff_after_crc >= 0 && frames[CRC_STUFF1].stuff_after_crc >= 0,
+           "frames with a stuff bit after the CRC found");
+  for (size_t k = 0; k < frames.size(); k++)
+    std::printf("  frame %s: id %x, %zu bits with %d stuff bits\n", KIND_NAMES[k], specs[k].id,
+                frames[k].bits.size(), frames[k].stuff_bits);
+
+  // Four timings at once, then four more. Each satisfies the loop delay rule of the
+  // specification (12 clocks in the testbench, against sync and propagation segments).
+  const std::vector<std::array<Timing, CAN_CHANNELS>> passes = {
+      {{{4, 6, 3, 3, 0}, {1, 15, 15, 15, 3}, {19, 0, 0, 0, 0}, {9, 2, 7, 5, 2}}},
+      {{{39, 6, 3, 3, 0}, {255, 0, 0, 1, 1}, {3, 15, 0, 15, 3}, {2, 11, 15, 0, 0}}},
+  };
+  const std::vector<std::vector<FieldCase>> tables = {
+      {
+          {0, BASE8, CLEAN, false, false},         {1, EXT8, CLEAN, false, false},
+          {2, BASE_REMOTE, CLEAN, false, false},   {3, EXT_REMOTE, CLEAN, false, false},
+          {0, MIXED, CLEAN, false, false},         {1, BASE8, SOF, false, false},
+          {2, EXT8, SOF, true, false},             {3, EXT8, ID, false, false},
+          {0, EXT8, SRR, true, false},             {1, EXT_REMOTE, IDE, false, false},
+          {2, BASE_REMOTE, RTR, true, false},      {3, EXT_REMOTE, RTR, false, false},
+          {0, BASE8, DLC, true, false},            {1, EXT8, DATA, false, false},
+          {2, BASE8, STUFF, true, false},          {3, EXT8, STUFF, false, false},
+          {0, EXT8, CRC_LAST, false, false},       {1, CRC_STUFF0, CRC_STUFF, true, false},
+          {2, CRC_STUFF1, CRC_STUFF, false, false}, {3, CRC_STUFF0, CRC_LAST, true, false},
+          {0, BASE8, CRC_DELIMITER, true, false},  {1, BASE8, ACK_SLOT, false, false},
+          {2, EXT8, ACK_SLOT, true, false},        {3, BASE8, ACK_DELIMITER, false, false},
+          {0, EXT8, EOF_FIRST, true, false},       {1, BASE_REMOTE, EOF_LAST, false, false},
+          {2, EXT8, EOF_LAST, true, false},        {3, MIXED, DATA, false, true},
+          {0, MIXED, SOF, false, true},
+      },
+      {
+          {0, BASE8, DATA, false, false},
+          {1, BASE_REMOTE, SOF, false, false},
+          {2, EXT8, CRC_LAST, true, false},
+          {3, BASE8, EOF_LAST, false, false},
+          {2, MIXED, CLEAN, false, false},
+          {3, EXT_REMOTE, ACK_DELIMITER, true, false},
+      },
+  };
+
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::RB_LIMIT, 0);
+  h.write_reg(reg::CKPT_TIMER, 2500);
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  h.fault_window = true;
+
+  std::array<ChannelState, CAN_CHANNELS> state{};
+  int cases = 0, flags = 0;
+  for (size_t pass = 0; pass < passes.size(); pass++) {
+    for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, ch, passes[pass][ch]);
+    for (const FieldCase& fc : tables[pass]) {
+      const int ch = fc.channel;
+      const Timing& timing = passes[pass][ch];
+      const uint64_t bit = timing.clocks();
+      const Frame& frame = frames[fc.kind];
+      std::string name = "ch" + num(ch) + " " + KIND_NAMES[fc.kind] + " " + TARGET_NAMES[fc.target] + " from the " +
+                         (fc.flip_main ? "main" : "checker") + (fc.back_to_back ? " after a clean frame" : "") +
+                         ", " + timing.name();
+      int k = target_bit(frame, fc.target);
+      if (!c.expect(fc.target == CLEAN || k >= 0, name + ": the frame has no such bit")) continue;
+      // The next disagreement of a channel comes more than FTTI cycles after its last
+      // restart, which is also more than FTTI cycles after its last disagreement.
+      uint64_t not_before = state[ch].last_restart ? state[ch].last_restart + FTTI_CYCLES + 64 : 0;
+      if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000),
+                    name + ": channel not Armed before the case")) {
+        break;
+      }
+      uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+      h.write_reg(reg::IRQ_STATUS, FLM_IRQ_ALL);
+      size_t received = h.can_node[ch].received.size();
+      bench.clear_scripts();
+
+      // the copies
+      uint64_t start = h.cycle() + 40;
+      if (fc.back_to_back) {
+        bench.send(ch, frame.bits, start, bit, -1, false, frame.bits.size() - 1);
+        start += (frame.bits.size() + 3) * bit;
+      }
+      size_t last = k >= 0 ? size_t(k) + 1 : frame.bits.size() - 1;
+      bench.send(ch, frame.bits, start, bit, k, fc.flip_main, last);
+      cases++;
+
+      if (k < 0) {
+        h.run(start - h.cycle() + frame.bits.size() * bit + 4 * bit);
+        uint64_t end = h.cycle() - 1;
+        uint64_t disagreements = 0;
+        for (uint64_t t = start; t <= end; t++) disagreements += bench.disagree(ch, t);
+        c.expect(disagreements == 0, name + ": the copies disagreed");
+        check_passed(c, bench, ch, start, end, name);
+        c.expect((h.read_reg(reg::CNT_MISMATCH) & 0xffff) == mismatches, name + ": mismatch counted");
+        c.expect(!(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CAN), name + ": IRQ_CAN raised");
+        if (fc.kind == BASE8 || fc.kind == MIXED)
+          c.expect(h.can_node[ch].received.size() == received + 1, name + ": the other node did not read the frame");
+        continue;
+      }
+
+      uint64_t d = start + STAGGER + uint64_t(k) * bit;
+      bool checker_alone = fc.target == SOF && fc.flip_main;
+      h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit + 64);
+      uint64_t end = h.cycle() - 1;
+      uint64_t first = start;
+      for (; first <= end && !bench.disagree(ch, first); first++) {
+      }
+      if (!c.expect(first == d, name + ": the copies first disagree in " + num(first) + ", expected " + num(d)))
+        continue;
+      flags++;
+      const uint64_t previous = state[ch].last_disagreement;
+      state[ch].last_disagreement = d;
+      check_passed(c, bench, ch, start, d, name);
+      FlagTimes times = check_flag(c, bench, ch, timing, d, checker_alone ? 0 : d + bit, end, true, name);
+      state[ch].last_restart = std::max(times.restart, d);
+      c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
+      if (h.rst_req())
+        c.expect(false, name + ": reset request raised in " + num(h.rst_req_rise) + " (D+" +
+                            std::to_string(int64_t(h.rst_req_rise - d)) + "), FAULT_CAUSE " +
+                            num(h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK) + ", D " + num(d) +
+                            ", the channel's previous D " + num(previous));
+      uint32_t now = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+      c.expect(now == mismatches + 1, name + ": CNT_MISMATCH rose by " + num(now - mismatches) + ", expected 1");
+      uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+      c.expect((irq & FLM_IRQ_CAN) && (irq & FLM_IRQ_RECOVERABLE), name + ": IRQ_CAN and IRQ_RECOVERABLE not both set");
+    }
+    bench.clear_scripts();
+  }
+  c.expect(h.txd_violations == 0, "the harness saw " + num(uint64_t(h.txd_violations)) + " TXD violations");
+  c.take(h.errors);
+  result.detail = num(uint64_t(cases)) + " cases, " + num(uint64_t(flags)) + " flags";
+  return result;
+}
+
+namespace {
+
+const std::array<Timing, CAN_CHANNELS> MIXED_TIMINGS = {
+    {{4, 6, 3, 3, 0}, {1, 15, 15, 15, 3}, {19, 0, 0, 0, 0}, {9, 2, 7, 5, 2}}};
+
+// The first bit boundary at or after t of a channel whose main copy starts its
+// frame in start
+uint64_t boundary_from(uint64_t start, uint64_t bit, uint64_t t) {
+  uint64_t first = start + STAGGER;
+  if (t <= first) return first;
+  return first + ((t - first + bit - 1) / bit) * bit;
+}
+
+bool all_ready(Harness& h, uint64_t limit) {
+  for (int ch = 0; ch < CAN_CHANNELS; ch++)
+    if (!wait_ready(h, ch, 0, limit)) return false;
+  return true;
+}
+
+void setup(Harness& h, Mode mode, Check& c) {
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::RB_LIMIT, 0);
+  h.write_reg(reg::CKPT_TIMER, 2500);
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, ch, MIXED_TIMINGS[ch]);
+  if (mode != MODE_FAIL_SILENT) c.expect(h.set_mode(mode), "mode " + num(uint64_t(mode)) + " entered");
+  h.fault_window = true;
+}
+
+// first recessive bit of the frame at or after bit from
+int recessive_after(const Frame& f, int from) {
+  for (int k = from; k < int(f.bits.size()); k++)
+    if (f.bits[k]) return k;
+  return -1;
+}
+
+}  // namespace
+
+CanResult can_failsilent_others(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+  const Frame mixed = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
+  const Frame base = build_frame({0x000, false, false, 8, std::vector<uint8_t>(8, 0)});
+  setup(h, MODE_ROLLBACK, c);
+
+  // ROLLBACK MODE
+  // Channel 0 disagrees while the others carry frames. The rollback it starts
+  // leaves the other frames alone.
+  c.expect(all_ready(h, 60000), "every channel Armed");
+  std::array<size_t, CAN_CHANNELS> received{};
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) received[ch] = h.can_node[ch].received.size();
+  std::array<uint64_t, CAN_CHANNELS> start{};
+  const uint64_t base_cycle = h.cycle() + 40;
+  start[0] = base_cycle + 3000;
+  bench.send(0, mixed.bits, start[0], MIXED_TIMINGS[0].clocks(), mixed.data, false, mixed.data + 1);
+  for (int ch = 1; ch < CAN_CHANNELS; ch++) {
+    start[ch] = base_cycle + 37 * ch;
+    bench.send(ch, base.bits, start[ch], MIXED_TIMINGS[ch].clocks(), -1, false, base.bits.size() - 1);
+  }
+  uint64_t d = start[0] + STAGGER + uint64_t(mixed.data) * MIXED_TIMINGS[0].clocks();
+  uint64_t end = 0;
+  for (int ch = 1; ch < CAN_CHANNELS; ch++)
+    end = std::max(end, start[ch] + (base.bits.size() + 4) * MIXED_TIMINGS[ch].clocks());
+  end = std::max(end, d + 30 * MIXED_TIMINGS[0].clocks());
+  h.run(end - h.cycle());
+  check_flag(c, bench, 0, MIXED_TIMINGS[0], d, d + MIXED_TIMINGS[0].clocks(), h.cycle(), true, "rollback ch0");
+  c.expect(edge_at(h, d + PIN_LATENCY), "rollback ch0: no err_o edge at D+3");
+  for (int ch = 1; ch < CAN_CHANNELS; ch++) {
+    std::string name = "rollback ch" + num(uint64_t(ch));
+    check_passed(c, bench, ch, start[ch], h.cycle() - 1, name);
+    c.expect(h.can_node[ch].received.size() == received[ch] + 1, name + ": the frame was not read on the bus");
+  }
+  c.expect(!h.rst_req(), "rollback: reset request raised");
+  bench.clear_scripts();
+
+  // FAIL-SILENT MODE
+  // Channel 1 disagrees. It finishes its flag and then stays recessive, and every
+  // other channel goes recessive from its next bit boundary after the fatal fault.
+  c.expect(h.set_mode(MODE_FAIL_SILENT), "fail-silent mode entered");
+  c.expect(all_ready(h, 60000), "every channel Armed in fail-silent mode");
+  const uint64_t silent_base = h.cycle() + 40;
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) start[ch] = silent_base + 53 * ch;
+  start[1] = silent_base + 2000;
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    if (ch == 1) bench.send(ch, mixed.bits, start[ch], MIXED_TIMINGS[ch].clocks(), mixed.data, true, mixed.bits.size() - 1);
+    else bench.send(ch, base.bits, start[ch], MIXED_TIMINGS[ch].clocks(), -1, false, base.bits.size() - 1);
+  }
+  d = start[1] + STAGGER + uint64_t(mixed.data) * MIXED_TIMINGS[1].clocks();
+  end = 0;
+  for (int ch = 0; ch < CAN_CHANNELS; ch++)
+    end = std::max(end, start[ch] + (base.bits.size() + 40) * MIXED_TIMINGS[ch].clocks());
+  h.run(end - h.cycle());
+  // later frames of every copy
+  for (int ch = 0; ch < CAN_CHANNELS; ch++)
+    bench.send(ch, base.bits, h.cycle() + 10, MIXED_TIMINGS[ch].clocks(), -1, false, base.bits.size() - 1);
+  h.run((base.bits.size() + 4) * MIXED_TIMINGS[3].clocks());
+  const uint64_t last = h.cycle() - 1;
+  uint64_t first_d = 0;
+  for (uint64_t t = silent_base; t <= last && !first_d; t++)
+    if (bench.disagree(1, t)) first_d = t;
+  c.expect(first_d == d, "fail-silent ch1: first disagreement in " + num(first_d) + ", expected " + num(d));
+  check_flag(c, bench, 1, MIXED_TIMINGS[1], d, d + MIXED_TIMINGS[1].clocks(), last + 1, false, "fail-silent ch1");
+  c.expect(h.rst_req(), "fail-silent: no reset request");
+  c.expect(edge_at(h, d + PIN_LATENCY), "fail-silent: no err_o edge at D+3");
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+  c.expect(cause == FLM_CAUSE_CAN_FAILSILENT, "fail-silent: FAULT_CAUSE " + num(cause) + ", expected CAUSE_CAN_FAILSILENT");
+  const uint64_t fatal = d + PIN_LATENCY;
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    if (ch == 1) continue;
+    std::string name = "fail-silent ch" + num(uint64_t(ch));
+    uint64_t bit = MIXED_TIMINGS[ch].clocks();
+    // a boundary in the fatal cycle itself may count as the next one or not
+    uint64_t next = boundary_from(start[ch], bit, fatal);
+    uint64_t after = boundary_from(start[ch], bit, fatal + 1);
+    check_passed(c, bench, ch, start[ch], next - 1, name);
+    uint64_t dominant = 0, first = 0;
+    for (uint64_t t = after; t <= last; t++) {
+      if (!bench.txd(ch, t) && !first) first = t;
+      dominant += !bench.txd(ch, t);
+    }
+    c.expect(dominant == 0, name + ": TXD dominant in " + num(dominant) + " cycles from the first bit boundary after "
+                                   "the fatal fault (" + num(after) + "), first " + num(first));
+    uint64_t pulses = 0;
+    for (uint64_t t = silent_base; t <= last; t++) pulses += bench.restart(ch, t);
+    c.expect(pulses == 0, name + ": copies restarted after the fatal fault");
+  }
+  bench.clear_scripts();
+
+  // RESET
+  // Every channel is Held after rst_ni and Armed at the first bus idle, without a restart.
+  reset_block(h);
+  h.restart_program();
+  h.mode = MODE_FAIL_SILENT;
+  const uint64_t released = h.cycle();
+  h.configure_windows();
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, ch, MIXED_TIMINGS[ch]);
+  c.expect(all_ready(h, 60000), "every channel Armed after reset");
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) received[ch] = h.can_node[ch].received.size();
+  uint64_t clean = h.cycle() + 20;
+  for (int ch = 0; ch < CAN_CHANNELS; ch++)
+    bench.send(ch, base.bits, clean + 11 * ch, MIXED_TIMINGS[ch].clocks(), -1, false, base.bits.size() - 1);
+  h.run((base.bits.size() + 4) * MIXED_TIMINGS[3].clocks());
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    std::string name = "after reset ch" + num(uint64_t(ch));
+    uint64_t pulses = 0;
+    for (uint64_t t = released; t < h.cycle(); t++) pulses += bench.restart(ch, t);
+    c.expect(pulses == 0, name + ": " + num(pulses) + " restart pulses after reset");
+    check_passed(c, bench, ch, clean, h.cycle() - 1, name);
+    c.expect(h.can_node[ch].received.size() == received[ch] + 1, name + ": the frame was not read on the bus");
+  }
+  c.expect(!h.rst_req(), "after reset: reset request raised");
+  c.take(h.errors);
+  result.detail = "flag at D+" + num(MIXED_TIMINGS[1].clocks()) + " in fail-silent mode";
+  return result;
+}
+
+CanResult can_other_flags(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+  const Frame mixed = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
+  setup(h, MODE_ROLLBACK, c);
+  // Bus cycles before the guardian's delayed RX shows a level: 4 of the bus, 2 of
+  // the synchronizer and STAGGER
+  const uint64_t rx_delay = 4 + 2 + STAGGER;
+  int flags = 0;
+
+  // ERROR AND OVERLOAD FLAGS OF ANOTHER NODE
+  // The other node's flag starts with an edge in the guardian's synchronization
+  // segment (late 0) or in the middle of the bit (late 1). Both copies answer it
+  // with their own flag from the next bit, then send the next frame after the
+  // delimiter and intermission. The checker inverts a data bit of that frame.
+  struct FlagCase {
+    int channel;
+    bool overload;
+    bool late;
+  };
+  const std::vector<FlagCase> table = {{0, false, false}, {2, false, true}, {1, true, false}, {3, true, true}};
+  for (const FlagCase& fc : table) {
+    const int ch = fc.channel;
+    const Timing& timing = MIXED_TIMINGS[ch];
+    const uint64_t bit = timing.clocks();
+    std::string name = "ch" + num(uint64_t(ch)) + (fc.overload ? " overload flag" : " error flag") +
+                       (fc.late ? " with a late edge" : "") + ", " + timing.name();
+    if (!c.expect(wait_ready(h, ch, 0, 60 * bit + 20000), name + ": channel not Armed")) continue;
+    size_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    // k is the bit in which the other node's flag starts
+    int k = fc.overload ? mixed.eof_last + 1 : recessive_after(mixed, mixed.data);
+    std::vector<int> bits(mixed.bits.begin(), mixed.bits.begin() + k);
+    bits.push_back(1);
+    bits.insert(bits.end(), FLAG_BITS, 0);
+    bits.insert(bits.end(), DELIMITER_BITS + 3, 1);
+    const uint64_t start = h.cycle() + 40;
+    bench.clear_scripts();
+    bench.send(ch, bits, start, bit, -1, false, bits.size() - 1);
+    const uint64_t next = start + bits.size() * bit;
+    bench.send(ch, mixed.bits, next, bit, mixed.data, false, mixed.data + 1);
+    uint64_t flag_bus = start + STAGGER + uint64_t(k) * bit + (fc.late ? bit / 2 : 1) - rx_delay;
+    bench.other[ch] = [flag_bus, bit](uint64_t t) { return t >= flag_bus && t < flag_bus + FLAG_BITS * bit ? 0 : 1; };
+    uint64_t d = next + STAGGER + uint64_t(mixed.data) * bit;
+    h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit);
+    bench.other[ch] = nullptr;
+    uint64_t first = start;
+    for (; first < h.cycle() && !bench.disagree(ch, first); first++) {
+    }
+    if (!c.expect(first == d, name + ": first disagreement in " + num(first) + ", expected " + num(d))) continue;
+    check_passed(c, bench, ch, start, d, name);
+    uint64_t early_edges = 0;
+    for (uint64_t e : h.err_edges) early_edges += e >= start && e < d + PIN_LATENCY;
+    c.expect(early_edges == 0, name + ": err_o toggled before the disagreement");
+    check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
+    c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
+    uint32_t now = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    c.expect(now == mismatches + 1, name + ": CNT_MISMATCH rose by " + num(now - mismatches));
+    flags++;
+  }
+  bench.clear_scripts();
+
+  // A FRAME OF ANOTHER NODE
+  // The copies receive it and acknowledge it. The guardian's timing is hard-synchronized
+  // by the first dominant clock on its delayed RX (cycle e) and the bit starts in the
+  // next clock. From bit 5 on the other node sends shift clocks late (or early), a whole
+  // number of quanta, so the guardian resynchronizes by at most SJW+1 quanta at each
+  // recessive-to-dominant edge until it has taken the whole shift. The ACK slot then
+  // starts in e+1+shift+ack bit times. The main copy acknowledges from there and the
+  // checker copy does not, so the flag starts one bit time later. The last CRC bit is
+  // inverted, so that the harness's bus node drops the frame and sends no ACK of its own.
+  struct OtherCase {
+    int channel;
+    bool missing;
+    int64_t shift;
+  };
+  const std::vector<OtherCase> others = {{2, false, 0}, {2, true, 0}, {3, true, 20}, {1, true, 60}, {3, true, -60}};
+  std::array<uint64_t, CAN_CHANNELS> last_restart{};
+  for (const OtherCase& oc : others) {
+    const int ch = oc.channel;
+    const Timing& timing = MIXED_TIMINGS[ch];
+    const uint64_t bit = timing.clocks();
+    const int shifted_bit = 5;
+    std::string name = "ch" + num(uint64_t(ch)) + " frame from another node shifted " + std::to_string(oc.shift) +
+                       " clocks, " + (oc.missing ? "checker copy without ACK" : "both ACK") + ", " + timing.name();
+    uint64_t not_before = last_restart[ch] ? last_restart[ch] + FTTI_CYCLES + 64 : 0;
+    if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000), name + ": channel not Armed")) break;
+    size_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    const uint64_t sof = h.cycle() + 40;
+    std::vector<int> other_bits = mixed.bits;
+    other_bits[mixed.crc_last] ^= 1;
+    const int64_t shift = oc.shift;
+    bench.other[ch] = [sof, bit, other_bits, shift](uint64_t t) {
+      if (t < sof) return 1;
+      int64_t offset = int64_t(t - sof);
+      if (offset >= int64_t(shifted_bit * bit)) offset = std::max(int64_t(shifted_bit * bit), offset - shift);
+      uint64_t k = uint64_t(offset) / bit;
+      return k < other_bits.size() ? other_bits[k] : 1;
+    };
+    h.run_until(2000, [&] { return bench.chk_rx(ch, h.cycle() - 1) == 0; });
+    const uint64_t e = h.cycle() - 1;
+    c.expect(e == sof + rx_delay, name + ": the other node's SOF reached chk_can_rx_o in " + num(e - sof) +
+                                      " cycles, expected " + num(rx_delay));
+    std::vector<int> ack(mixed.ack_slot + 1, 1);
+    ack[mixed.ack_slot] = 0;
+    const uint64_t main_start = uint64_t(int64_t(e + 1 - STAGGER) + oc.shift);
+    bench.send(ch, ack, main_start, bit, oc.missing ? mixed.ack_slot : -1, false, ack.size() - 1);
+    const uint64_t d = main_start + STAGGER + uint64_t(mixed.ack_slot) * bit;
+    h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 6) * bit);
+    bench.other[ch] = nullptr;
+    uint64_t first = sof;
+    for (; first < h.cycle() && !bench.disagree(ch, first); first++) {
+    }
+    if (!oc.missing) {
+      c.expect(first == h.cycle(), name + ": the copies disagreed in " + num(first));
+      check_passed(c, bench, ch, sof, h.cycle() - 1, name);
+      uint32_t now = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+      c.expect(now == mismatches, name + ": mismatch counted");
+      continue;
+    }
+    if (!c.expect(first == d, name + ": first disagreement in " + num(first) + ", expected " + num(d))) continue;
+    check_passed(c, bench, ch, sof, d, name);
+    FlagTimes times = check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
+    last_restart[ch] = std::max(times.restart, d);
+    c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
+    flags++;
+  }
+  bench.clear_scripts();
+  c.expect(!h.rst_req(), "reset request raised");
+  c.take(h.errors);
+  result.detail = num(uint64_t(flags)) + " flags";
+  return result;
+}
+
+CanResult can_in_rollback(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+  const Frame frame = build_frame({0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)});
+  setup(h, MODE_ROLLBACK, c);
+  const int ch = 1;
+  const Timing& timing = MIXED_TIMINGS[ch];
+  const uint64_t bit = timing.clocks();
+  c.expect(wait_running(h), "main half runs");
+
+  // A retire mismatch starts a rollback in S = D+2 while channel 1 carries a frame.
+  // The checker copy then inverts its TX for a few cycles, before the re-arm
+  // (S+10 at the earliest) in round 0 and after main_rst_no rises in round 1.
+  uint64_t last_d = 0;
+  for (int round = 0; round < 2; round++) {
+    std::string name = round == 0 ? "before the re-arm" : "after the re-arm";
+    uint64_t not_before = last_d ? last_d + FTTI_CYCLES + 64 : 0;
+    if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000), name + ": channel not Armed")) break;
+    h.run(3000);
+    uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    h.write_reg(reg::IRQ_STATUS, FLM_IRQ_ALL);
+    bench.clear_scripts();
+    const uint64_t start = h.cycle() + 20;
+    bench.send(ch, frame.bits, start, bit, -1, false, frame.bits.size() - 1);
+    h.run(start - h.cycle() + 10 * bit);
+    size_t faults = h.faults.size();
+    h.plan_fault({h.cycle(), false, S_RETIRE});
+    if (!c.expect(h.run_until(2000, [&] { return h.faults.size() > faults && h.faults.back().diverge_cycle; }),
+                  name + ": retire fault not injected"))
+      break;
+    const uint64_t first_d = h.faults.back().diverge_cycle;
+    uint64_t at = first_d + 5;
+    if (round == 1) {
+      uint64_t rise = h.main_rst_rise;
+      h.run_until(3000, [&] { return h.main_rst_rise != rise && h.main_rst_rise > first_d; });
+      at = h.main_rst_rise + 4;
+    }
+    bench.invert[ch] = {at, at + 3};
+    uint64_t flag_at = boundary_from(start, bit, at + 1);
+    h.run(at - std::min(at, h.cycle()) + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 6) * bit);
+    bench.invert[ch] = {};
+    uint64_t d = 0;
+    for (uint64_t t = start; t < h.cycle() && !d; t++)
+      if (bench.disagree(ch, t)) d = t;
+    if (!c.expect(d == at, name + ": first CAN disagreement in " + num(d) + ", expected " + num(at))) continue;
+    std::printf("  %s: retire divergence in %" PRIu64 ", CAN disagreement in %" PRIu64 ", main_rst_no rose in %" PRIu64
+                "\n",
+                name.c_str(), first_d, d, h.main_rst_rise);
+    check_passed(c, bench, ch, start, d, name);
+    check_flag(c, bench, ch, timing, d, flag_at, h.cycle(), round == 0, name);
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+    uint32_t now = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+    std::printf("  %s: IRQ_CAN %s\n", name.c_str(), (irq & FLM_IRQ_CAN) ? "set" : "clear");
+    if (round == 0) {
+      c.expect(!h.rst_req() && cause == FLM_CAUSE_NONE, name + ": fatal fault, cause " + num(cause));
+      c.expect(now == mismatches + 1, name + ": CNT_MISMATCH rose by " + num(now - mismatches) + ", expected 1");
+      c.expect(!edge_at(h, d + PIN_LATENCY), name + ": err_o edge at the CAN disagreement's D+3");
+      last_d = d;
+    } else {
+      c.expect(h.rst_req(), name + ": no reset request");
+      c.expect(cause == FLM_CAUSE_RB_MISMATCH, name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_RB_MISMATCH");
+      c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
+    }
+  }
+  bench.clear_scripts();
+  c.take(h.errors);
+  return result;
+}
+
+CanResult can_repeat_window(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+  const Frame frame = build_frame({0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)});
+  const Timing& timing = MIXED_TIMINGS[0];
+  const uint64_t bit = timing.clocks();
+  constexpr uint32_t ftti = 6000;
+
+  // A disagreement of channel 0 in cycle d, then a second one gap cycles later in
+  // the next frame. The second is fatal (CAUSE_CAN_REPEAT) only while gap < FTTI.
+  const std::vector<uint64_t> gaps = {ftti - 1, ftti, ftti + 1, ftti + 1000, ftti + 4000};
+  int fatal_cases = 0;
+  for (uint64_t gap : gaps) {
+    const std::string name = "gap " + num(gap) + " with FTTI " + num(ftti);
+    bench.clear_scripts();
+    reset_block(h);
+    h.restart_program();
+    h.mode = MODE_FAIL_SILENT;
+    h.configure_windows();
+    h.write_reg(reg::RB_LIMIT, 0);
+    h.write_reg(reg::FTTI, ftti);
+    h.write_reg(reg::CKPT_TIMER, 2500);
+    c.expect(h.set_mode(MODE_ROLLBACK), name + ": rollback mode entered");
+    h.fault_window = true;
+    if (!c.expect(wait_ready(h, 0, 0, 60 * bit + 20000), name + ": channel not Armed")) continue;
+
+    const uint64_t start = h.cycle() + 40;
+    bench.send(0, frame.bits, start, bit, -1, false, frame.bits.size() - 1);
+    const uint64_t d = start + STAGGER + 10 * bit + 7;
+    bench.invert[0] = {d, d + 3};
+    const uint64_t second = d + gap;
+    const uint64_t next = second - 20 * bit;
+    h.run(next - 100 - h.cycle());
+    c.expect(status_bit(h, 1u << FLM_STATUS_CAN_ARMED_SHIFT), name + ": channel not Armed again before the second frame");
+    bench.send(0, frame.bits, next, bit, -1, false, frame.bits.size() - 1);
+    bench.invert[0] = {second, second + 3};
+    h.run(second - h.cycle() + 30 * bit);
+    bench.invert[0] = {};
+
+    std::vector<uint64_t> found;
+    for (uint64_t t = start; t < h.cycle(); t++)
+      if (bench.disagree(0, t) && !bench.disagree(0, t - 1)) found.push_back(t);
+    if (!c.expect(found.size() == 2 && found[0] == d && found[1] == second,
+                  name + ": the copies did not disagree exactly in d and d+gap (" + num(found.size()) +
+                      " disagreements, first " + (found.empty() ? "none" : num(found[0])) + ", second " + (found.size() > 1 ? num(found[1]) : "none") + ", d " + num(d) + ")"))
+      continue;
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+    bool expect_fatal = gap < ftti;
+    uint64_t restart = 0;
+    for (uint64_t t = d; t < second && !restart; t++)
+      if (bench.restart(0, t)) restart = t;
+    std::printf("  %s: first D in %" PRIu64 ", its restart pulse in D+%" PRIu64 ", second D+%" PRIu64 ": %s, FAULT_CAUSE %u\n",
+                name.c_str(), d, restart - d, gap, h.rst_req() ? "fatal" : "recovered", cause);
+    if (expect_fatal) {
+      c.expect(h.rst_req() && cause == FLM_CAUSE_CAN_REPEAT,
+               name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_CAN_REPEAT");
+      fatal_cases++;
+    } else {
+      c.expect(!h.rst_req() && cause == FLM_CAUSE_NONE,
+               name + ": second disagreement at least FTTI cycles after the first was fatal, FAULT_CAUSE " +
+                   num(cause));
+      c.expect(edge_at(h, second + PIN_LATENCY), name + ": no err_o edge at the second D+3");
+    }
+  }
+  c.take(h.errors);
+  result.detail = num(uint64_t(gaps.size())) + " gaps";
+  return result;
+}
+
+CanResult can_split(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+  const Frame base = build_frame({0x000, false, false, 8, std::vector<uint8_t>(8, 0)});
+  const Frame mixed = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
+  setup(h, MODE_SPLIT, c);
+
+  // In split mode TXD is the main copy's TX delayed by STAGGER, whatever the checker
+  // copy sends: another frame on channels 0 and 2, nothing on 1, and the same frame
+  // with one bit inverted on 3.
+  h.run(12 * MIXED_TIMINGS[3].clocks());
+  uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+  h.write_reg(reg::IRQ_STATUS, FLM_IRQ_ALL);
+  std::array<size_t, CAN_CHANNELS> received{};
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) received[ch] = h.can_node[ch].received.size();
+  const uint64_t start = h.cycle() + 40;
+  uint64_t end = 0;
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    const uint64_t bit = MIXED_TIMINGS[ch].clocks();
+    if (ch == 3) bench.send(ch, base.bits, start, bit, base.data, false, base.bits.size() - 1);
+    else bench.send_one(ch, true, base.bits, start + 5 * ch, bit);
+    if (ch == 0 || ch == 2) bench.send_one(ch, false, mixed.bits, start + 31 * ch, bit);
+    end = std::max(end, start + (base.bits.size() + 4) * bit);
+  }
+  h.run(end - h.cycle());
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    std::string name = "split ch" + num(uint64_t(ch));
+    uint64_t wrong = 0, pulses = 0;
+    for (uint64_t t = start; t < h.cycle(); t++) {
+      wrong += bench.txd(ch, t) != bench.main_tx(ch, t - STAGGER);
+      pulses += bench.restart(ch, t);
+    }
+    c.expect(wrong == 0, name + ": TXD differs from the main TX delayed by 2 in " + num(wrong) + " cycles");
+    c.expect(pulses == 0, name + ": copies restarted");
+    c.expect(h.can_node[ch].received.size() == received[ch] + 1, name + ": the main copy's frame was not read");
+  }
+  c.expect(h.err_edges.empty(), "err_o toggled in split mode");
+  c.expect(!(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CAN), "IRQ_CAN raised in split mode");
+  c.expect((h.read_reg(reg::CNT_MISMATCH) & 0xffff) == mismatches, "mismatch counted in split mode");
+  c.take(h.errors);
+  return result;
+}

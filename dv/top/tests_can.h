@@ -1,0 +1,25 @@
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "harness.h"
+
+struct CanResult {
+  std::vector<std::string> failures;
+  std::string detail;
+};
+
+// A disagreement at every field of base, extended and remote frames, from either
+// copy, on four channels with different bit timings, in rollback mode
+CanResult can_fields(const HarnessOptions& options);
+// Four channels in mid-frame when one disagrees in fail-silent mode, then reset
+CanResult can_failsilent_others(const HarnessOptions& options);
+// Error and overload flags of another node on the bus, then a disagreement
+CanResult can_other_flags(const HarnessOptions& options);
+// A disagreement during a rollback caused elsewhere, before and after the re-arm
+CanResult can_in_rollback(const HarnessOptions& options);
+// A second disagreement on one channel just within and beyond the FTTI
+CanResult can_repeat_window(const HarnessOptions& options);
+// Copies that differ in split mode, on four channels with different bit timings
+CanResult can_split(const HarnessOptions& options);
