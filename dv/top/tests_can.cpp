@@ -691,7 +691,10 @@ CanResult can_failsilent_others(const HarnessOptions& options) {
     if (bench.disagree(1, t)) first_d = t;
   c.expect(first_d == d, "fail-silent ch1: first disagreement in " + num(first_d) + ", expected " + num(d));
   check_flag(c, bench, 1, MIXED_TIMINGS[1], d, d + MIXED_TIMINGS[1].clocks(), last + 1, false, "fail-silent ch1");
-  c.expect(h.rst_req(), "fail-silent: no reset request");
+  c.expect(h.rst_req() && h.rst_req_rise == d + PIN_LATENCY,
+           "fail-silent: rst_req_o rose in D+" + std::to_string(int64_t(h.rst_req_rise - d)) + ", expected D+3");
+  uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+  c.expect((irq & FLM_IRQ_CAN) && (irq & FLM_IRQ_FATAL), "fail-silent: IRQ_CAN and IRQ_FATAL not both set");
   c.expect(edge_at(h, d + PIN_LATENCY), "fail-silent: no err_o edge at D+3");
   uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
   c.expect(cause == FLM_CAUSE_CAN_FAILSILENT, "fail-silent: FAULT_CAUSE " + num(cause) + ", expected CAUSE_CAN_FAILSILENT");
@@ -1022,6 +1025,7 @@ CanResult can_repeat_window(const HarnessOptions& options) {
     if (expect_fatal) {
       c.expect(h.rst_req() && cause == FLM_CAUSE_CAN_REPEAT,
                name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_CAN_REPEAT");
+      c.expect(edge_at(h, second + PIN_LATENCY), name + ": no err_o edge at the second D+3");
       fatal_cases++;
     } else {
       c.expect(!h.rst_req() && cause == FLM_CAUSE_NONE,
@@ -1080,6 +1084,97 @@ CanResult can_split(const HarnessOptions& options) {
   c.expect(h.err_edges.empty(), "err_o toggled in split mode");
   c.expect(!(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CAN), "IRQ_CAN raised in split mode");
   c.expect((h.read_reg(reg::CNT_MISMATCH) & 0xffff) == mismatches, "mismatch counted in split mode");
+  c.take(h.errors);
+  return result;
+}
+
+CanResult can_masked(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+  const Frame frame = build_frame({0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)});
+  const Frame clean = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
+  setup(h, MODE_ROLLBACK, c);
+  const int ch = 0;
+  const Timing& timing = MIXED_TIMINGS[ch];
+  const uint64_t bit = timing.clocks();
+
+  // The copies disagree in d. The checker copy then drives dominant once in the
+  // Blocked, Flag, Delimiter and Held states and in the last cycle before the re-arm
+  // (restart pulse + STAGGER + 1). The channel is masked and not Armed in all of
+  // them, so none is an event or reaches TXD. In the second round the checker copy
+  // drives dominant in the re-arm cycle itself, which is a disagreement of an Armed
+  // channel within FTTI cycles of d and so fatal (CAUSE_CAN_REPEAT).
+  uint64_t last_restart = 0;
+  for (int round = 0; round < 2; round++) {
+    const std::string name = round == 0 ? "before the re-arm" : "in the re-arm cycle";
+    uint64_t not_before = last_restart ? last_restart + FTTI_CYCLES + 64 : 0;
+    if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000), name + ": channel not Armed")) break;
+    uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    size_t edges = h.err_edges.size();
+    bench.clear_scripts();
+    const uint64_t start = h.cycle() + 40;
+    const int k = frame.data;
+    bench.send(ch, frame.bits, start, bit, k, false, size_t(k) + 1);
+    const uint64_t d = start + STAGGER + uint64_t(k) * bit;
+    const uint64_t flag = d + bit;
+    const std::vector<uint64_t> masked = {d + 5, flag + 100, flag + FLAG_BITS * bit + 100,
+                                          flag + (FLAG_BITS + DELIMITER_BITS + 2) * bit};
+    for (uint64_t at : masked) {
+      h.run(at - h.cycle());
+      bench.invert[ch] = {at, at};
+    }
+    h.run_until(20 * bit, [&] { return bench.restart(ch, h.cycle() - 1); });
+    const uint64_t restart = h.cycle() - 1;
+    if (!c.expect(bench.restart(ch, restart), name + ": no restart pulse")) break;
+    last_restart = restart;
+    const uint64_t rearm = restart + STAGGER + 2;
+    const uint64_t probe = round == 0 ? rearm - 1 : rearm;
+    bench.invert[ch] = {probe, probe};
+    h.run(probe - h.cycle() + (round == 0 ? 40 : (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 2) * bit));
+    bench.invert[ch] = {};
+
+    uint64_t dominant = 0;
+    for (uint64_t t = d + 1; t <= probe; t++)
+      dominant += !bench.txd(ch, t) && (t < flag || t >= flag + FLAG_BITS * bit);
+    c.expect(dominant == 0, name + ": TXD dominant in " + num(dominant) + " cycles outside the flag");
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+    uint32_t now = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    std::printf("  %s: disagreement in %" PRIu64 ", restart in %" PRIu64 ", checker dominant in %" PRIu64
+                ", FAULT_CAUSE %u, CNT_MISMATCH +%u\n",
+                name.c_str(), d, restart, probe, cause, now - mismatches);
+    if (round == 0) {
+      c.expect(now == mismatches + 1, name + ": CNT_MISMATCH rose by " + num(now - mismatches) + ", expected 1");
+      c.expect(!h.rst_req() && cause == FLM_CAUSE_NONE, name + ": fatal fault, FAULT_CAUSE " + num(cause));
+      uint64_t late = 0;
+      for (size_t i = edges; i < h.err_edges.size(); i++) late += h.err_edges[i] > d + PIN_LATENCY + 16 * 8;
+      c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
+      // the clean frame after the re-arm
+      size_t received = h.can_node[ch].received.size();
+      const uint64_t next = h.cycle() + 20 * bit;
+      bench.send(ch, clean.bits, next, bit, -1, false, clean.bits.size() - 1);
+      h.run(next - h.cycle() + (clean.bits.size() + 4) * bit);
+      check_passed(c, bench, ch, next, h.cycle() - 1, name + ", next frame");
+      c.expect(h.can_node[ch].received.size() == received + 1, name + ": the next frame was not read");
+    } else {
+      c.expect(h.rst_req() && cause == FLM_CAUSE_CAN_REPEAT,
+               name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_CAN_REPEAT");
+      c.expect(h.rst_req_rise == probe + PIN_LATENCY,
+               name + ": rst_req_o rose in D+" + std::to_string(int64_t(h.rst_req_rise - probe)) + ", expected D+3");
+      check_flag(c, bench, ch, timing, probe, 0, h.cycle(), false, name);
+      uint64_t first_edge = 0;
+      for (size_t i = edges; i < h.err_edges.size() && !first_edge; i++)
+        if (h.err_edges[i] >= probe) first_edge = h.err_edges[i];
+      c.expect(first_edge == probe + PIN_LATENCY,
+               name + ": first err_o edge after the second disagreement in D+" + num(first_edge - probe) + ", expected D+3");
+    }
+  }
+  bench.clear_scripts();
   c.take(h.errors);
   return result;
 }

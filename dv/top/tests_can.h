@@ -23,3 +23,5 @@ CanResult can_in_rollback(const HarnessOptions& options);
 CanResult can_repeat_window(const HarnessOptions& options);
 // Copies that differ in split mode, on four channels with different bit timings
 CanResult can_split(const HarnessOptions& options);
+// Checker dominant while the channel is masked, up to and in the re-arm cycle
+CanResult can_masked(const HarnessOptions& options);

@@ -39,7 +39,8 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   cmd_ue_after_fatal page_finished_upset window_beat_ue corrected_together cmd_take_cycle \
   beat_ue_take_stop \
   ckpt_after_reset_check slot_ue_header slot_ue_word rollback_ckpt_phases reset_ckpt_phases rollback_one_entry \
-  cnt_corrected_clear_seed6 can_fields can_failsilent_others can_other_flags can_in_rollback
+  cnt_corrected_clear_seed6 can_fields can_failsilent_others can_other_flags can_in_rollback \
+  can_repeat_window can_split can_masked
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
