@@ -975,24 +975,38 @@ CanResult can_repeat_window(const HarnessOptions& options) {
   const Frame frame = build_frame({0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)});
   const Timing& timing = MIXED_TIMINGS[0];
   const uint64_t bit = timing.clocks();
-  constexpr uint32_t ftti = 6000;
 
   // A disagreement of channel 0 in cycle d, then a second one gap cycles later in
-  // the next frame. The second is fatal (CAUSE_CAN_REPEAT) only while gap < FTTI.
-  const std::vector<uint64_t> gaps = {ftti - 1, ftti, ftti + 1, ftti + 1000, ftti + 4000};
-  int fatal_cases = 0;
-  for (uint64_t gap : gaps) {
-    const std::string name = "gap " + num(gap) + " with FTTI " + num(ftti);
+  // the next frame. The second is fatal (CAUSE_CAN_REPEAT) only while gap < FTTI, on
+  // the same channel and without a reset in between.
+  struct RepeatCase {
+    uint64_t gap;
+    uint32_t ftti;
+    int second_channel;
+    bool reset_between;
+  };
+  const std::vector<RepeatCase> table = {
+      {5999, 6000, 0, false}, {6000, 6000, 0, false}, {6001, 6000, 0, false}, {7000, 6000, 0, false},
+      {10000, 6000, 0, false}, {3000, 6000, 1, false}, {9000, 12000, 0, true},
+  };
+  for (const RepeatCase& rc : table) {
+    const uint64_t gap = rc.gap;
+    const int sc = rc.second_channel;
+    const std::string name = "gap " + num(gap) + " with FTTI " + num(rc.ftti) + ", second on ch" +
+                             num(uint64_t(sc)) + (rc.reset_between ? " after a reset" : "");
+    auto configure = [&] {
+      h.restart_program();
+      h.mode = MODE_FAIL_SILENT;
+      h.configure_windows();
+      h.write_reg(reg::RB_LIMIT, 0);
+      h.write_reg(reg::FTTI, rc.ftti);
+      h.write_reg(reg::CKPT_TIMER, 2500);
+      c.expect(h.set_mode(MODE_ROLLBACK), name + ": rollback mode entered");
+      h.fault_window = true;
+    };
     bench.clear_scripts();
     reset_block(h);
-    h.restart_program();
-    h.mode = MODE_FAIL_SILENT;
-    h.configure_windows();
-    h.write_reg(reg::RB_LIMIT, 0);
-    h.write_reg(reg::FTTI, ftti);
-    h.write_reg(reg::CKPT_TIMER, 2500);
-    c.expect(h.set_mode(MODE_ROLLBACK), name + ": rollback mode entered");
-    h.fault_window = true;
+    configure();
     if (!c.expect(wait_ready(h, 0, 0, 60 * bit + 20000), name + ": channel not Armed")) continue;
 
     const uint64_t start = h.cycle() + 40;
@@ -1001,41 +1015,47 @@ CanResult can_repeat_window(const HarnessOptions& options) {
     bench.invert[0] = {d, d + 3};
     const uint64_t second = d + gap;
     const uint64_t next = second - 20 * bit;
+    if (rc.reset_between) {
+      h.run(d + 20 * bit - h.cycle());
+      bench.clear_scripts();
+      reset_block(h);
+      configure();
+    }
     h.run(next - 100 - h.cycle());
-    c.expect(status_bit(h, 1u << FLM_STATUS_CAN_ARMED_SHIFT), name + ": channel not Armed again before the second frame");
-    bench.send(0, frame.bits, next, bit, -1, false, frame.bits.size() - 1);
-    bench.invert[0] = {second, second + 3};
+    c.expect(status_bit(h, 1u << (FLM_STATUS_CAN_ARMED_SHIFT + sc)),
+             name + ": channel not Armed before the second frame");
+    bench.send(sc, frame.bits, next, bit, -1, false, frame.bits.size() - 1);
+    bench.invert[sc] = {second, second + 3};
     h.run(second - h.cycle() + 30 * bit);
-    bench.invert[0] = {};
+    bench.invert[sc] = {};
 
-    std::vector<uint64_t> found;
-    for (uint64_t t = start; t < h.cycle(); t++)
-      if (bench.disagree(0, t) && !bench.disagree(0, t - 1)) found.push_back(t);
-    if (!c.expect(found.size() == 2 && found[0] == d && found[1] == second,
-                  name + ": the copies did not disagree exactly in d and d+gap (" + num(found.size()) +
-                      " disagreements, first " + (found.empty() ? "none" : num(found[0])) + ", second " + (found.size() > 1 ? num(found[1]) : "none") + ", d " + num(d) + ")"))
+    uint64_t first = 0, later = 0;
+    for (uint64_t t = start; t < h.cycle() && !first; t++)
+      if (bench.disagree(0, t)) first = t;
+    for (uint64_t t = d + 4; t < h.cycle() && !later; t++)
+      if (bench.disagree(sc, t)) later = t;
+    if (!c.expect(first == d && later == second, name + ": the copies disagreed in " + num(first) + " and " +
+                                                     num(later) + ", expected d and d+gap"))
       continue;
     uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
-    bool expect_fatal = gap < ftti;
+    bool expect_fatal = gap < rc.ftti && sc == 0 && !rc.reset_between;
     uint64_t restart = 0;
     for (uint64_t t = d; t < second && !restart; t++)
       if (bench.restart(0, t)) restart = t;
-    std::printf("  %s: first D in %" PRIu64 ", its restart pulse in D+%" PRIu64 ", second D+%" PRIu64 ": %s, FAULT_CAUSE %u\n",
-                name.c_str(), d, restart - d, gap, h.rst_req() ? "fatal" : "recovered", cause);
+    std::printf("  %s: first D in %" PRIu64 ", its restart pulse in D+%" PRIu64 ", second D+%" PRIu64
+                ": %s, FAULT_CAUSE %u\n",
+                name.c_str(), d, restart ? restart - d : 0, gap, h.rst_req() ? "fatal" : "recovered", cause);
     if (expect_fatal) {
       c.expect(h.rst_req() && cause == FLM_CAUSE_CAN_REPEAT,
                name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_CAN_REPEAT");
-      c.expect(edge_at(h, second + PIN_LATENCY), name + ": no err_o edge at the second D+3");
-      fatal_cases++;
     } else {
       c.expect(!h.rst_req() && cause == FLM_CAUSE_NONE,
-               name + ": second disagreement at least FTTI cycles after the first was fatal, FAULT_CAUSE " +
-                   num(cause));
-      c.expect(edge_at(h, second + PIN_LATENCY), name + ": no err_o edge at the second D+3");
+               name + ": the second disagreement was fatal, FAULT_CAUSE " + num(cause));
     }
+    c.expect(edge_at(h, second + PIN_LATENCY), name + ": no err_o edge at the second D+3");
   }
   c.take(h.errors);
-  result.detail = num(uint64_t(gaps.size())) + " gaps";
+  result.detail = num(uint64_t(table.size())) + " cases";
   return result;
 }
 
