@@ -521,6 +521,7 @@ CanResult can_fields(const HarnessOptions& options) {
         break;
       }
       uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+      uint32_t rollbacks = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
       h.write_reg(reg::IRQ_STATUS, FLM_IRQ_ALL);
       size_t received = h.can_node[ch].received.size();
       bench.clear_scripts();
@@ -543,6 +544,7 @@ CanResult can_fields(const HarnessOptions& options) {
         c.expect(disagreements == 0, name + ": the copies disagreed");
         check_passed(c, bench, ch, start, end, name);
         c.expect((h.read_reg(reg::CNT_MISMATCH) & 0xffff) == mismatches, name + ": mismatch counted");
+        c.expect((h.read_reg(reg::CNT_ROLLBACK) & 0xffff) == rollbacks, name + ": rollback counted");
         c.expect(!(h.read_reg(reg::IRQ_STATUS) & FLM_IRQ_CAN), name + ": IRQ_CAN raised");
         if (fc.kind == BASE8 || fc.kind == MIXED)
           c.expect(h.can_node[ch].received.size() == received + 1, name + ": the other node did not read the frame");
@@ -572,6 +574,9 @@ CanResult can_fields(const HarnessOptions& options) {
                             ", the channel's previous D " + num(previous));
       uint32_t now = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
       c.expect(now == mismatches + 1, name + ": CNT_MISMATCH rose by " + num(now - mismatches) + ", expected 1");
+      // a self-test that missed on the masked channel would add a rollback
+      now = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
+      c.expect(now == rollbacks + 1, name + ": CNT_ROLLBACK rose by " + num(now - rollbacks) + ", expected 1");
       uint32_t irq = h.read_reg(reg::IRQ_STATUS);
       c.expect((irq & FLM_IRQ_CAN) && (irq & FLM_IRQ_RECOVERABLE), name + ": IRQ_CAN and IRQ_RECOVERABLE not both set");
     }
@@ -602,14 +607,18 @@ bool all_ready(Harness& h, uint64_t limit) {
   return true;
 }
 
-void setup(Harness& h, Mode mode, Check& c) {
-  reset_block(h);
+void setup_registers(Harness& h, Mode mode, Check& c) {
   h.configure_windows();
   h.write_reg(reg::RB_LIMIT, 0);
   h.write_reg(reg::CKPT_TIMER, 2500);
   for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, ch, MIXED_TIMINGS[ch]);
   if (mode != MODE_FAIL_SILENT) c.expect(h.set_mode(mode), "mode " + num(uint64_t(mode)) + " entered");
   h.fault_window = true;
+}
+
+void setup(Harness& h, Mode mode, Check& c) {
+  reset_block(h);
+  setup_registers(h, mode, c);
 }
 
 // first recessive bit of the frame at or after bit from
@@ -957,6 +966,37 @@ CanResult can_in_rollback(const HarnessOptions& options) {
       c.expect(cause == FLM_CAUSE_RB_MISMATCH, name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_RB_MISMATCH");
       c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
     }
+  }
+  bench.clear_scripts();
+
+  // A fatal fault while the channel waits for its flag: a READY mismatch after the
+  // re-arm of the rollback that the channel's disagreement started. The flag still
+  // starts at the next bit boundary and runs its six bit times, and the channel then
+  // stays recessive without a restart.
+  reset_block(h);
+  h.restart_program();
+  h.mode = MODE_FAIL_SILENT;
+  setup_registers(h, MODE_ROLLBACK, c);
+  if (c.expect(wait_ready(h, ch, 0, 60 * bit + 20000), "fatal while Blocked: channel not Armed")) {
+    const uint64_t start = h.cycle() + 40;
+    bench.send(ch, frame.bits, start, bit, frame.data, false, size_t(frame.data) + 1);
+    const uint64_t d = start + STAGGER + uint64_t(frame.data) * bit;
+    uint64_t rise = h.main_rst_rise;
+    h.run_until(d - h.cycle() + 4000, [&] { return h.main_rst_rise != rise && h.main_rst_rise > d; });
+    h.run(4);
+    h.plan_fault({h.cycle(), false, S_READY});
+    h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 6) * bit);
+    const std::string name = "fatal while Blocked";
+    uint64_t fatal = 0;
+    for (uint64_t t = d; t < h.cycle() && !fatal; t++)
+      if (bench.at(t).rst_req) fatal = t;
+    std::printf("  %s: disagreement in %" PRIu64 ", flag from %" PRIu64 ", reset request from %" PRIu64 "\n",
+                name.c_str(), d, d + bit, fatal);
+    c.expect(fatal > d && fatal < d + bit, name + ": no fatal fault between the disagreement and the flag");
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+    c.expect(cause == FLM_CAUSE_RB_MISMATCH, name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_RB_MISMATCH");
+    check_passed(c, bench, ch, start, d, name);
+    check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), false, name);
   }
   bench.clear_scripts();
   c.take(h.errors);
