@@ -1116,6 +1116,81 @@ corrections are added after the clear, so the two disagree. Log replay correctio
 one per cycle and cannot build a backlog alone, and the specification does not give their
 cycle at the ports, so the write falls in the release of held writes and not in a replay.
 
+CAN guardian from the ports
+---------------------------
+
+Before these tests the top level checked one disagreement per test, always a checker data
+bit of a base frame at the reset quanta (PROP 6, PHASE1 3, PHASE2 3) at three prescalers,
+plus the last EOF bit, a fail-silent flag, a frame started by the checker copy alone, a
+flip in the first frame after a lockstep entry and a frame across a split-to-lockstep
+switch. Other nodes only acknowledged base frames. The unit testbench adds SJW values,
+glitches, frames of other nodes and the FTTI repeat at the same quanta.
+
+The tests in ``dv/top/tests_can.cpp`` replace the harness's controller copies on a channel
+by scripted copies, which send a bit list from a start cycle with one bit inverted in the
+chosen copy, and stop at their restart pulse. Another node drives the bus through the
+harness's stuck-dominant input. Every expected cycle is computed from the bit list and the
+CAN_BTc value: the disagreement D is the inverted bit's start plus STAGGER, the flag starts
+at D plus one bit time, and the restart follows the sample point of the eleventh recessive
+bit after the flag. Between the copies' start and D every cycle of TXD must equal the main
+TX two cycles earlier OR the checker TX.
+
+.. list-table:: Top-level CAN guardian tests
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus
+     - Result at seed 1
+   * - ``top/can_fields``
+     - 35 cases on four channels at eight bit timings (80 to 1,280 clocks per bit, 4 to
+       49 quanta, sample points from 53 % to 97 %, SJW 0 to 3): clean base, extended and
+       remote frames, and a disagreement from either copy at SOF, ID, SRR, IDE, RTR, DLC,
+       data, the first stuff bit, the last CRC bit, a dominant and a recessive stuff bit
+       after the last CRC bit, the CRC delimiter, the ACK slot and delimiter, the first and
+       last EOF bits, and in a frame sent right after the intermission of another
+     - passes, flag at D plus one bit time in every case, restart one cycle after the
+       eleventh recessive sample point
+   * - ``top/can_failsilent_others``
+     - a disagreement on one channel while the other three carry frames, in rollback mode
+       and in fail-silent mode, then ``rst_ni``
+     - passes
+   * - ``top/can_other_flags``
+     - another node's error flag in a data bit and overload flag in the intermission,
+       with the edge in the synchronization segment or late, answered by both copies;
+       another node's frame shifted by 0, 20, 60 and -60 clocks from bit 5, acknowledged by
+       the main copy only
+     - passes
+   * - ``top/can_in_rollback``
+     - a CAN disagreement before and after the comparator's re-arm in a rollback started
+       by a retire mismatch, and a fatal fault while the channel waits for its flag
+     - passes
+   * - ``top/can_masked``
+     - checker dominant while the channel is Blocked, in its flag, delimiter and Held, in
+       the cycle before the re-arm, and in the re-arm cycle
+     - fails, see below
+   * - ``top/can_repeat_window``
+     - a second disagreement 5,999 to 10,000 cycles after the first with FTTI 6,000, on
+       another channel, and after a reset
+     - fails, see below
+   * - ``top/can_split``
+     - copies that differ in split mode on four channels
+     - passes
+
+Two faults were found, and both tests are in ``dv/known_failures.txt``:
+
+- The repeat window of a channel runs FTTI cycles from its re-arm, not from the first
+  disagreement's D as the interface specification (FTTI timer) states. With FTTI 6,000 at
+  80 clocks per bit a second disagreement 6,000 to 7,417 cycles after the first is fatal
+  (CAUSE_CAN_REPEAT), and from 7,418 it is not, which is the re-arm 1,418 cycles after D.
+- A CAUSE_CAN_REPEAT fault toggles ``err_o`` and raises ``rst_req_o`` in D+2, one cycle
+  before the D+3 of every other fault.
+
+The following are still not checked at the top level: bit timings faster than 1 Mbit/s or
+outside the loop delay rule, edges with a phase error of part of a quantum, a CAN_BTc write
+while its channel is busy, the repeat history across a lockstep entry, and the decoding of
+these captures by sigrok-cli. The tests ran at seed 1 only.
+
 Gate-level checks
 -----------------
 
