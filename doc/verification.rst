@@ -1157,9 +1157,9 @@ TX two cycles earlier OR the checker TX.
      - passes
    * - ``top/can_other_flags``
      - another node's error flag in a data bit and overload flag in the intermission,
-       with the edge in the synchronization segment or late, answered by both copies;
-       another node's frame shifted by 0, 20, 60 and -60 clocks from bit 5, acknowledged by
-       the main copy only
+       with the edge in the synchronization segment or late, answered by both copies or
+       missed by the checker copy; another node's frame shifted by 0, 20, 60 and -60
+       clocks from bit 5, acknowledged by the main copy only
      - passes
    * - ``top/can_in_rollback``
      - a CAN disagreement before and after the comparator's re-arm in a rollback started
@@ -1175,6 +1175,10 @@ TX two cycles earlier OR the checker TX.
      - fails, see below
    * - ``top/can_split``
      - copies that differ in split mode on four channels
+     - passes
+   * - ``top/can_entry_timings``
+     - split to lockstep with frames on two of four channels at four bit timings, then a
+       disagreement in the first frame of every channel
      - passes
 
 Two faults were found, and both tests are in ``dv/known_failures.txt``:

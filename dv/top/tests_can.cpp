@@ -233,6 +233,7 @@ class CanBench {
 
   struct Sample {
     uint8_t txd = 0xf, main_tx = 0xf, chk_tx = 0xf, main_restart = 0, chk_restart = 0, chk_rx = 0xf;
+    uint8_t main_reset = 0, chk_reset = 0;
     bool err = false, rst_req = false;
   };
   const Sample& at(uint64_t cycle) const {
@@ -268,6 +269,8 @@ class CanBench {
     s.main_restart = uint8_t(out.main_can_ctl.restart & 0xf);
     s.chk_restart = uint8_t(out.chk_can_ctl.restart & 0xf);
     s.chk_rx = uint8_t(out.chk_can_rx & 0xf);
+    s.main_reset = uint8_t(out.main_can_ctl.reset & 0xf);
+    s.chk_reset = uint8_t(out.chk_can_ctl.reset & 0xf);
     s.err = out.err;
     s.rst_req = out.rst_req;
     // a restart ends a copy's frame from the next cycle
@@ -778,19 +781,29 @@ CanResult can_other_flags(const HarnessOptions& options) {
   // segment (late 0) or in the middle of the bit (late 1). Both copies answer it
   // with their own flag from the next bit, then send the next frame after the
   // delimiter and intermission. The checker inverts a data bit of that frame.
+  // When the checker copy misses the other node's flag, it goes on with its frame
+  // while the main copy sends its own flag, and the copies disagree at the first
+  // recessive frame bit after the other node's flag started.
   struct FlagCase {
     int channel;
     bool overload;
     bool late;
+    bool checker_misses;
   };
-  const std::vector<FlagCase> table = {{0, false, false}, {2, false, true}, {1, true, false}, {3, true, true}};
+  const std::vector<FlagCase> table = {{0, false, false, false}, {2, false, true, false}, {1, true, false, false},
+                                       {3, true, true, false},  {0, false, false, true}, {2, false, true, true},
+                                       {1, true, false, true}};
+  std::array<uint64_t, CAN_CHANNELS> restarted{};
   for (const FlagCase& fc : table) {
     const int ch = fc.channel;
     const Timing& timing = MIXED_TIMINGS[ch];
     const uint64_t bit = timing.clocks();
     std::string name = "ch" + num(uint64_t(ch)) + (fc.overload ? " overload flag" : " error flag") +
-                       (fc.late ? " with a late edge" : "") + ", " + timing.name();
-    if (!c.expect(wait_ready(h, ch, 0, 60 * bit + 20000), name + ": channel not Armed")) continue;
+                       (fc.late ? " with a late edge" : "") + (fc.checker_misses ? " missed by the checker copy" : "") +
+                       ", " + timing.name();
+    uint64_t not_before = restarted[ch] ? restarted[ch] + FTTI_CYCLES + 64 : 0;
+    if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000), name + ": channel not Armed"))
+      continue;
     size_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
     // k is the bit in which the other node's flag starts
     int k = fc.overload ? mixed.eof_last + 1 : recessive_after(mixed, mixed.data);
@@ -800,12 +813,21 @@ CanResult can_other_flags(const HarnessOptions& options) {
     bits.insert(bits.end(), DELIMITER_BITS + 3, 1);
     const uint64_t start = h.cycle() + 40;
     bench.clear_scripts();
-    bench.send(ch, bits, start, bit, -1, false, bits.size() - 1);
-    const uint64_t next = start + bits.size() * bit;
-    bench.send(ch, mixed.bits, next, bit, mixed.data, false, mixed.data + 1);
+    uint64_t d = 0;
+    if (fc.checker_misses) {
+      bench.send_one(ch, true, bits, start, bit);
+      bench.send_one(ch, false, mixed.bits, start + STAGGER, bit);
+      int j = k + 1;
+      while (j < int(mixed.bits.size()) && mixed.bits[j] == bits[j]) j++;
+      d = start + STAGGER + uint64_t(j) * bit;
+    } else {
+      bench.send(ch, bits, start, bit, -1, false, bits.size() - 1);
+      const uint64_t next = start + bits.size() * bit;
+      bench.send(ch, mixed.bits, next, bit, mixed.data, false, mixed.data + 1);
+      d = next + STAGGER + uint64_t(mixed.data) * bit;
+    }
     uint64_t flag_bus = start + STAGGER + uint64_t(k) * bit + (fc.late ? bit / 2 : 1) - rx_delay;
     bench.other[ch] = [flag_bus, bit](uint64_t t) { return t >= flag_bus && t < flag_bus + FLAG_BITS * bit ? 0 : 1; };
-    uint64_t d = next + STAGGER + uint64_t(mixed.data) * bit;
     h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit);
     bench.other[ch] = nullptr;
     uint64_t first = start;
@@ -816,7 +838,8 @@ CanResult can_other_flags(const HarnessOptions& options) {
     uint64_t early_edges = 0;
     for (uint64_t e : h.err_edges) early_edges += e >= start && e < d + PIN_LATENCY;
     c.expect(early_edges == 0, name + ": err_o toggled before the disagreement");
-    check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
+    FlagTimes times = check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
+    restarted[ch] = std::max(times.restart, d);
     c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
     uint32_t now = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
     c.expect(now == mismatches + 1, name + ": CNT_MISMATCH rose by " + num(now - mismatches));
@@ -1236,5 +1259,94 @@ CanResult can_masked(const HarnessOptions& options) {
   }
   bench.clear_scripts();
   c.take(h.errors);
+  return result;
+}
+
+CanResult can_entry_timings(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+  const Frame longest = build_frame({0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)});
+  const Frame base = build_frame({0x000, false, false, 8, std::vector<uint8_t>(8, 0)});
+  const Frame mixed = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
+  setup(h, MODE_SPLIT, c);
+  h.run(12 * MIXED_TIMINGS[3].clocks());
+
+  // SPLIT TO LOCKSTEP WITH FRAMES ON THE BUS
+  // Channels 1 and 3 carry frames of the main copies, and the checker copies send
+  // other frames, when MODE asks for lockstep. The entry waits for bus idle on every
+  // channel, resets both copies of every channel and arms every channel.
+  const uint64_t start = h.cycle() + 40;
+  bench.send_one(1, true, longest.bits, start, MIXED_TIMINGS[1].clocks());
+  bench.send_one(1, false, mixed.bits, start + 300, MIXED_TIMINGS[1].clocks());
+  bench.send_one(3, true, base.bits, start + 100, MIXED_TIMINGS[3].clocks());
+  bench.send_one(3, false, mixed.bits, start, MIXED_TIMINGS[3].clocks());
+  const uint64_t end1 = start + longest.bits.size() * MIXED_TIMINGS[1].clocks();
+  const uint64_t end3 = start + 100 + base.bits.size() * MIXED_TIMINGS[3].clocks();
+  h.run(20 * MIXED_TIMINGS[3].clocks());
+  const uint64_t request = h.cycle();
+  c.expect(h.set_mode(MODE_ROLLBACK, 400000), "lockstep with rollback entered");
+  const uint64_t entered = h.cycle();
+  uint32_t armed = (h.read_reg(reg::STATUS) & FLM_STATUS_CAN_ARMED_MASK) >> FLM_STATUS_CAN_ARMED_SHIFT;
+  c.expect(armed == 0xf, "channels Armed after the entry: " + hex(armed));
+  bench.clear_scripts();
+
+  for (int ch : {1, 3}) {
+    std::string name = "ch" + num(uint64_t(ch)) + " frame across the MODE write";
+    uint64_t last = ch == 1 ? end1 : end3;
+    uint64_t wrong = 0;
+    for (uint64_t t = start; t <= last + STAGGER; t++) wrong += bench.txd(ch, t) != bench.main_tx(ch, t - STAGGER);
+    c.expect(wrong == 0, name + ": TXD differs from the main TX delayed by 2 in " + num(wrong) + " cycles");
+  }
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    std::string name = "ch" + num(uint64_t(ch)) + " entry";
+    uint64_t first = 0;
+    for (uint64_t t = request; t < entered && !first; t++)
+      if ((bench.at(t).main_reset >> ch) & 1) first = t;
+    if (!c.expect(first != 0, name + ": no reset pulse of the main copy")) continue;
+    // The copies are reset only after the sample point of the eleventh recessive bit on
+    // the delayed RX. A bit shows there 12 cycles after its start at TXD.
+    uint64_t dominant = 0;
+    for (uint64_t t = first; t > request && !dominant; t--)
+      if (!bench.chk_rx(ch, t)) dominant = t;
+    const Timing& timing = MIXED_TIMINGS[ch];
+    const uint64_t idle = dominant + 1 - 12 + (IDLE_BITS - 1) * timing.clocks() + timing.sample();
+    c.expect(!dominant || first >= idle, name + ": copies reset in " + num(first) +
+                                             ", before the eleventh recessive sample point in " + num(idle));
+    c.expect(first > end1 && first > end3,
+             name + ": copies reset in " + num(first) + " while a frame was on the bus");
+    c.expect((bench.at(first + STAGGER).chk_reset >> ch) & 1 && !((bench.at(first + STAGGER - 1).chk_reset >> ch) & 1),
+             name + ": checker copy reset not STAGGER cycles after the main copy's");
+  }
+
+  // FIRST FRAME AFTER THE ENTRY
+  // One channel at a time, so that each disagreement starts its own rollback.
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    const Timing& timing = MIXED_TIMINGS[ch];
+    const uint64_t bit = timing.clocks();
+    std::string name = "ch" + num(uint64_t(ch)) + " first frame after the entry, " + timing.name();
+    if (!c.expect(wait_ready(h, ch, 0, 60 * bit + 20000), name + ": channel not Armed")) continue;
+    bench.clear_scripts();
+    const uint64_t begin = h.cycle() + 40;
+    bench.send(ch, mixed.bits, begin, bit, mixed.data, false, size_t(mixed.data) + 1);
+    const uint64_t d = begin + STAGGER + uint64_t(mixed.data) * bit;
+    h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit);
+    uint64_t first = begin;
+    for (; first < h.cycle() && !bench.disagree(ch, first); first++) {
+    }
+    if (!c.expect(first == d, name + ": first disagreement in " + num(first) + ", expected " + num(d))) continue;
+    check_passed(c, bench, ch, begin, d, name);
+    check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
+    c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
+  }
+  c.expect(!h.rst_req(), "reset request raised");
+  bench.clear_scripts();
+  c.take(h.errors);
+  result.detail = "entry " + num(entered - request) + " cycles after the MODE write";
   return result;
 }

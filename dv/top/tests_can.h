@@ -25,3 +25,6 @@ CanResult can_repeat_window(const HarnessOptions& options);
 CanResult can_split(const HarnessOptions& options);
 // Checker dominant while the channel is masked, up to and in the re-arm cycle
 CanResult can_masked(const HarnessOptions& options);
+// Split to lockstep with frames on the bus at four bit timings, then a disagreement
+// in the first frame of every channel
+CanResult can_entry_timings(const HarnessOptions& options);
