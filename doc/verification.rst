@@ -1181,14 +1181,14 @@ TX two cycles earlier OR the checker TX.
        disagreement in the first frame of every channel
      - passes
 
-Two faults were found, and both tests are in ``dv/known_failures.txt``:
-
-- The repeat window of a channel runs FTTI cycles from its re-arm, not from the first
-  disagreement's D as the interface specification (FTTI timer) states. With FTTI 6,000 at
-  80 clocks per bit a second disagreement 6,000 to 7,417 cycles after the first is fatal
-  (CAUSE_CAN_REPEAT), and from 7,418 it is not, which is the re-arm 1,418 cycles after D.
-- A CAUSE_CAN_REPEAT fault toggles ``err_o`` and raises ``rst_req_o`` in D+2, one cycle
-  before the D+3 of every other fault.
+These tests found two faults. The repeat window of a channel ran FTTI cycles from its
+re-arm, not from the first disagreement's D as the interface specification (FTTI timer)
+states, so with FTTI 6,000 at 80 clocks per bit a second disagreement 6,000 to 7,417 cycles
+after the first was fatal. The RTL now loads the window at the disagreement, and the gaps
+of 5,999 and 6,000 cycles fall on either side of it. A CAUSE_CAN_REPEAT fault still
+toggles ``err_o`` and raises ``rst_req_o`` in D+2, one cycle before the D+3 of every other
+fault, so ``top/can_masked`` and ``top/can_repeat_window`` are in
+``dv/known_failures.txt``.
 
 The following are still not checked at the top level: bit timings faster than 1 Mbit/s or
 outside the loop delay rule, edges with a phase error of part of a quantum, a CAN_BTc write

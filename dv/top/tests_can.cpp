@@ -430,7 +430,6 @@ struct FieldCase {
 
 struct ChannelState {
   uint64_t last_disagreement = 0;
-  uint64_t last_restart = 0;
 };
 
 }  // namespace
@@ -516,9 +515,8 @@ CanResult can_fields(const HarnessOptions& options) {
                          ", " + timing.name();
       int k = target_bit(frame, fc.target);
       if (!c.expect(fc.target == CLEAN || k >= 0, name + ": the frame has no such bit")) continue;
-      // The next disagreement of a channel comes more than FTTI cycles after its last
-      // restart, which is also more than FTTI cycles after its last disagreement.
-      uint64_t not_before = state[ch].last_restart ? state[ch].last_restart + FTTI_CYCLES + 64 : 0;
+      // The next disagreement of a channel comes more than FTTI cycles after its last one.
+      uint64_t not_before = state[ch].last_disagreement ? state[ch].last_disagreement + FTTI_CYCLES + 64 : 0;
       if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000),
                     name + ": channel not Armed before the case")) {
         break;
@@ -567,8 +565,7 @@ CanResult can_fields(const HarnessOptions& options) {
       const uint64_t previous = state[ch].last_disagreement;
       state[ch].last_disagreement = d;
       check_passed(c, bench, ch, start, d, name);
-      FlagTimes times = check_flag(c, bench, ch, timing, d, checker_alone ? 0 : d + bit, end, true, name);
-      state[ch].last_restart = std::max(times.restart, d);
+      check_flag(c, bench, ch, timing, d, checker_alone ? 0 : d + bit, end, true, name);
       c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
       if (h.rst_req())
         c.expect(false, name + ": reset request raised in " + num(h.rst_req_rise) + " (D+" +
@@ -793,7 +790,7 @@ CanResult can_other_flags(const HarnessOptions& options) {
   const std::vector<FlagCase> table = {{0, false, false, false}, {2, false, true, false}, {1, true, false, false},
                                        {3, true, true, false},  {0, false, false, true}, {2, false, true, true},
                                        {1, true, false, true}};
-  std::array<uint64_t, CAN_CHANNELS> restarted{};
+  std::array<uint64_t, CAN_CHANNELS> last_d{};
   for (const FlagCase& fc : table) {
     const int ch = fc.channel;
     const Timing& timing = MIXED_TIMINGS[ch];
@@ -801,7 +798,7 @@ CanResult can_other_flags(const HarnessOptions& options) {
     std::string name = "ch" + num(uint64_t(ch)) + (fc.overload ? " overload flag" : " error flag") +
                        (fc.late ? " with a late edge" : "") + (fc.checker_misses ? " missed by the checker copy" : "") +
                        ", " + timing.name();
-    uint64_t not_before = restarted[ch] ? restarted[ch] + FTTI_CYCLES + 64 : 0;
+    uint64_t not_before = last_d[ch] ? last_d[ch] + FTTI_CYCLES + 64 : 0;
     if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000), name + ": channel not Armed"))
       continue;
     size_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
@@ -838,8 +835,8 @@ CanResult can_other_flags(const HarnessOptions& options) {
     uint64_t early_edges = 0;
     for (uint64_t e : h.err_edges) early_edges += e >= start && e < d + PIN_LATENCY;
     c.expect(early_edges == 0, name + ": err_o toggled before the disagreement");
-    FlagTimes times = check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
-    restarted[ch] = std::max(times.restart, d);
+    check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
+    last_d[ch] = d;
     c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
     uint32_t now = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
     c.expect(now == mismatches + 1, name + ": CNT_MISMATCH rose by " + num(now - mismatches));
@@ -862,7 +859,7 @@ CanResult can_other_flags(const HarnessOptions& options) {
     int64_t shift;
   };
   const std::vector<OtherCase> others = {{2, false, 0}, {2, true, 0}, {3, true, 20}, {1, true, 60}, {3, true, -60}};
-  std::array<uint64_t, CAN_CHANNELS> last_restart{};
+  std::array<uint64_t, CAN_CHANNELS> other_d{};
   for (const OtherCase& oc : others) {
     const int ch = oc.channel;
     const Timing& timing = MIXED_TIMINGS[ch];
@@ -870,7 +867,7 @@ CanResult can_other_flags(const HarnessOptions& options) {
     const int shifted_bit = 5;
     std::string name = "ch" + num(uint64_t(ch)) + " frame from another node shifted " + std::to_string(oc.shift) +
                        " clocks, " + (oc.missing ? "checker copy without ACK" : "both ACK") + ", " + timing.name();
-    uint64_t not_before = last_restart[ch] ? last_restart[ch] + FTTI_CYCLES + 64 : 0;
+    uint64_t not_before = other_d[ch] ? other_d[ch] + FTTI_CYCLES + 64 : 0;
     if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000), name + ": channel not Armed")) break;
     size_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
     const uint64_t sof = h.cycle() + 40;
@@ -907,8 +904,8 @@ CanResult can_other_flags(const HarnessOptions& options) {
     }
     if (!c.expect(first == d, name + ": first disagreement in " + num(first) + ", expected " + num(d))) continue;
     check_passed(c, bench, ch, sof, d, name);
-    FlagTimes times = check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
-    last_restart[ch] = std::max(times.restart, d);
+    check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
+    other_d[ch] = d;
     c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
     flags++;
   }
@@ -1193,10 +1190,10 @@ CanResult can_masked(const HarnessOptions& options) {
   // them, so none is an event or reaches TXD. In the second round the checker copy
   // drives dominant in the re-arm cycle itself, which is a disagreement of an Armed
   // channel within FTTI cycles of d and so fatal (CAUSE_CAN_REPEAT).
-  uint64_t last_restart = 0;
+  uint64_t last_d = 0;
   for (int round = 0; round < 2; round++) {
     const std::string name = round == 0 ? "before the re-arm" : "in the re-arm cycle";
-    uint64_t not_before = last_restart ? last_restart + FTTI_CYCLES + 64 : 0;
+    uint64_t not_before = last_d ? last_d + FTTI_CYCLES + 64 : 0;
     if (!c.expect(wait_ready(h, ch, not_before, 60 * bit + FTTI_CYCLES + 20000), name + ": channel not Armed")) break;
     uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
     size_t edges = h.err_edges.size();
@@ -1215,7 +1212,7 @@ CanResult can_masked(const HarnessOptions& options) {
     h.run_until(20 * bit, [&] { return bench.restart(ch, h.cycle() - 1); });
     const uint64_t restart = h.cycle() - 1;
     if (!c.expect(bench.restart(ch, restart), name + ": no restart pulse")) break;
-    last_restart = restart;
+    last_d = d;
     const uint64_t rearm = restart + STAGGER + 2;
     const uint64_t probe = round == 0 ? rearm - 1 : rearm;
     bench.invert[ch] = {probe, probe};

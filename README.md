@@ -244,13 +244,9 @@ checks.
 
 ## Known issues
 
-- `top/can_repeat_window` fails (known failure). The RTL counts a CAN channel's repeat
-  window from the channel's re-arm, not from the first disagreement's D as the interface
-  specification (FTTI timer) states, so a second disagreement up to FTTI plus the time to
-  the re-arm after the first is fatal (CAUSE_CAN_REPEAT). At 80 clocks per bit that is
-  1,418 cycles too long, and it grows with the bit time.
-- `top/can_masked` fails (known failure). A CAUSE_CAN_REPEAT fault toggles `err_o` and
-  raises `rst_req_o` in D+2, one cycle before the exact 3 cycles of the requirements.
+- `top/can_masked` and `top/can_repeat_window` fail (known failures). A CAUSE_CAN_REPEAT
+  fault toggles `err_o` and raises `rst_req_o` in D+2, one cycle before the exact 3 cycles
+  of the requirements.
 - The layout is not signed off. With the macros in edge rows, the reduced size routed
   globally without overflow, with +0.031 ns of setup slack on global route parasitics, but
   its detailed route has not been run (`make pnr PNR_SIZE=reduced` continues from the global
