@@ -1176,6 +1176,11 @@ TX two cycles earlier OR the checker TX.
    * - ``top/can_split``
      - copies that differ in split mode on four channels
      - passes
+   * - ``top/can_selftest_meet``
+     - checker dominant for one cycle in the CAN slice's self-test injection cycle on
+       every channel, and in each guardian's own injection cycle, in rollback and
+       fail-silent mode
+     - passes, one event and one rollback, CAUSE_CAN_FAILSILENT in fail-silent mode
    * - ``top/can_entry_timings``
      - split to lockstep with frames on two of four channels at four bit timings, then a
        disagreement in the first frame of every channel

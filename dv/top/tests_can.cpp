@@ -230,6 +230,8 @@ class CanBench {
     uint64_t first = 1, last = 0;
   };
   std::array<Window, CAN_CHANNELS> invert{};
+  // Called with the cycle of every snap_ack of the main half
+  std::function<void(uint64_t)> on_snap_ack;
 
   struct Sample {
     uint8_t txd = 0xf, main_tx = 0xf, chk_tx = 0xf, main_restart = 0, chk_restart = 0, chk_rx = 0xf;
@@ -273,6 +275,7 @@ class CanBench {
     s.chk_reset = uint8_t(out.chk_can_ctl.reset & 0xf);
     s.err = out.err;
     s.rst_req = out.rst_req;
+    if (in.main_stat.snap_ack && on_snap_ack) on_snap_ack(cycle);
     // a restart ends a copy's frame from the next cycle
     for (Script& script : scripts_) {
       uint8_t pulse = script.main ? s.main_restart : s.chk_restart;
@@ -1345,5 +1348,91 @@ CanResult can_entry_timings(const HarnessOptions& options) {
   bench.clear_scripts();
   c.take(h.errors);
   result.detail = "entry " + num(entered - request) + " cycles after the MODE write";
+  return result;
+}
+
+CanResult can_selftest_meet(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  CanBench bench(h);
+  setup(h, MODE_ROLLBACK, c);
+  const uint64_t slowest = MIXED_TIMINGS[3].clocks();
+
+  // The checker copies go dominant for one cycle on an idle bus, timed from the main's
+  // snap_ack A of a self-tested checkpoint: every channel in A+9, the injection cycle of
+  // the CAN slice, so that one of them is the injected bit, or channel c in A+11+c, the
+  // injection cycle of its own guardian. Either way the outcome is that of any
+  // disagreement: one event, one rollback in rollback mode and CAUSE_CAN_FAILSILENT in
+  // fail-silent mode, and a flag on every channel.
+  struct MeetCase {
+    const char* name;
+    bool guardian_cycles;
+    Mode mode;
+  };
+  const std::vector<MeetCase> table = {{"CAN slice injection cycle", false, MODE_ROLLBACK},
+                                       {"guardian injection cycles", true, MODE_ROLLBACK},
+                                       {"CAN slice injection cycle, fail-silent", false, MODE_FAIL_SILENT}};
+  uint64_t last_d = 0;
+  for (const MeetCase& mc : table) {
+    const std::string name = mc.name;
+    if (mc.mode != h.mode) c.expect(h.set_mode(mc.mode), name + ": mode entered");
+    uint64_t not_before = last_d ? last_d + FTTI_CYCLES + 64 : 0;
+    bool ready = true;
+    for (int ch = 0; ch < CAN_CHANNELS; ch++) ready &= wait_ready(h, ch, not_before, FTTI_CYCLES + 60 * slowest);
+    if (!c.expect(ready, name + ": channels not Armed")) break;
+    uint32_t mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    uint32_t rollbacks = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
+    uint64_t ack = 0;
+    bench.on_snap_ack = [&](uint64_t cycle) {
+      if (ack) return;
+      ack = cycle;
+      for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+        uint64_t at = cycle + (mc.guardian_cycles ? 11 + ch : 9);
+        bench.invert[ch] = {at, at};
+      }
+    };
+    h.write_reg(reg::CKPT_REQ, 1);
+    h.run_until(20000, [&] { return ack != 0; });
+    bench.on_snap_ack = nullptr;
+    if (!c.expect(ack != 0, name + ": no snap_ack")) break;
+    h.run((FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * slowest);
+    bench.invert = {};
+
+    uint64_t first_d = 0;
+    for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+      const std::string channel = name + ", ch" + num(uint64_t(ch));
+      const uint64_t want = ack + (mc.guardian_cycles ? 11 + ch : 9);
+      uint64_t d = 0;
+      for (uint64_t t = ack; t < h.cycle() && !d; t++)
+        if (bench.disagree(ch, t)) d = t;
+      if (!c.expect(d == want, channel + ": first disagreement in " + num(d) + ", expected A+" + num(want - ack)))
+        continue;
+      if (!first_d) first_d = d;
+      check_flag(c, bench, ch, MIXED_TIMINGS[ch], d, 0, h.cycle(), mc.mode == MODE_ROLLBACK, channel);
+    }
+    last_d = first_d + 3;
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+    uint32_t now_mismatches = h.read_reg(reg::CNT_MISMATCH) & 0xffff;
+    uint32_t now_rollbacks = h.read_reg(reg::CNT_ROLLBACK) & 0xffff;
+    std::printf("  %s: snap_ack in %" PRIu64 ", FAULT_CAUSE %u, CNT_MISMATCH +%u, CNT_ROLLBACK +%u\n", name.c_str(), ack,
+                cause, now_mismatches - mismatches, now_rollbacks - rollbacks);
+    c.expect(edge_at(h, first_d + PIN_LATENCY), name + ": no err_o edge at D+3");
+    c.expect(now_mismatches == mismatches + 1,
+             name + ": CNT_MISMATCH rose by " + num(now_mismatches - mismatches) + ", expected 1");
+    if (mc.mode == MODE_ROLLBACK) {
+      c.expect(now_rollbacks == rollbacks + 1,
+               name + ": CNT_ROLLBACK rose by " + num(now_rollbacks - rollbacks) + ", expected 1");
+      c.expect(!h.rst_req() && cause == FLM_CAUSE_NONE, name + ": fatal fault, FAULT_CAUSE " + num(cause));
+    } else {
+      c.expect(h.rst_req() && cause == FLM_CAUSE_CAN_FAILSILENT,
+               name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_CAN_FAILSILENT");
+    }
+  }
+  c.take(h.errors);
   return result;
 }

@@ -28,3 +28,5 @@ CanResult can_masked(const HarnessOptions& options);
 // Split to lockstep with frames on the bus at four bit timings, then a disagreement
 // in the first frame of every channel
 CanResult can_entry_timings(const HarnessOptions& options);
+// Disagreements in the self-test injection cycles of the CAN slice and the guardians
+CanResult can_selftest_meet(const HarnessOptions& options);

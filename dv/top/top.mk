@@ -40,7 +40,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   beat_ue_take_stop \
   ckpt_after_reset_check slot_ue_header slot_ue_word rollback_ckpt_phases reset_ckpt_phases rollback_one_entry \
   cnt_corrected_clear_seed6 can_fields can_failsilent_others can_other_flags can_in_rollback \
-  can_repeat_window can_split can_masked can_entry_timings
+  can_repeat_window can_split can_masked can_entry_timings can_selftest_meet
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
