@@ -1143,8 +1143,9 @@ TX two cycles earlier OR the checker TX.
      - Stimulus
      - Result at seed 1
    * - ``top/can_fields``
-     - 35 cases on four channels at eight bit timings (80 to 1,280 clocks per bit, 4 to
-       49 quanta, sample points from 53 % to 97 %, SJW 0 to 3): clean base, extended and
+     - 47 cases on four channels at twelve bit timings (80 to 1,280 clocks per bit, 4 to
+       49 quanta, sample points from 53 % to 97 %, SJW 0 to 3, sync and propagation
+       segments 2 to 4 clocks longer than the 12-clock loop): clean base, extended and
        remote frames, and a disagreement from either copy at SOF, ID, SRR, IDE, RTR, DLC,
        data, the first stuff bit, the last CRC bit, a dominant and a recessive stuff bit
        after the last CRC bit, the CRC delimiter, the ACK slot and delimiter, the first and

@@ -468,6 +468,8 @@ CanResult can_fields(const HarnessOptions& options) {
   const std::vector<std::array<Timing, CAN_CHANNELS>> passes = {
       {{{4, 6, 3, 3, 0}, {1, 15, 15, 15, 3}, {19, 0, 0, 0, 0}, {9, 2, 7, 5, 2}}},
       {{{39, 6, 3, 3, 0}, {255, 0, 0, 1, 1}, {3, 15, 0, 15, 3}, {2, 11, 15, 0, 0}}},
+      // sync and propagation segments 2 to 4 clocks longer than the loop, and 500 kbit/s
+      {{{2, 3, 15, 6, 3}, {6, 0, 7, 2, 1}, {3, 2, 10, 5, 2}, {9, 6, 3, 3, 0}}},
   };
   const std::vector<std::vector<FieldCase>> tables = {
       {
@@ -494,6 +496,14 @@ CanResult can_fields(const HarnessOptions& options) {
           {3, BASE8, EOF_LAST, false, false},
           {2, MIXED, CLEAN, false, false},
           {3, EXT_REMOTE, ACK_DELIMITER, true, false},
+      },
+      {
+          {0, BASE8, CLEAN, false, false},         {1, MIXED, CLEAN, false, false},
+          {2, EXT8, CLEAN, false, false},          {3, BASE8, CLEAN, false, false},
+          {0, BASE8, ACK_SLOT, false, false},      {1, BASE8, ACK_DELIMITER, true, false},
+          {2, MIXED, CRC_DELIMITER, false, false}, {3, EXT8, EOF_FIRST, false, false},
+          {0, MIXED, SOF, true, true},             {1, EXT8, SRR, false, false},
+          {2, BASE_REMOTE, EOF_LAST, true, false}, {3, MIXED, DATA, true, true},
       },
   };
 
