@@ -1164,7 +1164,8 @@ TX two cycles earlier OR the checker TX.
      - passes
    * - ``top/can_in_rollback``
      - a CAN disagreement before and after the comparator's re-arm in a rollback started
-       by a retire mismatch, and a fatal fault while the channel waits for its flag
+       by a retire mismatch, and a fatal fault while the channel waits for its flag and
+       while it waits in Held for bus idle
      - passes
    * - ``top/can_masked``
      - checker dominant while the channel is Blocked, in its flag, delimiter and Held, in

@@ -1032,6 +1032,38 @@ CanResult can_in_rollback(const HarnessOptions& options) {
     check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), false, name);
   }
   bench.clear_scripts();
+
+  // A fatal fault while the channel waits in Held for bus idle: with RB_LIMIT 1 and no
+  // checkpoint timer, a retire mismatch after the release of the channel's rollback
+  // escalates (CAUSE_RB_REPEAT). The channel is never restarted.
+  reset_block(h);
+  h.restart_program();
+  h.mode = MODE_FAIL_SILENT;
+  setup_registers(h, MODE_ROLLBACK, c);
+  h.write_reg(reg::CKPT_TIMER, 0);
+  h.write_reg(reg::RB_LIMIT, 1);
+  if (c.expect(wait_ready(h, ch, 0, 60 * bit + 20000), "fatal while Held: channel not Armed")) {
+    const std::string name = "fatal while Held";
+    const uint64_t start = h.cycle() + 40;
+    bench.send(ch, frame.bits, start, bit, frame.data, true, size_t(frame.data) + 1);
+    const uint64_t d = start + STAGGER + uint64_t(frame.data) * bit;
+    const uint64_t held = d + bit + (FLAG_BITS + DELIMITER_BITS + 1) * bit;
+    h.run(held - h.cycle());
+    h.plan_fault({h.cycle(), false, S_RETIRE});
+    h.run((IDLE_BITS + 6) * bit);
+    uint64_t fatal = 0;
+    for (uint64_t t = d; t < h.cycle() && !fatal; t++)
+      if (bench.at(t).rst_req) fatal = t;
+    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+    std::printf("  %s: disagreement in %" PRIu64 ", Held from %" PRIu64 ", reset request from %" PRIu64
+                ", FAULT_CAUSE %u\n",
+                name.c_str(), d, d + bit + (FLAG_BITS + DELIMITER_BITS) * bit, fatal, cause);
+    c.expect(fatal >= held && cause == FLM_CAUSE_RB_REPEAT,
+             name + ": FAULT_CAUSE " + num(cause) + " from " + num(fatal) + ", expected CAUSE_RB_REPEAT after " + num(held));
+    check_passed(c, bench, ch, start, d, name);
+    check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), false, name);
+  }
+  bench.clear_scripts();
   c.take(h.errors);
   return result;
 }
