@@ -1131,8 +1131,8 @@ by scripted copies, which send a bit list from a start cycle with one bit invert
 chosen copy, and stop at their restart pulse. Another node drives the bus through the
 harness's stuck-dominant input. Every expected cycle is computed from the bit list and the
 CAN_BTc value: the disagreement D is the inverted bit's start plus STAGGER, the flag starts
-at D plus one bit time, and the restart follows the sample point of the eleventh recessive
-bit after the flag. Between the copies' start and D every cycle of TXD must equal the main
+at D plus one bit time, and the restart comes in the second cycle of bus idle, two cycles
+after the sample point of the eleventh recessive bit after the flag. Between the copies' start and D every cycle of TXD must equal the main
 TX two cycles earlier OR the checker TX.
 
 .. list-table:: Top-level CAN guardian tests
@@ -1150,8 +1150,7 @@ TX two cycles earlier OR the checker TX.
        data, the first stuff bit, the last CRC bit, a dominant and a recessive stuff bit
        after the last CRC bit, the CRC delimiter, the ACK slot and delimiter, the first and
        last EOF bits, and in a frame sent right after the intermission of another
-     - passes, flag at D plus one bit time in every case, restart one cycle after the
-       eleventh recessive sample point
+     - passes, flag at D plus one bit time in every case
    * - ``top/can_failsilent_others``
      - a disagreement on one channel while the other three carry frames, in rollback mode
        and in fail-silent mode, then ``rst_ni``
@@ -1170,11 +1169,11 @@ TX two cycles earlier OR the checker TX.
    * - ``top/can_masked``
      - checker dominant while the channel is Blocked, in its flag, delimiter and Held, in
        the cycle before the re-arm, and in the re-arm cycle
-     - fails, see below
+     - passes
    * - ``top/can_repeat_window``
      - a second disagreement 5,999 to 10,000 cycles after the first with FTTI 6,000, on
        another channel, and after a reset
-     - fails, see below
+     - passes
    * - ``top/can_split``
      - copies that differ in split mode on four channels
      - passes
@@ -1185,22 +1184,27 @@ TX two cycles earlier OR the checker TX.
      - passes, one event and one rollback, CAUSE_CAN_FAILSILENT in fail-silent mode
    * - ``top/can_entry_timings``
      - split to lockstep with frames on two of four channels at four bit timings, then a
-       disagreement in the first frame of every channel
-     - passes
+       disagreement in the first frame of every channel, and a disagreement before and
+       after a second entry within FTTI
+     - fails, see below
 
-These tests found two faults. The repeat window of a channel ran FTTI cycles from its
-re-arm, not from the first disagreement's D as the interface specification (FTTI timer)
-states, so with FTTI 6,000 at 80 clocks per bit a second disagreement 6,000 to 7,417 cycles
-after the first was fatal. The RTL now loads the window at the disagreement, and the gaps
-of 5,999 and 6,000 cycles fall on either side of it. A CAUSE_CAN_REPEAT fault still
-toggles ``err_o`` and raises ``rst_req_o`` in D+2, one cycle before the D+3 of every other
-fault, so ``top/can_masked`` and ``top/can_repeat_window`` are in
-``dv/known_failures.txt``.
+These tests found three faults in the repeat check:
+
+- The repeat window of a channel ran FTTI cycles from its re-arm, not from the first
+  disagreement's D as the interface specification (FTTI timer) states, so with FTTI 6,000
+  at 80 clocks per bit a second disagreement 6,000 to 7,417 cycles after the first was
+  fatal. The RTL now loads the window at the disagreement, and the gaps of 5,999 and 6,000
+  cycles fall on either side of it.
+- A CAUSE_CAN_REPEAT fault toggled ``err_o`` and raised ``rst_req_o`` in D+2. It now comes
+  in D+3 like every other fault.
+- A lockstep entry from split mode does not clear the repeat window, so a disagreement
+  5,592 cycles after one before the entry is fatal with FTTI 60,000. This is still open,
+  and ``top/can_entry_timings`` is in ``dv/known_failures.txt``.
 
 The following are still not checked at the top level: bit timings faster than 1 Mbit/s or
 outside the loop delay rule, edges with a phase error of part of a quantum, a CAN_BTc write
-while its channel is busy, the repeat history across a lockstep entry, and the decoding of
-these captures by sigrok-cli. The tests ran at seed 1 only.
+while its channel is busy, and the decoding of these captures by sigrok-cli. The tests ran
+at seed 1, and the first eight of them also at seed 2 on the RTL before the repeat fixes.
 
 Gate-level checks
 -----------------

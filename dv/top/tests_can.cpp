@@ -17,11 +17,6 @@ constexpr uint64_t FTTI_CYCLES = 16384;  // reset value of FTTI
 constexpr int FLAG_BITS = 6;
 constexpr int DELIMITER_BITS = 8;
 constexpr int IDLE_BITS = 11;
-// The restart pulse is taken to come from one cycle before to three cycles after the
-// sample point of the eleventh recessive bit, which covers where the sample is taken
-// in the last quantum of phase segment 1 and a registered pulse.
-constexpr int64_t RESTART_EARLY = 1;
-constexpr int64_t RESTART_LATE = 3;
 
 // BIT TIMING
 struct Timing {
@@ -359,13 +354,16 @@ FlagTimes check_flag(Check& c, const CanBench& bench, int ch, const Timing& timi
     return times;
   }
   if (!c.expect(times.restart != 0, name + ": no restart pulse after the flag")) return times;
-  uint64_t idle = flag_end + (IDLE_BITS - 1) * bit + timing.sample();
-  int64_t offset = int64_t(times.restart) - int64_t(idle);
+  // The first recessive bit after the flag is already recessive at its sample point on
+  // the delayed RX, because the loop is shorter than the sync and propagation segments.
+  // The bus is idle from the cycle after the eleventh sample point, and the pulse comes
+  // in the second cycle of bus idle.
+  uint64_t sample_point = flag_end + (IDLE_BITS - 1) * bit + timing.sample() - 1;
+  int64_t offset = int64_t(times.restart) - int64_t(sample_point);
   std::printf("  %s: flag at D+%" PRIu64 ", restart %+" PRId64 " cycles from the eleventh recessive sample point\n",
               name.c_str(), times.flag - d, offset);
-  c.expect(times.restart >= flag_end + DELIMITER_BITS * bit, name + ": restart inside the error delimiter");
-  c.expect(offset >= -RESTART_EARLY && offset <= RESTART_LATE,
-           name + ": restart " + std::to_string(offset) + " cycles from the bus idle sample point");
+  c.expect(offset == 2, name + ": restart " + std::to_string(offset) +
+                            " cycles after the eleventh recessive sample point, expected 2");
   uint64_t dominant = 0, pulses = 0;
   for (uint64_t t = flag_end; t <= times.restart + STAGGER + 2 && t < end; t++) dominant += !bench.txd(ch, t);
   for (uint64_t t = d + 1; t < end; t++) pulses += bench.restart(ch, t);
@@ -1368,6 +1366,7 @@ CanResult can_entry_timings(const HarnessOptions& options) {
 
   // FIRST FRAME AFTER THE ENTRY
   // One channel at a time, so that each disagreement starts its own rollback.
+  std::array<uint64_t, CAN_CHANNELS> last_d{};
   for (int ch = 0; ch < CAN_CHANNELS; ch++) {
     const Timing& timing = MIXED_TIMINGS[ch];
     const uint64_t bit = timing.clocks();
@@ -1385,8 +1384,51 @@ CanResult can_entry_timings(const HarnessOptions& options) {
     check_passed(c, bench, ch, begin, d, name);
     check_flag(c, bench, ch, timing, d, d + bit, h.cycle(), true, name);
     c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
+    last_d[ch] = d;
   }
   c.expect(!h.rst_req(), "reset request raised");
+
+  // REPEAT WINDOW ACROSS AN ENTRY
+  // A disagreement on channel 0, a switch to split and back to lockstep, and a second
+  // disagreement well within FTTI of the first. The entry cleared the repeat window,
+  // so the second one is recoverable.
+  const uint32_t long_ftti = 60000;
+  h.write_reg(reg::FTTI, long_ftti);
+  const Timing& timing = MIXED_TIMINGS[0];
+  const uint64_t bit = timing.clocks();
+  std::array<uint64_t, 2> repeat_d{};
+  for (int round = 0; round < 2; round++) {
+    const std::string name = round == 0 ? "before the entry" : "after the entry";
+    if (!c.expect(wait_ready(h, 0, last_d[0] + FTTI_CYCLES + 64, FTTI_CYCLES + 60 * bit), name + ": ch0 not Armed"))
+      break;
+    bench.clear_scripts();
+    const uint64_t begin = h.cycle() + 40;
+    bench.send(0, mixed.bits, begin, bit, mixed.data, false, size_t(mixed.data) + 1);
+    repeat_d[round] = begin + STAGGER + uint64_t(mixed.data) * bit;
+    h.run(repeat_d[round] - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit);
+    check_flag(c, bench, 0, timing, repeat_d[round], repeat_d[round] + bit, h.cycle(), true, name);
+    c.expect(edge_at(h, repeat_d[round] + PIN_LATENCY), name + ": no err_o edge at D+3");
+    if (round == 0) {
+      c.expect(h.set_mode(MODE_SPLIT), "split mode entered");
+      const uint64_t split_at = h.cycle();
+      c.expect(h.set_mode(MODE_ROLLBACK, 400000), "lockstep with rollback entered again");
+      std::printf("  repeat across an entry: first disagreement in %" PRIu64 ", split seen in %" PRIu64
+                  ", lockstep seen in %" PRIu64 "\n",
+                  repeat_d[0], split_at, h.cycle());
+      last_d[0] = 0;
+    }
+  }
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
+  std::printf("  repeat across an entry: disagreements %" PRIu64 " cycles apart with FTTI %u, FAULT_CAUSE %u\n",
+              repeat_d[1] - repeat_d[0], long_ftti, cause);
+  for (int ch = 0; ch < CAN_CHANNELS; ch++)
+    for (uint64_t t = repeat_d[0]; t < repeat_d[1] + 8; t++)
+      if (bench.disagree(ch, t) && !bench.disagree(ch, t - 1))
+        std::printf("  ch%d copies differ from %" PRIu64 ", reset request %d, err_o %d in t+3\n", ch, t,
+                    int(bench.at(t + 3).rst_req), int(bench.at(t + 3).err));
+  c.expect(repeat_d[1] && repeat_d[1] - repeat_d[0] < long_ftti, "stimulus: second disagreement not within FTTI");
+  c.expect(!h.rst_req() && cause == FLM_CAUSE_NONE,
+           "second disagreement after the entry was fatal, FAULT_CAUSE " + num(cause));
   bench.clear_scripts();
   c.take(h.errors);
   result.detail = "entry " + num(entered - request) + " cycles after the MODE write";
