@@ -449,7 +449,7 @@ CanResult can_fields(const HarnessOptions& options) {
   specs[BASE8] = {0x000, false, false, 8, std::vector<uint8_t>(8, 0)};
   specs[EXT8] = {0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)};
   specs[BASE_REMOTE] = {0x555, false, true, 8, {}};
-  specs[EXT_REMOTE] = {0x0aaaaaaa & 0x1fffffff, true, true, 3, {}};
+  specs[EXT_REMOTE] = {0x0aaaaaaa, true, true, 3, {}};
   specs[CRC_STUFF0] = crc_stuff_frame(0);
   specs[CRC_STUFF1] = crc_stuff_frame(1);
   specs[MIXED] = {0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}};
@@ -461,7 +461,7 @@ CanResult can_fields(const HarnessOptions& options) {
     std::printf("  frame %s: id %x, %zu bits with %d stuff bits\n", KIND_NAMES[k], specs[k].id,
                 frames[k].bits.size(), frames[k].stuff_bits);
 
-  // Four timings at once, then four more. Each satisfies the loop delay rule of the
+  // Three passes of four timings at once. Each satisfies the loop delay rule of the
   // specification (12 clocks in the testbench, against sync and propagation segments).
   const std::vector<std::array<Timing, CAN_CHANNELS>> passes = {
       {{{4, 6, 3, 3, 0}, {1, 15, 15, 15, 3}, {19, 0, 0, 0, 0}, {9, 2, 7, 5, 2}}},
