@@ -1203,7 +1203,7 @@ These tests found three faults in the repeat check:
 
 The following are still not checked at the top level: bit timings faster than 1 Mbit/s or
 outside the loop delay rule, edges with a phase error of part of a quantum, a CAN_BTc write
-while its channel is busy, and the decoding of these captures by sigrok-cli. All ten tests
+while its channel is busy, and the decoding of these captures by sigrok-cli. All nine tests
 ran at seeds 1, 2 and 3 on the RTL with the repeat fixes, with the same results at each seed.
 
 Gate-level checks
