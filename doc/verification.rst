@@ -1153,7 +1153,8 @@ TX two cycles earlier OR the checker TX.
      - passes, flag at D plus one bit time in every case
    * - ``top/can_failsilent_others``
      - a disagreement on one channel while the other three carry frames, in rollback mode
-       and in fail-silent mode, then ``rst_ni``
+       and in fail-silent mode, then ``rst_ni`` while both copies of every channel are
+       dominant
      - passes
    * - ``top/can_other_flags``
      - another node's error flag in a data bit and overload flag in the intermission,

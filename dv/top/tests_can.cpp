@@ -741,8 +741,23 @@ CanResult can_failsilent_others(const HarnessOptions& options) {
   bench.clear_scripts();
 
   // RESET
-  // Every channel is Held after rst_ni and Armed at the first bus idle, without a restart.
-  reset_block(h);
+  // rst_ni comes while both copies of every channel send dominant bits, and TXD must be
+  // recessive from its assertion. Both copies are recessive again from the release.
+  // Every channel is then Held and Armed at the first bus idle, without a restart.
+  constexpr int reset_cycles = 8;
+  const uint64_t asserted = h.cycle() + 20;
+  const std::vector<int> dominant_run(20 + reset_cycles - STAGGER, 0);
+  for (int ch = 0; ch < CAN_CHANNELS; ch++)
+    bench.send(ch, dominant_run, asserted - 20, 1, -1, false, dominant_run.size() - 1);
+  h.run(asserted - h.cycle());
+  reset_block(h, reset_cycles);
+  const uint64_t release_cycle = h.cycle();
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    uint64_t dominant = 0;
+    for (uint64_t t = asserted; t < release_cycle; t++) dominant += !bench.txd(ch, t);
+    c.expect(dominant == 0, "reset ch" + num(uint64_t(ch)) + ": TXD dominant in " + num(dominant) +
+                                " cycles with rst_ni at 0");
+  }
   h.restart_program();
   h.mode = MODE_FAIL_SILENT;
   const uint64_t released = h.cycle();
