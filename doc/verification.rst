@@ -1187,9 +1187,9 @@ TX two cycles earlier OR the checker TX.
      - split to lockstep with frames on two of four channels at four bit timings, then a
        disagreement in the first frame of every channel, and a disagreement before and
        after a second entry within FTTI
-     - fails, see below
+     - passes
 
-These tests found three faults in the repeat check:
+These tests found three faults in the repeat check, and all three are fixed:
 
 - The repeat window of a channel ran FTTI cycles from its re-arm, not from the first
   disagreement's D as the interface specification (FTTI timer) states, so with FTTI 6,000
@@ -1198,14 +1198,15 @@ These tests found three faults in the repeat check:
   cycles fall on either side of it.
 - A CAUSE_CAN_REPEAT fault toggled ``err_o`` and raised ``rst_req_o`` in D+2. It now comes
   in D+3 like every other fault.
-- A lockstep entry from split mode does not clear the repeat window, so a disagreement
-  5,592 cycles after one before the entry is fatal with FTTI 60,000. This is still open,
-  and ``top/can_entry_timings`` is in ``dv/known_failures.txt``.
+- A lockstep entry from split mode did not clear the repeat window, so a disagreement
+  5,592 cycles after one before the entry was fatal with FTTI 60,000. The guardian now
+  clears the window while it is in Split.
 
 The following are still not checked at the top level: bit timings faster than 1 Mbit/s or
 outside the loop delay rule, edges with a phase error of part of a quantum, a CAN_BTc write
 while its channel is busy, and the decoding of these captures by sigrok-cli. All nine tests
-ran at seeds 1, 2 and 3 on the RTL with the repeat fixes, with the same results at each seed.
+pass at seed 1 on the RTL with the three fixes. Before the last fix they also ran at seeds 2
+and 3, with the same results as at seed 1.
 
 Gate-level checks
 -----------------

@@ -244,10 +244,6 @@ checks.
 
 ## Known issues
 
-- `top/can_entry_timings` fails (known failure). A lockstep entry from split mode does not
-  clear a CAN channel's repeat window, so a disagreement after the entry within FTTI of
-  one before it is fatal (CAUSE_CAN_REPEAT), against the interface specification
-  (Recovery).
 - The layout is not signed off. With the macros in edge rows, the reduced size routed
   globally without overflow, with +0.031 ns of setup slack on global route parasitics, but
   its detailed route has not been run (`make pnr PNR_SIZE=reduced` continues from the global
