@@ -1132,8 +1132,14 @@ chosen copy, and stop at their restart pulse. Another node drives the bus throug
 harness's stuck-dominant input. Every expected cycle is computed from the bit list and the
 CAN_BTc value: the disagreement D is the inverted bit's start plus STAGGER, the flag starts
 at D plus one bit time, and the restart comes in the second cycle of bus idle, two cycles
-after the sample point of the eleventh recessive bit after the flag. Between the copies' start and D every cycle of TXD must equal the main
-TX two cycles earlier OR the checker TX.
+after the sample point of the eleventh recessive bit after the flag. Between the copies'
+start and D every cycle of TXD must equal the main TX two cycles earlier OR the checker TX.
+
+The harness's own guardian checks, which run in every top-level test, now take each
+channel's bit time from its CAN_BTc value, keep a channel recessive until STAGGER+2 cycles
+after its restart pulse, and accept a recessive TXD on an Armed channel after a fatal
+fault. They still take every channel as Armed from ``rst_ni``, so a test keeps both copies
+recessive from the release until the channel is Armed.
 
 .. list-table:: Top-level CAN guardian tests
    :header-rows: 1
