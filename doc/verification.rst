@@ -1136,10 +1136,10 @@ after the sample point of the eleventh recessive bit after the flag. Between the
 start and D every cycle of TXD must equal the main TX two cycles earlier OR the checker TX.
 
 The harness's own guardian checks, which run in every top-level test, now take each
-channel's bit time from its CAN_BTc value, keep a channel recessive until STAGGER+2 cycles
-after its restart pulse, and accept a recessive TXD on an Armed channel after a fatal
-fault. They still take every channel as Armed from ``rst_ni``, so a test keeps both copies
-recessive from the release until the channel is Armed.
+channel's bit time from the value a test sets with its CAN_BTc write, keep a channel
+recessive until STAGGER+2 cycles after its restart pulse, and accept a recessive TXD on an
+Armed channel after a fatal fault. They still take every channel as Armed from ``rst_ni``,
+so a test keeps both copies recessive from the release until the channel is Armed.
 
 .. list-table:: Top-level CAN guardian tests
    :header-rows: 1
