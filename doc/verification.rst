@@ -1531,6 +1531,103 @@ both. The pending bit of MODE shows a write in A from A+2. A software trigger ar
 the cycle after the access phase, so a second request whose access phase is in the
 ``snap_req`` cycle, with the ``snap_ack`` one cycle later, arrives in the ``snap_ack``
 cycle. The RTL starts another checkpoint for it.
+CAN guardian from the ports
+---------------------------
+
+Before these tests the top level checked one disagreement per test, always a checker data
+bit of a base frame at the reset quanta (PROP 6, PHASE1 3, PHASE2 3) at three prescalers,
+plus the last EOF bit, a fail-silent flag, a frame started by the checker copy alone, a
+flip in the first frame after a lockstep entry and a frame across a split-to-lockstep
+switch. Other nodes only acknowledged base frames. The unit testbench adds SJW values,
+glitches, frames of other nodes and the FTTI repeat at the same quanta.
+
+The tests in ``dv/top/tests_can.cpp`` replace the harness's controller copies on a channel
+by scripted copies, which send a bit list from a start cycle with one bit inverted in the
+chosen copy, and stop at their restart pulse. Another node drives the bus through the
+harness's stuck-dominant input. Every expected cycle is computed from the bit list and the
+CAN_BTc value: the disagreement D is the inverted bit's start plus STAGGER, the flag starts
+at D plus one bit time, and the restart comes in the second cycle of bus idle, two cycles
+after the sample point of the eleventh recessive bit after the flag. Between the copies'
+start and D every cycle of TXD must equal the main TX two cycles earlier OR the checker TX.
+
+The harness's own guardian checks, which run in every top-level test, now take each
+channel's bit time from the value a test sets with its CAN_BTc write, keep a channel
+recessive until STAGGER+2 cycles after its restart pulse, and accept a recessive TXD on an
+Armed channel after a fatal fault. They still take every channel as Armed from ``rst_ni``,
+so a test keeps both copies recessive from the release until the channel is Armed.
+
+.. list-table:: Top-level CAN guardian tests
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus
+     - Result at seed 1
+   * - ``top/can_fields``
+     - 47 cases on four channels at twelve bit timings (80 to 1,280 clocks per bit, 4 to
+       49 quanta, sample points from 53 % to 97 %, SJW 0 to 3, sync and propagation
+       segments 2 to 4 clocks longer than the 12-clock loop): clean base, extended and
+       remote frames, and a disagreement from either copy at SOF, ID, SRR, IDE, RTR, DLC,
+       data, the first stuff bit, the last CRC bit, a dominant and a recessive stuff bit
+       after the last CRC bit, the CRC delimiter, the ACK slot and delimiter, the first and
+       last EOF bits, and in a frame sent right after the intermission of another
+     - passes, flag at D plus one bit time in every case
+   * - ``top/can_failsilent_others``
+     - a disagreement on one channel while the other three carry frames, in rollback mode
+       and in fail-silent mode, then ``rst_ni`` while both copies of every channel are
+       dominant
+     - passes
+   * - ``top/can_other_flags``
+     - another node's error flag in a data bit and overload flag in the intermission,
+       with the edge in the synchronization segment or late, answered by both copies or
+       missed by the checker copy; another node's frame shifted by 0, 20, 60 and -60
+       clocks from bit 5, acknowledged by the main copy only
+     - passes
+   * - ``top/can_in_rollback``
+     - a CAN disagreement before and after the comparator's re-arm in a rollback started
+       by a retire mismatch, and a fatal fault while the channel waits for its flag and
+       while it waits in Held for bus idle
+     - passes
+   * - ``top/can_masked``
+     - checker dominant while the channel is Blocked, in its flag, delimiter and Held, in
+       the cycle before the re-arm, and in the re-arm cycle
+     - passes
+   * - ``top/can_repeat_window``
+     - a second disagreement 5,999 to 10,000 cycles after the first with FTTI 6,000, on
+       another channel, and after a reset
+     - passes
+   * - ``top/can_split``
+     - copies that differ in split mode on four channels
+     - passes
+   * - ``top/can_selftest_meet``
+     - checker dominant for one cycle in the CAN slice's self-test injection cycle on
+       every channel, and in each guardian's own injection cycle, in rollback and
+       fail-silent mode
+     - passes, one event and one rollback, CAUSE_CAN_FAILSILENT in fail-silent mode
+   * - ``top/can_entry_timings``
+     - split to lockstep with frames on two of four channels at four bit timings, then a
+       disagreement in the first frame of every channel, and a disagreement before and
+       after a second entry within FTTI
+     - passes
+
+These tests found three faults in the repeat check, and all three are fixed:
+
+- The repeat window of a channel ran FTTI cycles from its re-arm, not from the first
+  disagreement's D as the interface specification (FTTI timer) states, so with FTTI 6,000
+  at 80 clocks per bit a second disagreement 6,000 to 7,417 cycles after the first was
+  fatal. The RTL now loads the window at the disagreement, and the gaps of 5,999 and 6,000
+  cycles fall on either side of it.
+- A CAUSE_CAN_REPEAT fault toggled ``err_o`` and raised ``rst_req_o`` in D+2. It now comes
+  in D+3 like every other fault.
+- A lockstep entry from split mode did not clear the repeat window, so a disagreement
+  5,592 cycles after one before the entry was fatal with FTTI 60,000. The guardian now
+  clears the window while it is in Split.
+
+The following are still not checked at the top level: bit timings faster than 1 Mbit/s or
+outside the loop delay rule, edges with a phase error of part of a quantum, a CAN_BTc write
+while its channel is busy, and the decoding of these captures by sigrok-cli. All nine tests
+pass at seeds 1, 2 and 3 on the RTL with the three fixes, at seed 1 through
+``make top-test``.
 
 Gate-level checks
 -----------------

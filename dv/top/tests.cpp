@@ -11,6 +11,7 @@
 #include "harness.h"
 #include "tests_beats.h"
 #include "tests_detect.h"
+#include "tests_can.h"
 #include "tests_held.h"
 #include "tests_meet.h"
 #include "tests_page.h"
@@ -1915,6 +1916,15 @@ int main(int argc, char** argv) {
          });
          return Result{s.failures, s.detail};
        }},
+      {"can_fields", [] { auto s = can_fields(options_for("idle", "can_fields.vcd")); return Result{s.failures, s.detail}; }},
+      {"can_failsilent_others", [] { auto s = can_failsilent_others(options_for("idle", "can_failsilent_others.vcd")); return Result{s.failures, s.detail}; }},
+      {"can_other_flags", [] { auto s = can_other_flags(options_for("idle", "can_other_flags.vcd")); return Result{s.failures, s.detail}; }},
+      {"can_in_rollback", [] { auto s = can_in_rollback(options_for("idle", "can_in_rollback.vcd")); return Result{s.failures, s.detail}; }},
+      {"can_repeat_window", [] { auto s = can_repeat_window(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"can_split", [] { auto s = can_split(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"can_masked", [] { auto s = can_masked(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"can_entry_timings", [] { auto s = can_entry_timings(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"can_selftest_meet", [] { auto s = can_selftest_meet(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"cnt_corrected_clear", [] { auto s = cnt_corrected_clear(options_for("writes33"), args.command_store); return Result{s.failures, s.detail}; }},
       {"replay_corrected", [] { auto s = replay_corrected(options_for("fill")); return Result{s.failures, s.detail}; }},
       {"mode_write_in_rollback", [] { auto s = mode_write_in_rollback(options_for("sparse")); return Result{s.failures, s.detail}; }},
