@@ -146,8 +146,10 @@ module flm_rollback
   assign scan_issue = phase_q == RbRun && scan_q == ScanPending && !store_busy_i;
   assign restore_end = restore_valid_o && restore_ready_i && restore_last_o;
   assign reset_end = reset_q == ResetOn && count_q >= CountW'(ResetHold) && tap_idle_i;
+  // A fatal fault in the cycle of the release stops the rollback instead, so no release is
+  // reported for halves that stay held.
   assign release_now = phase_q == RbRun && reset_q == ResetOff && replay_q == ReplayDone &&
-      scan_q == ScanGood && restored_q;
+      scan_q == ScanGood && restored_q && !stop;
 
   // PHASE
   always_comb begin
