@@ -20,8 +20,9 @@ The next three rows come from a review of the change that puts both checkpoint s
 single-port RAM. Its first form still chose the rollback's slot from the headers in the RAM.
 The next row is a fault found by reading the RTL of the page check and by its top-level
 test. The next row is a fault found by a top-level test of the held command check. The last
-five rows are faults found by top-level tests written from the specification without the
-RTL, of the requests that meet, the detection timing and the CAN guardian. None of these
+six rows are faults found by top-level tests written from the specification without the
+RTL, of the requests that meet, the detection timing and the CAN guardian, and by a run of
+the tests at further seeds. None of these
 fixes has had a review of its own. The specification states the resulting rule
 of every row. The last column names the test or run that covers the case. A unit testbench
 is named by its folder, with the case in parentheses, a top-level test by its result name,
@@ -540,3 +541,11 @@ and a protocol model by its file, which ``make model`` runs.
        have held reset long enough, and a mismatch from then up to the release is fatal
        (CAUSE_MISMATCH).
      - ``top/detect_cycles``, ``dv/unit/comparator``
+   * - In a rollback an uncorrectable held command reaches fault collection in the cycle of
+       the main's last restore handshake. The halves stay held as a fatal fault requires,
+       but the rollback still reported its release, so IRQ_RB_DONE was set and the release
+       coincided with the half resets of the fatal fault.
+     - lesser
+     - A fatal fault that stops the rollback in its release cycle takes the place of the
+       release, which is then not reported.
+     - ``top/cmd_ue_in_rollback_seed7``
