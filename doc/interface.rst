@@ -1434,8 +1434,12 @@ Beat 0 of a write is read at the earliest in the cycle after its command is deco
 every later beat at the earliest in the cycle after the beat before it in release order. A
 beat is read in the first such cycle c in which, at the end of c-1, fewer than 20 beats
 have been read that have neither entered the W register of ``axi_req_o`` nor been carried
-on ``main_can_reg_o``. At most 20 checked beats therefore wait to be taken by the bus or
-the CAN copies, and one more waits in the W register. Fault collection sees the result of
+on ``main_can_reg_o``. A beat enters the W register at the end of the cycle before it is
+presented on ``axi_req_o``, and a window beat counts as carried in the same way, at the end
+of the cycle before its access is presented on ``main_can_reg_o``. An uncorrectable beat,
+which never leaves, stops counting at the end of the cycle before its E. At most 20
+checked beats therefore wait to be taken by the bus or the CAN copies, and one more waits
+in the W register. Fault collection sees the result of
 a beat read in cycle c in its E = c+3.
 
 A write is *presented* in cycle P, the cycle of its AW on ``axi_req_o`` or, for a write to
@@ -1786,8 +1790,10 @@ A checkpoint is requested by any of:
 - a mode change.
 
 Checkpoints are taken in both lockstep modes. In split mode only a mode-change checkpoint is
-taken. A timer or software trigger that arrives while a checkpoint is in progress but before
-its ``snap_ack`` is served by that checkpoint. If a rollback abandons that checkpoint, the
+taken. A register write takes effect at the end of its access phase, so the trigger of a
+CKPT_REQ write arrives in the cycle after that phase. A timer or software trigger that
+arrives while a checkpoint is in progress but before its ``snap_ack`` is served by that
+checkpoint. If a rollback abandons that checkpoint, the
 software request is not repeated. A trigger that arrives after the ``snap_ack``, or during a
 rollback, is remembered and starts the next checkpoint after the current one commits or the
 rollback releases. The level triggers (log, buffer, held reads) stay raised only while a
@@ -2242,7 +2248,8 @@ Second fault and repeats
   earlier than S+10, because the halves are in reset from S+8 and the delayed main side
   shows reset values from S+10, and no later than the rise of ``main_rst_no``.
 - From the re-arm on, a mismatch is fatal (CAUSE_RB_MISMATCH), with ``err_o`` inverting
-  at its own D+3.
+  at its own D+3. This holds up to and including the release cycle H. A mismatch that fault
+  collection sees in H+1 or later starts a new event in the effective mode.
 - A guardian disagreement during the rollback is a CAN slice mismatch and is handled by the
   same rules.
 - Released rollbacks that restored the same checkpoint are counted, and the count clears
@@ -2283,11 +2290,13 @@ Modes
      - The halves run independently on their own ports. Comparator, log, checkpoints,
        self-test and guardian compares off. The guardians pass the main copies' TX.
 
-Writing MODE sets the requested mode. Whenever the requested mode differs from the
-effective mode and no change is in progress, the block starts a change to the requested
-mode. A change runs to the target it started with. A later MODE write only updates the
-request, which may start another change afterwards. Writing the effective mode while no
-change is in progress does nothing. Every change takes effect at a committed mode-change
+Writing MODE sets the requested mode. A MODE write whose access phase is in cycle A and
+which starts or queues a change shows as pending (MODE bit 4, STATUS bit 7) from A+2, so a
+read whose setup phase is in A+2 or later returns the bit as 1. Whenever the requested
+mode differs from the effective mode and no change is in progress, the block starts a
+change to the requested mode. A change runs to the target it started with. A later MODE
+write only updates the request, which may start another change afterwards. Writing the
+effective mode while no change is in progress does nothing. Every change takes effect at a committed mode-change
 checkpoint with both halves halted. Between the two lockstep modes the effective mode
 changes in the cycle after the commit, so a mismatch detected in the commit cycle is
 handled in the old mode. The other changes switch later, as the table gives.
@@ -2315,7 +2324,9 @@ handled in the old mode. The other changes switch later, as the table gives.
        CAN copies (the checker STAGGER cycles later), clears the comparator pipeline and
        the guardians' compare and flag state, sets base and next of the log to the
        checkpoint's mark, restores both halves from the committed slot, and releases them.
-       The effective mode changes when the half resets are asserted.
+       The comparator is re-armed by the restore as by a rollback (see `Second fault and
+       repeats`_), and a mismatch from the re-arm up to the release is fatal
+       (CAUSE_MISMATCH). The effective mode changes in the cycle after the release.
 
 On ENTRY_TIMEOUT expiry lockstep is entered anyway, and every channel that is not idle
 enters Held (recessive until bus idle, then Armed without a restart). While the block waits,
@@ -2344,7 +2355,10 @@ bit is 1 + (PROP+1) + (PHASE1+1) + (PHASE2+1) quanta with the sample point at th
 phase segment 1. The timing follows the controller copies as they transmit, as seen at
 ``can_txd_o``. It receives ``can_rxd_i`` after the two-flop synchronizer and STAGGER more
 cycles, which is the RX that the checker copy sees. The channel's *bit boundary* is the
-first clock of a synchronization segment in this timing.
+first clock of a synchronization segment in this timing. The bus is *idle* from the cycle
+after the sample point of the eleventh consecutive recessive bit. A CAN_BTc write takes
+effect in the cycle after its access phase, also within a frame, so software changes the
+timing of a channel only while its bus is idle and its controller copies are stopped.
 
 Synchronization follows ISO 11898-1 for classical CAN, with these rules:
 
@@ -2445,8 +2459,8 @@ Recovery
 
 In rollback mode a disagreement is the CAN slice mismatch of that cycle and starts a
 rollback (see `Fault classes`_). The channel is masked out of the comparator from D+1. In
-Held, at bus idle, the guardian pulses ``main_can_ctl_o.restart`` for that channel (the
-checker copy gets it STAGGER cycles later). The channel is Armed, and the mask removed,
+Held, the guardian pulses ``main_can_ctl_o.restart`` for that channel in the second cycle
+of bus idle (the checker copy gets it STAGGER cycles later). The channel is Armed, and the mask removed,
 STAGGER+2 cycles after that pulse, once both copies have restarted. The controller
 configuration is kept, and the next frame goes out clean. A second disagreement on the same
 channel within FTTI cycles of the first is fatal.
@@ -2459,9 +2473,9 @@ Delimiter finishes its flag and delimiter and then stays recessive. Every other 
 goes recessive from its next bit boundary and stays recessive until reset. No channel is
 restarted.
 
-On a lockstep entry the compare and flag state of every channel is cleared and the channel
-is Armed from the release, because the bit timing has kept running and the entry waited for
-bus idle. A flipped main TX bit in the first bit after the entry is gated and flagged. A
+On a lockstep entry the compare and flag state and the repeat window of every channel are
+cleared, and the channel is Armed from the release, because the bit timing has kept running
+and the entry waited for bus idle. A flipped main TX bit in the first bit after the entry is gated and flagged. A
 channel that was put in Held by the entry (bus busy or stuck at ENTRY_TIMEOUT) is Armed at
 bus idle without a restart pulse, because both copies were reset at the entry.
 

@@ -232,6 +232,17 @@ Before the shared slot RAM
      - 0
      - 1
      - the testbench's data check, described below
+   * - ``unit/commit_buf`` with the held check results expected in their own E, described
+       below
+     - 1 to 60
+     - 49
+     - 11
+     - an uncorrectable beat's place among the 20 checked beats, described below
+   * - ``unit/commit_buf`` after that rule was settled
+     - 1 to 60
+     - 60
+     - 0
+     -
 
 A top-level run of four seeds took about 38 minutes with two tests at a time and 19
 minutes with three, on a machine that was running other builds at a load average of about
@@ -267,6 +278,49 @@ command check in the interface specification), and the testbench had the same ga
 A read that passes a write whose page flips cancel in the parity is now not checked for
 data. The unit case "read of the word of a write with two flipped page bits" failed with
 wrong R data on the current RTL before that change, and it passes with it.
+
+The commit buffer's unit testbench used to count the corrections of a held write when it
+left, and at an uncorrectable beat it dropped the corrections of later writes whose
+commands had been taken before the beat's E. It now works out the take cycle of every held
+command and the read cycle of every held beat from the Held command check and Held beat
+check sections, the room for 20 checked beats included, and expects each correction and
+uncorrectable result in its own E. We added these cases, ahead of the random command cases,
+which therefore draw other numbers than before at every seed:
+
+- "command behind an uncorrectable beat", in both lockstep modes, puts the uncorrectable
+  beat 0 to 4 beats before the end of a 5-beat write, with one or two flipped bits in the
+  command of a one-beat write behind it. In rollback mode that command is taken in E-4 to
+  E-1 of the beat, so its result comes two cycles before E, one before, in E and one
+  after, and in E it is not taken. Two uncorrectable results in one cycle show as one.
+- "commands of a run of writes behind an uncorrectable beat" has the commands of an error
+  burst, a window write and two bus writes taken in E-4 to E-1 behind a bad single beat,
+  each with one corrected bit, and the command of the fifth write not taken in E.
+- "command behind an uncorrectable beat with 20 beats waiting" holds the bus AW, so 20
+  read beats wait from the read of a bad first beat in c. The bad beat's write has one more
+  beat, read in E = c+3, and the command of the one-beat write behind it is taken in E-1
+  and its correction counts.
+- "random traffic up to an uncorrectable beat", in both lockstep modes, runs eight times
+  from reset with corrected beats and commands to the bus and the window until a write
+  with an uncorrectable beat stops the release.
+
+Our first version counted a window beat against the 20 checked beats until the end of its
+access cycle, and the cases "uncorrectable last beat of a CAN write, rollback" and
+"uncorrectable last beat behind waiting writes, fail-silent" then expected the result one
+cycle late at seeds 1 to 3. The Held beat check section now states that a window beat
+counts as carried at the end of the cycle before its access is presented, as a bus beat
+enters the W register, and with that rule every case passes.
+
+For the runs at seeds 2 to 60 we built the testbench once with ``make unit-commit_buf
+SEED=1`` and ran its binary with ``+seed=n``, which is the run step of that target. The
+first run of seeds 1 to 60 failed at seeds 6, 14, 16, 23, 29, 44, 45, 51, 52, 57
+and 60, each time in the random case with one correction of a command that the testbench
+did not expect, right after an uncorrectable beat. At seed 6 a window write's bad first beat
+was read in cycle 56489 (E = 56492) while 20 read beats waited. The testbench kept the bad
+beat in that count, as it never leaves, so the write's second beat could be read only in
+56493 and the command of the next write, which had one flipped bit, was never taken. The
+RTL took that command in 56491 and counted it. The Held beat check section now states the
+RTL's rule: an uncorrectable beat stops counting at the end of the cycle before its E. The
+testbench follows it, and the 20-beat case above holds it at seed 1.
 
 The comparator's unit testbench failed at seeds 2, 7, 11, 13, 14, 17, 18 and 20, always in
 its random upsets in rollback mode, where self-test runs start at random beside upsets,
@@ -734,7 +788,12 @@ one run of the six unit testbenches and 79 top-level tests on the present RTL, b
 ``top/cmd_take_cycle``, ``top/beat_ue_take_stop`` and ``top/cnt_corrected_clear_seed6``
 were added. In that run ``top/corrected_together`` failed (CNT_CORRECTED one too high) on a
 stimulus that was corrected afterwards. The ``make ci`` run of the current RTL (see `Runs of
-the current RTL`_) hit every point as well, with no failed test.
+the current RTL`_) hit every point as well, with no failed test. The top-level tests named
+for ``c_replay_corrected``, ``c_request_in_rollback``, ``c_clear_meets_event``,
+``c_w1c_meets_event`` and the later point ``c_request_in_change`` were added afterwards. We
+read their hits from the coverage data of single runs at seed 1 on the current RTL, and
+``make coverage`` has not run since. No unit testbench run was read for
+``c_request_in_change``.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -805,7 +864,7 @@ the current RTL`_) hit every point as well, with no failed test.
      - ``top/ports_same_doubleword``, ``top/irq_rollback``
    * - ``flm_undo_log`` ``c_replay_corrected``
      - Corrected log entry in the replay
-     - ``dv/unit/tcm_log``
+     - ``top/replay_corrected``, ``top/corrected_log_and_beats``, ``dv/unit/tcm_log``
    * - ``flm_fault`` ``c_log_ue``
      - Uncorrectable log entry in the replay (fatal)
      - ``top/log_ue``
@@ -829,13 +888,16 @@ the current RTL`_) hit every point as well, with no failed test.
      - ``top/cnt_corrected_clear``, ``dv/unit/comparator``
    * - ``flm_mode_ctrl`` ``c_request_in_rollback``
      - MODE write during a rollback
-     - ``dv/unit/comparator``
+     - ``top/mode_write_in_rollback``, ``top/selftest_meets_fault``, ``dv/unit/comparator``
+   * - ``flm_mode_ctrl`` ``c_request_in_change``
+     - MODE write while a mode change runs
+     - ``top/mode_write_in_mode_change``
    * - ``flm_regs`` ``c_clear_meets_event``
      - Counter write and the increment of its event
-     - ``dv/unit/regs``
+     - ``top/clear_meets_event``, ``dv/unit/regs``
    * - ``flm_regs`` ``c_w1c_meets_event``
      - W1C write to IRQ_STATUS and the event of that bit
-     - ``dv/unit/regs``
+     - ``top/clear_meets_event``, ``dv/unit/regs``
    * - ``flm_regs`` ``c_key_refused``
      - KEY write after KEY_LOCK
      - ``top/apb``
@@ -976,6 +1038,95 @@ checkpoint issues it again, so the device sees its four beats twice.
 On the 1.0 RTL the tests fail on the old timing (W taken in its AW's cycle, the merged
 doubleword written under every strobe, a TCM request taken in S, ``irq_o`` one cycle
 early), which shows that the scoreboards see it.
+
+Detection tests
+---------------
+
+The tests named ``top/detect_*`` flip bits of the halves' outputs on their way to the
+block, through the harness's port hook, and judge each mismatch from the ports and the
+registers. A flip lasts one cycle unless the case says otherwise. A flip of the checker
+diverges in its own cycle, which is D, and a flip of the main diverges STAGGER cycles
+later. For every fault event the tests check:
+
+- the ``err_o`` edge in D+3 and every later edge up to the end of the case, with the
+  recoverable pattern ending after the release or the fatal pattern running on,
+- for a rollback, the half resets in S+8 = D+10, and for a fatal fault, ``halt`` from D+3
+  and the half resets from D+4,
+- ``rst_req_o`` from D+3 of the first fatal fault, and ``irq_o`` from D+4 where the case
+  enables IRQ_RECOVERABLE and IRQ_FATAL,
+- FAULT_CAUSE, one CNT_MISMATCH count per event, the CNT_ROLLBACK count and IRQ_STATUS.
+
+In the two sweeps an AXI4 field is flipped only while its channel is idle in the flipped
+half, so no waiting request changes. The cases of a stalled main flip a waiting request on
+purpose. The interrupt lines are inputs of the halves and are not compared, so no case
+flips them.
+
+A half must drive 0 on every output from the first cycle of its reset (Half resets). The
+replay model of a half sees its reset one edge late, so the harness hands the block zeros
+for a half in every cycle in which that half's reset pin is low.
+
+.. list-table:: Detection tests, seed 1
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus
+   * - ``detect_every_bit``
+     - Every compared bit of the checker (497 bits in the eight slices), and the low and
+       high bit of every retire field of the main and of every AXI4 and TCM request
+       field of the main other than a valid, one after another in one run in rollback
+       mode with RB_LIMIT at 0, so 551 rollbacks
+   * - ``detect_fields_failsilent``
+     - The low and high bit of every compared field of the checker and each CAN channel,
+       71 runs in fail-silent mode. A CAN flip waits until every guardian is Armed, which
+       after reset takes the first bus idle, and expects CAUSE_CAN_FAILSILENT and IRQ_CAN
+   * - ``detect_cycles``
+     - 66 cases, each its own run: flips of 2, 3, 4 and 10 cycles; a second flip in D, D+1,
+       D+2, S+3 and S+7 of a rollback and in D+1 and D+3 of a fatal fault; flips from the
+       rise of ``chk_rst_no`` after a rollback's half reset and in its restore; flips whose
+       E falls ten cycles before, one cycle before, in and after the cycle of the release,
+       placed by a recorded run; the first cycles after a block reset, and a CAN TX flip
+       while the guardians are still Held after it; the ``snap_ack``, a stream word of
+       either half, the last word and the commit cycle of a checkpoint in both lockstep
+       modes; a self-test injection cycle with a flip on another slice; a lockstep entry
+       from split mode into either lockstep mode; the commit of the changes between the two
+       lockstep modes, with both halves halted, and a second flip after the re-arm and
+       after the release of the rollback begun in such a commit; the changes into and out
+       of split mode before their commit and after the release; the main holding an AW
+       (program ``writes33`` on a slow bus), a W, an AR or a TCM request (program ``fill``
+       on a full log) or holding back a B or an R two cycles before D; and split mode
+
+On the RTL before the fixes of the lockstep entry and of a rollback begun in a commit,
+``detect_every_bit`` and ``detect_fields_failsilent`` passed at seeds 1 and 2, with each of
+their 622 faults on the pin in exactly D+3, and ``detect_cycles`` failed in four cases at
+both seeds:
+
+- A rollback that started in the commit cycle of a change from rollback to fail-silent mode
+  turned fatal with CAUSE_MISMATCH in its own half reset. The first difference was in S+8,
+  where the checker in reset drives 0 and the main drove ``halt_ack`` = 1 two cycles
+  earlier.
+- No flip from the rise of ``chk_rst_no`` at a lockstep entry up to the cycle before the
+  release was detected, in three cases. Further runs that moved D found the first detected
+  D in the release cycle.
+
+A mismatch seen in the release cycle of a rollback was already fatal there, and the case now
+requires it (Second fault and repeats). On the current RTL ``detect_cycles`` and
+``detect_every_bit`` pass at seeds 1 to 5 and ``detect_fields_failsilent`` at seeds 1 to
+4, with 697 faults on the pin in exactly D+3 at each seed. With the harness change for
+a half in reset, every top-level test ran at seed 1 with ``make top-test`` on two job
+slots, before the fixes (84 passed and ``top/detect_cycles`` failed as above) and after
+them (all 85 passed, with the 57 cases ``detect_cycles`` had then). The unit testbenches
+were not run by us.
+
+The main's checkpoint stream never waited in our runs, because ``ckpt_ready`` stayed 1
+under every presented word in 30,000 cycles of program ``ports``. A mismatch while a
+checkpoint word waits is therefore not tested. The tests leave out these flips as well:
+
+- a valid, a ready or a checkpoint handshake bit of the main, which would act on the
+  system (``faults_rollback`` and ``faults_failsilent`` flip the main's readies at random),
+- any flip of a half while its reset pin is low, because a half in reset must drive 0,
+- every bit in fail-silent mode, where each run ends in a fatal fault and only the low and
+  high bit of each field are taken.
 
 Side-effecting reads, held responses, pages and window bursts
 -------------------------------------------------------------
@@ -1201,6 +1352,368 @@ test follows it. The table of requests that meet says instead that the waiting
 corrections are added after the clear, so the two disagree. Log replay corrections come
 one per cycle and cannot build a backlog alone, and the specification does not give their
 cycle at the ports, so the write falls in the release of held writes and not in a replay.
+
+Requests that meet at the top level
+-----------------------------------
+
+We went through the table of requests that meet in the interface specification and looked
+in ``dv/top`` for a test that shows each outcome at the ports. The table gives the tests
+that aim at each case, without the ``top/`` prefix. A case marked none has no top-level
+test, and the rows where a test sees only part of the outcome say so.
+
+.. list-table:: Requests that meet, top-level tests
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Tests
+   * - Store, then a load of the same doubleword
+     - ``ports_same_doubleword``
+   * - Load, then a store to the same doubleword
+     - ``ports_same_doubleword``, ``ports_tcm_rollback``
+   * - Stores to one doubleword back to back
+     - ``ports_same_doubleword``
+   * - Store accepted in the ``snap_ack`` cycle
+     - none. The core model withdraws a waiting TCM request when it acknowledges, so no store is accepted in that cycle
+   * - Store waiting unaccepted at ``snap_ack``
+     - ``rollback_full``
+   * - Store at 1,024 live entries
+     - ``rollback_full``, ``high_water``
+   * - Stores in the tap at the rollback start
+     - ``ports_tcm_rollback``, ``ports_rollback_sweep``
+   * - AW or AR in the ``snap_ack`` cycle
+     - ``ports_backpressure_*``
+   * - AW waiting at ``snap_ack`` (full buffer)
+     - ``ports_snap_ack_write``, ``buffer_full``
+   * - Commit and mismatch in one cycle
+     - ``faults_rollback``, ``rollback_ckpt_phases``, ``se_read_upset``
+   * - Mismatch before the commit cycle
+     - ``rollback_ckpt_phases``, ``mismatch_in_rollback``
+   * - Rollback and a slot write in flight
+     - ``rollback_ckpt_phases``
+   * - Trigger during a checkpoint, before its ``snap_ack``
+     - ``trigger_meets_checkpoint``, ``rollback_ckpt_phases``
+   * - Trigger after the ``snap_ack``
+     - ``trigger_meets_checkpoint``
+   * - Software request of an abandoned checkpoint
+     - ``rollback_ckpt_phases``
+   * - Trigger during a rollback
+     - ``trigger_meets_checkpoint``
+   * - Two triggers in one cycle
+     - ``trigger_meets_checkpoint`` (see below)
+   * - Read to a page held by a write
+     - ``ports_held_reads``, ``page_upset``, ``page_hold_bus``
+   * - Side-effecting read and page hold together
+     - ``ports_held_reads``, ``se_read_after_writes``
+   * - Rollback while a side-effecting read waits
+     - ``se_read_rollback``, ``se_read_upset``
+   * - Rollback or fatal fault in t+1 to t+4 of a side-effecting read
+     - ``se_read_upset``
+   * - Rollback with the side-effecting read on the bus
+     - ``se_read_rollback``
+   * - Rollback after the side-effecting read was answered
+     - ``irq_rollback``
+   * - Rollback with AR, AW or W on ``axi_req_o``
+     - ``ar_held_rollback``, ``ports_rollback_sweep``
+   * - Bus response and rollback start in one cycle
+     - ``ports_rollback_sweep``
+   * - B or R to the main at a rollback start or fatal fault
+     - ``ports_response_hold``
+   * - AW, W or AR handshake in S
+     - ``ports_rollback_sweep``
+   * - Re-run read with a different AR field
+     - ``se_read_upset``
+   * - Two writes to one address in one interval
+     - ``lockstep``, ``buffer_full`` (device write order)
+   * - Write and CAN window write
+     - ``can_window``, ``window_beat_ue``, ``release_bound``
+   * - Uncorrectable held beat behind older writes
+     - ``held_beat_upset``
+   * - Uncorrectable held beat in a window write
+     - ``window_beat_ue``
+   * - Upset held beat of a dropped write
+     - ``held_beat_upset``
+   * - Beat RAM read and write in one cycle
+     - none, not visible at the ports (assertion ``a_no_same_address``)
+   * - Uncorrectable held beat or command in a rollback
+     - ``cmd_ue_in_rollback``
+   * - Uncorrectable held word and recoverable mismatch in one cycle
+     - ``cmd_ue_with_mismatch``
+   * - Uncorrectable held word after an earlier fatal fault
+     - ``cmd_ue_after_fatal``
+   * - Corrected held beat and corrected log entry or slot check in one cycle
+     - ``corrected_together``, ``corrected_log_and_beats`` (the cycle is not shown)
+   * - Uncorrectable held command behind older writes
+     - ``held_cmd_upset``, ``cmd_ue_in_rollback``
+   * - Uncorrectable command and beat of one write
+     - ``held_cmd_upset``
+   * - Uncorrectable later command while an older last beat is read
+     - ``held_cmd_upset``
+   * - Uncorrectable beat and a later command taken before its E
+     - ``beat_ue_take_stop``
+   * - Command upset in or before its take cycle, and after it
+     - ``cmd_take_cycle``
+   * - Upset held command of a dropped write
+     - ``held_cmd_upset``
+   * - Bus B of a younger write first
+     - ``b_out_of_order``, ``page_finished_upset``
+   * - Window read and released window write
+     - ``window_write_behind_read``, ``window_read_meets_write`` (the order in a tie is not shown)
+   * - Flipped error-burst flag
+     - ``held_cmd_upset``, ``page_flag_upset``
+   * - Corrected held command and beat in one cycle
+     - ``cnt_corrected_clear`` (counts only, the cycle is not shown)
+   * - APB write to a counter and its increment
+     - ``clear_meets_event``
+   * - W1C write and the event of that bit
+     - ``clear_meets_event``
+   * - MODE write during a mode change
+     - ``mode_write_in_mode_change``
+   * - MODE write during a rollback
+     - ``mode_write_in_rollback``
+   * - Lockstep entry and a frame on the bus
+     - ``split_to_lockstep``, ``entry_timeout``
+   * - Mismatch during an injection, on another bit
+     - ``selftest_miss_rollback``
+   * - Divergence on the injected bit in T
+     - ``selftest_miss_rollback``
+   * - Second mismatch before the re-arm
+     - ``mismatch_before_rearm``
+   * - Second mismatch after the re-arm
+     - ``mismatch_in_rollback``
+   * - Guardian disagreement and CAN slice mismatch
+     - ``can_1m`` and the other CAN tests
+   * - Several fatal causes in one cycle
+     - ``fatal_causes_together``
+   * - Injection into a masked CAN channel
+     - ``selftest_checkpoints``
+   * - CAN copies disagree in a guardian's injection cycle
+     - none
+   * - First miss and a mismatch in one cycle
+     - ``selftest_meets_fault``
+   * - Second miss and a recoverable mismatch in one cycle
+     - ``selftest_meets_fault``
+   * - Miss and another fatal cause in one cycle
+     - ``selftest_meets_fault`` (a mismatch in fail-silent mode)
+   * - First miss at RB_LIMIT
+     - ``selftest_meets_fault``
+   * - Miss during a mode-change checkpoint
+     - ``selftest_meets_fault``
+   * - Rollback before the repeated bit is checked
+     - ``selftest_meets_fault``
+   * - Divergence on the injected AW or W bit at a write's last handshake
+     - ``selftest_failsilent_write``
+   * - Write to CNT_CORRECTED while corrections wait
+     - ``cnt_corrected_clear``
+   * - Reset during a checkpoint
+     - ``reset_ckpt_phases``, ``reset_mid_ckpt``
+   * - Trigger or mode request during the slot check
+     - ``ckpt_after_reset_check``
+   * - Reset during a rollback
+     - ``reset_in_rollback``, ``ports_reset``
+   * - KEY_LOCK and a later KEY_OPEN
+     - ``apb``
+
+Three cases have no top-level test. No user of the beat RAM can make its access, and the
+core model never has a store accepted in the ``snap_ack`` cycle. A disagreement of the CAN
+copies in a guardian channel's injection cycle gives the same events at the ports as a
+miss in that cycle would, apart from the repeat flag, and no port shows that flag for a
+guardian channel, because a guardian check cannot be made to miss from the ports. The tie
+of a window read and write that would start in one cycle is inside
+``top/window_read_meets_write``, but the ports do not show which case it was.
+
+The tests added for this table run at seed 1 in the top-level suite. Each of them passed
+at seed 1 on the current RTL, and at seeds 2 and 3, run one by one outside ``make
+top-seeds``:
+
+- ``top/replay_corrected`` commits a software checkpoint on program ``fill``, lets 600
+  stores follow it and starts a rollback. In the cycle of the half resets (S+8) one bit of
+  every log RAM word is flipped, a different bit position in each word, so every replayed
+  entry is corrected and the entries older than base are not read. CNT_CORRECTED must read
+  the number of stores accepted after the ``snap_ack`` and before S, and the harness
+  compares the TCM and both halves with the model at the restart. It read 602 at seed 1,
+  and the rollback stayed within its bound.
+- ``top/mode_write_in_rollback`` writes MODE to fail-silent 30 cycles into a rollback and,
+  in a second round, in S. MODE must show rollback mode with the change pending from A+2,
+  where A is the write's access phase (a read set up in A+1 in the first round returns the
+  bit clear, one set up in A+2 in the second returns it set), and STATUS must show the
+  rollback and the pending change. No ``snap_req`` may rise before the release, and the
+  mode-change checkpoint must follow the release with ``halt``. MODE is read in every other
+  cycle around its commit, in even cycles in one round and odd ones in the other, and must
+  show the new mode from the cycle after the commit. A mismatch afterwards must be fatal
+  with CAUSE_MISMATCH. It passes.
+- ``top/clear_meets_event`` writes CNT_COMMIT, IRQ_STATUS (IRQ_COMMIT), CNT_ROLLBACK and
+  IRQ_STATUS (IRQ_RECOVERABLE) with the access phase from three cycles before to two cycles
+  after the commit or S, 24 cases. The read right after the write and one 40 cycles later
+  must hold the events of the access cycle and later, with a counter event shown from t+2
+  and an interrupt event from t+1. It passes.
+- ``top/trigger_meets_checkpoint`` writes CKPT_REQ twice, the second time at every gap up
+  to two cycles past the first one's commit, on program ``idle``, where the core
+  acknowledges in the cycle after ``snap_req``, and on ``slowreads``, where bus reads of 50
+  to 200 cycles delay the ``snap_ack``. A software trigger arrives in the cycle after its
+  access phase (see Triggers in the interface specification). One arriving
+  before the ``snap_ack`` must be served by the running checkpoint. One arriving later
+  must start exactly one more checkpoint, after the commit. One arriving in the
+  ``snap_ack`` cycle may do either, because the specification leaves that cycle open.
+  Requests in S and in S+10 of a rollback must be served by one checkpoint after the
+  release. Last, with CKPT_TIMER at 300, a software request is placed from two cycles
+  before to two cycles after the timer's trigger, and the timer must count again from the
+  last commit. The ports do not show the cycle in which either trigger reaches the
+  controller, so the test can show two triggers in one cycle only as one checkpoint at one
+  of the five offsets. All five gave one checkpoint, and the test passes.
+- ``top/fatal_causes_together`` puts a checker retire flip from one cycle before to one
+  cycle after a checker CAN TX flip in fail-silent mode, with every guardian channel Armed,
+  and a mismatch after the re-arm from one cycle before to one cycle after the FTTI expiry
+  in S+FTTI (FTTI 60, program ``idle``), one run from reset per case. FAULT_CAUSE must be
+  CAUSE_CAN_FAILSILENT or CAUSE_RB_MISMATCH where the two meet, the cause of the earlier
+  fault otherwise, and ``rst_req_o`` must rise in E+1 of the first. CNT_MISMATCH counts one
+  event for the CAN and retire flips. It passes.
+- ``top/selftest_meets_fault`` misses the injected bit of the TCM slice in rollback mode
+  (program ``basic``), one run from reset per case. A first miss together with a retire
+  mismatch in one cycle must give one recoverable event with its first ``err_o`` edge in
+  S+1, one count in each of CNT_ROLLBACK and CNT_MISMATCH and a release. The repeated
+  self-test then misses the same bit, again with a mismatch in that cycle, and must be fatal
+  with CAUSE_SELFTEST in E+1, with no rollback and neither counter moving. In the second
+  case a mismatch seen in A+5 ends the repeated self-test before the TCM check, and the miss
+  in the self-test after that must still be fatal. In the third, RB_LIMIT is 1 and a
+  mismatch has rolled back once to the last commit, so the first miss must start a rollback
+  that escalates (``err_o`` edges in T+3 and T+4, CAUSE_RB_REPEAT). In fail-silent mode a
+  miss and a mismatch in one cycle must give CAUSE_MISMATCH in T+3 with one mismatch
+  event. A miss in the mode-change checkpoint of a change to fail-silent must roll back
+  with the change still pending, and the checkpoint that serves the change must run with
+  the same P. It passes. With the flips of the repeated misses left out of the first two
+  cases, their fatal checks fail, so the checks see the repeat flag.
+- ``top/mismatch_before_rearm`` flips the checker's retire output a second time 1, 5 and
+  9 cycles after a first mismatch in rollback mode, so the second D is at most S+7. Each
+  must join the first event, with no ``err_o`` edge of its own, no fatal fault and one
+  count in each of CNT_MISMATCH and CNT_ROLLBACK. It passes.
+- ``top/reset_in_rollback`` asserts ``rst_ni`` 20 cycles into the half resets of a
+  rollback on program ``idle``, with the committed slot from before the reset left valid.
+  MODE must read fail-silent after the reset and STATUS a valid slot and no rollback. The
+  first rollback after the change into rollback mode must restore the mode-change
+  checkpoint taken after the reset, which the harness checks against the model. It
+  passes. Program ``idle`` has no stores, so the partly replayed TCM is not part of it.
+- ``top/window_read_meets_write`` commits a 4-beat window write in rollback mode and posts
+  a 16-beat window read of another page from L+1 to L+24, one run each. The accesses on
+  ``main_can_reg_o`` must change from one burst to the other exactly once, and the release
+  bound and every R beat are checked. The read went first in 13 runs and the write in 11,
+  and the test passes.
+- ``top/corrected_log_and_beats`` runs ``top/corrected_together`` on program ``stores30``
+  and flips one bit of every log RAM word in S+8 as well, so the stores accepted after the
+  committed ``snap_ack`` and before S are replayed corrected while the held beats are read.
+  CNT_CORRECTED must rise by the 96 beats, the slot word and those entries (31 at seed 1),
+  and the harness checks the TCM after the rollback. It passes. As in
+  ``top/corrected_together``, the ports do not show the cycles in which two corrections met.
+- ``top/mode_write_in_mode_change`` writes MODE to a second target 12 cycles after the
+  ``snap_ack`` of a mode-change checkpoint, from rollback to fail-silent with split written
+  second, and from split to rollback with fail-silent written second. The effective modes
+  must run through the first target to the second, with one mode-change checkpoint each.
+  On the RTL before the mode controller kept a request that arrives during a change, both
+  first changes completed and the second request was lost (MODE bit 4 and STATUS bit 7
+  read 0 from the cycle after the first commit). It passes on the current RTL.
+
+Two cycles were not stated when these tests were written, and the specification now gives
+both. The pending bit of MODE shows a write in A from A+2. A software trigger arrives in
+the cycle after the access phase, so a second request whose access phase is in the
+``snap_req`` cycle, with the ``snap_ack`` one cycle later, arrives in the ``snap_ack``
+cycle. The RTL starts another checkpoint for it.
+CAN guardian from the ports
+---------------------------
+
+Before these tests the top level checked one disagreement per test, always a checker data
+bit of a base frame at the reset quanta (PROP 6, PHASE1 3, PHASE2 3) at three prescalers,
+plus the last EOF bit, a fail-silent flag, a frame started by the checker copy alone, a
+flip in the first frame after a lockstep entry and a frame across a split-to-lockstep
+switch. Other nodes only acknowledged base frames. The unit testbench adds SJW values,
+glitches, frames of other nodes and the FTTI repeat at the same quanta.
+
+The tests in ``dv/top/tests_can.cpp`` replace the harness's controller copies on a channel
+by scripted copies, which send a bit list from a start cycle with one bit inverted in the
+chosen copy, and stop at their restart pulse. Another node drives the bus through the
+harness's stuck-dominant input. Every expected cycle is computed from the bit list and the
+CAN_BTc value: the disagreement D is the inverted bit's start plus STAGGER, the flag starts
+at D plus one bit time, and the restart comes in the second cycle of bus idle, two cycles
+after the sample point of the eleventh recessive bit after the flag. Between the copies'
+start and D every cycle of TXD must equal the main TX two cycles earlier OR the checker TX.
+
+The harness's own guardian checks, which run in every top-level test, now take each
+channel's bit time from the value a test sets with its CAN_BTc write, keep a channel
+recessive until STAGGER+2 cycles after its restart pulse, and accept a recessive TXD on an
+Armed channel after a fatal fault. They still take every channel as Armed from ``rst_ni``,
+so a test keeps both copies recessive from the release until the channel is Armed.
+
+.. list-table:: Top-level CAN guardian tests
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus
+     - Result at seed 1
+   * - ``top/can_fields``
+     - 47 cases on four channels at twelve bit timings (80 to 1,280 clocks per bit, 4 to
+       49 quanta, sample points from 53 % to 97 %, SJW 0 to 3, sync and propagation
+       segments 2 to 4 clocks longer than the 12-clock loop): clean base, extended and
+       remote frames, and a disagreement from either copy at SOF, ID, SRR, IDE, RTR, DLC,
+       data, the first stuff bit, the last CRC bit, a dominant and a recessive stuff bit
+       after the last CRC bit, the CRC delimiter, the ACK slot and delimiter, the first and
+       last EOF bits, and in a frame sent right after the intermission of another
+     - passes, flag at D plus one bit time in every case
+   * - ``top/can_failsilent_others``
+     - a disagreement on one channel while the other three carry frames, in rollback mode
+       and in fail-silent mode, then ``rst_ni`` while both copies of every channel are
+       dominant
+     - passes
+   * - ``top/can_other_flags``
+     - another node's error flag in a data bit and overload flag in the intermission,
+       with the edge in the synchronization segment or late, answered by both copies or
+       missed by the checker copy; another node's frame shifted by 0, 20, 60 and -60
+       clocks from bit 5, acknowledged by the main copy only
+     - passes
+   * - ``top/can_in_rollback``
+     - a CAN disagreement before and after the comparator's re-arm in a rollback started
+       by a retire mismatch, and a fatal fault while the channel waits for its flag and
+       while it waits in Held for bus idle
+     - passes
+   * - ``top/can_masked``
+     - checker dominant while the channel is Blocked, in its flag, delimiter and Held, in
+       the cycle before the re-arm, and in the re-arm cycle
+     - passes
+   * - ``top/can_repeat_window``
+     - a second disagreement 5,999 to 10,000 cycles after the first with FTTI 6,000, on
+       another channel, and after a reset
+     - passes
+   * - ``top/can_split``
+     - copies that differ in split mode on four channels
+     - passes
+   * - ``top/can_selftest_meet``
+     - checker dominant for one cycle in the CAN slice's self-test injection cycle on
+       every channel, and in each guardian's own injection cycle, in rollback and
+       fail-silent mode
+     - passes, one event and one rollback, CAUSE_CAN_FAILSILENT in fail-silent mode
+   * - ``top/can_entry_timings``
+     - split to lockstep with frames on two of four channels at four bit timings, then a
+       disagreement in the first frame of every channel, and a disagreement before and
+       after a second entry within FTTI
+     - passes
+
+These tests found three faults in the repeat check, and all three are fixed:
+
+- The repeat window of a channel ran FTTI cycles from its re-arm, not from the first
+  disagreement's D as the interface specification (FTTI timer) states, so with FTTI 6,000
+  at 80 clocks per bit a second disagreement 6,000 to 7,417 cycles after the first was
+  fatal. The RTL now loads the window at the disagreement, and the gaps of 5,999 and 6,000
+  cycles fall on either side of it.
+- A CAUSE_CAN_REPEAT fault toggled ``err_o`` and raised ``rst_req_o`` in D+2. It now comes
+  in D+3 like every other fault.
+- A lockstep entry from split mode did not clear the repeat window, so a disagreement
+  5,592 cycles after one before the entry was fatal with FTTI 60,000. The guardian now
+  clears the window while it is in Split.
+
+The following are still not checked at the top level: bit timings faster than 1 Mbit/s or
+outside the loop delay rule, edges with a phase error of part of a quantum, a CAN_BTc write
+while its channel is busy, and the decoding of these captures by sigrok-cli. All nine tests
+pass at seeds 1, 2 and 3 on the RTL with the three fixes, at seed 1 through
+``make top-test``.
 
 Gate-level checks
 -----------------

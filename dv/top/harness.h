@@ -91,6 +91,11 @@ class Harness {
   bool write_reg(uint32_t addr, uint32_t value);  // returns PSLVERR
   bool set_mode(Mode mode, uint64_t limit = 200000);
   void configure_windows();
+  // CAN_WIN enabled at base (address bits 31:16), and the harness told of it
+  void open_can_window(uint32_t base) {
+    write_reg(reg::CAN_WIN, (base << 16) | 1);
+    can_window = base;
+  }
 
   // FAULTS
   void plan_fault(const FaultPlan& plan) { plans_.push_back(plan); }
@@ -107,6 +112,12 @@ class Harness {
 
   // OBSERVATIONS
   std::vector<uint64_t> err_edges;
+  std::vector<uint64_t> err_edges_from(uint64_t first) const {
+    std::vector<uint64_t> edges;
+    for (uint64_t c : err_edges)
+      if (c >= first) edges.push_back(c);
+    return edges;
+  }
   std::vector<uint64_t> irq_rises;
   uint64_t rst_req_rise = 0;
   uint64_t main_rst_rise = 0, chk_rst_rise = 0;
@@ -209,6 +220,8 @@ class Harness {
     main_snapshots.clear();
   }
   void close_vcd() { vcd_.close(); }
+  // Bit time of one channel for its copies, its bus node and the guardian checks
+  void set_can_bit_clocks(int channel, int clocks);
   Loopback& loopback() { return loopback_; }
 
  private:
@@ -253,8 +266,10 @@ class Harness {
     enum { ARMED, BLOCKED, FLAG, AFTER, REARM } state = ARMED;
     uint64_t until = 0;
     uint64_t chk_restart_due = 0;
+    uint64_t armed_at = 0;
   };
   std::array<GuardState, CAN_CHANNELS> guard_{};
+  std::array<int, CAN_CHANNELS> can_bit_clocks_{};
   PinVcd vcd_;
   std::deque<uint32_t> irq_hist_, main_irq_hist_;
   std::deque<BitVec> main_can_reg_hist_;
@@ -280,4 +295,11 @@ inline void reset_block(Harness& h, int cycles = 8) {
 inline bool wait_running(Harness& h, uint64_t limit = 5000) {
   uint64_t start = h.main_retired;
   return h.run_until(limit, [&] { return h.main_retired > start + 10; });
+}
+
+// Cycles the main takes to retire count more instructions, 0 when it needs over 4 per instruction
+inline uint64_t retire_cycles(Harness& h, uint64_t count) {
+  uint64_t start_cycle = h.cycle(), start = h.main_retired;
+  if (!h.run_until(count * 4, [&] { return h.main_retired >= start + count; })) return 0;
+  return h.cycle() - start_cycle;
 }

@@ -9,8 +9,6 @@ namespace {
 
 constexpr uint32_t IRQ_FATAL = 1u << 1;
 constexpr uint32_t IRQ_CORRECTED = 1u << 3;
-constexpr uint32_t STATUS_FATAL = 1u << 3;
-constexpr uint32_t CAUSE_CB_UE = 10;
 
 // writes of one round of the program beats, and their beats
 constexpr int ROUND_WRITES = 6;
@@ -20,11 +18,6 @@ constexpr int BEAT_STRB = HeldBeatModel::STRB_BIT;
 constexpr int BEAT_CHECK = HeldBeatModel::CHECK_BIT;
 
 using Check = ResultCheck<BeatsResult>;
-
-std::string ax_text(const AxiAx& a) {
-  return "addr " + hex(a.addr) + " len " + num(a.len) + " size " + num(a.size) + " burst " + num(a.burst) +
-         " id " + num(a.id);
-}
 
 // PORT RECORD
 struct Beat {
@@ -134,10 +127,7 @@ struct Bench {
     h.mode = MODE_FAIL_SILENT;
     h.device->set_latency(8, 70);
     h.configure_windows();
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
-      check.expect(false, "mode " + num(mode) + " not entered");
-      return false;
-    }
+    if (!enter_mode(check, h, mode, "")) return false;
     h.run(200);
     h.write_reg(reg::IRQ_STATUS, 0x3ff);
     h.write_reg(reg::IRQ_ENABLE, irq_enable);
@@ -229,12 +219,7 @@ struct Bench {
                  "CNT_CORRECTED rose by " + num(count - corrected_base) + " " + when + ", expected " + num(total));
   }
 
-  std::vector<uint64_t> err_edges() const {
-    std::vector<uint64_t> edges;
-    for (uint64_t c : h.err_edges)
-      if (c >= start_cycle) edges.push_back(c);
-    return edges;
-  }
+  std::vector<uint64_t> err_edges() const { return h.err_edges_from(start_cycle); }
 
   void expect_quiet(const std::string& when) {
     check.expect(err_edges().empty(), "err_o moved " + when);
@@ -243,33 +228,18 @@ struct Bench {
     check.expect(cause == 0, "FAULT_CAUSE is " + num(cause) + " " + when);
   }
 
-  // Fatal CAUSE_CB_UE seen in E (0 when E is not predicted). IRQ_FATAL is the
-  // only enabled interrupt.
   void expect_fatal(uint64_t seen, const std::string& when) {
-    std::vector<uint64_t> edges = err_edges();
-    check.expect(!edges.empty(), "err_o never moved " + when);
-    uint64_t pin = seen ? seen + 1 : edges.empty() ? 0 : edges.front();
-    if (!edges.empty()) {
-      PinModel expected;
-      expected.event(pin, PinModel::Kind::FATAL);
-      std::vector<uint64_t> want = expected.edges(h.cycle() - 1, 0, false);
-      std::string text = "err_o edges " + when + " at";
-      for (size_t i = 0; i < edges.size() && i < 4; i++) text += " " + num(edges[i]);
-      text += ", fatal pattern from " + num(pin) + " expected";
-      check.expect(want == edges, text);
-    }
+    uint64_t irq = log.irq_rises.empty() ? 0 : log.irq_rises.front();
+    expect_fatal_event(check, h, seen, err_edges(), log.rst_req_rises, irq, when);
+  }
 
-    check.expect(log.rst_req_rises.size() == 1 && log.rst_req_rises.front() == pin,
-                 "rst_req_o rises at " + (log.rst_req_rises.empty() ? std::string("no cycle") : num(log.rst_req_rises.front())) +
-                     " " + when + ", expected " + (pin ? num(pin) : std::string("with err_o")));
-    // irq_o is loaded from IRQ_STATUS, so it rises one cycle after the pin (E+2)
-    check.expect(!log.irq_rises.empty() && log.irq_rises.front() == pin + 1,
-                 "irq_o (IRQ_FATAL) rises at " + (log.irq_rises.empty() ? std::string("no cycle") : num(log.irq_rises.front())) +
-                     " " + when + ", expected " + (pin ? num(pin + 1) : std::string("a cycle after err_o")));
-    uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
-    check.expect(cause == CAUSE_CB_UE, "FAULT_CAUSE is " + num(cause) + " " + when + ", expected CAUSE_CB_UE (10)");
-    check.expect(h.read_reg(reg::IRQ_STATUS) & IRQ_FATAL, "IRQ_FATAL not set " + when);
-    check.expect(h.read_reg(reg::STATUS) & STATUS_FATAL, "STATUS fatal bit not set " + when);
+  // The release stops at an uncorrectable beat with the writes before it gone.
+  // first is the first write of the interval, seen the E of the beat.
+  void expect_stop(const HeldBeatModel::Release& release, size_t first, uint64_t seen, const std::string& when) {
+    drain(first + release.leave);
+    expect_bus(first + release.leave, when);
+    expect_fatal(seen, when);
+    expect_corrected(release.corrected, when);
   }
 
   void take_errors(const std::string& when) {
@@ -289,10 +259,7 @@ struct Flip {
 BeatsResult held_beat_upset(const HarnessOptions& options) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   h.main->set_burst_writes(HeldBeatModel::MAX_BURST);
   h.chk->set_burst_writes(HeldBeatModel::MAX_BURST);
   Bench bench(h, check);
@@ -376,10 +343,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
     uint64_t r = bench.commit();
     HeldBeatModel::Release release = bench.model.release(0, ROUND_WRITES);
     check.expect(release.uncorrectable && release.bad_write == 0 && release.leave == 0, "model: first write stays " + when);
-    bench.drain(release.leave);
-    bench.expect_bus(release.leave, when);
-    bench.expect_fatal(HeldBeatModel::seen_cycle(r, release.bad_beat), when);
-    bench.expect_corrected(release.corrected, when);
+    bench.expect_stop(release, 0, HeldBeatModel::seen_cycle(r, release.bad_beat), when);
   }
   bench.take_errors("first write uncorrectable");
 
@@ -405,10 +369,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
       HeldBeatModel::Release release = bench.model.release(first, first + ROUND_WRITES);
       check.expect(release.uncorrectable && release.bad_write == first + 4 && release.corrected == 1,
                    "model: write 4 of the round stays " + when);
-      bench.drain(first + release.leave);
-      bench.expect_bus(first + release.leave, when);
-      bench.expect_fatal(0, when);
-      bench.expect_corrected(release.corrected, when);
+      bench.expect_stop(release, first, 0, when);
     }
   }
   bench.take_errors("uncorrectable behind older writes");
@@ -422,10 +383,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
     bench.commit();
     HeldBeatModel::Release release = bench.model.release(0, ROUND_WRITES);
     check.expect(release.uncorrectable && release.bad_write == 5 && release.corrected == 1, "model: last write stays " + when);
-    bench.drain(release.leave);
-    bench.expect_bus(release.leave, when);
-    bench.expect_fatal(0, when);
-    bench.expect_corrected(release.corrected, when);
+    bench.expect_stop(release, 0, 0, when);
   }
   bench.take_errors("uncorrectable check bits");
 
@@ -480,10 +438,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
       h.device->set_latency(8, 70);
       HeldBeatModel::Release release = bench.model.release(0, ROUND_WRITES);
       check.expect(release.uncorrectable && release.bad_write == 5 && release.corrected == 1, "model: last write stays " + when);
-      bench.drain(release.leave);
-      bench.expect_bus(release.leave, when);
-      bench.expect_fatal(0, when);
-      bench.expect_corrected(release.corrected, when);
+      bench.expect_stop(release, 0, 0, when);
     }
   }
   bench.take_errors("fail-silent");
@@ -495,10 +450,7 @@ BeatsResult held_beat_upset(const HarnessOptions& options) {
 BeatsResult split_long_burst(const HarnessOptions& options) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   const int longest = 256;
   h.main->set_burst_writes(longest);
   h.chk->set_burst_writes(longest);

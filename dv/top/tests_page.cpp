@@ -184,10 +184,7 @@ class PageBench {
     h.device->set_latency(8, 70);
     h.mode = MODE_FAIL_SILENT;
     h.configure_windows();
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) {
-      check_.expect(false, "mode " + num(mode) + " not entered " + when);
-      return false;
-    }
+    if (!enter_mode(check_, h, mode, when)) return false;
     h.write_reg(reg::IRQ_STATUS, 0x3ff);
     corrected_base_ = h.read_reg(reg::CNT_CORRECTED) & 0xffff;
     start_ = h.cycle();
@@ -304,11 +301,8 @@ class PageBench {
   }
 
   void check_quiet() {
-    for (uint64_t edge : h.err_edges)
-      if (edge >= start_) {
-        check_.expect(false, "err_o moved in " + num(edge) + " " + when);
-        break;
-      }
+    std::vector<uint64_t> edges = h.err_edges_from(start_);
+    if (!edges.empty()) check_.expect(false, "err_o moved in " + num(edges.front()) + " " + when);
     check_.expect(!h.rst_req_seen, "rst_req_o raised " + when);
     uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
     check_.expect(cause == 0, "FAULT_CAUSE is " + num(cause) + " " + when);
@@ -447,10 +441,7 @@ bool rounds_usable(Check& check, const PageBench& bench, size_t count) {
 PageResult page_upset(const HarnessOptions& options, const std::string& store, const std::string& parity) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   PageBench bench(h, check);
   const size_t count = size_t(PAGE_BITS) * 3;
   if (!rounds_usable(check, bench, count) || !bench.attach(store)) return check.result;
@@ -543,10 +534,7 @@ PageResult page_upset(const HarnessOptions& options, const std::string& store, c
 PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& paths) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   PageBench bench(h, check);
 
   // The fill-side flags are flipped once the B toward the main is done, because
@@ -640,10 +628,7 @@ PageResult page_flag_upset(const HarnessOptions& options, const PageFlagPaths& p
 PageResult page_hold_bus(const HarnessOptions& options) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   PageBench bench(h, check);
   const size_t count = 12;
   if (!rounds_usable(check, bench, count)) return check.result;
@@ -800,10 +785,7 @@ uint64_t byte_mask(uint64_t strb) {
 PageResult can_window_bursts(const HarnessOptions& options) {
   Check check;
   Harness h(options);
-  if (!h.ok()) {
-    check.expect(false, h.load_error());
-    return check.result;
-  }
+  if (!check.expect(h.ok(), h.load_error())) return check.result;
   const std::vector<WindowCase> cases = window_cases();
 
   // write beats: every lane of the beat, or a part of them in every third beat
@@ -894,9 +876,8 @@ PageResult can_window_bursts(const HarnessOptions& options) {
         seen_r.push_back({out.main_axi.r_data, out.main_axi.r_resp, out.main_axi.r_last});
     };
     h.configure_windows();
-    h.write_reg(reg::CAN_WIN, (CAN_WINDOW << 16) | 1);
-    h.can_window = CAN_WINDOW;
-    if (mode != MODE_FAIL_SILENT && !h.set_mode(mode)) check.expect(false, "mode not entered " + when);
+    h.open_can_window(CAN_WINDOW);
+    enter_mode(check, h, mode, when);
 
     bool done = h.run_until(60000, [&] { return seen_r.size() >= expected_r.size(); });
     check.expect(done, "only " + num(seen_r.size()) + " of " + num(expected_r.size()) +
@@ -969,11 +950,8 @@ PageResult can_window_bursts(const HarnessOptions& options) {
           break;
         }
     }
-    for (uint64_t edge : h.err_edges)
-      if (edge > h.release_cycle) {
-        check.expect(false, "err_o moved in " + num(edge) + " " + when);
-        break;
-      }
+    std::vector<uint64_t> edges = h.err_edges_from(h.release_cycle + 1);
+    if (!edges.empty()) check.expect(false, "err_o moved in " + num(edges.front()) + " " + when);
     take_errors(check, h, when);
     h.main->set_bursts(nullptr);
     h.chk->set_bursts(nullptr);

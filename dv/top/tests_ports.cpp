@@ -118,6 +118,12 @@ class AxiBoard : public Board {
   AxiReq last_req_;
 };
 
+AxiBoard::Options writes_unmapped() {
+  AxiBoard::Options options;
+  options.map_writes = false;
+  return options;
+}
+
 void AxiBoard::clear_epoch() {
   epoch_++;
   expected_r_.clear();
@@ -600,10 +606,7 @@ PortsResult ports_backpressure(const HarnessOptions& options, Mode mode) {
   o.axi_max_delay = 12;
   o.axi_ready_percent = 35;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   Traffic traffic;
   traffic.b_low = 40;
   traffic.r_low = 40;
@@ -702,9 +705,7 @@ SweepRun sweep_setup(const HarnessOptions& options) {
   if (!h.ok()) return run;
   set_traffic(h, Traffic{});
   h.device->set_read_latency(20, 60);
-  AxiBoard::Options board;
-  board.map_writes = false;
-  run.axi = std::make_unique<AxiBoard>(h, board);
+  run.axi = std::make_unique<AxiBoard>(h, writes_unmapped());
   run.tcm = std::make_unique<TcmBoard>(h);
   hook(h, run.axi.get(), run.tcm.get());
   reset_block(h);
@@ -727,10 +728,7 @@ PortsResult ports_rollback_sweep(const HarnessOptions& options) {
     uint64_t x = 0;
     {
       SweepRun dry = sweep_setup(options);
-      if (!dry.h->ok()) {
-        c.expect(false, dry.h->load_error());
-        return c.result;
-      }
+      if (!c.expect(dry.h->ok(), dry.h->load_error())) return c.result;
       Harness& h = *dry.h;
       h.run(20);
       // A new request is offered when its valid rises or the one before was
@@ -811,10 +809,7 @@ PortsResult ports_rollback_sweep(const HarnessOptions& options) {
 PortsResult ports_same_doubleword(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   AxiBoard axi(h, AxiBoard::Options{});
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
@@ -872,9 +867,7 @@ uint64_t cycles_to_retire(Harness& h, Mode mode, uint64_t count) {
   h.write_reg(reg::CKPT_TIMER, 0);
   if (mode != MODE_FAIL_SILENT) h.set_mode(mode);
   wait_running(h);
-  uint64_t start_cycle = h.cycle(), start = h.main_retired;
-  if (!h.run_until(count * 4, [&] { return h.main_retired >= start + count; })) return 0;
-  return h.cycle() - start_cycle;
+  return retire_cycles(h, count);
 }
 
 }  // namespace
@@ -884,10 +877,7 @@ PortsResult ports_stall(const HarnessOptions& options) {
   const uint64_t count = 30000;
   Harness split(options);
   Harness rollback(options);
-  if (!split.ok()) {
-    c.expect(false, split.load_error());
-    return c.result;
-  }
+  if (!c.expect(split.ok(), split.load_error())) return c.result;
   AxiBoard split_axi(split, AxiBoard::Options{}), rollback_axi(rollback, AxiBoard::Options{});
   TcmBoard split_tcm(split), rollback_tcm(rollback);
   hook(split, &split_axi, &split_tcm);
@@ -1037,13 +1027,8 @@ bool apb_write(Harness& h, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
 PortsResult ports_registers(const HarnessOptions& options) {
   Check c;
   Harness h(options);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
-  AxiBoard::Options board;
-  board.map_writes = false;
-  AxiBoard axi(h, board);
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
+  AxiBoard axi(h, writes_unmapped());
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
   // A rollback that starts after the main's snap_ack counts the target slot
@@ -1352,15 +1337,10 @@ PortsResult ports_snap_ack_write(const HarnessOptions& options) {
   o.axi_ready_percent = 15;
   o.axi_max_delay = 20;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{});
   h.check_release_lag = false;
-  AxiBoard::Options board;
-  board.map_writes = false;
-  AxiBoard axi(h, board);
+  AxiBoard axi(h, writes_unmapped());
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
   reset_block(h);
@@ -1448,10 +1428,7 @@ PortsResult held_reads_run(const HarnessOptions& options, Mode mode, const char*
   o.axi_max_delay = 10;
   o.axi_ready_percent = 50;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   AxiBoard::Options board;
   board.se_enabled = mode == MODE_ROLLBACK;
   AxiBoard axi(h, board);
@@ -1546,14 +1523,9 @@ PortsResult ports_reset(const HarnessOptions& options) {
   o.axi_max_delay = 10;
   o.axi_ready_percent = 40;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{4, 4, 20, 20});
-  AxiBoard::Options board;
-  board.map_writes = false;
-  AxiBoard axi(h, board);
+  AxiBoard axi(h, writes_unmapped());
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
   h.check_reset_values = true;
@@ -1705,15 +1677,10 @@ PortsResult ports_mode_change_write(const HarnessOptions& options) {
   HarnessOptions o = options;
   o.axi_ready_percent = 30;
   Harness h(o);
-  if (!h.ok()) {
-    c.expect(false, h.load_error());
-    return c.result;
-  }
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
   set_traffic(h, Traffic{});
   h.check_release_lag = false;
-  AxiBoard::Options board;
-  board.map_writes = false;
-  AxiBoard axi(h, board);
+  AxiBoard axi(h, writes_unmapped());
   TcmBoard tcm(h);
   hook(h, &axi, &tcm);
   uint64_t ack = 0, accepted = 0;
@@ -1863,10 +1830,7 @@ void tcm_edge_case(Check& c, const HarnessOptions& options, bool store, uint64_t
   {
     TcmEdgeRun dry;
     tcm_edge_setup(dry, options);
-    if (!dry.h->ok()) {
-      c.expect(false, dry.h->load_error());
-      return;
-    }
+    if (!c.expect(dry.h->ok(), dry.h->load_error())) return;
     Harness& h = *dry.h;
     const uint64_t settled = h.cycle() + 10;  // the mismatch is planned two cycles ahead
     bool found = h.run_until(20000, [&] {

@@ -16,6 +16,8 @@ ReviewResult b_out_of_order(const HarnessOptions& options);
 ReviewResult release_bound_errors(const HarnessOptions& options);
 // A window write released behind a 16-beat window read that the main takes slowly
 ReviewResult window_write_behind_read(const HarnessOptions& options);
+// A window read posted around the release of a committed window write
+ReviewResult window_read_meets_write(const HarnessOptions& options);
 // An uncorrectable command at the head of the release next to a mismatch in rollback mode.
 // store names the command words.
 ReviewResult cmd_ue_with_mismatch(const HarnessOptions& options, const std::string& store);
@@ -31,8 +33,9 @@ ReviewResult cmd_ue_after_fatal(const HarnessOptions& options, const std::string
 ReviewResult page_finished_upset(const HarnessOptions& options, const std::string& done, const std::string& done_n);
 // An uncorrectable beat in a committed CAN window write, between window and bus writes
 ReviewResult window_beat_ue(const HarnessOptions& options);
-// Corrected held beats of committed writes while a rollback checks two slots with a corrected word
-ReviewResult corrected_together(const HarnessOptions& options);
+// Corrected held beats of committed writes while a rollback checks two slots with a corrected word,
+// and with log set while it replays corrected log entries
+ReviewResult corrected_together(const HarnessOptions& options, bool log);
 // The example of the held command check: command upsets before, in and after the take cycle.
 // store names the command words.
 ReviewResult cmd_take_cycle(const HarnessOptions& options, const std::string& store);
