@@ -41,7 +41,8 @@ On this RTL we ran every top-level test that draws from the seed at seeds 2 to 1
 ``make top-seeds``, and the unit testbenches of the rollback engine, the undo log, the
 registers, the CAN guardian and the comparator at seeds 2 to 20 (see `Runs at further
 seeds`_). ``top/ports_registers`` failed at seeds 5 and 12 through its own stimulus, and
-``top/cmd_ue_in_rollback`` failed at seed 7 through the design. On the RTL before these
+``top/cmd_ue_in_rollback`` failed at seed 7 through the design and passes since the fix of
+the rollback release. On the RTL before these
 changes every top-level test that draws from the seed had run at seeds 2 to 13, the commit
 buffer's unit testbench at seeds 1 to 200 and the other unit testbenches at further seeds.
 
@@ -77,15 +78,21 @@ to 5, outside CI, on ``JOBS`` slots. These are the tests of ``TOP_TESTS`` except
 and the tests that set their own seed. A unit testbench runs at another seed with ``make
 unit-<name> SEED=n``.
 
-Current RTL
-~~~~~~~~~~~
+RTL with the shared slot RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We built the harness once and ran ``make top-seeds`` on that build for seeds 2 to 5, 6 to 9
-and 10 to 13, with two tests at a time. The last run was made with ``-o top-build``, so
-that the test changes described below did not rebuild the harness in between. The unit
-testbenches ran one or two at a time with ``make unit-<name> SEED=n``.
+These runs used the RTL with both checkpoint slots in one RAM, before the later changes to
+the guardian's repeat window, fault collection, the mode controller and the rollback
+release. We built the harness once and ran ``make top-seeds`` on that build for seeds 2 to
+5, 6 to 9 and 10 to 13, with two tests at a time. The last run was made with ``-o
+top-build``, so that the test changes described below did not rebuild the harness in
+between. The unit testbenches ran one or two at a time with ``make unit-<name> SEED=n``.
 
-.. list-table:: Runs of the current RTL at further seeds
+On the RTL with the later changes we ran only ``top/cmd_ue_in_rollback`` at seeds 1 to 7,
+``top/cmd_ue_in_rollback_seed7``, and ``top/ports_registers`` at seeds 1 and 12 with its
+seed 3 and seed 5 entries. All passed.
+
+.. list-table:: Runs of the RTL with the shared slot RAM at further seeds
    :header-rows: 1
    :widths: 36 12 11 11 30
 
@@ -148,19 +155,27 @@ cycle in which the main took its last restore word. ``rst_req_o`` rose in 15148,
 resets followed in 15149 and ``halt`` never fell, as the specification requires (Held
 command check). In 15149 the rollback engine's assertion ``a_release_after_reset`` failed,
 and IRQ_STATUS read after the case had IRQ_RB_DONE set, which only a rollback release may
-set (Reset request and interrupt). Every other check of the case passed. The fault is in
-the design, and ``top/cmd_ue_in_rollback_seed7`` keeps the seed and is listed as a known
-failure until it is fixed. The test passes at seeds 1 to 6 and 8 to 13.
+set (Reset request and interrupt). Every other check of the case passed, so the fault was
+in the design. The test passed at seeds 1 to 6 and 8 to 13 on that RTL, and
+``top/cmd_ue_in_rollback_seed7`` keeps the seed. After the rollback was changed to report
+no release when a fatal fault stops it in its release cycle, the case meets the same
+cycles (rollback start in 15034, ``rst_req_o`` in 15148) and the test passes at seeds 1 to
+7. The test does not read IRQ_RB_DONE itself, because another register read would move the
+later cases off this cycle, so the assertion is what catches the fault.
 
 39 of the 76 tests printed the same output at all twelve seeds from 2 to 13. Among them are
 the CAN flag tests, ``top/rollback_full``, ``top/log_ue`` and ``top/ports_tcm_rollback``,
 whose printed cycles did not move with the seed. For these the further seeds change the
 initial state and the bus delays, not the events they measure.
 
-Before the shared slot RAM
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Other runs
+~~~~~~~~~~
 
-.. list-table:: Runs of the RTL before the shared slot RAM at further seeds
+The top-level rows and the unit rows down to ``unit/tcm_log`` of this table used the RTL
+before the shared slot RAM. The row after them names its own RTL, and the last two rows
+are runs of the commit buffer's unit testbench on later RTL, described below.
+
+.. list-table:: Other runs at further seeds
    :header-rows: 1
    :widths: 36 12 11 11 30
 
