@@ -37,7 +37,7 @@ that was also running layouts, a synthesis and a gate-level build for most of th
   and was stopped there. The other units were not laid out, so no routed netlist of the
   block exists and the gate-level checks have not run on one.
 
-On this RTL we ran every top-level test that draws from the seed at seeds 2 to 13 with
+On this RTL we ran every top-level test that draws from the seed at seeds 2 to 15 with
 ``make top-seeds``, and the unit testbenches of the rollback engine, the undo log, the
 registers, the CAN guardian and the comparator at seeds 2 to 20 (see `Runs at further
 seeds`_). ``top/ports_registers`` failed at seeds 5 and 12 through its own stimulus, and
@@ -84,9 +84,10 @@ RTL with the shared slot RAM
 These runs used the RTL with both checkpoint slots in one RAM, before the later changes to
 the guardian's repeat window, fault collection, the mode controller and the rollback
 release. We built the harness once and ran ``make top-seeds`` on that build for seeds 2 to
-5, 6 to 9 and 10 to 13, with two tests at a time. The last run was made with ``-o
-top-build``, so that the test changes described below did not rebuild the harness in
-between. The unit testbenches ran one or two at a time with ``make unit-<name> SEED=n``.
+5, 6 to 9 and 10 to 13, with two tests at a time. The run of seeds 10 to 13 was made with
+``-o top-build``, so that the test changes described below did not rebuild the harness in
+between. Seeds 14 and 15 ran on a rebuild with the changed test. The unit testbenches ran
+one or two at a time with ``make unit-<name> SEED=n``.
 
 On the RTL with the later changes we ran only ``top/cmd_ue_in_rollback`` at seeds 1 to 7,
 ``top/cmd_ue_in_rollback_seed7``, and ``top/ports_registers`` at seeds 1 and 12 with its
@@ -122,6 +123,11 @@ seed 3 and seed 5 entries. All passed.
      - 14
      - 0
      -
+   * - The 76 top-level tests of ``make top-seeds``, after that change
+     - 14 and 15
+     - 152
+     - 0
+     -
    * - ``unit/rollback``, ``unit/tcm_log``, ``unit/regs``, ``unit/can_guardian`` and
        ``unit/comparator``
      - 2 to 20
@@ -131,8 +137,9 @@ seed 3 and seed 5 entries. All passed.
 
 The seeds 2 to 5 took 36 minutes and the seeds 6 to 9 took 47 minutes, next to the unit
 runs and other builds at a load average of about 20. The seeds 10 to 13 took 17 minutes
-without the unit runs. A unit run took under 5 s, except ``unit/can_guardian`` (20 to 50 s)
-and ``unit/tcm_log`` (90 to 310 s).
+without the unit runs, and the seeds 14 and 15 took 16 minutes beside a build. A unit run
+took under 5 s, except ``unit/can_guardian`` (20 to 50 s) and ``unit/tcm_log`` (90 to
+310 s).
 
 ``top/ports_registers`` failed at seeds 5 and 12 in its corrected slot word case, with
 CNT_CORRECTED at 0 and IRQ_CORRECTED clear. At seed 5 the test flipped a bit of word 5 in
