@@ -89,9 +89,10 @@ release. We built the harness once and ran ``make top-seeds`` on that build for 
 between. Seeds 14 and 15 ran on a rebuild with the changed test. The unit testbenches ran
 one or two at a time with ``make unit-<name> SEED=n``.
 
-On the RTL with the later changes we ran only ``top/cmd_ue_in_rollback`` at seeds 1 to 7,
-``top/cmd_ue_in_rollback_seed7``, and ``top/ports_registers`` at seeds 1 and 12 with its
-seed 3 and seed 5 entries. All passed.
+On the RTL with the later changes we ran the 99 tests of ``make top-seeds`` at seed 2,
+``top/cmd_ue_in_rollback`` at seeds 1 to 7, ``top/cmd_ue_in_rollback_seed7``, and
+``top/ports_registers`` at seeds 1 and 12 with its seed 3 and seed 5 entries. All passed.
+The unit testbenches and the other seeds did not run on it.
 
 .. list-table:: Runs of the RTL with the shared slot RAM at further seeds
    :header-rows: 1
