@@ -500,7 +500,9 @@ static Result test_mismatch_in_rollback() {
     r.expect(h.rst_req(), "escalation to fail-silent raises the reset request");
     uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
     r.expect(cause == 2, "FAULT_CAUSE is CAUSE_RB_MISMATCH, read " + std::to_string(cause));
+    r.expect(h.main_in_reset(), "halves held in reset after the escalation");
   }
+  take_errors(r, h);
   return r;
 }
 
