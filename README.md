@@ -170,6 +170,17 @@ the measured results and the known issues). Against the earlier 1.0 RTL the bloc
 - The beat RAM is never read and written at one word in one cycle, and its wrapper asserts
   it. The RTL carries 33 cover points for the corner cases of the requirements and the
   meetings of the specification, and `make coverage` fails on a missed one.
+- A MODE write that arrives while a mode change runs is kept (the latest one wins) and
+  starts its own change once the running one has reached its target. It was dropped before.
+- The restore of a lockstep entry re-arms the comparator as a rollback does, and a mismatch
+  from then up to the release is fatal. Before, nothing was compared until the release.
+- A rollback that starts in the commit cycle of a change to fail-silent keeps the
+  differences of its own half resets to its event, instead of turning fatal.
+- A CAN channel's repeat window runs FTTI cycles from the first disagreement, not from the
+  re-arm, is cleared in split mode, and a repeat reaches `err_o` in D+3 like every other
+  fault (it came one cycle early).
+- A fatal fault in the cycle of a rollback's release stops the rollback, and no release or
+  IRQ_RB_DONE is reported.
 
 ## Measured results
 
@@ -184,10 +195,10 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Guardian error flag after a disagreement | first bit boundary after it | next bit start, offset 0, at 1 Mbit/s, 500 kbit/s and 125 kbit/s | `make test` (top/can_1m, top/can_500k, top/can_125k) |
 | Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % on the store stream, 0.06 % on a stream with loads and stores right after stores to the same doubleword | `make test` (top/stall, top/ports_stall) |
 | Release of committed writes | the specification's Release bound | no write over the limit in 998 writes (bus and window writes, both lockstep modes, ready bus and backpressure); first write on an idle port at R+AWLEN+6 | `make test` (top/release_bound) |
-| Cells and area, full size, after synthesis | | 61,645 cells with 8 SRAM macros, 1.96 mm2 (commit buffer 38,005 cells) | `make synth` |
+| Cells and area, full size, after synthesis | | 61,480 cells with 8 SRAM macros, 1.97 mm2 (commit buffer 37,724 cells) | `make synth` |
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux) | `make synth` |
-| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,350 hold buffers (-0.905 ns before the repair) | `make synth` |
-| Port paths | only the specification's table | 1,289 output bits, 3,448 paths checked, 0 violations | `make synth` |
+| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,349 hold buffers (-0.905 ns before the repair) | `make synth` |
+| Port paths | only the specification's table | 1,289 output bits, 3,446 paths checked, 0 violations | `make synth` |
 | Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | run to the global route only: no overflow on any layer (Metal2 19.9 %, Metal3 26.8 % used), 5.26 m of wire, 56,020 cells at 32.7 % utilization of the 2,400 um die, setup worst slack +0.031 ns and hold +0.200 ns on global route parasitics | `make pnr-grt PNR_SIZE=reduced` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | `undo_log` passes, the other units are not finished (table below) | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
@@ -299,18 +310,27 @@ checks.
   driver keeps its requests stable.
 - `rtl/flm_cb_read.sv` holds about 577 lines of logic, close to the house guide of about 600.
 - The tests run at seed 1 in CI, and the runs at further seeds are made by hand. On the RTL
-  before the shared slot RAM and the page check over the flags, every top-level test that
-  draws from the seed passed at seeds 2 to 13, apart
-  from `top/cnt_corrected_clear` at seeds 6 and 7, whose stimulus was then corrected, and
-  the commit buffer's unit testbench passed at seeds 1 to 200. Its earlier failure at seed
-  3 with wrong R data came from its own data check, which expected a write's data in a
-  read that the page rule let pass that write, and was not a fault of the R register. On
-  the current RTL only the new slot tests (seeds 2 to 4), the new commit buffer tests
-  (seeds 2 and 3), `top/rollback_full`, `top/faults_rollback` and `top/lockstep` (seeds 2
-  to 5) and the commit buffer's unit testbench (seeds 1 to 4) ran at further seeds.
-- The commit buffer's unit testbench drops the expected command corrections of later writes
-  when a beat is uncorrectable, although commands taken before the beat's E are counted. A
-  seed that flips such a command would fail there. Seeds 1 to 4 do not.
+  before the fixes of the mode controller, the guardian's repeat window, fault collection
+  and the rollback release listed under Release 1.0, every top-level test that draws from
+  the seed ran at seeds 2 to 15, and the unit testbenches of the rollback engine, undo log,
+  registers, CAN guardian and comparator passed at seeds 2 to 20. `top/ports_registers`
+  failed at seeds 5 and 12, because it flipped a word of the committed slot while a
+  checkpoint was open whose commit then stood, and the test now flips only while no
+  checkpoint is open (`top/ports_registers_seed5`). `top/cmd_ue_in_rollback` failed at seed
+  7 on the rollback release fault, now fixed (`top/cmd_ue_in_rollback_seed7`). On the fixed
+  RTL the top-level tests ran at seed 2 only, the new detection tests at seeds 1 to 5, the
+  new CAN and meeting tests at seeds 1 to 3, and the commit buffer's unit testbench at seeds
+  1 to 60. `top/slot_upset_single` flips the committed slot without checking that no
+  checkpoint is open, the exposure that broke `top/ports_registers`, and did not fail at
+  seeds 2 to 15.
+- Some tests check less than their names suggest: `top/cmd_ue_in_rollback` never reads
+  IRQ_RB_DONE, `top/high_water` does not check that the checkpoint was forced at 768
+  entries, `top/buffer_full` does not check that the forced checkpoint starts at 32 held
+  writes, and `top/reset_traffic` accepts any even number of error pin edges. 39 of the 76
+  top-level tests that draw from the seed printed the same output at seeds 2 to 13, so for
+  them further seeds vary only the initial state and the bus delays.
+- The top-level harness takes every CAN channel as Armed from the release of `rst_ni`, so a
+  test keeps both copies recessive until the channel is Armed.
 - The undo log RAM still takes its address from logic fed by reset flops. A reset in the
   cycle of an append can write another entry, which no restore reads after a reset.
 - Mutant M075 (the slot check's done pulse also at the end of a rollback's slot read) does
