@@ -107,6 +107,7 @@ FLM_PIN_EDGES_commit_buf = -exclude bottom:*
 FLM_PIN_EDGES_slot_store = -exclude top:* -exclude bottom:*
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks $(FLM_PIN_EDGES_$(PNR_UNIT))
 export PLACE_DENSITY = 0.55
+export PRE_CTS_TCL = $(FLM_ROOT)/syn/pnr/unit_cts.tcl
 endif
 export MACRO_PLACEMENT_TCL = $(FLM_ROOT)/syn/pnr/macros.tcl
 export PDN_TCL = $(FLM_ROOT)/syn/pnr/pdn.tcl
