@@ -14,6 +14,7 @@ module flm_mode_ctrl
   input  logic                               rb_active_i,
   input  logic                               ckpt_commit_i,
   input  logic                               restore_done_i,
+  input  logic                               cmp_rearm_i,
   input  logic        [Cfg.can_channels-1:0] gd_bus_idle_i,
   output flm_mode_e                          mode_o,
   output logic                               split_o,                // mode_o is MODE_SPLIT
@@ -44,6 +45,10 @@ module flm_mode_ctrl
   flm_mode_e target_q;
   logic [31:0] wait_q;
   logic request_valid;
+  logic start_valid;  // request served from MC_IDLE
+  flm_mode_e start_mode;
+  logic next_valid_q;  // request written during a change
+  flm_mode_e next_mode_q;
   logic bus_ready;
   logic entering;
   logic done_d;
@@ -55,10 +60,16 @@ module flm_mode_ctrl
   logic can_reset_d;
   logic can_reset_q;  // 1 in reset, so the controller copies leave reset with the block
   logic split_q;
+  logic entry_armed_q;  // comparator armed during the restore of a lockstep entry
 
   assign request_valid = cfg_i.mode_req_pulse &&
                          cfg_i.mode_req inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT};
   assign entering = mode_q == MODE_SPLIT && target_q != MODE_SPLIT;
+
+  // A MODE write during a change waits until that change has reached its target. The latest
+  // write wins.
+  assign start_valid = request_valid || next_valid_q;
+  assign start_mode = request_valid ? cfg_i.mode_req : next_mode_q;
 
   // A stuck or busy bus must not hold the pair forever, so the wait is bounded. The guardian
   // places every channel that is not idle at the clear in its Held state.
@@ -75,9 +86,9 @@ module flm_mode_ctrl
 
     unique case (state_q)
       MC_IDLE: begin
-        if (request_valid && cfg_i.mode_req == mode_q) begin
+        if (start_valid && start_mode == mode_q) begin
           done_d = 1'b1;
-        end else if (request_valid) begin
+        end else if (start_valid) begin
           state_d = rb_active_i ? MC_WAIT_RB : MC_CKPT;
         end
       end
@@ -134,12 +145,15 @@ module flm_mode_ctrl
       state_q <= MC_IDLE;
       mode_q <= MODE_FAIL_SILENT;
       target_q <= MODE_FAIL_SILENT;
+      next_valid_q <= 1'b0;
+      next_mode_q <= MODE_FAIL_SILENT;
       wait_q <= '0;
       done_q <= 1'b0;
       restore_req_q <= 1'b0;
       clear_q <= 1'b0;
       can_reset_q <= 1'b1;
       split_q <= 1'b0;
+      entry_armed_q <= 1'b0;
     end else begin
       state_q <= state_d;
       mode_q <= mode_d;
@@ -148,7 +162,14 @@ module flm_mode_ctrl
       clear_q <= clear_d;
       can_reset_q <= can_reset_d;
       split_q <= mode_d == MODE_SPLIT;
-      if (state_q == MC_IDLE && request_valid && !fatal_i) target_q <= cfg_i.mode_req;
+      entry_armed_q <= state_d == MC_RESTORE && (entry_armed_q || cmp_rearm_i);
+      if (state_q == MC_IDLE && start_valid && !fatal_i) target_q <= start_mode;
+      if (state_q == MC_IDLE && !fatal_i) begin
+        next_valid_q <= 1'b0;
+      end else if (request_valid && !fatal_i) begin
+        next_valid_q <= 1'b1;
+        next_mode_q  <= cfg_i.mode_req;
+      end
       if (state_q != MC_BUS_IDLE) wait_q <= '0;
       else if (wait_q != '1) wait_q <= wait_q + 32'd1;
     end
@@ -157,7 +178,7 @@ module flm_mode_ctrl
   // OUTPUTS
   assign mode_o = mode_q;
   assign split_o = split_q;
-  assign mode_pending_o = state_q != MC_IDLE;
+  assign mode_pending_o = state_q != MC_IDLE || next_valid_q;
   assign mode_done_o = done_q;
   assign mode_ckpt_req_o = state_q == MC_CKPT;
   assign mode_ckpt_hold_o = state_q inside {MC_CKPT, MC_BUS_IDLE, MC_RESTORE};
@@ -165,8 +186,11 @@ module flm_mode_ctrl
   assign restore_req_o = restore_req_q;
   assign gd_clear_o = clear_q;
   assign mode_can_reset_o = {Cfg.can_channels{can_reset_q}};
-  assign cmp_enable_o = mode_q != MODE_SPLIT;
-  assign mode_cmp_clear_o = clear_q;
+  // The comparator of a lockstep entry is armed, and its pipeline cleared, by the re-arm of the
+  // restore, once both halves have held reset long enough. Its checks then run up to and
+  // through the release, as after a rollback.
+  assign cmp_enable_o = mode_q != MODE_SPLIT || entry_armed_q;
+  assign mode_cmp_clear_o = state_q == MC_RESTORE && cmp_rearm_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -187,12 +211,17 @@ module flm_mode_ctrl
   a_frozen_by_fatal :
   assert property (fatal_i |=> $stable(state_q) && $stable(mode_q));
 
+  a_next_served :
+  assert property (state_q == MC_IDLE && next_valid_q && !fatal_i |=> !next_valid_q);
+
   a_entry_bounded :
   assert property (state_q == MC_BUS_IDLE && !fatal_i |-> wait_q <= cfg_i.entry_timeout);
 
   a_lockstep_entry_clears :
-  assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i
-                   |=> gd_clear_o && mode_cmp_clear_o);
+  assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i |=> gd_clear_o);
+
+  a_entry_armed_before_release :
+  assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i |-> entry_armed_q);
 
   // COVER POINTS
   // Lockstep entry waits for bus idle
@@ -206,6 +235,10 @@ module flm_mode_ctrl
   // Mode request during a rollback
   c_request_in_rollback :
   cover property (state_q == MC_WAIT_RB);
+
+  // Mode request during a change
+  c_request_in_change :
+  cover property (state_q != MC_IDLE && request_valid);
 `endif
 
 endmodule
