@@ -107,6 +107,9 @@ FLM_PIN_EDGES_commit_buf = -exclude bottom:*
 FLM_PIN_EDGES_slot_store = -exclude top:* -exclude bottom:*
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks $(FLM_PIN_EDGES_$(PNR_UNIT))
 export PLACE_DENSITY = 0.55
+# The hold repair at the clock tree buffers most port endpoints of a small
+# unit, which takes the self-test and the tap from about 40 % to 60-65 %
+# after the clock tree. The stock buffer cap is raised for that repair.
 export PRE_CTS_TCL = $(FLM_ROOT)/syn/pnr/unit_cts.tcl
 endif
 export MACRO_PLACEMENT_TCL = $(FLM_ROOT)/syn/pnr/macros.tcl
