@@ -112,10 +112,12 @@ the mode controller, the latent-fault self-test and the APB4 registers. The ID r
 0x464C4D10, which carries the release number 1.0 in its low byte (`FLM_ID_MAJOR` and
 `FLM_ID_MINOR` in the C header).
 
-Layout sign-off is still open. With the macros in rows along the north and south edges, the
-reduced-size layout now passes the global route with no overflow, but its detailed route has
-not been run. Of the unit-by-unit layouts only the undo log has finished, and it passes (see
-the measured results and the known issues). Against the earlier 1.0 RTL the block now has the following.
+Layout sign-off is still open, and the miss is listed in the known issues. With the macros
+in rows along the north and south edges, the reduced-size layout routes globally without
+overflow and meets setup and hold on global route parasitics, and its detailed route reached
+0 router violations after four iterations, but its antenna repair and the final reports had
+not finished when this release was taken. Six of the fourteen units pass their own layout (see the measured results). Against the earlier 1.0 RTL the block now
+has the following.
 
 - Every output of `flm_top` comes from a flop, at most through one 2:1 mux with a registered
   select. The only input-to-output paths are the guardian's TXD gate, the TCM read request,
@@ -199,8 +201,8 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux) | `make synth` |
 | Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,349 hold buffers (-0.905 ns before the repair) | `make synth` |
 | Port paths | only the specification's table | 1,289 output bits, 3,446 paths checked, 0 violations | `make synth` |
-| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | run to the global route only: no overflow on any layer (Metal2 19.9 %, Metal3 26.8 % used), 5.26 m of wire, 56,020 cells at 32.7 % utilization of the 2,400 um die, setup worst slack +0.031 ns and hold +0.200 ns on global route parasitics | `make pnr-grt PNR_SIZE=reduced` |
-| Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | `undo_log` passes, the other units are not finished (table below) | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
+| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan, RTL before the fixes of this release | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: global route with no overflow on any layer (Metal2 19.8 %, Metal3 26.9 % used), 5.25 m of wire, 56,316 cells at 32.7 % utilization of the 2,400 um die, setup worst slack +0.015 ns and hold +0.199 ns (0.2 ns margin) on global route parasitics; detailed route at 0 router violations after four iterations (39,449, 16,708, 14,217, 0) in 79 minutes on six threads, 4.39 m of wire; antenna repair (518 diodes, then 65) and the final stage unfinished, so no final timing, DRC or check result | `make pnr PNR_SIZE=reduced` |
+| Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 6 of 14 units pass (table below), `regs` routed globally without overflow, the other 7 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
@@ -216,10 +218,22 @@ The few gates of `flm_top` itself (the halt register and its OR terms) belong to
 | Unit (die) | Cells | Area (um2) | Utilization | Setup WNS slow / fast (ns) | Hold WNS slow / fast (ns) | DRC | Wire | Result |
 |---|---|---|---|---|---|---|---|---|
 | `undo_log` (3 macros, 1,410 x 520 um) | 4,054 | 511,212 | 78.4 % (standard cells 29.0 %) | +1.668 / +5.075 | +0.117 / +0.113 | 0 | 235 mm | pass |
+| `synchronizers` (140 x 140 um) | 54 | 1,339 | 14.2 % | +8.694 / +9.311 | +0.550 / +0.184 | 0 | 1.6 mm | pass |
+| `selftest` (200 x 200 um) | 761 | 14,952 | 60.4 % | +4.735 / +6.199 | +0.388 / +0.175 | 0 | 21.1 mm | pass |
+| `mode_ctrl` (220 x 220 um) | 453 | 6,633 | 21.3 % | +5.881 / +6.663 | +0.423 / +0.188 | 0 | 12.4 mm | pass |
+| `fault` (240 x 240 um) | 803 | 11,565 | 29.5 % | +5.003 / +6.317 | +0.421 / +0.172 | 0 | 23.1 mm | pass |
+| `tcm_tap` (280 x 280 um) | 2,154 | 36,682 | 65.3 % | +0.141 / +0.350 | +0.399 / +0.180 | 0 | 76.0 mm | pass |
+| `regs` (400 x 400 um) | 4,811 after the clock tree | | 58.9 % after the clock tree | +1.239 on global route parasitics | +0.207 on global route parasitics | | 355 mm global route, no overflow | detailed route stopped unfinished |
 | `commit_buf` (3 macros, 1,890 x 1,100 um) | 50,561 after the clock tree | | 59.0 % after the clock tree | +0.62 after the clock tree | +0.20 after the clock tree (0.2 ns margin) | | 3.31 m global route, no overflow | detailed route not finished |
 
-The commit buffer row is the RTL of this release, before the page and beat RAM changes. The
-other units have not been laid out yet (see the known issues).
+The commit buffer row is of the RTL before the page and beat RAM changes. The `mode_ctrl`
+and `fault` rows are of the current RTL, and the other rows of RTL that the fixes of this
+release leave unchanged. `can_guardians`, `ckpt_ctrl`, `rollback`, `comparator`,
+`slot_store` and `lockstep_shell` have not been laid out. For the unit runs the hold repair
+at the clock tree may add buffers up to the unit's own cell count (`syn/pnr/unit_cts.tcl`),
+because nearly every port of a small unit takes a delay cell for the 0.2 ns hold margin and
+the stock limit of 20 % stopped `selftest` and `tcm_tap`. The added buffers take those two
+units from about 40 % to over 60 % utilization.
 
 The eight SRAM macros stand in two rows against the north and south edges, with their pins
 facing the core (`syn/pnr/macros.tcl`). The north row holds the 64-bit slot tile and the
@@ -240,11 +254,11 @@ so the gate of the TCM forward path drives its pin directly.
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 90 passed, 0 failed, no known failure in the last full run (6 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 82 top-level tests at seed 1). Since then all 85 top-level tests passed at seed 1 with the three detection tests and the harness change for a half in reset (see the verification notes, Detection tests). The unit testbenches did not run again | `make test` |
+| Unit and top-level tests | 115 passed, 0 failed, no known failure (6 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 107 top-level tests at seed 1) | `make test` |
 | Formal proofs | 4 passed: guardian and detection latency proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped bit per held write among its page, page parity, error-burst flag and both copies of its split and finished flags, bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
-| Mutants | 65 rows, 63 killed, 2 waived: M052 by a written argument, M076 proved equivalent by `formal/mutant_m076.eqy`; 16 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
-| Coverage with exclusions | line 99.0 %, branch 98.7 % (target 90 %), all 32 cover points of the test plan hit | `make coverage` |
+| Mutants | 70 rows, 68 killed, 2 waived: M052 by a written argument, M076 proved equivalent by `formal/mutant_m076.eqy`; 16 rows left the table because their lines are gone, and M061 because it does not build | `make mutants` |
+| Coverage with exclusions | line 99.0 %, branch 99.3 % (target 90 %), all 33 cover points of the test plan hit | `make coverage` |
 | Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
@@ -255,16 +269,19 @@ checks.
 
 ## Known issues
 
-- The layout is not signed off. With the macros in edge rows, the reduced size routed
-  globally without overflow, with +0.031 ns of setup slack on global route parasitics, but
-  its detailed route has not been run (`make pnr PNR_SIZE=reduced` continues from the global
-  route). Of the units, `undo_log` passes. The commit buffer's global route was clean on the
-  RTL before the page and beat RAM changes, and its detailed route was stopped after its
-  first iteration (25,681 violations) because the run would have lasted hours on the
-  shared machine. The other units have not been laid out. The detailed route of the
-  4,054-cell undo log took 84 minutes, most of it pin access repeated for each antenna
-  repair pass. No routed netlist of the block exists, so the gate-level checks ran on the
-  synthesized netlist only.
+- The layout is not signed off, after two attempts. The first, the reduced size with the
+  macros in edge rows, routed globally without overflow with +0.015 ns of setup slack on
+  global route parasitics, and its detailed route reached 0 router violations, but its
+  antenna repair passes and the final stage had not finished when this release was taken,
+  so `syn/pnr/check_reports.py` had no reports to check and `make pnr-gl` did not run. It
+  ran on the RTL before the fixes of this release (mode controller, guardian, fault
+  collection, rollback engine). The second, unit by unit, passes for `undo_log`,
+  `synchronizers`, `selftest`, `mode_ctrl`, `fault` and `tcm_tap`. `regs` routed globally
+  without overflow, `commit_buf` (on older RTL) routed globally and was stopped in its
+  detailed route, and `can_guardians`, `ckpt_ctrl`, `rollback`, `comparator`, `slot_store`
+  and `lockstep_shell` were not laid out, at about 30 minutes a small unit and hours for
+  the commit buffer on this shared machine. No routed netlist of the block exists, so the
+  gate-level checks ran on the synthesized netlist only.
 - The unit SDC gives a port between units 20 % of the cycle on the far side. A path with
   logic in two units, such as the halt, hold and fault decisions of the next cycle, is timed
   whole only by `make synth`, with ideal clocks and no wires. Half the cycle on each side
@@ -351,12 +368,12 @@ checks.
   cycle of a rollback start and waited for a done after a rollback start in the cycle of the
   last check. Its sweep of the guardian states puts only 1 to 4 injections into the
   four-cycle restart state at each seed.
-- `make ci` took 44 minutes (2,614 s) in a clean clone on the 8 cores of this machine,
-  without the package installs, while a layout, a synthesis and a gate-level run shared the
-  machine for most of it (test 1,214 s, mutants 1,313 s, formal 866 s beside them). That is
-  past the half hour we aim at. The last run confined to 2 cores took 82 minutes on a suite
-  with 17 fewer top-level tests and 13 fewer mutant rows, so a 2-core machine may now come
-  close to the CI limit of 120 minutes. The mutant and test stages are the ones to shorten.
+- `make ci` took 67 minutes (4,002 s) in a clean clone on the 8 cores of this machine,
+  without the package installs, at a lower priority than a detailed route that held six
+  cores for the whole run (test 1,530 s, mutants 2,388 s, formal 1,149 s beside them). That
+  is past the half hour we aim at. The last landing's CI took 24 minutes on a suite with 25
+  fewer top-level tests and 5 fewer mutant rows, and a 2-core machine may come close to
+  the CI limit of 120 minutes. The mutant and test stages are the ones to shorten.
 - The commit buffer's write-side BMC with one flipped bit per held write took 1,800 s of
   wall-clock time at a load average near 20, so the task time-out of `make formal` is now
   2,700 s.
