@@ -4,47 +4,45 @@ Verification notes
 Runs of the current RTL
 -----------------------
 
-We ran the following on the RTL with both checkpoint slots in one RAM, the page check over
-the flags of held writes, the beat RAM assertion and the cover points, on an 8-core machine
-that was also running layouts, a synthesis and a gate-level build for most of the time:
+We ran the following on the current RTL, which adds to the release before it the fixes of
+the mode controller, the guardian's repeat window, fault collection and the rollback release
+that the top-level tests of this release found, on an 8-core machine that held six cores in
+a detailed route for most of the time:
 
-- ``make ci`` in a clean clone, without the package installs: passed in 2,614 s on 8 job
-  slots. The stages took lint 22 s, elab 56 s, test 1,214 s (90 passed, 0 failed, no
-  known failure), mutants 1,313 s (65 rows, 63 killed, 2 waived), the coverage report 9 s
-  (line 99.0 %, branch 98.7 %, all 32 cover points hit), and formal 866 s beside them (4
-  proofs passed, the write-side BMC at depth 21).
-- The new mutant rows M074 to M085 were drawn over the lines of the slot store, checkpoint
-  controller, rollback engine and commit buffer changed since the previous release with
-  ``scripts/mutants.py draw --since``, committed, and then run. Ten were killed at once.
-  M075 survived, and a rollback unit case now kills it with a check that the slot check
-  ends once per reset (see the README's known issues). M076 survived and is proved
-  equivalent by ``formal/mutant_m076.eqy`` (run from ``formal/`` with ``eqy -f``), which
-  starts both copies from reset with the slot RAM as a black box. A copy whose
-  ``hdr_ready_q`` is never cleared fails that proof, so the setup can see a difference.
-- ``make synth``: 61,645 cells and 8 macros, 1.96 mm2. Setup is met at the slow corner with
+- ``make ci`` in a clean clone, without the package installs: passed in 4,002 s on 8 job
+  slots at a lower priority than the route. The stages took lint 19 s, elab 35 s, test
+  1,530 s (115 passed, 0 failed, no known failure), mutants 2,388 s (70 rows, 68 killed, 2
+  waived), the coverage report 29 s (line 99.0 %, branch 99.3 %, all 33 cover points hit),
+  and formal 1,149 s beside them (4 proofs passed, the write-side BMC at depth 21).
+- The new mutant rows M086 to M090 were drawn over the changed lines of the mode
+  controller, fault collection and guardian with ``scripts/mutants.py draw --since``,
+  committed, and then run. All five were killed, M086 and M087 by a new comparator unit
+  case of a MODE write during a change.
+- ``make synth``: 61,480 cells and 8 macros, 1.97 mm2. Setup is met at the slow corner with
   ideal clocks (+0.222 ns). Hold is met at the fast corner (+0.021 ns) after the repair of
-  the unplaced netlist inserted 1,350 delay buffers. The port-path check found no violation
-  in 1,289 output bits, and the 80 address and data flops of the slot RAM have no reset.
+  the unplaced netlist inserted 1,349 delay buffers. The port-path check found no violation
+  in 1,289 output bits and 3,446 paths.
 - ``make gl-sim gl-reset`` on that synthesized netlist: both passed. ``top/lockstep`` gave
   5,784 retired, 260 commits and 458 device writes, the same counts as the RTL run, and 80
-  control bits were known from reset cycle 3.
-- ``make model`` with the interval model of the restored slot: 11,170,935 states, no error.
-  The tap model did not change and was not run again.
-- ``make pnr-grt PNR_SIZE=reduced`` with the macros in edge rows: no global route overflow
-  (see the README). Its detailed route was not run.
-- ``make pnr PNR_SIZE=unit PNR_UNIT=undo_log``: passed. ``PNR_UNIT=commit_buf`` on the RTL
-  before the page and beat RAM changes reached the detailed route with a clean global route
-  and was stopped there. The other units were not laid out, so no routed netlist of the
-  block exists and the gate-level checks have not run on one.
+  control bits were known from reset cycle 3. Both also passed on the synthesized netlist
+  of the reduced top from the layout run.
+- ``make pnr PNR_SIZE=reduced`` on the RTL before those fixes: global route without
+  overflow, detailed route at 0 router violations after four iterations, antenna repair and
+  the final stage unfinished (see the README). No routed netlist of the block exists, so
+  the gate-level checks have not run on one.
+- ``make pnr PNR_SIZE=unit``: ``synchronizers``, ``selftest``, ``mode_ctrl``, ``fault`` and
+  ``tcm_tap`` passed, besides ``undo_log`` earlier. ``regs`` was stopped in its detailed
+  route. The other units were not laid out.
 
-On this RTL we ran every top-level test that draws from the seed at seeds 2 to 15 with
-``make top-seeds``, and the unit testbenches of the rollback engine, the undo log, the
-registers, the CAN guardian and the comparator at seeds 2 to 20 (see `Runs at further
-seeds`_). ``top/ports_registers`` failed at seeds 5 and 12 through its own stimulus, and
-``top/cmd_ue_in_rollback`` failed at seed 7 through the design and passes since the fix of
-the rollback release. On the RTL before these
-changes every top-level test that draws from the seed had run at seeds 2 to 13, the commit
-buffer's unit testbench at seeds 1 to 200 and the other unit testbenches at further seeds.
+On the RTL before those fixes we ran every top-level test that draws from the seed at
+seeds 2 to 15 with ``make top-seeds``, and the unit testbenches of the rollback engine, the
+undo log, the registers, the CAN guardian and the comparator at seeds 2 to 20 (see `Runs at
+further seeds`_). ``top/ports_registers`` failed at seeds 5 and 12 through its own
+stimulus, and ``top/cmd_ue_in_rollback`` failed at seed 7 through the design and passes
+since the fix of the rollback release. On the current RTL the top-level tests ran at seed
+2. On the RTL of the release before, every top-level test that draws from the seed had run
+at seeds 2 to 13, the commit buffer's unit testbench at seeds 1 to 200 and the other unit
+testbenches at further seeds.
 
 Synthesis checks
 ----------------
