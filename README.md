@@ -116,8 +116,8 @@ Layout sign-off is still open, and the miss is listed in the known issues. With 
 in rows along the north and south edges, the reduced-size layout routes globally without
 overflow and meets setup and hold on global route parasitics, and its detailed route reached
 0 router violations after four iterations, but its antenna repair and the final reports had
-not finished when this release was taken. Six of the fourteen units pass their own layout (see the measured results). Against the earlier 1.0 RTL the block now
-has the following.
+not finished when this release was taken. Six of the fourteen units pass their own layout
+(see the measured results). Against the earlier 1.0 RTL the block now has the following.
 
 - Every output of `flm_top` comes from a flop, at most through one 2:1 mux with a registered
   select. The only input-to-output paths are the guardian's TXD gate, the TCM read request,
