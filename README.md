@@ -201,7 +201,7 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux) | `make synth` |
 | Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,349 hold buffers (-0.905 ns before the repair) | `make synth` |
 | Port paths | only the specification's table | 1,289 output bits, 3,446 paths checked, 0 violations | `make synth` |
-| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan, RTL before the fixes of this release | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: global route with no overflow on any layer (Metal2 19.8 %, Metal3 26.9 % used), 5.25 m of wire, 56,316 cells at 32.7 % utilization of the 2,400 um die, setup worst slack +0.015 ns and hold +0.199 ns (0.2 ns margin) on global route parasitics; detailed route at 0 router violations after four iterations (39,449, 16,708, 14,217, 0) in 79 minutes on six threads, 4.39 m of wire; antenna repair (518 diodes, then 65) and the final stage unfinished, so no final timing, DRC or check result | `make pnr PNR_SIZE=reduced` |
+| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan, RTL before the fixes of this release | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: global route with no overflow on any layer (Metal2 19.8 %, Metal3 26.9 % used), 5.25 m of wire, 56,316 cells at 32.7 % utilization of the 2,400 um die, setup worst slack +0.015 ns and hold +0.199 ns (0.2 ns margin) on global route parasitics; detailed route at 0 router violations after four iterations (39,449, 16,708, 14,217, 0) in 79 minutes on six threads, 4.39 m of wire; antenna repair (518 diodes, then 65, then 4) and the final stage unfinished, so no final timing, DRC or check result | `make pnr PNR_SIZE=reduced` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 6 of 14 units pass (table below), `regs` routed globally without overflow, the other 7 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
