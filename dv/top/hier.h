@@ -23,6 +23,11 @@ class RamView {
   int offset_ = 0;
 };
 
+// undo log RAM array, below the testbench top or the netlist wrapper
+inline bool attach_log_ram(RamView& ram) {
+  return ram.attach("TOP.flm_top.u_log.u_ram.mem") || ram.attach("u_log.u_ram.mem");
+}
+
 // One bit per commit buffer entry, kept as an unpacked array of one-bit words
 // or as one vector with bit i for entry i
 class EntryBits {

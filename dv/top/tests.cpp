@@ -1200,7 +1200,7 @@ static Result test_log_ue() {
   Harness h(options_for("fill"));
   if (!r.expect(h.ok(), h.load_error())) return r;
   RamView log;
-  bool attached = log.attach("TOP.flm_top.u_log.u_ram.mem") || log.attach("u_log.u_ram.mem");
+  bool attached = attach_log_ram(log);
   r.expect(attached, "log RAM u_log.u_ram.mem reachable");
   if (!attached) return r;
   bring_up(r, h, MODE_ROLLBACK);

@@ -208,7 +208,7 @@ MeetResult replay_corrected(const HarnessOptions& options) {
   Harness h(options);
   PortWatch watch(h);
   RamView log;
-  const bool attached = log.attach("TOP.flm_top.u_log.u_ram.mem") || log.attach("u_log.u_ram.mem");
+  const bool attached = attach_log_ram(log);
   if (!c.expect(attached, "log RAM u_log.u_ram.mem reachable") || !start(c, h, true)) return c.result;
 
   // a commit, then REPLAYED stores of its interval

@@ -1250,7 +1250,7 @@ ReviewResult corrected_together(const HarnessOptions& options, bool log) {
       !check.expect(h.slots_attached(), "slot RAMs not reachable"))
     return check.result;
   RamView log_ram;
-  if (log && !log_ram.attach("TOP.flm_top.u_log.u_ram.mem") && !log_ram.attach("u_log.u_ram.mem")) {
+  if (log && !attach_log_ram(log_ram)) {
     check.expect(false, "log RAM u_log.u_ram.mem not reachable");
     return check.result;
   }
