@@ -68,8 +68,25 @@ package flm_pkg;
   typedef enum logic [1:0] {
     MODE_FAIL_SILENT = 2'd0,
     MODE_ROLLBACK    = 2'd1,
-    MODE_SPLIT       = 2'd2
+    MODE_SPLIT       = 2'd2,
+    MODE_VOTING      = 2'd3
   } flm_mode_e;
+
+  // PAIRS AND HALVES OF VOTING MODE
+  typedef enum logic [1:0] {
+    PAIR_MAIN_CHK = 2'd0,
+    PAIR_MAIN_THD = 2'd1,
+    PAIR_CHK_THD  = 2'd2
+  } flm_pair_e;
+
+  localparam int unsigned NUM_PAIRS = 3;
+
+  // The main is never outvoted.
+  typedef enum logic [1:0] {
+    ODD_NONE    = 2'd0,
+    ODD_CHECKER = 2'd1,
+    ODD_THIRD   = 2'd2
+  } flm_odd_e;
 
   // COMPARATOR SLICES
   typedef enum logic [2:0] {
@@ -351,6 +368,8 @@ package flm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_TORN = 12'h088;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CORRECTED = 12'h08C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_COMMIT = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_VOTED = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_VOTE_STATUS = 12'h098;
   localparam logic [APB_ADDR_W-1:0] REG_CAN_DBT0 = 12'h0A0;  // channel c at 0x0A0 + 4c
 
   // "FLM" and the release, major in bits 7:4 and minor in bits 3:0

@@ -33,6 +33,14 @@ module flm_top
   output core_ctrl_t             chk_ctrl_o,
   output logic       [IRQ_W-1:0] chk_irq_o,
 
+  // THIRD HALF
+  // It takes the checker's outputs at the system level and runs in voting mode only.
+  output logic       thd_rst_no,
+  input  axi_req_t   thd_axi_req_i,
+  input  tcm_req_t   thd_tcm_req_i,
+  input  retire_t    thd_retire_i,
+  input  core_stat_t thd_stat_i,
+
   // CAN CONTROLLER COPIES
   input  logic         [CAN_CH-1:0] main_can_tx_i,
   output logic         [CAN_CH-1:0] main_can_rx_o,
@@ -43,6 +51,7 @@ module flm_top
   output logic         [CAN_CH-1:0] chk_can_rx_o,
   output can_ctl_t                  chk_can_ctl_o,
   output can_reg_req_t              chk_can_reg_o,
+  input  logic         [CAN_CH-1:0] thd_can_tx_i,
 
   // SYSTEM AXI4 MASTERS
   output axi_req_t axi_req_o,
@@ -306,6 +315,9 @@ module flm_top
   assign main_axi_rsp_o = main_axi_rsp;
   assign main_tcm_rsp_o = main_tcm_rsp;
   assign main_can_rx_o = rxd_sync;
+
+  // THIRD HALF RESET
+  assign thd_rst_no = 1'b0;
 
   flm_lockstep_shell #(
     .Cfg      (Cfg),
