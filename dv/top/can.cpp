@@ -1,5 +1,8 @@
 #include "can.h"
 
+#include <algorithm>
+#include <cstdlib>
+
 static uint16_t crc15(const std::vector<int>& bits) {
   uint16_t crc = 0;
   for (int bit : bits) {
@@ -48,61 +51,154 @@ std::vector<int> can_frame_bits(const CanFrame& frame, int* ack_slot) {
   return out;
 }
 
+CanSync can_resync(int phase, int bit_clocks, int sample_clock, int quantum, int sjw_quanta, bool sending_dominant) {
+  CanSync sync;
+  const int q = phase / quantum;
+  const bool late = phase <= sample_clock;
+  const int error = late ? q : q - bit_clocks / quantum;
+  sync.late = late;
+  if (error == 0 || (late && sending_dominant)) return sync;
+  if (std::abs(error) <= sjw_quanta) {
+    sync.kind = CanSync::RESTART;
+  } else {
+    sync.kind = late ? CanSync::LENGTHEN : CanSync::SHORTEN;
+    sync.clocks = sjw_quanta * quantum;
+  }
+  return sync;
+}
+
+int can_resync_shift(const CanSync& sync, int phase, int bit_clocks) {
+  switch (sync.kind) {
+    case CanSync::RESTART: return phase + 1 - (sync.late ? 0 : bit_clocks);
+    case CanSync::LENGTHEN: return sync.clocks;
+    case CanSync::SHORTEN: return -sync.clocks;
+    default: return 0;
+  }
+}
+
+void CanCopy::end_frame() {
+  sending_ = false;
+  intermission_ = false;
+  tx_ = 1;
+}
+
 void CanCopy::clock(uint64_t cycle, int rx, bool restart) {
+  step(cycle, rx, restart);
+  if (cycle + 1 >= glitch_first_ && cycle + 1 < glitch_end_) tx_ = 0;
+}
+
+// The first cycle of SOF is the next one.
+void CanCopy::start_frame(uint64_t cycle) {
+  bits_ = can_frame_bits(pending_.front().frame, &ack_slot_);
+  frame_bits_ = bits_.size();
+  bits_.resize(frame_bits_ + CAN_INTERMISSION_BITS, 1);
+  sending_ = true;
+  intermission_ = false;
+  bit_ = 0;
+  phase_ = 0;
+  bit_end_ = bit_clocks_;
+  sample_at_ = sample_clock_;
+  flipped_bit_ = flip_index_ == 0;
+  if (flipped_bit_) flip_index_ = -1;
+  tx_ = bits_[0] ^ (flipped_bit_ ? 1 : 0);
+  frame_start = cycle + 1;
+  frame_length = bits_.size();
+  bit_starts.assign(1, cycle + 1);
+  resyncs.clear();
+  sampled_rx_ = 1;
+  synchronized_ = false;
+}
+
+void CanCopy::step(uint64_t cycle, int rx, bool restart) {
+  bool edge = last_rx_ == 1 && rx == 0;
+  last_rx_ = rx;
   if (restart) {
     sending_ = false;
+    intermission_ = false;
+    flip_index_ = -1;
     tx_ = 1;
     idle_clocks_ = 0;
     frame_length = 0;
     return;
   }
-  if (!sending_) {
+  if (!sending_ && !intermission_) {
     idle_clocks_ = rx ? idle_clocks_ + 1 : 0;
     tx_ = 1;
-    if (!pending_.empty() && pending_.front().start <= cycle && idle_clocks_ >= 11 * bit_clocks_) {
-      bits_ = can_frame_bits(pending_.front().frame, &ack_slot_);
-      sending_ = true;
-      bit_ = 0;
-      phase_ = 0;
-      flipped_bit_ = false;
-      tx_ = bits_[0];
-      frame_start = cycle + 1;
-      frame_length = bits_.size();
-    }
+    if (!pending_.empty() && pending_.front().start <= cycle && idle_clocks_ >= 11 * bit_clocks_) start_frame(cycle);
     return;
   }
 
-  // sample point at 70 % of the bit
-  if (phase_ == bit_clocks_ * 7 / 10) {
-    int sent = bits_[bit_] ^ (flipped_bit_ ? 1 : 0);
-    if (rx != sent && !(int(bit_) == ack_slot_ && rx == 0)) {
+  // RESYNCHRONIZATION
+  if (edge && bit_ < frame_bits_ && sampled_rx_ && !synchronized_) {
+    synchronized_ = true;
+    CanSync sync = can_resync(phase_, bit_end_, sample_at_, quantum_, sjw_quanta_, tx_ == 0);
+    int shift = can_resync_shift(sync, phase_, bit_end_);
+    if (sync.kind == CanSync::RESTART && sync.late) {
+      // the bit in progress starts again in the next clock
+      phase_ = -1;
+      bit_end_ = bit_clocks_;
+      sample_at_ = sample_clock_;
+    } else if (sync.kind == CanSync::RESTART) {
+      bit_end_ = phase_ + 1;
+    } else if (sync.kind == CanSync::LENGTHEN) {
+      bit_end_ += sync.clocks;
+      sample_at_ += sync.clocks;
+    } else if (sync.kind == CanSync::SHORTEN) {
+      bit_end_ -= sync.clocks;
+    }
+    if (shift) {
+      frame_start = uint64_t(int64_t(frame_start) + shift);
+      if (sync.kind == CanSync::RESTART && phase_ < 0) bit_starts.back() = cycle + 1;
+      resyncs.push_back({cycle, bit_, shift});
+    }
+  }
+
+  // SAMPLE POINT
+  if (intermission_) idle_clocks_ = rx ? idle_clocks_ + 1 : 0;
+  if (phase_ == sample_at_) {
+    sampled_rx_ = rx;
+    synchronized_ = false;
+  }
+  if (phase_ == sample_at_ && sending_) {
+    int sent_bit = bits_[bit_] ^ (flipped_bit_ ? 1 : 0);
+    if (rx != sent_bit && !(int(bit_) == ack_slot_ && rx == 0)) {
       // The frame is dropped, never retried, so that both copies keep the same
       // queue whichever of them saw the error.
       bit_errors++;
       failed.push_back(pending_.front().frame);
       pending_.pop_front();
-      sending_ = false;
-      tx_ = 1;
+      end_frame();
       idle_clocks_ = 0;
       return;
     }
   }
   phase_++;
-  if (phase_ == bit_clocks_) {
+  if (phase_ >= bit_end_) {
     phase_ = 0;
+    bit_end_ = bit_clocks_;
+    sample_at_ = sample_clock_;
     bit_++;
     flipped_bit_ = false;
-    if (bit_ == bits_.size()) {
+    if (bit_ == frame_bits_) {
       sent.push_back(pending_.front().frame);
       pending_.pop_front();
       sending_ = false;
+      intermission_ = true;
       idle_clocks_ = 0;
-      tx_ = 1;
+    }
+    if (bit_ == bits_.size()) {
+      end_frame();
+      if (back_to_back && !pending_.empty() && pending_.front().start <= cycle + 1) start_frame(cycle);
       return;
     }
-    if (flip_) {
+    bit_starts.push_back(cycle + 1);
+    if (flip_ && sending_) {
       flipped_bit_ = true;
       flip_ = false;
+    }
+    if (flip_index_ == int(bit_)) {
+      flipped_bit_ = true;
+      flip_index_ = -1;
     }
   }
   tx_ = bits_[bit_] ^ (flipped_bit_ ? 1 : 0);
@@ -154,6 +250,7 @@ void CanNode::sample(int bit) {
 }
 
 void CanNode::clock(int bus) {
+  now_++;
   if (!active_) {
     tx_ = 1;
     if (bus == 0 && last_bus_ == 1 && idle_clocks_ >= 11 * bit_clocks_) {
@@ -164,6 +261,7 @@ void CanNode::clock(int bus) {
       fields_.clear();
       expected_ = 0;
       after_crc_ = -1;
+      ack_start_ = ack_end_ = 0;
     }
     idle_clocks_ = bus ? idle_clocks_ + 1 : 0;
     last_bus_ = bus;
@@ -179,10 +277,17 @@ void CanNode::clock(int bus) {
     phase_ = 0;
     if (after_crc_ >= 0) {
       after_crc_++;
-      tx_ = after_crc_ == 2 ? 0 : 1;  // ACK slot after the CRC delimiter
+      // The ACK slot starts one bit after the CRC delimiter, on the bus a loop
+      // delay behind the copies' grid, and is moved to reach them at ack_offset.
+      if (after_crc_ == 1) {
+        ack_start_ = uint64_t(int64_t(now_ + 1 + uint64_t(bit_clocks_)) + ack_offset - CAN_LOOP_CLOCKS);
+        ack_end_ = ack_start_ + uint64_t(bit_clocks_);
+      }
       if (after_crc_ == 11) active_ = false;
     }
   }
+  tx_ = ack_end_ && now_ + 1 >= ack_start_ && now_ + 1 < ack_end_ ? 0 : 1;
+  if (!active_ && now_ + 1 >= ack_end_) ack_start_ = ack_end_ = 0;
 }
 
 bool PinVcd::open(const std::string& path, int channels) {

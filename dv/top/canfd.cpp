@@ -231,6 +231,12 @@ void FdNode::set_bit_length(bool data) {
 }
 
 void FdNode::clock(uint64_t cycle, int rx, bool restart) {
+  step(cycle, rx, restart);
+  if (cycle + 1 >= ack_from_ && cycle + 1 < ack_to_ && state_ == State::RECEIVE) tx_ = 0;
+  if (cycle + 1 >= glitch_first_ && cycle + 1 < glitch_end_) tx_ = 0;
+}
+
+void FdNode::step(uint64_t cycle, int rx, bool restart) {
   if (restart) {
     state_ = State::WAIT;
     tx_ = 1;
@@ -242,6 +248,8 @@ void FdNode::clock(uint64_t cycle, int rx, bool restart) {
     count_ = 0;
     set_bit_length(false);
     last_rx_ = rx;
+    sampled_rx_ = 1;
+    synchronized_ = false;
     return;
   }
   bool edge = last_rx_ == 1 && rx == 0;
@@ -250,30 +258,39 @@ void FdNode::clock(uint64_t cycle, int rx, bool restart) {
   // SYNCHRONIZATION
   if (edge && state_ == State::WAIT && integrated_ && recessive_ >= 10) {
     count_ = 0;
+    synchronized_ = true;
     set_bit_length(false);
     // A pending frame joins at the first identifier bit, without an SOF of its own.
     idle_at_start_ = false;
     send_sof_ = false;
     start_frame(cycle, !listen_only && !pending_.empty() && pending_.front().start <= cycle);
     send_sof_ = true;
-  } else if (edge && count_ > 0) {
-    // The phase error is taken in clocks, not quanta: a nominal quantum of five
-    // clocks left over at BRS would be half a data bit at 8 Mbit/s.
+  } else if (edge && sampled_rx_ && !synchronized_) {
     // A transmitter never resynchronizes from BRS to the end of the CRC
-    // delimiter, where its echo comes back later than a data bit, nor on a late
-    // edge while it drives dominant.
+    // delimiter, where its echo comes back later than a data bit.
     const FdTiming& t = data_set_ ? rates_.data : rates_.nominal;
     bool echo = out_.brs >= 0 && position_ >= out_.brs && position_ <= out_.crc_delimiter;
     bool allowed = !(state_ == State::SEND && (data_set_ || echo));
-    if (allowed && count_ <= sample_at_) {
-      if (tx_ == 1) {
-        int shift = std::min(count_, t.sjw_clocks());
-        sample_at_ += shift;
-        end_at_ += shift;
+    if (allowed) {
+      synchronized_ = true;
+      CanSync sync = can_resync(count_, end_at_, sample_at_, t.quantum(), t.sjw + 1, tx_ == 0);
+      const int shift = can_resync_shift(sync, count_, end_at_);
+      if (sync.kind == CanSync::RESTART && sync.late) {
+        // the bit in progress starts again in the next clock
+        count_ = -1;
+        set_bit_length(data_set_);
+      } else if (sync.kind == CanSync::RESTART) {
+        end_at_ = count_ + 1;
+      } else if (sync.kind == CanSync::LENGTHEN) {
+        sample_at_ += sync.clocks;
+        end_at_ += sync.clocks;
+      } else if (sync.kind == CanSync::SHORTEN) {
+        end_at_ -= sync.clocks;
       }
-    } else if (allowed) {
-      int early = end_at_ - count_;
-      end_at_ = early <= t.sjw_clocks() ? count_ + 1 : end_at_ - t.sjw_clocks();
+      if (shift) resyncs.push_back({cycle, position_, shift});
+      if (trace_on() && sync.kind != CanSync::NONE)
+        std::printf("  [%s] sync %d at %llu, clock %d, shift %d, %s set\n", name_.c_str(), int(sync.kind),
+                    (unsigned long long)cycle, count_, shift, data_set_ ? "data" : "nominal");
     }
   }
   if (state_ == State::SEND && res_fall_ && edge && cycle >= res_fall_) {
@@ -282,7 +299,14 @@ void FdNode::clock(uint64_t cycle, int rx, bool restart) {
   }
 
   // SAMPLE POINTS
-  if (count_ == sample_at_) sample(rx);
+  if (count_ == sample_at_) {
+    sampled_rx_ = rx;
+    synchronized_ = false;
+    // An ACK moved ahead of the CRC delimiter's sample point is not taken as a form error.
+    const bool own_ack = state_ == State::RECEIVE && next_field_ == FdField::CRC_DELIMITER && ack_to_ &&
+                         cycle >= ack_from_ && cycle < ack_to_;
+    sample(own_ack ? 1 : rx);
+  }
   while (state_ == State::SEND && !error_pending_ && !checks_.empty() && checks_.front().cycle <= cycle) {
     Check check = checks_.front();
     checks_.pop_front();
@@ -424,7 +448,13 @@ void FdNode::next_bit(uint64_t cycle) {
     }
     case State::RECEIVE: {
       tx_ = 1;
-      if (next_field_ == FdField::ACK_SLOT && crc_ok_ && acknowledge && !listen_only) tx_ = 0;
+      if (next_field_ == FdField::ACK_SLOT && crc_ok_ && acknowledge && !listen_only && !ack_delay) tx_ = 0;
+      if (next_field_ == FdField::CRC_DELIMITER && crc_ok_ && acknowledge && !listen_only && ack_delay) {
+        // the delimiter of a frame with BRS switches back to nominal bits at its sample point
+        const int64_t length = data_set_ ? rates_.crc_delimiter_clocks() : rates_.nominal.clocks();
+        ack_from_ = uint64_t(int64_t(cycle) + length + ack_delay);
+        ack_to_ = ack_from_ + uint64_t(rates_.nominal.clocks());
+      }
       if (flip_.armed && flip_.field == next_field_ && flip_.index == next_index_ && !listen_only) {
         flip_.armed = false;
         tx_ ^= 1;
@@ -441,6 +471,12 @@ void FdNode::next_bit(uint64_t cycle) {
 }
 
 void FdNode::sample(int rx) {
+  if (rx_upset_.armed && state_ == State::RECEIVE && next_field_ == rx_upset_.field && next_index_ == rx_upset_.index) {
+    rx_upset_.armed = false;
+    rx ^= 1;
+    rx_upsets++;
+    if (trace_on()) std::printf("  [%s] receive upset at %s %d\n", name_.c_str(), field_name(next_field_), next_index_);
+  }
   if (!data_set_) recessive_ = rx ? recessive_ + 1 : 0;
   if (recessive_ >= 11) integrated_ = true;
   if (error_pending_) return;
@@ -883,7 +919,11 @@ SigrokRead sigrok_read(const std::string& vcd, int channel, const FdRates& rates
 
 // BENCH
 FdBench::Channel::Channel(const FdRates& rates, int loop_delay)
-    : main(rates, "main copy"), checker(rates, "checker copy"), decoder(rates, "decoder"), bus(loop_delay) {
+    : main(rates, "main copy"),
+      checker(rates, "checker copy"),
+      third(rates, "third copy"),
+      decoder(rates, "decoder"),
+      bus(loop_delay) {
   decoder.listen_only = true;
 }
 
@@ -894,6 +934,7 @@ FdBench::FdBench(Harness& h, const FdRates& rates, uint32_t channels, const std:
       previous_port_(h.port_hook),
       previous_cycle_(h.cycle_hook),
       previous_rxd_(h.rxd_hook),
+      previous_thd_(h.thd_can_hook),
       vcd_path_(vcd) {
   for (int c = 0; c < CAN_CHANNELS; c++) {
     channels_.push_back(std::make_unique<Channel>(rates, loop_delay));
@@ -908,6 +949,15 @@ FdBench::FdBench(Harness& h, const FdRates& rates, uint32_t channels, const std:
     record(cycle, in, out);
   };
   h_.rxd_hook = [this](uint32_t value) { return rxd(previous_rxd_ ? previous_rxd_(value) : value); };
+  h_.thd_can_hook = [this](uint32_t& can) {
+    if (previous_thd_) previous_thd_(can);
+    const uint32_t held = h_.can_held_thd();
+    for (int c = 0; c < CAN_CHANNELS; c++) {
+      if (!channels_[c]->used) continue;
+      const int tx = ((held >> c) & 1) ? 1 : channels_[c]->third.tx();
+      can = (can & ~(1u << c)) | uint32_t(tx) << c;
+    }
+  };
   if (!vcd.empty()) vcd_.open(vcd, CAN_CHANNELS);
 }
 
@@ -915,6 +965,7 @@ FdBench::~FdBench() {
   h_.port_hook = previous_port_;
   h_.cycle_hook = previous_cycle_;
   h_.rxd_hook = previous_rxd_;
+  h_.thd_can_hook = previous_thd_;
   vcd_.close();
 }
 
@@ -927,6 +978,7 @@ void FdBench::write_timing(int c) {
 void FdBench::queue(int c, const FdFrame& frame, uint64_t start) {
   channel(c).main.queue(frame, start);
   channel(c).checker.queue(frame, start + STAGGER);
+  if (voting) channel(c).third.queue(frame, start + STAGGER);
 }
 
 int FdBench::add_node(int c) {
@@ -937,15 +989,16 @@ int FdBench::add_node(int c) {
 bool FdBench::settled(int c) const {
   const Channel& ch = *channels_[c];
   bool quiet = ch.main.quiet() && ch.checker.quiet() && ch.decoder.quiet() && !ch.main.pending() &&
-               !ch.checker.pending();
+               !ch.checker.pending() && (!voting || (ch.third.quiet() && !ch.third.pending()));
   for (const FdNode& node : ch.others) quiet &= node.quiet() && !node.pending();
   return quiet;
 }
 
 void FdBench::drive(bool main, BitVec& can) {
+  const uint32_t held = h_.can_held(main);
   for (int c = 0; c < CAN_CHANNELS; c++) {
     if (!channels_[c]->used) continue;
-    int tx = main ? channels_[c]->main.tx() : channels_[c]->checker.tx();
+    int tx = ((held >> c) & 1) ? 1 : main ? channels_[c]->main.tx() : channels_[c]->checker.tx();
     can.w[0] = (can.w[0] & ~(uint64_t(1) << c)) | (uint64_t(tx) << c);
   }
 }
@@ -963,6 +1016,7 @@ void FdBench::record(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
   s.txd = uint8_t(out.can_txd & 0xf);
   s.main_tx = uint8_t(in.main_can_tx & 0xf);
   s.chk_tx = uint8_t(in.chk_can_tx & 0xf);
+  s.thd_tx = uint8_t(h_.thd_can_tx & 0xf);
   s.rxd = uint8_t(in.can_rxd & 0xf);
   int pin_txd[CAN_CHANNELS], pin_rxd[CAN_CHANNELS];
   for (int c = 0; c < CAN_CHANNELS; c++) {
@@ -985,7 +1039,8 @@ void FdBench::record(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
       auto chk_tx = [&](uint64_t t) { return (at(t).chk_tx >> c) & 1; };
       int value = main_tx(e);
       bool agreed = true;
-      for (uint64_t t = e + 2; t <= cycle; t++) agreed &= main_tx(t - 2) == chk_tx(t);
+      for (uint64_t t = e + 2; t <= cycle; t++)
+        agreed &= main_tx(t - 2) == chk_tx(t) && (!voting || main_tx(t - 2) == ((at(t).thd_tx >> c) & 1));
       if (value != main_tx(e - 1) && agreed) {
         int clocks = -1;
         for (int k = 0; k <= 4 && clocks < 0; k++)
@@ -1000,7 +1055,8 @@ void FdBench::record(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
       }
     }
     int chk_tx = (in.chk_can_tx >> c) & 1;
-    if (cycle >= STAGGER && ((at(cycle - STAGGER).main_tx >> c) & 1) != chk_tx) blocked_[c] = true;
+    const int thd_tx = voting ? int((h_.thd_can_tx >> c) & 1) : chk_tx;
+    if (cycle >= STAGGER && (((at(cycle - STAGGER).main_tx >> c) & 1) != chk_tx || chk_tx != thd_tx)) blocked_[c] = true;
     if ((out.main_can_ctl.restart >> c) & 1) rearm_[c] = cycle + STAGGER + 2;
     if (rearm_[c] && cycle >= rearm_[c] + 4) {
       blocked_[c] = false;
@@ -1017,5 +1073,8 @@ void FdBench::record(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     bool chk_restart = ((out.chk_can_ctl.restart | out.chk_can_ctl.reset) >> c) & 1;
     ch.main.clock(cycle, (out.main_can_rx >> c) & 1, main_restart);
     ch.checker.clock(cycle, (out.chk_can_rx >> c) & 1, chk_restart);
+    // The third half's software queues its frames again after its reset.
+    if (h_.thd_in_reset()) ch.third.clear_pending();
+    ch.third.clock(cycle, (out.chk_can_rx >> c) & 1, chk_restart || h_.thd_in_reset());
   }
 }

@@ -113,6 +113,7 @@ class FdNode {
   explicit FdNode(const FdRates& rates, const std::string& name = "node");
   void set_rates(const FdRates& rates) { rates_ = rates; }
   void queue(const FdFrame& frame, uint64_t start) { pending_.push_back({frame, start}); }
+  void clear_pending() { pending_.clear(); }
   // Invert one bit of the next frame on the bus, sent or received
   void flip(FdField field, int index) { flip_ = {true, field, index}; }
   // Invert the first bit, of any kind, that starts at or after a cycle
@@ -122,6 +123,9 @@ class FdNode {
   }
   // Start an error flag after sampling this bit of the next frame on the bus
   void error_at(FdField field, int index) { error_plan_ = {true, field, index}; }
+  // Take this bit of the next received frame inverted, as an upset of the receive path
+  void upset_rx(FdField field, int index) { rx_upset_ = {true, field, index}; }
+  int rx_upsets = 0;
   // Recessive bits after which a pending frame starts: 10 starts it in the third
   // bit of intermission, as a node whose timing leads by nearly a bit would
   int start_after = 11;
@@ -134,6 +138,14 @@ class FdNode {
   bool receiving() const { return state_ == State::RECEIVE; }
   const std::string& name() const { return name_; }
   bool acknowledge = true;  // drive the ACK slot and error flags
+  // Clocks by which the ACK of a received frame is moved from this node's own
+  // ACK slot, negative for an earlier one
+  int ack_delay = 0;
+  // Dominant TX for a number of clocks from a cycle, whatever the node sends
+  void glitch(uint64_t first, uint64_t clocks) {
+    glitch_first_ = first;
+    glitch_end_ = first + clocks;
+  }
   bool listen_only = false;
 
   // RECORDS
@@ -159,6 +171,12 @@ class FdNode {
   int errors = 0, lost_arbitration = 0;
   int tdc_clocks = -1;  // last transmitter delay measured, from TX to RX
   std::string last_error;
+  struct Resync {
+    uint64_t cycle;
+    int position;  // bit of the frame, stuff bits included
+    int shift;     // clocks the bit grid moved
+  };
+  std::vector<Resync> resyncs;
 
  private:
   enum class State { WAIT, SEND, RECEIVE, FLAG, DELIMITER };
@@ -190,12 +208,17 @@ class FdNode {
   FdRates rates_;
   std::string name_;
   std::deque<Job> pending_;
-  Plan flip_, error_plan_;
+  Plan flip_, error_plan_, rx_upset_;
   uint64_t flip_cycle_ = 0;
   bool flip_by_cycle_ = false;
   bool send_sof_ = true;
   State state_ = State::WAIT;
+  uint64_t glitch_first_ = 0, glitch_end_ = 0;
+  uint64_t ack_from_ = 0, ack_to_ = 0;  // a moved ACK
+  void step(uint64_t cycle, int rx, bool restart);
   int tx_ = 1, last_tx_ = 1, last_rx_ = 1;
+  int sampled_rx_ = 1;         // RX at the last sample point
+  bool synchronized_ = false;  // a synchronization since the last sample point
   bool integrated_ = false;
   bool idle_at_start_ = false;  // the bus was idle at the start of this bit
   int recessive_ = 0;
@@ -289,7 +312,7 @@ class FdBench {
   FdBench& operator=(const FdBench&) = delete;
 
   struct Channel {
-    FdNode main, checker, decoder;
+    FdNode main, checker, third, decoder;
     std::vector<FdNode> others;
     FdBus bus;
     bool used = false;
@@ -298,7 +321,7 @@ class FdBench {
   Channel& channel(int c) { return *channels_[c]; }
   // CAN_BTc and CAN_DBTc of the channel, and the harness's nominal bit time
   void write_timing(int c);
-  // A frame on both copies, the checker STAGGER cycles after the main copy
+  // A frame on every copy, the checker and the third STAGGER cycles after the main copy
   void queue(int c, const FdFrame& frame, uint64_t start);
   void flip(int c, bool main, FdField field, int index) { (main ? channel(c).main : channel(c).checker).flip(field, index); }
   // Another node on the bus of channel c, returned by its number
@@ -322,7 +345,7 @@ class FdBench {
 
   // TRACE
   struct Sample {
-    uint8_t txd = 0xf, main_tx = 0xf, chk_tx = 0xf, rxd = 0xf, main_data = 0;
+    uint8_t txd = 0xf, main_tx = 0xf, chk_tx = 0xf, thd_tx = 0xf, rxd = 0xf, main_data = 0;
   };
   const Sample& at(uint64_t cycle) const {
     static const Sample idle;
@@ -331,6 +354,9 @@ class FdBench {
   int txd(int c, uint64_t t) const { return (at(t).txd >> c) & 1; }
   int main_tx(int c, uint64_t t) const { return (at(t).main_tx >> c) & 1; }
   int chk_tx(int c, uint64_t t) const { return (at(t).chk_tx >> c) & 1; }
+  int thd_tx(int c, uint64_t t) const { return (at(t).thd_tx >> c) & 1; }
+  // the third copies take part in the compare and the transmit delay check
+  bool voting = false;
 
  private:
   void drive(bool main, BitVec& can);
@@ -344,6 +370,7 @@ class FdBench {
   std::function<void(bool, BitVec&, BitVec&, BitVec&, BitVec&, BitVec&)> previous_port_;
   std::function<void(uint64_t, const BlockIn&, const BlockOut&)> previous_cycle_;
   std::function<uint32_t(uint32_t)> previous_rxd_;
+  std::function<void(uint32_t&)> previous_thd_;
   std::vector<Sample> trace_;
   std::array<bool, CAN_CHANNELS> blocked_{};  // from a disagreement to the re-arm
   std::array<uint64_t, CAN_CHANNELS> rearm_{};

@@ -57,6 +57,7 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   for (int c = 0; c < CAN_CHANNELS; c++) {
     main_can.emplace_back(options.can_bit_clocks);
     chk_can.emplace_back(options.can_bit_clocks);
+    thd_can.emplace_back(options.can_bit_clocks);
     can_node.emplace_back(options.can_bit_clocks);
     can_bit_clocks_[c] = options.can_bit_clocks;
   }
@@ -230,12 +231,13 @@ void Harness::drive() {
     if (is_main) apply_faults(stat, is_main, S_CKPT, true, 1, 64, -1);
     else apply_faults(stat, is_main, S_CKPT, true, 0, 68, -1);
 
-    uint32_t can_tx = 0;
+    uint32_t can_tx = can_held(is_main);
     for (int c = 0; c < CAN_CHANNELS; c++)
       can_tx |= uint32_t(is_main ? main_can[c].tx() : chk_can[c].tx()) << c;
     BitVec can_bits;
     can_bits.w[0] = can_tx;
     apply_faults(can_bits, is_main, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
+    can_upset[is_main ? 0 : 1] = uint32_t(can_bits.w[0] ^ can_tx);
     if (port_hook) port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
 
     if (is_main) {
@@ -260,6 +262,14 @@ void Harness::drive() {
     }
   }
 
+  // third half's copies
+  uint32_t thd_tx = can_held_thd();
+  for (int c = 0; c < CAN_CHANNELS; c++) thd_tx |= uint32_t(thd_can[c].tx()) << c;
+  can_upset[2] = 0;
+  if (thd_can_hook) thd_can_hook(thd_tx);
+  thd_can_tx = thd_tx & ((1u << CAN_CHANNELS) - 1);
+  dut_->thd_can_tx_i = thd_can_tx;
+
   in.axi_rsp = device->outputs();
   in.chk_axi_rsp = chk_device->outputs();
   in.tcm_rdata = tcm.rdata();
@@ -280,6 +290,51 @@ void Harness::drive() {
   if (irq_toggle) irq_lines = 1u | ((uint32_t((cycle_ / 5) * 2654435761u) >> 11) & 0xe);
   dut_->irq_i = irq_lines & 0xf;
   to_port(dut_->apb_req_i, pack(in.apb));
+}
+
+bool Harness::thd_in_reset() const { return !rst_n_ || options_.loopback || !dut_->thd_rst_no; }
+
+uint32_t Harness::can_held(bool main) const {
+  if (!rst_n_) return (1u << CAN_CHANNELS) - 1;
+  if (options_.loopback) return 0;
+  const CanCtl ctl = unpack_can_ctl(from_port(uint32_t(main ? dut_->main_can_ctl_o : dut_->chk_can_ctl_o)));
+  return uint32_t(ctl.reset) & ((1u << CAN_CHANNELS) - 1);
+}
+
+// COPIES IN RESET
+// A copy keeps TX recessive while its reset is 1, and after its reset or a restart
+// until it has seen eleven recessive bits, which can end a bit early at an unknown
+// sample phase, so ten bit times are taken.
+void Harness::watch_can_reset() {
+  static const char* const names[] = {"main", "checker", "third"};
+  for (int side = 0; side < 3; side++) {
+    const bool is_main = side == 0;
+    const CanCtl& ctl = is_main ? out_.main_can_ctl : out_.chk_can_ctl;
+    const uint32_t tx = side == 0 ? in_.main_can_tx : side == 1 ? in_.chk_can_tx : thd_can_tx;
+    const uint32_t rx = is_main ? out_.main_can_rx : out_.chk_can_rx;
+    for (int c = 0; c < CAN_CHANNELS; c++) {
+      const bool reset = !rst_n_ || ((ctl.reset >> c) & 1) || (side == 2 && thd_in_reset());
+      const bool dominant = !((tx >> c) & 1);
+      const bool upset = (can_upset[side] >> c) & 1;
+      if (dominant && !upset && (reset || can_integrating_[side][c]) && ++can_reset_violations <= 4)
+        fail(std::string(names[side]) + " copy of channel " + std::to_string(c) + ": TX dominant in cycle " +
+             std::to_string(cycle_) + " " +
+             (reset ? "while held in reset"
+                    : "after its reset or restart, before bus integration (" + std::to_string(can_quiet_[side][c]) +
+                          " recessive RX clocks)"));
+      // the shortest bit time since the reset, as the copy may have integrated at any of them
+      uint64_t& shortest = can_integrate_bit_[side][c];
+      if (reset || ((ctl.restart >> c) & 1)) {
+        can_integrating_[side][c] = true;
+        can_quiet_[side][c] = 0;
+        shortest = uint64_t(can_bit_clocks_[c]);
+      } else if (can_integrating_[side][c]) {
+        shortest = std::min<uint64_t>(shortest, uint64_t(can_bit_clocks_[c]));
+        can_quiet_[side][c] = ((rx >> c) & 1) ? can_quiet_[side][c] + 1 : 0;
+        if (can_quiet_[side][c] >= 10 * shortest) can_integrating_[side][c] = false;
+      }
+    }
+  }
 }
 
 bool Harness::main_halt_now() const {
@@ -599,6 +654,7 @@ void Harness::flip_slot_bit(int slot, int word, int bit) {
 
 // CAN PINS AND GUARDIAN
 void Harness::watch_can() {
+  watch_can_reset();
   std::array<int, CAN_CHANNELS> txd{}, rxd{}, main_tx{}, chk_tx{};
   const CanCtl& main_ctl = out_.main_can_ctl;
   const CanCtl& chk_ctl = out_.chk_can_ctl;
@@ -622,7 +678,10 @@ void Harness::watch_can() {
     }
     std::string channel = "channel " + std::to_string(c);
     uint64_t bit = can_bit_clocks_[c];
-    int gated = main_dly[c] | chk_tx[c];
+    // in voting the third copy is gated and compared as well
+    const bool voting = int(mode) == 3;
+    const int thd_tx = voting ? int((thd_can_tx >> c) & 1) : chk_tx[c];
+    int gated = main_dly[c] | chk_tx[c] | thd_tx;
     bool main_restart = (main_ctl.restart >> c) & 1;
     bool chk_restart = (chk_ctl.restart >> c) & 1;
     GuardState& g = guard_[c];
@@ -654,7 +713,7 @@ void Harness::watch_can() {
       const bool may_arm = cycle_ + slack >= run + 10 * g.shortest_bit + 1;
       const bool must_arm = cycle_ >= run + 11 * g.longest_bit + slack;
       if (main_restart) fail(channel + ": copies restarted while Held after reset");
-      if (must_arm || (may_arm && ((!txd[c] && !gated) || main_dly[c] != chk_tx[c]))) {
+      if (must_arm || (may_arm && ((!txd[c] && !gated) || main_dly[c] != chk_tx[c] || main_dly[c] != thd_tx))) {
         g.state = GuardState::ARMED;
       } else {
         if (!txd[c] && ++txd_violations < 5) fail(channel + ": TXD dominant while Held after reset");
@@ -662,7 +721,7 @@ void Harness::watch_can() {
       }
     }
 
-    if (g.state == GuardState::ARMED && main_dly[c] != chk_tx[c]) {
+    if (g.state == GuardState::ARMED && (main_dly[c] != chk_tx[c] || main_dly[c] != thd_tx)) {
       g.state = GuardState::BLOCKED;
       disagree_cycles[c].push_back(cycle_);
       const CanCopy& copy = main_can[c];
@@ -729,6 +788,7 @@ void Harness::watch_can() {
     int chk_rx = (out_.chk_can_rx >> c) & 1;
     main_can[c].clock(cycle_, main_rx, ((main_ctl.restart | main_ctl.reset) >> c) & 1);
     chk_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
+    thd_can[c].clock(cycle_, chk_rx, (((chk_ctl.restart | chk_ctl.reset) >> c) & 1) || thd_in_reset());
   }
 }
 
@@ -736,6 +796,7 @@ void Harness::set_can_bit_clocks(int channel, int clocks) {
   can_bit_clocks_[channel] = clocks;
   main_can[channel].set_bit_clocks(clocks);
   chk_can[channel].set_bit_clocks(clocks);
+  thd_can[channel].set_bit_clocks(clocks);
   can_node[channel].set_bit_clocks(clocks);
 }
 

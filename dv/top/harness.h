@@ -154,6 +154,11 @@ class Harness {
   // flag_boundaries: expected first flag clock, 0 when the main copy was not transmitting
   std::array<std::vector<uint64_t>, CAN_CHANNELS> disagree_cycles, flag_starts, flag_boundaries;
   int txd_violations = 0;
+  int can_reset_violations = 0;  // a copy's TX dominant in reset or before bus integration
+  // CAN TX bits of the main (0), checker (1) and third (2) copies that a test inverts as
+  // an upset in the cycle being driven, which the reset check leaves out. Benches add
+  // theirs in port_hook and thd_can_hook.
+  std::array<uint32_t, 3> can_upset{};
 
   // INTERRUPT LINES
   uint32_t irq_lines = 0;                   // driven on irq_i
@@ -202,6 +207,12 @@ class Harness {
   TcmMacro tcm, chk_tcm;
   std::unique_ptr<AxiPeripheral> device, chk_device;
   std::vector<CanCopy> main_can, chk_can;
+  // The third half's copies see what the checker's see, and are also held in reset
+  // while thd_rst_no is low. thd_can_hook may replace their TX on thd_can_tx_i.
+  std::vector<CanCopy> thd_can;
+  std::function<void(uint32_t& can)> thd_can_hook;
+  uint32_t thd_can_tx = 0xf;  // driven on thd_can_tx_i in the last cycle
+  bool thd_in_reset() const;
   std::vector<CanNode> can_node;
   std::unique_ptr<RefModel> model;
   std::unique_ptr<RefModel> chk_model;  // the checker's own program
@@ -213,6 +224,10 @@ class Harness {
   // The main's halt in the cycle being driven, for a port_hook. halt comes from
   // a flop, so it is known before the inputs of the cycle are applied.
   bool main_halt_now() const;
+  // Channels whose copies of one half are held in reset in the cycle being driven
+  // (rst_ni or can_ctl reset), where their TX must be recessive
+  uint32_t can_held(bool main) const;
+  uint32_t can_held_thd() const { return thd_in_reset() ? (1u << CAN_CHANNELS) - 1 : can_held(false); }
   void fail(const std::string& text);
   void restart_program() {
     device->writes.clear();
@@ -274,6 +289,11 @@ class Harness {
     uint64_t shortest_bit = 0, longest_bit = 0;  // bit times since the reset
   };
   std::array<GuardState, CAN_CHANNELS> guard_{};
+  // recessive RX clocks of each copy since its reset or restart, until integrated
+  std::array<std::array<uint64_t, CAN_CHANNELS>, 3> can_quiet_{};
+  std::array<std::array<bool, CAN_CHANNELS>, 3> can_integrating_{};
+  std::array<std::array<uint64_t, CAN_CHANNELS>, 3> can_integrate_bit_{};
+  void watch_can_reset();
   std::array<int, CAN_CHANNELS> can_bit_clocks_{};
   PinVcd vcd_;
   std::deque<uint32_t> irq_hist_, main_irq_hist_;

@@ -2513,6 +2513,10 @@ int main(int argc, char** argv) {
       {"reset_in_rollback", [] { auto s = reset_in_rollback(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"window_read_meets_write", [] { auto s = window_read_meets_write(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"mode_write_in_mode_change", [] { auto s = mode_write_in_mode_change(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"can_ack_125k", [] { auto s = can_ack_resync(options_for("idle"), 125); return Result{s.failures, s.detail}; }},
+      {"can_ack_500k", [] { auto s = can_ack_resync(options_for("idle"), 500); return Result{s.failures, s.detail}; }},
+      {"can_ack_1m", [] { auto s = can_ack_resync(options_for("idle"), 1000); return Result{s.failures, s.detail}; }},
+      {"canfd_ack_1m_8m", [] { auto s = canfd_ack_resync(options_for("idle")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

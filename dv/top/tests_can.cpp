@@ -151,10 +151,13 @@ FrameSpec crc_stuff_frame(int stuff_value) {
   return FrameSpec{};
 }
 
+const Timing RESET_TIMING = {4, 6, 3, 3, 0};
+
 // COPIES, OTHER NODES AND PIN TRACE
 // Scripted copies replace the harness's controller copies on a channel: a copy
 // sends its bit list from its start cycle, with one bit inverted, and stops at the
-// restart pulse it gets or after its last bit.
+// restart pulse it gets or after its last bit. A copy whose list starts with a
+// dominant SOF transmits, and resynchronizes on its RX as a transmitter does.
 class CanBench {
  public:
   explicit CanBench(Harness& h) : h_(h), previous_port_(h.port_hook), previous_cycle_(h.cycle_hook) {
@@ -184,13 +187,27 @@ class CanBench {
     int flip = -1;
     size_t last = 0;
     uint64_t stop = ~0ull;
+    int64_t shift = 0;  // grid moved by resynchronization
+    int last_rx = 1, sampled_rx = 1;
+    bool synchronized = false;
+    std::vector<uint64_t> starts;  // cycle in which each bit first started
     int tx(uint64_t cycle) const {
       if (cycle < start || cycle >= stop) return 1;
-      uint64_t k = (cycle - start) / bit;
+      int64_t offset = int64_t(cycle - start) - shift;
+      if (offset < 0) return 1;
+      uint64_t k = uint64_t(offset) / bit;
       if (k > last || k >= bits.size()) return 1;
       return bits[k] ^ (int(k) == flip);
     }
+    // first cycle of bit k on this copy's TX
+    uint64_t bit_start(size_t k) const { return uint64_t(int64_t(start) + shift) + k * bit; }
   };
+  std::array<Timing, CAN_CHANNELS> timing{RESET_TIMING, RESET_TIMING, RESET_TIMING, RESET_TIMING};
+  const Script* script(int channel, bool main) const {
+    for (auto it = scripts_.rbegin(); it != scripts_.rend(); ++it)
+      if (it->channel == channel && it->main == main) return &*it;
+    return nullptr;
+  }
 
   // Both copies send the bits, the checker STAGGER cycles after the main, and
   // the chosen copy inverts bit flip. Each stops after bit last.
@@ -252,10 +269,14 @@ class CanBench {
  private:
   void drive(bool main, BitVec& can) {
     uint64_t now = h_.cycle();
+    const uint32_t held = h_.can_held(main);
     for (const Script& s : scripts_)
-      if (s.main == main && !s.tx(now)) can.w[0] &= ~(1u << s.channel);
+      if (s.main == main && !s.tx(now) && !((held >> s.channel) & 1)) can.w[0] &= ~(1u << s.channel);
     for (int c = 0; c < CAN_CHANNELS && !main; c++)
-      if (now >= invert[c].first && now <= invert[c].last) can.w[0] ^= 1u << c;
+      if (now >= invert[c].first && now <= invert[c].last) {
+        can.w[0] ^= 1u << c;
+        h_.can_upset[1] |= 1u << c;
+      }
     if (main)
       for (int c = 0; c < CAN_CHANNELS; c++) h_.bus_stuck[c] = other[c] && !other[c](now);
   }
@@ -278,7 +299,36 @@ class CanBench {
     for (Script& script : scripts_) {
       uint8_t pulse = script.main ? s.main_restart : s.chk_restart;
       if ((pulse >> script.channel) & 1) script.stop = std::min(script.stop, cycle + 1);
+      resync(script, cycle, int(((script.main ? out.main_can_rx : out.chk_can_rx) >> script.channel) & 1));
+      // bit starts of the next cycle
+      const uint64_t next = cycle + 1;
+      const int64_t offset = int64_t(next) - int64_t(script.start) - script.shift;
+      if (next >= script.start && next < script.stop && offset >= 0 && uint64_t(offset) % script.bit == 0) {
+        const size_t k = size_t(uint64_t(offset) / script.bit);
+        if (k < script.bits.size() && k <= script.last && k == script.starts.size()) script.starts.push_back(next);
+      }
     }
+  }
+
+  void resync(Script& script, uint64_t cycle, int rx) {
+    bool edge = script.last_rx == 1 && rx == 0;
+    script.last_rx = rx;
+    if (script.bits.empty() || script.bits[0] != 0 || cycle < script.start || cycle >= script.stop) return;
+    int64_t offset = int64_t(cycle - script.start) - script.shift;
+    if (offset < 0) return;
+    uint64_t k = uint64_t(offset) / script.bit;
+    if (k > script.last || k >= script.bits.size()) return;
+    const Timing& t = timing[script.channel];
+    const int phase = int(uint64_t(offset) % script.bit);
+    const int sample_clock = int(t.sample()) - 1;
+    if (phase == sample_clock) {
+      script.sampled_rx = rx;
+      script.synchronized = false;
+    }
+    if (!edge || !script.sampled_rx || script.synchronized) return;
+    script.synchronized = true;
+    CanSync sync = can_resync(phase, int(script.bit), sample_clock, int(t.quantum()), t.sjw + 1, script.tx(cycle) == 0);
+    script.shift += can_resync_shift(sync, phase, int(script.bit));
   }
 
   Harness& h_;
@@ -305,9 +355,10 @@ bool wait_ready(Harness& h, int channel, uint64_t not_before, uint64_t limit) {
   return false;
 }
 
-void set_timing(Harness& h, int channel, const Timing& timing) {
+void set_timing(Harness& h, CanBench& bench, int channel, const Timing& timing) {
   h.write_reg(reg::CAN_BT0 + 4 * channel, timing.reg());
   h.set_can_bit_clocks(channel, int(timing.clocks()));
+  bench.timing[channel] = timing;
 }
 
 bool edge_at(const Harness& h, uint64_t cycle) {
@@ -518,7 +569,7 @@ CanResult can_fields(const HarnessOptions& options) {
   std::array<ChannelState, CAN_CHANNELS> state{};
   int cases = 0, flags = 0;
   for (size_t pass = 0; pass < passes.size(); pass++) {
-    for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, ch, passes[pass][ch]);
+    for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, bench, ch, passes[pass][ch]);
     for (const FieldCase& fc : tables[pass]) {
       const int ch = fc.channel;
       const Timing& timing = passes[pass][ch];
@@ -570,6 +621,9 @@ CanResult can_fields(const HarnessOptions& options) {
       bool checker_alone = fc.target == SOF && fc.flip_main;
       h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit + 64);
       uint64_t end = h.cycle() - 1;
+      // the receivers' ACK moves the copies' bits after the ACK slot
+      const CanBench::Script* main_script = bench.script(ch, true);
+      if (main_script && size_t(k) < main_script->starts.size()) d = main_script->starts[size_t(k)] + STAGGER;
       uint64_t first = start;
       for (; first <= end && !bench.disagree(ch, first); first++) {
       }
@@ -621,18 +675,18 @@ bool all_ready(Harness& h, uint64_t limit) {
   return true;
 }
 
-void setup_registers(Harness& h, Mode mode, Check& c) {
+void setup_registers(Harness& h, CanBench& bench, Mode mode, Check& c) {
   h.configure_windows();
   h.write_reg(reg::RB_LIMIT, 0);
   h.write_reg(reg::CKPT_TIMER, 2500);
-  for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, ch, MIXED_TIMINGS[ch]);
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, bench, ch, MIXED_TIMINGS[ch]);
   if (mode != MODE_FAIL_SILENT) c.expect(h.set_mode(mode), "mode " + num(uint64_t(mode)) + " entered");
   h.fault_window = true;
 }
 
-void setup(Harness& h, Mode mode, Check& c) {
+void setup(Harness& h, CanBench& bench, Mode mode, Check& c) {
   reset_block(h);
-  setup_registers(h, mode, c);
+  setup_registers(h, bench, mode, c);
 }
 
 // first recessive bit of the frame at or after bit from
@@ -655,7 +709,7 @@ CanResult can_failsilent_others(const HarnessOptions& options) {
   CanBench bench(h);
   const Frame mixed = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
   const Frame base = build_frame({0x000, false, false, 8, std::vector<uint8_t>(8, 0)});
-  setup(h, MODE_ROLLBACK, c);
+  setup(h, bench, MODE_ROLLBACK, c);
 
   // ROLLBACK MODE
   // Channel 0 disagrees while the others carry frames. The rollback it starts
@@ -744,20 +798,16 @@ CanResult can_failsilent_others(const HarnessOptions& options) {
   bench.clear_scripts();
 
   // RESET
-  // rst_ni comes while both copies of every channel send dominant bits. The copies are
-  // recessive from the release while their resets are asserted, and send dominant bits
-  // again for five bit times from the fall of main_can_ctl_o.reset in R0+1. TXD must
-  // be recessive from the assertion, because every channel is Held from then and
-  // Armed at the first bus idle, without a restart.
+  // rst_ni comes while both copies of every channel send dominant bits. The copies go
+  // recessive with it and stay so while their resets are asserted and until they have
+  // integrated. TXD must be recessive from the assertion, because every channel is Held
+  // from then and Armed at the first bus idle, without a restart.
   constexpr int reset_cycles = 8;
   constexpr uint64_t held_dominant = 5 * CAN_RESET_BIT_CLOCKS;
   const uint64_t asserted = h.cycle() + 20;
   const std::vector<int> dominant_run(20 + reset_cycles - STAGGER, 0);
-  const std::vector<int> held_run(held_dominant, 0);
-  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+  for (int ch = 0; ch < CAN_CHANNELS; ch++)
     bench.send(ch, dominant_run, asserted - 20, 1, -1, false, dominant_run.size() - 1);
-    bench.send(ch, held_run, asserted + reset_cycles + 3, 1, -1, false, held_run.size() - 1);
-  }
   h.run(asserted - h.cycle());
   reset_block(h, reset_cycles);
   h.restart_program();
@@ -772,7 +822,7 @@ CanResult can_failsilent_others(const HarnessOptions& options) {
   }
   bench.clear_scripts();
   h.configure_windows();
-  for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, ch, MIXED_TIMINGS[ch]);
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) set_timing(h, bench, ch, MIXED_TIMINGS[ch]);
   c.expect(all_ready(h, 60000), "every channel Armed after reset");
   for (int ch = 0; ch < CAN_CHANNELS; ch++) received[ch] = h.can_node[ch].received.size();
   uint64_t clean = h.cycle() + 20;
@@ -803,7 +853,7 @@ CanResult can_other_flags(const HarnessOptions& options) {
   }
   CanBench bench(h);
   const Frame mixed = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
-  setup(h, MODE_ROLLBACK, c);
+  setup(h, bench, MODE_ROLLBACK, c);
   // Bus cycles before the guardian's delayed RX shows a level: 4 of the bus, 2 of
   // the synchronizer and STAGGER
   const uint64_t rx_delay = 4 + 2 + STAGGER;
@@ -847,10 +897,11 @@ CanResult can_other_flags(const HarnessOptions& options) {
     const uint64_t start = h.cycle() + 40;
     bench.clear_scripts();
     uint64_t d = 0;
+    int j = -1;
     if (fc.checker_misses) {
       bench.send_one(ch, true, bits, start, bit);
       bench.send_one(ch, false, mixed.bits, start + STAGGER, bit);
-      int j = k + 1;
+      j = k + 1;
       while (j < int(mixed.bits.size()) && mixed.bits[j] == bits[j]) j++;
       d = start + STAGGER + uint64_t(j) * bit;
     } else {
@@ -863,6 +914,9 @@ CanResult can_other_flags(const HarnessOptions& options) {
     bench.other[ch] = [flag_bus, bit](uint64_t t) { return t >= flag_bus && t < flag_bus + FLAG_BITS * bit ? 0 : 1; };
     h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit);
     bench.other[ch] = nullptr;
+    // Both copies resynchronize on the other node's flag while they send recessive.
+    const CanBench::Script* main_script = bench.script(ch, true);
+    if (j >= 0 && main_script && size_t(j) < main_script->starts.size()) d = main_script->starts[size_t(j)] + STAGGER;
     uint64_t first = start;
     for (; first < h.cycle() && !bench.disagree(ch, first); first++) {
     }
@@ -962,7 +1016,7 @@ CanResult can_in_rollback(const HarnessOptions& options) {
   }
   CanBench bench(h);
   const Frame frame = build_frame({0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)});
-  setup(h, MODE_ROLLBACK, c);
+  setup(h, bench, MODE_ROLLBACK, c);
   const int ch = 1;
   const Timing& timing = MIXED_TIMINGS[ch];
   const uint64_t bit = timing.clocks();
@@ -1032,7 +1086,7 @@ CanResult can_in_rollback(const HarnessOptions& options) {
   reset_block(h);
   h.restart_program();
   h.mode = MODE_FAIL_SILENT;
-  setup_registers(h, MODE_ROLLBACK, c);
+  setup_registers(h, bench, MODE_ROLLBACK, c);
   if (c.expect(wait_ready(h, ch, 0, 60 * bit + 20000), "fatal while Blocked: channel not Armed")) {
     const uint64_t start = h.cycle() + 40;
     bench.send(ch, frame.bits, start, bit, frame.data, false, size_t(frame.data) + 1);
@@ -1062,7 +1116,7 @@ CanResult can_in_rollback(const HarnessOptions& options) {
   reset_block(h);
   h.restart_program();
   h.mode = MODE_FAIL_SILENT;
-  setup_registers(h, MODE_ROLLBACK, c);
+  setup_registers(h, bench, MODE_ROLLBACK, c);
   h.write_reg(reg::CKPT_TIMER, 0);
   h.write_reg(reg::RB_LIMIT, 1);
   if (c.expect(wait_ready(h, ch, 0, 60 * bit + 20000), "fatal while Held: channel not Armed")) {
@@ -1198,7 +1252,7 @@ CanResult can_split(const HarnessOptions& options) {
   CanBench bench(h);
   const Frame base = build_frame({0x000, false, false, 8, std::vector<uint8_t>(8, 0)});
   const Frame mixed = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
-  setup(h, MODE_SPLIT, c);
+  setup(h, bench, MODE_SPLIT, c);
 
   // In split mode TXD is the main copy's TX delayed by STAGGER, whatever the checker
   // copy sends: another frame on channels 0 and 2, nothing on 1, and the same frame
@@ -1247,7 +1301,7 @@ CanResult can_masked(const HarnessOptions& options) {
   CanBench bench(h);
   const Frame frame = build_frame({0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)});
   const Frame clean = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
-  setup(h, MODE_ROLLBACK, c);
+  setup(h, bench, MODE_ROLLBACK, c);
   const int ch = 0;
   const Timing& timing = MIXED_TIMINGS[ch];
   const uint64_t bit = timing.clocks();
@@ -1339,7 +1393,7 @@ CanResult can_entry_timings(const HarnessOptions& options) {
   const Frame longest = build_frame({0x00000000, true, false, 8, std::vector<uint8_t>(8, 0)});
   const Frame base = build_frame({0x000, false, false, 8, std::vector<uint8_t>(8, 0)});
   const Frame mixed = build_frame({0x123, false, false, 4, {0xde, 0xad, 0xbe, 0xef}});
-  setup(h, MODE_SPLIT, c);
+  setup(h, bench, MODE_SPLIT, c);
   h.run(12 * MIXED_TIMINGS[3].clocks());
 
   // SPLIT TO LOCKSTEP WITH FRAMES ON THE BUS
@@ -1368,12 +1422,14 @@ CanResult can_entry_timings(const HarnessOptions& options) {
     for (uint64_t t = start; t <= last + STAGGER; t++) wrong += bench.txd(ch, t) != bench.main_tx(ch, t - STAGGER);
     c.expect(wrong == 0, name + ": TXD differs from the main TX delayed by 2 in " + num(wrong) + " cycles");
   }
+  std::array<uint64_t, CAN_CHANNELS> reset_at{};
   for (int ch = 0; ch < CAN_CHANNELS; ch++) {
     std::string name = "ch" + num(uint64_t(ch)) + " entry";
     uint64_t first = 0;
     for (uint64_t t = request; t < entered && !first; t++)
       if ((bench.at(t).main_reset >> ch) & 1) first = t;
     if (!c.expect(first != 0, name + ": no reset pulse of the main copy")) continue;
+    reset_at[ch] = first;
     // The copies are reset only after the sample point of the eleventh recessive bit on
     // the delayed RX. A bit shows there 12 cycles after its start at TXD.
     uint64_t dominant = 0;
@@ -1390,7 +1446,8 @@ CanResult can_entry_timings(const HarnessOptions& options) {
   }
 
   // FIRST FRAME AFTER THE ENTRY
-  // One channel at a time, so that each disagreement starts its own rollback.
+  // One channel at a time, so that each disagreement starts its own rollback. A copy
+  // sends once it has integrated, eleven recessive bits after its reset.
   std::array<uint64_t, CAN_CHANNELS> last_d{};
   for (int ch = 0; ch < CAN_CHANNELS; ch++) {
     const Timing& timing = MIXED_TIMINGS[ch];
@@ -1398,7 +1455,7 @@ CanResult can_entry_timings(const HarnessOptions& options) {
     std::string name = "ch" + num(uint64_t(ch)) + " first frame after the entry, " + timing.name();
     if (!c.expect(wait_ready(h, ch, 0, 60 * bit + 20000), name + ": channel not Armed")) continue;
     bench.clear_scripts();
-    const uint64_t begin = h.cycle() + 40;
+    const uint64_t begin = std::max(h.cycle() + 40, reset_at[ch] + STAGGER + (IDLE_BITS + 1) * bit);
     bench.send(ch, mixed.bits, begin, bit, mixed.data, false, size_t(mixed.data) + 1);
     const uint64_t d = begin + STAGGER + uint64_t(mixed.data) * bit;
     h.run(d - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit);
@@ -1427,7 +1484,7 @@ CanResult can_entry_timings(const HarnessOptions& options) {
     if (!c.expect(wait_ready(h, 0, last_d[0] + FTTI_CYCLES + 64, FTTI_CYCLES + 60 * bit), name + ": ch0 not Armed"))
       break;
     bench.clear_scripts();
-    const uint64_t begin = h.cycle() + 40;
+    const uint64_t begin = h.cycle() + 40 + (round == 1 ? (IDLE_BITS + 1) * bit : 0);
     bench.send(0, mixed.bits, begin, bit, mixed.data, false, size_t(mixed.data) + 1);
     repeat_d[round] = begin + STAGGER + uint64_t(mixed.data) * bit;
     h.run(repeat_d[round] - h.cycle() + (FLAG_BITS + DELIMITER_BITS + IDLE_BITS + 4) * bit);
@@ -1469,7 +1526,7 @@ CanResult can_selftest_meet(const HarnessOptions& options) {
     return result;
   }
   CanBench bench(h);
-  setup(h, MODE_ROLLBACK, c);
+  setup(h, bench, MODE_ROLLBACK, c);
   const uint64_t slowest = MIXED_TIMINGS[3].clocks();
 
   // The checker copies go dominant for one cycle on an idle bus, timed from the main's
@@ -1593,7 +1650,7 @@ CanResult can_injection_meet(const HarnessOptions& options, int offset) {
   for (Mode mode : {MODE_ROLLBACK, MODE_FAIL_SILENT}) {
     const bool rollback = mode == MODE_ROLLBACK;
     if (rollback) {
-      setup(h, mode, c);
+      setup(h, bench, mode, c);
       h.write_reg(reg::CKPT_TIMER, 0);
     }
     for (int ch = 0; ch < CAN_CHANNELS; ch++) {
@@ -1610,7 +1667,7 @@ CanResult can_injection_meet(const HarnessOptions& options, int offset) {
                                (sof ? ", SOF" : ", bit " + num(uint64_t(k)) + " from the " + (flip_main ? "main" : "checker"));
       // a fatal fault ends the run, so every fail-silent case starts from reset
       if (!rollback) {
-        setup(h, mode, c);
+        setup(h, bench, mode, c);
         h.write_reg(reg::CKPT_TIMER, 0);
       }
       const Timing& timing = MIXED_TIMINGS[ch];
@@ -1764,11 +1821,12 @@ CanResult can_after_reset(const HarnessOptions& options) {
   const uint64_t bit = CAN_RESET_BIT_CLOCKS;
   constexpr int ATTEMPT_BITS = 1 + FLAG_BITS;
 
-  // Both copies of every channel start a frame in one of the first bits after the
-  // release, at the reset bit timing. The channel is Held, so TXD stays recessive,
-  // and each copy sees a bit error on its SOF, sends its error flag and tries again
-  // after the delimiter and intermission. The bus is recessive from R0, so the first
-  // bus idle comes 10 to 11 bit times after R0 and the retry goes out whole.
+  // Both copies of every channel start a frame within a bit of the end of their bus
+  // integration, the earliest a copy may send after its reset, at the reset bit
+  // timing. The attempt is an SOF and an error flag, as from a copy that saw a bit
+  // error on its SOF, and the copies try again after the delimiter and intermission.
+  // The bus is recessive from R0, so the first bus idle comes 10 to 11 bit times
+  // after R0, TXD stays recessive up to then and the retry goes out whole.
   int frames = 0;
   for (int round = 0; round < 2; round++) {
     const std::string when = round == 0 ? "power-up reset" : "second reset";
@@ -1792,7 +1850,7 @@ CanResult can_after_reset(const HarnessOptions& options) {
       spec.data = draw.bytes(size_t(spec.dlc), spec.data);
       sent[ch] = spec;
       frame[ch] = build_frame(spec);
-      const uint64_t attempt = r0 + 1 + draw.pick(uint64_t(ch) * 7, 2 * bit);
+      const uint64_t attempt = r0 + 1 + IDLE_BITS * bit + draw.pick(uint64_t(ch) * 7, bit);
       bench.send(ch, std::vector<int>(ATTEMPT_BITS, 0), attempt, bit, -1, false, ATTEMPT_BITS - 1);
       retry[ch] = attempt + (ATTEMPT_BITS + DELIMITER_BITS + 3) * bit;
       bench.send(ch, frame[ch].bits, retry[ch], bit, -1, false, frame[ch].bits.size() - 1);
@@ -1802,7 +1860,6 @@ CanResult can_after_reset(const HarnessOptions& options) {
     h.run(end - h.cycle());
     bench.clear_scripts();
 
-    const uint64_t held_last = r0 + 10 * bit;
     const uint64_t armed_first = r0 + 11 * bit + 1;
     for (int ch = 0; ch < CAN_CHANNELS; ch++) {
       const std::string name = when + ", ch" + num(uint64_t(ch));
@@ -1812,10 +1869,6 @@ CanResult can_after_reset(const HarnessOptions& options) {
         dominant += !bench.txd(ch, t);
       }
       c.expect(dominant == 0, name + ": TXD dominant in " + num(dominant) + " cycles while Held, first " + num(first));
-      uint64_t copies = 0;
-      for (uint64_t t = r0; t <= held_last; t++) copies += !bench.gated(ch, t);
-      c.expect(copies >= ATTEMPT_BITS * bit, name + ": the copies drove " + num(copies) +
-                                                 " dominant cycles while Held (stimulus)");
       check_passed(c, bench, ch, armed_first, h.cycle() - 1, name);
       const size_t got = h.can_node[ch].received.size() - received[ch];
       c.expect(got == 1, name + ": the bus carried " + num(got) + " frames, expected the retry alone");
@@ -1841,5 +1894,220 @@ CanResult can_after_reset(const HarnessOptions& options) {
   c.expect(h.txd_violations == 0, "the harness saw " + num(uint64_t(h.txd_violations)) + " TXD violations");
   c.take(h.errors);
   result.detail = num(uint64_t(frames)) + " frames after two resets";
+  return result;
+}
+
+// ACK RESYNCHRONIZATION
+namespace {
+
+// TX and TXD of every channel in every cycle, for the transmit delay
+class PinTrace {
+ public:
+  explicit PinTrace(Harness& h) : h_(h), previous_(h.cycle_hook) {
+    h_.cycle_hook = [this](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      if (previous_) previous_(cycle, in, out);
+      if (trace_.size() <= cycle) trace_.resize(cycle + 1);
+      trace_[cycle] = {uint8_t(in.main_can_tx & 0xf), uint8_t(in.chk_can_tx & 0xf), uint8_t(out.can_txd & 0xf)};
+    };
+  }
+  ~PinTrace() { h_.cycle_hook = previous_; }
+  PinTrace(const PinTrace&) = delete;
+  PinTrace& operator=(const PinTrace&) = delete;
+
+  int main_tx(int c, uint64_t t) const { return t < trace_.size() ? (trace_[t][0] >> c) & 1 : 1; }
+  int chk_tx(int c, uint64_t t) const { return t < trace_.size() ? (trace_[t][1] >> c) & 1 : 1; }
+  int txd(int c, uint64_t t) const { return t < trace_.size() ? (trace_[t][2] >> c) & 1 : 1; }
+
+  // Every main TX edge from first up to the disagreement in d, on which the
+  // checker agrees STAGGER cycles later, and the clocks until TXD follows
+  struct Delay {
+    uint64_t edges = 0;
+    int min = 1 << 30, max = -1;
+  };
+  void delays(int c, uint64_t first, uint64_t d, Delay& delay) const {
+    for (uint64_t e = first; e + STAGGER < d; e++) {
+      if (main_tx(c, e) == main_tx(c, e - 1) || chk_tx(c, e + STAGGER) != main_tx(c, e)) continue;
+      int clocks = 99;
+      for (int k = 0; k <= 4; k++)
+        if (txd(c, e + k) == main_tx(c, e) && txd(c, e + k - 1) != main_tx(c, e)) {
+          clocks = k;
+          break;
+        }
+      delay.edges++;
+      delay.min = std::min(delay.min, clocks);
+      delay.max = std::max(delay.max, clocks);
+    }
+  }
+
+ private:
+  Harness& h_;
+  std::function<void(uint64_t, const BlockIn&, const BlockOut&)> previous_;
+  std::vector<std::array<uint8_t, 3>> trace_;
+};
+
+// Clocks by which an ACK edge at offset from the first clock of the ACK slot moves
+// a transmitter's grid, from the phase error in quanta (the specification's Bit
+// timing): none in the synchronization segment, a bit from the next clock within
+// the jump width, and the jump width beyond it.
+int ack_shift(int offset, int bit, int quantum, int jump) {
+  const int phase = offset >= 0 ? offset : bit + offset;
+  const int error = offset >= 0 ? phase / quantum : phase / quantum - bit / quantum;
+  if (error == 0) return 0;
+  if (std::abs(error) <= jump) return offset + 1;
+  return error > 0 ? jump * quantum : -jump * quantum;
+}
+
+Timing ack_timing(int kbit) {
+  // one quantum of jump width at 1 Mbit/s, two at 500 kbit/s and three at 125 kbit/s
+  if (kbit == 125) return {39, 6, 3, 3, 2};
+  if (kbit == 500) return {9, 6, 3, 3, 1};
+  return {4, 6, 3, 3, 0};
+}
+
+}  // namespace
+
+CanResult can_ack_resync(const HarnessOptions& options, int kbit) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  PinTrace trace(h);
+  const Timing timing = ack_timing(kbit);
+  const uint64_t bit = timing.clocks();
+  const std::string rate = num(uint64_t(kbit)) + " kbit/s";
+
+  reset_block(h);
+  h.configure_windows();
+  h.write_reg(reg::RB_LIMIT, 0);
+  h.write_reg(reg::CKPT_TIMER, 2500);
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) {
+    h.write_reg(reg::CAN_BT0 + 4 * ch, timing.reg());
+    h.set_can_bit_clocks(ch, int(bit));
+    h.main_can[ch].set_sjw(timing.sjw + 1);
+    h.chk_can[ch].set_sjw(timing.sjw + 1);
+  }
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  h.fault_window = true;
+
+  SeedDraw draw(options.seed, 31);
+  CanFrame frame{uint32_t(draw.value(0x2a5, 0, MAX_BASE_ID)), {uint8_t(draw.value(0x5c, 0, 255))}};
+  int ack_slot = 0;
+  const size_t frame_bits = can_frame_bits(frame, &ack_slot).size();
+
+  // Positions after the ACK slot, each after a late and an early ACK one quantum
+  // beyond the jump width, which moves the copies' grid by exactly the jump width. A
+  // short dominant pulse of one copy in the last intermission bit is then followed by
+  // the copies' next SOF, an agreed edge, after an ACK within the jump width, which
+  // starts a bit in the clock after the edge. Other seeds draw every ACK offset.
+  struct AckCase {
+    std::string position;
+    size_t bit;
+    int offset;   // ACK edge on the copies' RX, from the first clock of their ACK slot
+    bool glitch;  // a short dominant pulse of one copy, then the next frame's SOF
+  };
+  const int quantum = int(timing.quantum()), jump = timing.sjw + 1;
+  const int beyond = (jump + 1) * quantum, within = jump * quantum;
+  std::vector<AckCase> cases;
+  for (int late = 1; late >= 0; late--) {
+    const int offset = late ? beyond : -beyond;
+    cases.push_back({"ACK delimiter", size_t(ack_slot) + 1, offset, false});
+    for (int i = 0; i < 7; i++) cases.push_back({"EOF bit " + num(uint64_t(i)), size_t(ack_slot) + 2 + i, offset, false});
+    for (int i = 0; i < CAN_INTERMISSION_BITS; i++)
+      cases.push_back({"intermission bit " + num(uint64_t(i)), frame_bits + i, offset, false});
+    cases.push_back({"pulse in intermission bit 2, then SOF", frame_bits + 2, late ? within : -within, true});
+  }
+  for (AckCase& ac : cases) ac.offset = int(int64_t(draw.value(uint64_t(ac.offset + beyond), 0, 2 * beyond))) - beyond;
+
+  std::array<uint64_t, CAN_CHANNELS> last_d{};
+  PinTrace::Delay delay;
+  int64_t offset_min = 1 << 30, offset_max = -(1 << 30);
+  int measured = 0;
+  for (size_t n = 0; n < cases.size(); n++) {
+    const AckCase& ac = cases[n];
+    const int ch = int(n % CAN_CHANNELS);
+    const bool flip_main = draw.value(n % 2, 0, 1) == 1;
+    const int ack_offset = ac.offset;
+    const std::string name = rate + " " + ac.position + ", ACK at " + std::to_string(ack_offset) + " clocks, " +
+                             (flip_main ? "main" : "checker") + " copy, ch" + num(uint64_t(ch));
+    const uint64_t not_before = last_d[ch] ? last_d[ch] + FTTI_CYCLES + 64 : 0;
+    if (!c.expect(wait_ready(h, ch, not_before, FTTI_CYCLES + 60 * bit + 20000), name + ": channel not Armed")) break;
+    CanCopy& main = h.main_can[ch];
+    CanCopy& checker = h.chk_can[ch];
+    CanCopy& upset = flip_main ? main : checker;
+    h.can_node[ch].ack_offset = ack_offset;
+    const size_t disagreements = h.disagree_cycles[ch].size();
+    const size_t flags = h.flag_starts[ch].size();
+
+    const uint64_t start = h.cycle() + 10;
+    main.queue(frame, start);
+    checker.queue(frame, start + STAGGER);
+    if (ac.glitch) {
+      main.back_to_back = checker.back_to_back = true;
+      main.queue(frame, start);
+      checker.queue(frame, start + STAGGER);
+    } else {
+      upset.flip_bit(ac.bit);
+    }
+    if (!c.expect(h.run_until(20 * bit, [&] { return main.sending(); }), name + ": the main copy sent nothing")) break;
+    const uint64_t sof = main.frame_start;
+    if (ac.glitch) {
+      // a quarter bit of dominant TX from the middle of the bit
+      const bool reached = h.run_until((frame_bits + 4) * bit, [&] { return main.bit_starts.size() > ac.bit; });
+      if (!c.expect(reached, name + ": the main copy did not reach the bit")) break;
+      const uint64_t bit_start = main.bit_starts[ac.bit];
+      upset.glitch(bit_start + bit / 2 + (flip_main ? 0 : STAGGER), bit / 4);
+    }
+    const bool seen = h.run_until((frame_bits + 4) * bit, [&] { return h.disagree_cycles[ch].size() > disagreements; });
+    if (!c.expect(seen, name + ": no disagreement at the guardian")) break;
+    const uint64_t d = h.disagree_cycles[ch].back();
+    last_d[ch] = d;
+
+    // the copies' grid at the disagreement
+    const uint64_t grid = main.frame_start + STAGGER;
+    const uint64_t boundary = grid + ((d - grid) / bit + 1) * bit;
+    int shift_main = 0, shift_checker = 0;
+    for (const CanCopy::Resync& r : main.resyncs)
+      if (int(r.bit) + 1 >= ack_slot && int(r.bit) <= ack_slot) shift_main += r.shift;
+    for (const CanCopy::Resync& r : checker.resyncs)
+      if (int(r.bit) + 1 >= ack_slot && int(r.bit) <= ack_slot) shift_checker += r.shift;
+    const int expected_shift = ack_shift(ack_offset, int(bit), quantum, jump);
+    c.expect(shift_main == expected_shift && shift_checker == expected_shift,
+             name + ": the ACK moved the copies' grid by " + std::to_string(shift_main) + " and " +
+                 std::to_string(shift_checker) + " clocks, expected " + std::to_string(expected_shift));
+    if (!ac.glitch)
+      c.expect(d == grid + ac.bit * bit, name + ": disagreement in " + num(d) + ", expected the bit start " +
+                                             num(grid + ac.bit * bit));
+
+    h.run((FLAG_BITS + 2) * bit);
+    main.back_to_back = checker.back_to_back = false;
+    if (!c.expect(h.flag_starts[ch].size() > flags, name + ": no error flag on TXD")) continue;
+    const uint64_t flag = h.flag_starts[ch][flags];
+    const int64_t offset = int64_t(flag) - int64_t(boundary);
+    offset_min = std::min(offset_min, offset);
+    offset_max = std::max(offset_max, offset);
+    measured++;
+    PinTrace::Delay one;
+    trace.delays(ch, sof, d, one);
+    delay.edges += one.edges;
+    delay.min = std::min(delay.min, one.min);
+    delay.max = std::max(delay.max, one.max);
+    std::printf("  %s: D+%" PRIu64 " to the copies' boundary, flag offset %+" PRId64 ", grid moved %+d, TX delay %d to %d over %" PRIu64 " edges\n",
+                name.c_str(), boundary - d, offset, shift_main, one.min, one.max, one.edges);
+    c.expect(offset == 0, name + ": flag " + std::to_string(offset) + " clocks from the copies' bit boundary");
+    c.expect(one.min == STAGGER && one.max == STAGGER, name + ": transmit delay " + std::to_string(one.min) + " to " +
+                                                          std::to_string(one.max) + " clocks");
+  }
+  for (int ch = 0; ch < CAN_CHANNELS; ch++) h.can_node[ch].ack_offset = CAN_LOOP_CLOCKS;
+  std::printf("guardian flag after the ACK at %s: offsets %+" PRId64 " to %+" PRId64 " over %d cases, transmit delay %d to %d clocks over %" PRIu64 " edges\n",
+              rate.c_str(), offset_min, offset_max, measured, delay.min, delay.max, delay.edges);
+  c.expect(measured == int(cases.size()), num(uint64_t(measured)) + " of " + num(cases.size()) + " cases measured");
+  c.expect(h.txd_violations == 0, "the harness saw " + num(uint64_t(h.txd_violations)) + " TXD violations");
+  c.expect(!h.rst_req(), "reset request raised");
+  c.take(h.errors);
+  result.detail = num(uint64_t(measured)) + " cases, flag offsets " + std::to_string(offset_min) + " to " +
+                  std::to_string(offset_max) + ", delay " + std::to_string(delay.min) + " to " + std::to_string(delay.max);
   return result;
 }

@@ -36,3 +36,7 @@ CanResult can_selftest_meet(const HarnessOptions& options);
 CanResult can_injection_meet(const HarnessOptions& options, int offset);
 // A frame from both copies of every channel in the first bits after rst_ni
 CanResult can_after_reset(const HarnessOptions& options);
+// Disagreements in the ACK delimiter, every EOF bit and the intermission after an ACK
+// that moved the copies' grid late or early by the jump width, and a short pulse of one
+// copy followed by the copies' SOF, at 125, 500 or 1000 kbit/s
+CanResult can_ack_resync(const HarnessOptions& options, int kbit);

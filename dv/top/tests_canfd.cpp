@@ -3,8 +3,10 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <cstdlib>
 
 #include "check.h"
+#include "draw.h"
 #include "flm_regs.h"
 
 namespace {
@@ -178,7 +180,7 @@ std::vector<FdCase> rate_pair_cases() {
   FdCase lost_delimiter = lost;
   lost_delimiter.name = "arbitration lost, main CRC delimiter of the winner";
   lost_delimiter.frame = fd_frame(0x5a0, 8, true, false, 37);
-  lost_delimiter.other = fd_frame(0x59f, 12, true, false, 38);
+  lost_delimiter.other = fd_frame(0x595, 12, true, false, 38);
   lost_delimiter.flip_main = true;
   lost_delimiter.field = FdField::CRC_DELIMITER;
   lost_delimiter.index = 0;
@@ -502,6 +504,10 @@ CanResult run_cases(const HarnessOptions& options, const FdRates& rates, const s
       }
       expected = boundary;
     }
+    // From the ACK slot on, the copies move their bits with the receivers' ACK and the
+    // channel moves its timing with them, so the steady copy's next bit start is the
+    // boundary.
+    if (in_frame && k > bits.crc_delimiter && copy_next != ~0ull) expected = copy_next;
     bool resynchronized = !in_frame || k > bits.crc_delimiter + 1;
     bool brs_only_on_txd = in_frame && fc.field == FdField::BRS && bits.brs < 0;
     if (!resynchronized && !brs_only_on_txd)
@@ -650,5 +656,191 @@ CanResult canfd_models(const std::string& out) {
     std::printf("  %s: %zu frames decoded, transmitter delay %d\n", rates.name.c_str(), decoder.received.size(),
                 sender.tdc_clocks);
   }
+  return result;
+}
+
+// ACK RESYNCHRONIZATION
+namespace {
+
+// Clocks by which an ACK edge at offset from the first clock of the ACK slot moves a
+// transmitter's grid, from the phase error in quanta (the specification's Bit timing)
+int ack_shift(int offset, const FdTiming& t) {
+  const int bit = t.clocks(), quantum = t.quantum(), jump = t.sjw + 1;
+  const int phase = offset >= 0 ? offset : bit + offset;
+  const int error = offset >= 0 ? phase / quantum : phase / quantum - bit / quantum;
+  if (error == 0) return 0;
+  if (std::abs(error) <= jump) return offset + 1;
+  return error > 0 ? jump * quantum : -jump * quantum;
+}
+
+// An FD frame whose last two bits before the CRC delimiter are recessive. The delayed
+// RX still shows them at the delimiter's sample point, so the receivers' ACK that
+// follows is a synchronization edge.
+FdFrame ack_frame(uint32_t id, bool brs, uint32_t pattern) {
+  for (;; pattern++) {
+    FdFrame frame = fd_frame(id, 8, brs, false, pattern);
+    const FdBits bits = frame_bits(frame);
+    const int k = bits.crc_delimiter;
+    if (!brs || (bits.bits[k - 1].value && bits.bits[k - 2].value)) return frame;
+  }
+}
+
+struct AckCase {
+  std::string position;
+  FdField field;  // END_OF_FRAME with index 7 to 9 is an intermission bit
+  int index;
+  int offset;
+  bool brs;
+  bool glitch;
+};
+
+}  // namespace
+
+CanResult canfd_ack_resync(const HarnessOptions& options) {
+  CanResult result;
+  Check c{result, ""};
+  Harness h(options);
+  if (!h.ok()) {
+    c.expect(false, h.load_error());
+    return result;
+  }
+  const FdRates rates = rates_1m_8m();
+  FdBench bench(h, rates, 1u, "", LOOP_DELAY);
+  FdBench::Channel& ch = bench.channel(0);
+  FdNode& node = bench.node(0, bench.add_node(0));
+  const uint64_t nominal = uint64_t(rates.nominal.clocks());
+  const int quantum = rates.nominal.quantum(), jump = rates.nominal.sjw + 1;
+  SeedDraw draw(options.seed, 53);
+
+  reset_block(h);
+  h.configure_windows();
+  bench.write_timing(0);
+  h.write_reg(reg::RB_LIMIT, 0);
+  h.write_reg(reg::CKPT_TIMER, 2500);
+  h.write_reg(reg::FTTI, uint32_t(FTTI_CYCLES));
+  c.expect(h.set_mode(MODE_ROLLBACK), "rollback mode entered");
+  h.fault_window = true;
+
+  // The ACK of a node that follows the bus reaches the copies' RX a loop delay into
+  // their ACK slot. A clean frame measures that delay.
+  auto ack_start = [](const FdNode& copy, size_t from) {
+    for (size_t i = from; i < copy.bit_starts.size(); i++)
+      if (copy.bit_starts[i].own && copy.bit_starts[i].field == FdField::ACK_SLOT) return copy.bit_starts[i].cycle;
+    return uint64_t(0);
+  };
+  size_t from = ch.main.bit_starts.size();
+  size_t resyncs = ch.main.resyncs.size();
+  bench.queue(0, ack_frame(0x2c3, true, 61), h.cycle() + 2 * nominal);
+  h.run_until(200 * nominal, [&] { return ch.main.sent.size() == 1 && bench.settled(0); });
+  const uint64_t clean_ack = ack_start(ch.main, from);
+  int natural = -1;
+  // the main copy's RX is can_rxd_i two cycles late
+  for (uint64_t t = clean_ack + 3; clean_ack && t < clean_ack + nominal && natural < 0; t++)
+    if (!((bench.at(t - 2).rxd) & 1) && ((bench.at(t - 3).rxd) & 1)) natural = int(t - clean_ack);
+  c.expect(ch.main.resyncs.size() > resyncs, "the main copy did not resynchronize on the ACK of the clean frame");
+  if (!c.expect(natural > 0, "no ACK edge measured on the clean frame")) return result;
+  std::printf("  the ACK reaches the copies' RX %d clocks into their ACK slot\n", natural);
+
+  // Late ACKs one quantum beyond the jump width move the copies' grid by the jump
+  // width. An early one falls into the CRC delimiter, which is not a synchronization
+  // edge after a switch to the data set, so the early cases use frames without BRS
+  // and one with BRS that moves nothing. A pulse of one copy in the last intermission
+  // bit is followed by the copies' next SOF after an ACK within the jump width.
+  const int beyond = (jump + 1) * quantum, early = -(jump * quantum + 1);
+  std::vector<AckCase> cases;
+  for (int late = 1; late >= 0; late--) {
+    const int offset = late ? beyond : early;
+    cases.push_back({"ACK delimiter", FdField::ACK_DELIMITER, 0, offset, late == 1, false});
+    for (int i = 0; i < 7; i++) cases.push_back({"EOF bit " + num(uint64_t(i)), FdField::END_OF_FRAME, i, offset, late == 1, false});
+    for (int i = 0; i < 3; i++)
+      cases.push_back({"intermission bit " + num(uint64_t(i)), FdField::END_OF_FRAME, 7 + i, offset, late == 1, false});
+    cases.push_back({"pulse in intermission bit 2, then SOF", FdField::END_OF_FRAME, 9, late ? jump * quantum : -jump * quantum,
+                     late == 1, true});
+  }
+  cases.push_back({"EOF bit 6, BRS", FdField::END_OF_FRAME, 6, early, true, false});
+  for (AckCase& ac : cases) ac.offset = int(int64_t(draw.value(uint64_t(ac.offset + beyond), 0, 2 * beyond))) - beyond;
+
+  uint64_t last_d = 0;
+  int measured = 0;
+  int64_t offset_min = INT64_MAX, offset_max = INT64_MIN;
+  for (size_t n = 0; n < cases.size(); n++) {
+    const AckCase& ac = cases[n];
+    const bool flip_main = draw.value(n % 2, 0, 1) == 1;
+    const std::string name = rates.name + " " + ac.position + ", " + (ac.brs ? "BRS" : "no BRS") + ", ACK at " +
+                             std::to_string(ac.offset) + " clocks, " + (flip_main ? "main" : "checker") + " copy";
+    const uint64_t not_before = last_d ? last_d + FTTI_CYCLES + 64 : 0;
+    if (!c.expect(channel_ready(h, 0, not_before, FTTI_CYCLES + 400 * nominal), name + ": channel not Armed")) break;
+    FdNode& upset = flip_main ? ch.main : ch.checker;
+    FdNode& steady = flip_main ? ch.checker : ch.main;
+    const uint64_t lead = flip_main ? 0 : STAGGER;
+    node.ack_delay = ac.offset - natural;
+    const size_t main_from = ch.main.bit_starts.size(), steady_from = steady.bit_starts.size();
+    const size_t main_resyncs = ch.main.resyncs.size(), steady_resyncs = steady.resyncs.size();
+    const size_t d_before = h.disagree_cycles[0].size(), f_before = h.flag_starts[0].size();
+    const FdFrame frame = ack_frame(uint32_t(0x300 + n), ac.brs, uint32_t(70 + n));
+    bench.queue(0, frame, h.cycle() + 2 * nominal);
+    if (ac.glitch) bench.queue(0, fd_frame(uint32_t(0x380 + n), 0, ac.brs, false, 1), h.cycle());
+    const bool intermission = ac.field == FdField::END_OF_FRAME && ac.index >= 7;
+    if (!intermission) upset.flip(ac.field, ac.index);
+    if (intermission) {
+      // the upset copy's last EOF bit, then its intermission bits on nominal bits
+      size_t upset_from = upset.bit_starts.size();
+      uint64_t eof_last = 0;
+      h.run_until(400 * nominal, [&] {
+        for (size_t i = upset_from; i < upset.bit_starts.size(); i++)
+          if (upset.bit_starts[i].own && upset.bit_starts[i].field == FdField::END_OF_FRAME && upset.bit_starts[i].index == 6)
+            eof_last = upset.bit_starts[i].cycle;
+        return eof_last != 0;
+      });
+      if (!c.expect(eof_last != 0, name + ": the copy never reached its last EOF bit")) break;
+      const uint64_t bit_start = eof_last + uint64_t(ac.index - 6) * nominal;
+      if (ac.glitch) upset.glitch(bit_start + nominal / 2, nominal / 4);
+      else upset.flip_at(bit_start);
+    }
+    const bool seen = h.run_until(400 * nominal, [&] { return h.disagree_cycles[0].size() > d_before; });
+    if (!c.expect(seen, name + ": no disagreement at the guardian")) break;
+    const uint64_t d = h.disagree_cycles[0][d_before];
+    last_d = d;
+    h.run((FLAG_BITS + 2) * nominal);
+    if (!c.expect(h.flag_starts[0].size() > f_before, name + ": no error flag on TXD")) continue;
+    const uint64_t f = h.flag_starts[0][f_before];
+
+    // the steady copy's grid from its ACK delimiter, which both copies start after the ACK
+    uint64_t origin = 0;
+    for (size_t i = steady_from; i < steady.bit_starts.size() && !origin; i++)
+      if (steady.bit_starts[i].own && steady.bit_starts[i].field == FdField::ACK_DELIMITER) origin = steady.bit_starts[i].cycle + lead;
+    if (!c.expect(origin != 0 && origin <= d, name + ": the steady copy has no ACK delimiter before the disagreement")) continue;
+    const uint64_t boundary = origin + ((d - origin) / nominal + 1) * nominal;
+    const uint64_t ack = ack_start(ch.main, main_from);
+    int shift_main = 0, shift_steady = 0;
+    for (size_t i = main_resyncs; i < ch.main.resyncs.size(); i++)
+      if (ack && ch.main.resyncs[i].cycle + nominal >= ack && ch.main.resyncs[i].cycle < ack + nominal) shift_main += ch.main.resyncs[i].shift;
+    for (size_t i = steady_resyncs; i < steady.resyncs.size(); i++)
+      if (ack && steady.resyncs[i].cycle + nominal >= ack + lead && steady.resyncs[i].cycle < ack + lead + nominal)
+        shift_steady += steady.resyncs[i].shift;
+    const int expected_shift = ac.brs && ac.offset < 0 ? 0 : ack_shift(ac.offset, rates.nominal);
+    c.expect(shift_main == expected_shift && shift_steady == expected_shift,
+             name + ": the ACK moved the copies' grid by " + std::to_string(shift_main) + " and " +
+                 std::to_string(shift_steady) + " clocks, expected " + std::to_string(expected_shift));
+    const int64_t offset = int64_t(f) - int64_t(boundary);
+    offset_min = std::min(offset_min, offset);
+    offset_max = std::max(offset_max, offset);
+    measured++;
+    std::printf("  %s: D+%" PRIu64 " to the copies' boundary, flag offset %+" PRId64 ", grid moved %+d\n", name.c_str(),
+                boundary - d, offset, shift_main);
+    c.expect(offset == 0, name + ": flag " + std::to_string(offset) + " clocks from the copies' bit boundary");
+  }
+  node.ack_delay = 0;
+  const FdBench::Delay& delay = bench.delay[0];
+  std::printf("guardian flag after the ACK at %s: offsets %+" PRId64 " to %+" PRId64 " over %d cases, transmit delay %d to %d clocks over %" PRIu64 " edges\n",
+              rates.name.c_str(), offset_min, offset_max, measured, delay.min, delay.max, delay.edges);
+  c.expect(measured == int(cases.size()), num(uint64_t(measured)) + " of " + num(cases.size()) + " cases measured");
+  c.expect(delay.edges > 0 && delay.min == STAGGER && delay.max == STAGGER,
+           "transmit delay from " + std::to_string(delay.min) + " to " + std::to_string(delay.max) + " clocks");
+  c.expect(h.txd_violations == 0, num(uint64_t(h.txd_violations)) + " cycles of TXD outside the gate rule");
+  c.expect(!h.rst_req(), "reset request raised");
+  c.take(h.errors, "harness: ");
+  result.detail = num(uint64_t(measured)) + " cases, flag offsets " + std::to_string(offset_min) + " to " +
+                  std::to_string(offset_max) + ", delay " + std::to_string(delay.min) + " to " + std::to_string(delay.max);
   return result;
 }

@@ -15,3 +15,7 @@ CanResult canfd_rate_pair(const HarnessOptions& options, const FdRates& rates, c
 CanResult canfd_cases(const HarnessOptions& options, const std::string& kind, const std::string& vcd);
 // The FD models against each other and against sigrok-cli, without the block
 CanResult canfd_models(const std::string& out);
+// Disagreements in the ACK delimiter, every EOF bit and the intermission after a late
+// or early ACK at 1 Mbit/s with 8 Mbit/s, and a short pulse of one copy followed by
+// the copies' SOF
+CanResult canfd_ack_resync(const HarnessOptions& options);

@@ -382,10 +382,14 @@ class PortBench {
  private:
   void drive(bool main, BitVec& can) {
     const uint64_t now = h_.cycle();
+    const uint32_t held = h_.can_held(main);
     for (const Script& s : scripts_)
-      if (s.main == main && !s.tx(now)) can.w[0] &= ~(1u << s.channel);
+      if (s.main == main && !s.tx(now) && !((held >> s.channel) & 1)) can.w[0] &= ~(1u << s.channel);
     for (int c = 0; c < CAN_CHANNELS && !main; c++)
-      if (now >= invert[c].first && now <= invert[c].last) can.w[0] ^= 1u << c;
+      if (now >= invert[c].first && now <= invert[c].last) {
+        can.w[0] ^= 1u << c;
+        h_.can_upset[1] |= 1u << c;
+      }
   }
 
   void record(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
