@@ -57,6 +57,7 @@ module tb_can_fd_node
   bit           tx_bit;
   bit           out_flip;
   bit           synced;
+  bit           restarted;  // a late edge started the transmitted bit again
   bit           sampled;
   int           recessive_run;
   int           flag_bits;
@@ -86,6 +87,19 @@ module tb_can_fd_node
   int           loop_count;
   bit           check_due                                                      [Ring];
   bit           check_value                                                    [Ring];
+
+  // a sent bit from a recessive BRS up to the CRC delimiter, whose echo comes back late
+  function automatic bit echo_span();
+    int brs_at;
+    int delimiter_at;
+    brs_at = -1;
+    delimiter_at = -1;
+    for (int i = 0; i < bits.length; i++) begin
+      if (bits.field[i] == CAN_FIELD_BRS && bits.value[i]) brs_at = i;
+      if (bits.field[i] == CAN_FIELD_CRC_DELIMITER) delimiter_at = i;
+    end
+    return brs_at >= 0 && bit_count >= brs_at && bit_count <= delimiter_at;
+  endfunction
 
   function automatic int quantum_clocks(bit data);
     return data ? int'(data_timing_i.brp) + 1 : int'(timing_i.brp) + 1;
@@ -270,6 +284,7 @@ module tb_can_fd_node
       tx_bit = 1'b1;
       out_flip = 1'b0;
       synced = 1'b0;
+      restarted = 1'b0;
       sampled = 1'b1;
       recessive_run = 0;
       flag_bits = 0;
@@ -360,6 +375,7 @@ module tb_can_fd_node
         end
 
         // hard synchronization on a start of frame
+        restarted = 1'b0;
         hard_sync = fall && (state == N_IDLE || (state == N_INTERMISSION && intermission_bit == 2));
         start_now = start_i && pending && (state == N_IDLE || state == N_INTERMISSION);
         if (start_now && !hard_sync) begin
@@ -377,8 +393,11 @@ module tb_can_fd_node
           position = 0;
           bit_start = 1'b1;
         end else begin
-          // resynchronization of a receiver, at most SJW+1 quanta
-          if (fall && state == N_FRAME && !transmitter && !synced && sampled && position != 0) begin
+          // Resynchronization, at most SJW+1 quanta. A transmitter resynchronizes in the
+          // nominal phase outside BRS to the CRC delimiter, the ACK slot included, and not
+          // on a late edge while it sends dominant, and its bit starts again on a late edge.
+          if (fall && state == N_FRAME && !synced && sampled && position != 0 &&
+              (!transmitter || (!data_set && !echo_span()))) begin
             int quantum;
             int quanta;
             int error;
@@ -392,7 +411,11 @@ module tb_can_fd_node
             if (quantum != 0) begin
               if (position <= sample_at) begin
                 error = quantum;
-                if (error <= jump) begin
+                if (transmitter && !(tx_bit ^ out_flip)) begin
+                end else if (error <= jump && transmitter) begin
+                  position  = -1;
+                  restarted = 1'b1;
+                end else if (error <= jump) begin
                   position = bit_length - 1;
                 end else begin
                   sample_at += jump * tq;
@@ -455,7 +478,7 @@ module tb_can_fd_node
       end
       rx_prev = rx_i;
       tx_o <= tx_bit ^ out_flip;
-      bit_start_o <= bit_start;
+      bit_start_o <= bit_start || restarted;
     end
   end
 

@@ -95,6 +95,10 @@ module tb_can_guardian;
   logic [NumCh-1:0] copy_rst_n;
   logic random_inject;
   logic [NumCh-1:0] inject_force;  // injection in the next cycle
+  int ack_shift[NumCh];  // clocks the other node's ACK is moved
+  logic [NumCh-1:0] main_sending;
+  logic [NumCh-1:0] main_last_intermission;  // first clock of the main copy's last intermission bit
+  logic [NumCh-1:0] ack_cases;  // flags of the ACK cases are measured against the main copy
 
   // RESULTS
   int passed = 0;
@@ -115,6 +119,12 @@ module tb_can_guardian;
   int flags_tx_timed[NumCh];  // flags checked against the transmitting copy's own bit starts
   int flag_bad[NumCh];
   int flag_length_bad[NumCh];  // flags not exactly six bit times long
+  int natural_ack[NumCh] = '{default: -1};  // ACK on the main copy's RX, clocks into its ACK slot
+  int ack_flags[NumCh];
+  int ack_flag_bad[NumCh];
+  longint ack_offset_min[NumCh] = '{default: 1 << 30};
+  longint ack_offset_max[NumCh] = '{default: -(1 << 30)};
+  int reset_tx_bad[NumCh];  // a copy's TX dominant while it is held in reset
   longint flag_delay[NumCh];  // last flag, clocks from the disagreement to its start
   longint fatal_cycle;
   longint silent_boundary[NumCh] = '{default: -1};
@@ -223,6 +233,7 @@ module tb_can_guardian;
       .data_i     (frame_data[c]),
       .flip_i     (flip_main[c]),
       .flip_bit_i (flip_bit[c]),
+      .ack_shift_i(0),
       .tx_o       (main_tx[c]),
       .idle_o     (),
       .sent_o     (sent_main[c]),
@@ -244,6 +255,7 @@ module tb_can_guardian;
       .data_i     (data_line[Stagger-1]),
       .flip_i     (flip_line[Stagger-1]),
       .flip_bit_i (flip_bit[c]),
+      .ack_shift_i(0),
       .tx_o       (chk_node_tx),
       .idle_o     (),
       .sent_o     (),
@@ -268,6 +280,7 @@ module tb_can_guardian;
       .data_i     (64'hC0FF_EE00_0000_0000 + 64'(c)),
       .flip_i     (1'b0),
       .flip_bit_i (0),
+      .ack_shift_i(ack_shift[c]),
       .tx_o       (other_tx),
       .idle_o     (),
       .sent_o     (sent_other[c]),
@@ -429,8 +442,36 @@ module tb_can_guardian;
       end
     end
 
+    assign main_sending[c] = u_main.transmitter;
+    assign main_last_intermission[c] = int'(u_main.state) == 5 && u_main.recessive_run == 2 &&
+        u_main.clock_in_bit == 0;
+
+    // ACK ON THE MAIN COPY'S RX
+    // clocks from the first clock of the main copy's ACK slot to the receivers' ACK
+    longint ack_slot_start = -1;
+    logic rx_was = 1'b1;
+
+    always @(negedge clk) begin
+      // the node counts a bit from its sample point, so its ACK slot starts at the next bit start
+      if (rst_n && u_main.transmitter && u_main.bit_index == u_main.ack_slot) begin
+        if (ack_slot_start < 0 && u_main.clock_in_bit == 0) ack_slot_start = cycle;
+        if (ack_slot_start >= 0 && rx_was && !rxd_sync[c] && ack_shift[c] == 0 && natural_ack[c] < 0)
+          natural_ack[c] = int'(cycle - ack_slot_start);
+      end else begin
+        ack_slot_start = -1;
+      end
+      rx_was = rxd_sync[c];
+    end
+
+    // COPIES IN RESET
+    always @(negedge clk) begin
+      if (!main_rst_n && main_tx[c] !== 1'b1) reset_tx_bad[c]++;
+      if (!rst_line[Stagger-1] && chk_node_tx !== 1'b1) reset_tx_bad[c]++;
+    end
+
     // FLAG MEASUREMENT
     bit active = 0;
+    bit ack_pending = 0;
     longint disagree_at;
     longint first_boundary;
     longint seventh_boundary;
@@ -449,6 +490,7 @@ module tb_can_guardian;
       end else begin
         if (disagree[c]) begin
           active = 1;
+          ack_pending = ack_cases[c];
           disagree_at = cycle - 1;
           first_boundary = -1;
           seventh_boundary = -1;
@@ -469,6 +511,18 @@ module tb_can_guardian;
           if (!txd[c]) begin
             dominant_clocks++;
             if (first_dominant < 0) first_dominant = cycle;
+          end
+          // ACK cases: the flag at the main copy's next bit start, once both are known
+          if (ack_pending && first_dominant >= 0 && tx_boundary >= 0) begin
+            longint offset;
+            ack_pending = 0;
+            offset = first_dominant - tx_boundary;
+            ack_flags[c]++;
+            if (offset != 0) ack_flag_bad[c]++;
+            if (offset < ack_offset_min[c]) ack_offset_min[c] = offset;
+            if (offset > ack_offset_max[c]) ack_offset_max[c] = offset;
+            $display("ch%0d %0d kbit/s ACK case: disagreement %0d, main copy's next bit start %0d, flag from %0d (offset %0d)",
+                     c, kbit(c), disagree_at, tx_boundary, first_dominant, offset);
           end
           if (boundaries <= 14 && txd[c] != !(boundaries >= 1 && boundaries <= 6)) shape_ok = 0;
           if (!rxd_sync[c]) last_bus_dominant = cycle;
@@ -677,6 +731,46 @@ module tb_can_guardian;
     tick(n * (Brp[c] + 1) * 16);
   endtask
 
+  // ACK RESYNCHRONIZATION
+  // The other node's ACK reaches the main copy's RX one quantum past the jump width late,
+  // or early by the jump width and one clock, or by as much as the delimiter's phase
+  // segment 2 allows, so the copies move their bits by the jump width. A copy then
+  // inverts the ACK delimiter, each EOF bit or an intermission bit. Last, the checker
+  // copy is dominant for a quarter bit in the middle of the last intermission bit, and
+  // the copies' next SOF follows as an agreed edge.
+  task automatic ack_sequence(input int c);
+    int tq;
+    int jump;
+    int bit_length;
+    int offset;
+    int flags_seen;
+    tq = Brp[c] + 1;
+    jump = Sjw[c] + 1;
+    bit_length = 16 * tq;
+    check(natural_ack[c] > 0, $sformatf("ACK measured on ch%0d (%0d clocks)", c, natural_ack[c]));
+    for (int late = 1; late >= 0; late--) begin
+      offset = (late != 0) ? (jump + 1) * tq : -((jump < 4) ? jump * tq + 1 : 4 * tq - 1);
+      ack_shift[c] = offset - natural_ack[c];
+      for (int k = 1; k <= 11; k++) begin
+        send(c, 11'(12'h300 + 12'(16 * c) + 12'(k)), (k % 2 == 1) ? 1000 + k : -2, (k % 2 == 1) ? -2 : 1000 + k);
+        wait_recovered(NumCh'(1) << c, $sformatf("ch%0d ACK at %0d, bit %0d after the ACK slot", c, offset, k));
+      end
+      send(c, 11'h3F0 - 11'(c), -2, -2);
+      while (!main_sending[c]) @(posedge clk);
+      send(c, 11'h3E0 - 11'(c), -2, -2);
+      while (!main_last_intermission[c]) @(posedge clk);
+      flags_seen = disagreements[c];
+      tick(bit_length / 2 + Stagger);
+      chk_dominant[c] <= 1'b1;
+      tick(bit_length / 4);
+      chk_dominant[c] <= 1'b0;
+      while (disagreements[c] == flags_seen && cycle < Watchdog) @(posedge clk);
+      tick(2);
+      wait_armed(NumCh'(1) << c, $sformatf("ch%0d ACK at %0d, pulse before the next SOF", c, offset));
+    end
+    ack_shift[c] = 0;
+  endtask
+
   // TEST SEQUENCE
   initial begin
     int seed;
@@ -709,6 +803,8 @@ module tb_can_guardian;
     copy_rst_n = '1;
     random_inject = 1'b1;
     inject_force = '0;
+    ack_cases = '0;
+    for (int c = 0; c < NumCh; c++) ack_shift[c] = 0;
     tick(5);
     rst_n <= 1'b1;
 
@@ -892,6 +988,23 @@ module tb_can_guardian;
     wait_armed(all, "armed after reset in mid-traffic");
     clean_traffic(all, "traffic after reset");
 
+    // ACK RESYNCHRONIZATION AT THE THREE RATES
+    ack_cases = 4'b0111;
+    fork
+      ack_sequence(0);
+      ack_sequence(1);
+      ack_sequence(2);
+    join
+    ack_cases = '0;
+    for (int c = 0; c < 3; c++) begin
+      $display("ch%0d %0d kbit/s: %0d flags after a moved ACK, offsets %0d to %0d from the main copy's next bit start",
+               c, kbit(c), ack_flags[c], ack_offset_min[c], ack_offset_max[c]);
+      check(ack_flags[c] == 24 && ack_flag_bad[c] == 0, $sformatf(
+            "ch%0d flags after a moved ACK at the main copy's next bit start (%0d of 24, %0d off)",
+            c, ack_flags[c], ack_flag_bad[c]));
+    end
+    clean_traffic(all, "traffic after the ACK cases");
+
     // SUMMARY
     for (int c = 0; c < NumCh; c++) begin
       $display("ch%0d %0d kbit/s: %0d TXD edges with exactly 2 clocks of delay, %0d late", c, kbit(
@@ -911,6 +1024,7 @@ module tb_can_guardian;
           ));
       check(flag_bad[c] == 0, $sformatf("flag timing and shape on ch%0d", c));
       check(flag_length_bad[c] == 0, $sformatf("every flag six bit times long on ch%0d", c));
+      check(reset_tx_bad[c] == 0, $sformatf("copies recessive while held in reset on ch%0d", c));
     end
     $display("self-test injections by state: split %0d, armed %0d, blocked %0d, flag %0d,",
              injections_in_state[0], injections_in_state[1], injections_in_state[2],

@@ -69,6 +69,8 @@ module tb_can_guardian_ref
   bit boundary;
   bit own_frame;
   bit rx_frame;  // the tracker follows a frame started on the delayed RX
+  bit echo;  // from the switch to the data set to the end of the bit that switches back
+  bit echo_ends;
   frame_tracker tracker;
 
   // guardian
@@ -87,12 +89,18 @@ module tb_can_guardian_ref
     return 1'b1;
   endfunction
 
-  assign txd_o = predicted_txd(state, main_line[Stagger-1], chk_tx_i);
+  // An agreed edge of the copies in an own frame is the first clock of a bit in its own
+  // cycle, and in Blocked the flag starts with it.
+  logic edge_now;
+  assign edge_now = own_frame && main_line[Stagger-1] != main_prev &&
+      (state == Split || (chk_tx_i != chk_prev && chk_tx_i == main_line[Stagger-1])) &&
+      (state == Split || state == Armed || state == Blocked);
+  assign txd_o = (state == Blocked && edge_now) ? 1'b0 : predicted_txd(state, main_line[Stagger-1], chk_tx_i);
   assign state_o = state;
   assign bus_idle_o = idle;
   assign armed_o = state == Armed;
   assign mask_o = recovering;
-  assign bit_start_o = boundary;
+  assign bit_start_o = boundary || edge_now;
   assign data_set_o = data_set;
   assign own_frame_o = own_frame;
 
@@ -147,6 +155,8 @@ module tb_can_guardian_ref
       boundary = 0;
       own_frame = 0;
       rx_frame = 0;
+      echo = 0;
+      echo_ends = 0;
       if (tracker == null) tracker = new();
       tracker.stop();
       to_data_o = 0;
@@ -172,7 +182,7 @@ module tb_can_guardian_ref
       st_compare_o <= 0;
     end else begin
       main_delayed = main_line[Stagger-1];
-      txd_now = predicted_txd(state, main_delayed, chk_tx_i);
+      txd_now = (state == Blocked && edge_now) ? 1'b0 : predicted_txd(state, main_delayed, chk_tx_i);
       lockstep = mode_i != MODE_SPLIT;
       disagree_now = state == Armed && lockstep && (main_delayed != chk_tx_i);
 
@@ -210,7 +220,10 @@ module tb_can_guardian_ref
       rx_sof = fall && between && !own_frame && !own_sof;
       early = quantum <= sample_quantum;
       error = early ? quantum : quanta_in_bit - quantum;
-      eligible = fall && !between && !own_frame && !synced && sampled;
+      // In an own frame the delayed RX resynchronizes as the copies do, in the nominal
+      // phase outside the echo of their data bits, and not in a cycle of an agreed edge.
+      eligible = fall && !between && !synced && sampled && !agreed &&
+          (!own_frame || ((state == Split || state == Armed || state == Blocked) && !data_set && !echo));
       act = eligible && quantum != 0 && !(early && !txd_prev);
       restart_bit = own_sof || rx_sof || (act && error <= jump);
       if (act && error > jump) begin
@@ -242,12 +255,14 @@ module tb_can_guardian_ref
         end
         if (take.to_data) begin
           data_set = 1;
+          echo = 1;
           quanta_in_bit = quantum + int'(data_timing_i.phase2) + 2;
           recessive_bits = 0;
           to_data_o++;
         end
         if (take.to_nominal) begin
           data_set = 0;
+          echo_ends = 1;
           quanta_in_bit = quantum + int'(timing_i.phase2) + 2;
           if (take.error) to_nominal_error_o++;
           else to_nominal_crc_o++;
@@ -291,7 +306,7 @@ module tb_can_guardian_ref
           end else if (fatal_i) next_state = next_boundary ? Silent : Armed;
           else if (!lockstep) next_state = Split;
         end
-        Blocked: if (next_boundary) next_state = Flag;
+        Blocked: if (next_boundary || agreed) next_state = Flag;
         Flag:
         if (next_boundary) begin
           bits_done++;
@@ -336,8 +351,14 @@ module tb_can_guardian_ref
         window = 0;
       end
       // the own error flag ends the frame for the tracker and runs on nominal bits
+      if (next_state == Flag && state == Blocked && agreed) begin
+        sample_quantum = first_quanta(timing_i);
+        quanta_in_bit = sample_quantum + int'(timing_i.phase2) + 2;
+      end
       if (next_state == Flag && state != Flag) begin
         if (idle) synced = 1;
+        echo = 0;
+        echo_ends = 0;
         recessive_bits = 0;
         tracker.stop();
         if (data_set) to_nominal_flag_o++;
@@ -348,6 +369,8 @@ module tb_can_guardian_ref
       entry_switch = 0;
       if (clear_i && lockstep && !fatal_i && state != Silent) begin
         tracker.stop();
+        echo = 0;
+        echo_ends = 0;
         if (data_set) begin
           to_nominal_entry_o++;
           entry_switch = 1;
@@ -358,6 +381,10 @@ module tb_can_guardian_ref
       state = next_state;
 
       // advance the bit clock
+      if (next_boundary && echo_ends) begin
+        echo = 0;
+        echo_ends = 0;
+      end
       if (next_boundary) begin
         set_timing = data_set ? data_timing_i : timing_i;
         prescale = 0;

@@ -1,7 +1,6 @@
 // Bit-level classical CAN node for the guardian testbench.
 // Behavioural model: state moves with blocking assignments and outputs with nonblocking ones.
 // verilator lint_off BLKSEQ
-// The node keeps no resynchronization, so the jump width is not read.
 // verilator lint_off UNUSEDSIGNAL
 module tb_can_node
   import flm_pkg::*;
@@ -16,7 +15,9 @@ module tb_can_node
   input  logic        [ 3:0] dlc_i,
   input  logic        [63:0] data_i,
   input  logic               flip_i,      // invert the output for one bit of the next frame
-  input  int                 flip_bit_i,  // transmitted bit index, SOF is 0, -1 the last
+  input  int                 flip_bit_i,  // transmitted bit index, SOF is 0, -1 the last,
+                                           // 1000 + k the k-th bit after the ACK slot
+  input  int                 ack_shift_i, // clocks the ACK of a received frame is moved, < 0 earlier
   output logic               tx_o,
   output logic               idle_o,
   output int                 sent_o,      // frames completed as transmitter
@@ -74,6 +75,16 @@ module tb_can_node
   int data_bits;
 
   int flag_bits;
+
+  // resynchronization of a transmitter, one per bit between sample points
+  int bit_length;
+  int sample_at;
+  logic sampled_rx;
+  logic synced;
+  logic restarted;  // the bit in progress starts again, with its value kept
+  longint now;
+  longint ack_from;
+  longint ack_to;
 
   function automatic int bit_clocks();
     return (int'(timing_i.brp) + 1) *
@@ -136,6 +147,8 @@ module tb_can_node
 
   task automatic start_receive();
     transmitter = 1'b0;
+    ack_from = -1;
+    ack_to = -1;
     stuffed_region = 1'b1;
     run_value = 1'b1;
     run_length = 0;
@@ -238,14 +251,26 @@ module tb_can_node
       frame_len = 0;
       bit_index = 0;
       stuffed_region = 1'b0;
+      bit_length = bit_clocks();
+      sample_at = sample_clock();
+      sampled_rx = 1'b1;
+      synced = 1'b0;
+      restarted = 1'b0;
+      now = 0;
+      ack_from = -1;
+      ack_to = -1;
     end else begin
+      now++;
       if (send_i) begin
         pending = 1'b1;
         pend_id = id_i;
         pend_dlc = dlc_i;
         pend_data = data_i;
-        flip_armed = flip_i;
-        flip_bit = flip_bit_i;
+        // a frame queued behind the one being sent keeps that frame's inverted bit
+        if (flip_i || !(state == N_FRAME && transmitter)) begin
+          flip_armed = flip_i;
+          flip_bit   = flip_bit_i;
+        end
       end
 
       if (restart_i) begin
@@ -256,9 +281,46 @@ module tb_can_node
         tx_bit = 1'b1;
         out_flip = 1'b0;
         clock_in_bit = 0;
+        bit_length = bit_clocks();
+        sample_at = sample_clock();
+        sampled_rx = 1'b1;
+        synced = 1'b0;
+        ack_from = -1;
+        ack_to = -1;
       end else begin
+        // RESYNCHRONIZATION of a transmitter on a recessive-to-dominant edge, by the
+        // phase error in quanta
+        if (state == N_FRAME && transmitter && rx_prev && !rx_i && sampled_rx && !synced) begin
+          int tq;
+          int q;
+          int error;
+          int jump;
+          bit late;
+          synced = 1'b1;
+          tq = int'(timing_i.brp) + 1;
+          jump = int'(timing_i.sjw) + 1;
+          q = clock_in_bit / tq;
+          late = clock_in_bit <= sample_at;
+          error = late ? q : q - bit_length / tq;
+          if (error != 0 && !(late && !(tx_bit ^ out_flip))) begin
+            if (error <= jump && error >= -jump) begin
+              // the next clock is the first of a bit, the same one when the edge is late
+              if (late) restarted = 1'b1;
+              else bit_length = clock_in_bit + 1;
+              if (late) clock_in_bit = -1;
+            end else if (late) begin
+              bit_length += jump * tq;
+              sample_at += jump * tq;
+            end else begin
+              bit_length -= jump * tq;
+            end
+          end
+        end
+
         // SAMPLE POINT of the cycle that just ended
-        if (clock_in_bit == sample_clock()) begin
+        if (clock_in_bit == sample_at) begin
+          sampled_rx = rx_i;
+          synced = 1'b0;
           unique case (state)
             N_INTEGRATE: begin
               recessive_run = rx_i ? recessive_run + 1 : 0;
@@ -281,7 +343,15 @@ module tb_can_node
                   end
                 end
               end else begin
-                receive_bit(rx_i);
+                // an ACK of this node moved ahead of its own CRC delimiter is not a form error
+                receive_bit(rx_i | (crc_done && tail_bit == 0 && ack_from >= 0 && now - 1 >= ack_from));
+                if (tail_bit == 0 && crc_done && ack_ok && ack_shift_i != 0 && ack_from < 0) begin
+                  // Last CRC bit sampled in the cycle that ended: the ACK slot follows the
+                  // delimiter and a stuff bit, if one is due.
+                  ack_from = now - 1 + longint'(bit_length) - longint'(clock_in_bit) +
+                      longint'(bit_clocks()) * ((run_length == 5) ? 2 : 1) + longint'(ack_shift_i);
+                  ack_to = ack_from + longint'(bit_clocks());
+                end
               end
             end
             N_FLAG: begin
@@ -315,17 +385,25 @@ module tb_can_node
           state = N_FRAME;
           start_receive();
           clock_in_bit = 0;
+          synced = 1'b1;
         end else begin
           clock_in_bit++;
-          if (clock_in_bit >= bit_clocks()) clock_in_bit = 0;
+          if (clock_in_bit >= bit_length) clock_in_bit = 0;
+        end
+        if (clock_in_bit == 0) begin
+          bit_length = bit_clocks();
+          sample_at  = sample_clock();
         end
 
         // BIT START of the next cycle
-        if (clock_in_bit == 0) begin
+        if (clock_in_bit == 0 && restarted) begin
+          restarted = 1'b0;
+        end else if (clock_in_bit == 0) begin
           out_flip = 1'b0;
           if (state == N_IDLE && pending) begin
             pending = 1'b0;
             build_frame(pend_id, pend_dlc, pend_data);
+            if (flip_armed && flip_bit >= 1000) flip_bit = ack_slot + flip_bit - 1000;
             start_receive();
             transmitter = 1'b1;
             bit_index = 0;
@@ -340,17 +418,25 @@ module tb_can_node
                   flip_armed = 1'b0;
                 end
               end else begin
-                tx_bit = !(tail_bit == 1 && !stuffed_region && ack_ok);
+                tx_bit = !(tail_bit == 1 && !stuffed_region && ack_ok && ack_shift_i == 0);
               end
             end
             N_FLAG:  tx_bit = 1'b0;
+            N_INTERMISSION: begin
+              tx_bit = 1'b1;
+              // a bit inverted after the frame, counted on from its last bit
+              if (flip_armed && flip_bit == frame_len + recessive_run) begin
+                out_flip   = 1'b1;
+                flip_armed = 1'b0;
+              end
+            end
             default: tx_bit = 1'b1;
           endcase
         end
       end
       rx_prev = rx_i;
     end
-    tx_o   <= tx_bit ^ out_flip;
+    tx_o   <= (tx_bit ^ out_flip) & !(ack_from >= 0 && now >= ack_from && now < ack_to);
     idle_o <= state == N_IDLE && !pending && !send_i;
   end
 
