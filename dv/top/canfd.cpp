@@ -978,7 +978,7 @@ void FdBench::write_timing(int c) {
 void FdBench::queue(int c, const FdFrame& frame, uint64_t start) {
   channel(c).main.queue(frame, start);
   channel(c).checker.queue(frame, start + STAGGER);
-  if (voting) channel(c).third.queue(frame, start + STAGGER);
+  channel(c).third.queue(frame, start + STAGGER);
 }
 
 int FdBench::add_node(int c) {
@@ -989,7 +989,7 @@ int FdBench::add_node(int c) {
 bool FdBench::settled(int c) const {
   const Channel& ch = *channels_[c];
   bool quiet = ch.main.quiet() && ch.checker.quiet() && ch.decoder.quiet() && !ch.main.pending() &&
-               !ch.checker.pending() && (!voting || (ch.third.quiet() && !ch.third.pending()));
+               !ch.checker.pending() && ch.third.quiet() && !ch.third.pending();
   for (const FdNode& node : ch.others) quiet &= node.quiet() && !node.pending();
   return quiet;
 }
@@ -1073,8 +1073,6 @@ void FdBench::record(uint64_t cycle, const BlockIn& in, const BlockOut& out) {
     bool chk_restart = ((out.chk_can_ctl.restart | out.chk_can_ctl.reset) >> c) & 1;
     ch.main.clock(cycle, (out.main_can_rx >> c) & 1, main_restart);
     ch.checker.clock(cycle, (out.chk_can_rx >> c) & 1, chk_restart);
-    // The third half's software queues its frames again after its reset.
-    if (h_.thd_in_reset()) ch.third.clear_pending();
-    ch.third.clock(cycle, (out.chk_can_rx >> c) & 1, chk_restart || h_.thd_in_reset());
+    ch.third.clock(cycle, (out.chk_can_rx >> c) & 1, chk_restart);
   }
 }

@@ -113,7 +113,6 @@ class FdNode {
   explicit FdNode(const FdRates& rates, const std::string& name = "node");
   void set_rates(const FdRates& rates) { rates_ = rates; }
   void queue(const FdFrame& frame, uint64_t start) { pending_.push_back({frame, start}); }
-  void clear_pending() { pending_.clear(); }
   // Invert one bit of the next frame on the bus, sent or received
   void flip(FdField field, int index) { flip_ = {true, field, index}; }
   // Invert the first bit, of any kind, that starts at or after a cycle
@@ -355,7 +354,7 @@ class FdBench {
   int main_tx(int c, uint64_t t) const { return (at(t).main_tx >> c) & 1; }
   int chk_tx(int c, uint64_t t) const { return (at(t).chk_tx >> c) & 1; }
   int thd_tx(int c, uint64_t t) const { return (at(t).thd_tx >> c) & 1; }
-  // the third copies take part in the compare and the transmit delay check
+  // the third copies take part in the transmit delay check, as in voting
   bool voting = false;
 
  private:

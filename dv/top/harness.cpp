@@ -292,8 +292,6 @@ void Harness::drive() {
   to_port(dut_->apb_req_i, pack(in.apb));
 }
 
-bool Harness::thd_in_reset() const { return !rst_n_ || options_.loopback || !dut_->thd_rst_no; }
-
 uint32_t Harness::can_held(bool main) const {
   if (!rst_n_) return (1u << CAN_CHANNELS) - 1;
   if (options_.loopback) return 0;
@@ -313,7 +311,7 @@ void Harness::watch_can_reset() {
     const uint32_t tx = side == 0 ? in_.main_can_tx : side == 1 ? in_.chk_can_tx : thd_can_tx;
     const uint32_t rx = is_main ? out_.main_can_rx : out_.chk_can_rx;
     for (int c = 0; c < CAN_CHANNELS; c++) {
-      const bool reset = !rst_n_ || ((ctl.reset >> c) & 1) || (side == 2 && thd_in_reset());
+      const bool reset = !rst_n_ || ((ctl.reset >> c) & 1);
       const bool dominant = !((tx >> c) & 1);
       const bool upset = (can_upset[side] >> c) & 1;
       if (dominant && !upset && (reset || can_integrating_[side][c]) && ++can_reset_violations <= 4)
@@ -327,7 +325,9 @@ void Harness::watch_can_reset() {
       if (reset || ((ctl.restart >> c) & 1)) {
         can_integrating_[side][c] = true;
         can_quiet_[side][c] = 0;
+        // a reset clears the copy's configuration, a restart keeps it
         shortest = uint64_t(can_bit_clocks_[c]);
+        if (reset) shortest = std::min<uint64_t>(shortest, CAN_RESET_BIT_CLOCKS);
       } else if (can_integrating_[side][c]) {
         shortest = std::min<uint64_t>(shortest, uint64_t(can_bit_clocks_[c]));
         can_quiet_[side][c] = ((rx >> c) & 1) ? can_quiet_[side][c] + 1 : 0;
@@ -788,7 +788,7 @@ void Harness::watch_can() {
     int chk_rx = (out_.chk_can_rx >> c) & 1;
     main_can[c].clock(cycle_, main_rx, ((main_ctl.restart | main_ctl.reset) >> c) & 1);
     chk_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
-    thd_can[c].clock(cycle_, chk_rx, (((chk_ctl.restart | chk_ctl.reset) >> c) & 1) || thd_in_reset());
+    thd_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
   }
 }
 

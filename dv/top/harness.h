@@ -207,12 +207,11 @@ class Harness {
   TcmMacro tcm, chk_tcm;
   std::unique_ptr<AxiPeripheral> device, chk_device;
   std::vector<CanCopy> main_can, chk_can;
-  // The third half's copies see what the checker's see, and are also held in reset
-  // while thd_rst_no is low. thd_can_hook may replace their TX on thd_can_tx_i.
+  // The third half's copies see what the checker's see and are reset and restarted with
+  // them, also while thd_rst_no is low. thd_can_hook may replace their TX on thd_can_tx_i.
   std::vector<CanCopy> thd_can;
   std::function<void(uint32_t& can)> thd_can_hook;
   uint32_t thd_can_tx = 0xf;  // driven on thd_can_tx_i in the last cycle
-  bool thd_in_reset() const;
   std::vector<CanNode> can_node;
   std::unique_ptr<RefModel> model;
   std::unique_ptr<RefModel> chk_model;  // the checker's own program
@@ -227,7 +226,7 @@ class Harness {
   // Channels whose copies of one half are held in reset in the cycle being driven
   // (rst_ni or can_ctl reset), where their TX must be recessive
   uint32_t can_held(bool main) const;
-  uint32_t can_held_thd() const { return thd_in_reset() ? (1u << CAN_CHANNELS) - 1 : can_held(false); }
+  uint32_t can_held_thd() const { return can_held(false); }
   void fail(const std::string& text);
   void restart_program() {
     device->writes.clear();

@@ -295,10 +295,10 @@ class CanBench {
     s.err = out.err;
     s.rst_req = out.rst_req;
     if (in.main_stat.snap_ack && on_snap_ack) on_snap_ack(cycle);
-    // a restart ends a copy's frame from the next cycle
+    // a restart or a reset ends a copy's frame from the next cycle
     for (Script& script : scripts_) {
-      uint8_t pulse = script.main ? s.main_restart : s.chk_restart;
-      if ((pulse >> script.channel) & 1) script.stop = std::min(script.stop, cycle + 1);
+      uint8_t pulse = script.main ? s.main_restart | s.main_reset : s.chk_restart | s.chk_reset;
+      if ((pulse >> script.channel) & 1 && cycle >= script.start) script.stop = std::min(script.stop, cycle + 1);
       resync(script, cycle, int(((script.main ? out.main_can_rx : out.chk_can_rx) >> script.channel) & 1));
       // bit starts of the next cycle
       const uint64_t next = cycle + 1;

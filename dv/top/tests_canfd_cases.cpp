@@ -416,9 +416,10 @@ class PortBench {
       if (other[c] && quiet_from[c] && cycle >= quiet_from[c] && !((out.can_txd >> c) & 1)) quiet_[c] = true;
     }
     if (in.main_stat.snap_ack && on_snap_ack) on_snap_ack(cycle);
+    // a restart or a reset ends a copy's frame from the next cycle
     for (Script& script : scripts_) {
-      uint8_t pulse = script.main ? s.main_restart : s.chk_restart;
-      if ((pulse >> script.channel) & 1) script.stop = std::min(script.stop, cycle + 1);
+      uint8_t pulse = script.main ? s.main_restart | s.main_reset : s.chk_restart | s.chk_reset;
+      if ((pulse >> script.channel) & 1 && cycle >= script.start) script.stop = std::min(script.stop, cycle + 1);
     }
   }
 
@@ -1192,7 +1193,10 @@ CanResult canfd_split(const HarnessOptions& options) {
     oc.flip_main = rng() & 1;
     oc.name = "ch" + num(uint64_t(ch)) + " first frame after the entry, data bit " + num(uint64_t(oc.k)) + ", " + rate.name;
     if (!c.expect(wait_ready(h, ch, 0, 60 * rate.nominal.clocks() + 20000), oc.name + ": channel not Armed")) continue;
-    OwnOutcome out = own_disagreement(h, bench, c, oc, RESTART_EXACT);
+    // the copies send once they have integrated after the entry's reset
+    const uint64_t integrated = entered + (IDLE_BITS + 1) * rate.nominal.clocks();
+    OwnOutcome out = own_disagreement(h, bench, c, oc, RESTART_EXACT,
+                                      h.cycle() + 40 >= integrated ? 40 : integrated - h.cycle());
     last_d[ch] = out.d;
     flags += out.ok;
   }
@@ -1336,8 +1340,8 @@ CanResult canfd_reset_data_phase(const HarnessOptions& options) {
   // Every channel carries an FD frame, and rst_ni is asserted in a data bit of channel
   // 0 (a different one per seed). TXD is recessive from the assertion. After the
   // release every channel is Held, both sets have their reset value and the copies
-  // send the first bits of a frame, which stay off the bus. The channel is Armed at
-  // the first bus idle without a restart.
+  // stay recessive until they have integrated. The channel is Armed at the first bus
+  // idle without a restart.
   bool ready = true;
   for (int ch = 0; ch < CAN_CHANNELS; ch++) ready &= wait_ready(h, ch, 0, 60 * 160 + 20000);
   c.expect(ready, "channels not Armed before the reset");
@@ -1364,13 +1368,10 @@ CanResult canfd_reset_data_phase(const HarnessOptions& options) {
   std::printf("  rst_ni asserted in %" PRIu64 ", in data bit %d of channel 0, released in %" PRIu64 "\n", asserted, k,
               released);
 
-  // the first bits of a frame from both copies, from the cycle after main_can_ctl_o.reset falls
-  const FrameLayout early = random_frame(rng, 8, 8, false);
-  const std::vector<uint64_t> early_offsets = early.offsets(RATE_RESET);
+  // the copies' reset ends in the cycle after main_can_ctl_o.reset falls
   h.run_until(20, [&] { return h.cycle() > released && !(bench.at(h.cycle() - 1).main_reset & 1); });
   const uint64_t copies_out = h.cycle();
   c.expect(!(bench.at(copies_out - 1).main_reset & 1), "main_can_ctl_o.reset still set 20 cycles after the release");
-  for (int ch = 0; ch < CAN_CHANNELS; ch++) bench.send(ch, frame_wave(early, early_offsets, 4), copies_out);
   uint64_t armed_seen = 0;
   const uint64_t bit = RATE_RESET.nominal.clocks();
   while (!armed_seen && h.cycle() < released + 14 * bit) {
@@ -1401,9 +1402,9 @@ CanResult canfd_reset_data_phase(const HarnessOptions& options) {
   }
 
   // FIRST FRAME AFTER THE RESET
-  // Sent as soon as STATUS shows channel 0 Armed, in fail-silent mode and at the reset
-  // timing, where BRS is a whole nominal bit. A disagreement in its data phase flags
-  // one bit later and is fatal.
+  // Sent as soon as STATUS shows channel 0 Armed and the copies have integrated, in
+  // fail-silent mode and at the reset timing, where BRS is a whole nominal bit. A
+  // disagreement in its data phase flags one bit later and is fatal.
   const FrameLayout frame = random_frame(rng, 8, 10, false);
   OwnCase oc;
   oc.ch = 0;
@@ -1412,7 +1413,8 @@ CanResult canfd_reset_data_phase(const HarnessOptions& options) {
   oc.k = pick(rng, frame.data_bits);
   oc.flip_main = rng() & 1;
   oc.name = "first frame after the reset, data bit " + num(uint64_t(oc.k)) + ", " + RATE_RESET.name;
-  OwnOutcome out = own_disagreement(h, bench, c, oc, NO_RESTART, 1);
+  const uint64_t integrated = copies_out + (IDLE_BITS + 1) * bit;
+  OwnOutcome out = own_disagreement(h, bench, c, oc, NO_RESTART, h.cycle() + 1 >= integrated ? 1 : integrated - h.cycle());
   const uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK;
   const uint64_t rise = reset_request_from(bench, out.start, h.cycle());
   c.expect(rise == out.d + PIN_LATENCY,
