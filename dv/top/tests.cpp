@@ -16,6 +16,7 @@
 #include "tests_can.h"
 #include "tests_canfd.h"
 #include "tests_canfd_cases.h"
+#include "tests_vote_can.h"
 #include "tests_held.h"
 #include "tests_meet.h"
 #include "tests_page.h"
@@ -2517,6 +2518,11 @@ int main(int argc, char** argv) {
       {"can_ack_500k", [] { auto s = can_ack_resync(options_for("idle"), 500); return Result{s.failures, s.detail}; }},
       {"can_ack_1m", [] { auto s = can_ack_resync(options_for("idle"), 1000); return Result{s.failures, s.detail}; }},
       {"canfd_ack_1m_8m", [] { auto s = canfd_ack_resync(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"vote_can_upsets_125k", [] { auto s = vote_can_upsets(options_for("idle"), 125, 0, args.out + "/vote_can_upsets_125k.vcd"); return Result{s.failures, s.detail}; }},
+      {"vote_can_upsets_500k", [] { auto s = vote_can_upsets(options_for("idle"), 500, 0, args.out + "/vote_can_upsets_500k.vcd"); return Result{s.failures, s.detail}; }},
+      {"vote_can_upsets_1m", [] { auto s = vote_can_upsets(options_for("idle"), 1000, 0, args.out + "/vote_can_upsets_1m.vcd"); return Result{s.failures, s.detail}; }},
+      {"vote_can_upsets_1m_8m", [] { auto s = vote_can_upsets(options_for("idle"), 1000, 8000, args.out + "/vote_can_upsets_1m_8m.vcd"); return Result{s.failures, s.detail}; }},
+      {"vote_entry_exit_frames", [] { auto s = vote_entry_exit_frames(options_for("idle"), args.out + "/vote_entry_exit_frames.vcd"); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

@@ -59,7 +59,8 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   canfd_fields canfd_other_flag canfd_arbitration_loss canfd_third_intermission canfd_split \
   canfd_selftest_inject canfd_reset_data_phase canfd_dbt_write canfd_rollback canfd_failsilent \
   ckpt_req_cycle \
-  can_ack_125k can_ack_500k can_ack_1m canfd_ack_1m_8m
+  can_ack_125k can_ack_500k can_ack_1m canfd_ack_1m_8m \
+  vote_can_upsets_125k vote_can_upsets_500k vote_can_upsets_1m vote_can_upsets_1m_8m vote_entry_exit_frames
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
