@@ -474,6 +474,21 @@ block leaves reset (see `Reset`_). A struct port whose reset value is 0 has ever
      - 
      - Transceiver RXD, asynchronous.
 
+A controller copy must keep its TX recessive (1) while it is held in reset, from the cycle
+in which its ``reset`` is 1 up to its release, and after the release until it has ended its
+bus integration. The CAN slice compares the copies' TX from the cycle after ``rst_ni`` is
+released (see `Compared slices`_), while the checker's copies are still in reset, and the
+guardian gates TXD with the checker copy's TX, so a copy that drove dominant in reset would
+show as a disagreement. This covers every reset of a copy:
+
+- the block reset, with ``main_can_ctl_o.reset`` and ``chk_can_ctl_o.reset`` at 1 until
+  they fall in R0+1 and R0+1+STAGGER (see `Reset of the block`_),
+- a ``reset`` pulse of ``can_ctl_t`` at a lockstep entry,
+- a ``restart`` pulse, after which the copy stays recessive until it has seen bus idle.
+
+The half resets do not reset the copies. A copy keeps running while its half is in reset, and
+its TX is compared as usual.
+
 .. list-table:: System, TCM, APB and safety ports
    :header-rows: 1
    :widths: 22 6 16 12 44
@@ -731,7 +746,8 @@ While a half is in reset the block presents to it:
   halted and takes a restore stream (it is 0 only after ``rst_ni``),
 - ``*_irq_o`` and ``*_can_rx_o`` as usual (the CAN copies are not reset with the halves).
 
-A half in reset must drive every output field to 0. From the cycle in which ``halt``
+A half in reset must drive every output field to 0. The TX of the CAN controller copies is
+not a half output and keeps running through a half reset. From the cycle in which ``halt``
 falls, the half's TCM port accepts requests, and the main's AXI4 port accepts them from the
 second cycle after (see `Handshakes at the main's port`_). The comparator is never armed while
 the two sides of a compared pair differ only because one half is in reset (see
@@ -1991,7 +2007,9 @@ OR of the XORs at the end of D. Stage 2 registers one flag per slice at the end 
 Fault collection sees the flag in D+2 and registers ``err_o`` at the end of D+2, so the pin
 changes in D+3. This holds in both lockstep modes, during a checkpoint and during a
 self-test injection. A CAN channel is masked out of the CAN slice from the cycle after its
-guardian saw a disagreement until the channel is re-armed.
+guardian saw a disagreement until the channel is re-armed. The CAN slice is compared from
+the cycle after ``rst_ni`` is released and through every ``reset`` and ``restart`` of the
+controller copies, which keep their TX recessive in reset (see `Ports`_).
 
 A detected mismatch is one *event*. Further differences belong to that event until the
 comparator is re-armed by the rollback. In split mode the comparator is off.
@@ -2414,11 +2432,12 @@ ISO 11898-1 with these rules:
   timing. Agreed edges move the timing only while the channel is Split, Armed or Blocked.
   From the channel's own flag on the copies may go on sending, and their edges do not
   stretch the flag, which lasts exactly six nominal bits, the delimiter, which lasts eight,
-  or the bits counted in Held. The delayed RX is not used for synchronization during an
-  own frame.
-- Outside an own frame, resynchronization on a recessive-to-dominant edge of the delayed RX
-  moves the timing by at most SJW+1 quanta of the set in use. A late edge (positive phase
-  error) is ignored while ``can_txd_o`` was dominant in the previous clock.
+  or the bits counted in Held.
+- Outside an own frame, and in the nominal phase of an own frame, a recessive-to-dominant
+  edge of the delayed RX resynchronizes the timing by the rule below. In an own frame this
+  is what a transmitting controller does, and the channel makes it on the RX that the
+  checker copy sees, so it moves the timing on the same edge and by the same amount as the
+  copies.
 
 The copies lose arbitration at the sample point of a bit of the arbitration field (the
 identifier, the SRR and IDE bits of the extended format and the RTR or RRS bit, stuff bits
@@ -2426,17 +2445,103 @@ excluded) at which the delayed main TX is recessive and the delayed RX is domina
 frame ends at that sample point, and the rest of the frame is timed and tracked as a
 received frame.
 
+A recessive-to-dominant edge of the delayed RX in cycle c (recessive in c-1, dominant in c)
+is the *synchronization edge* of its bit when all of these hold:
+
+- the channel is not between frames, where the edge hard-synchronizes instead,
+- the delayed RX was recessive at the last sample point,
+- no hard synchronization and no other synchronization edge has come since the last sample
+  point,
+- cycle c holds no agreed edge, which takes its place,
+- in an own frame, the channel is Split, Armed or Blocked and the nominal set is in use,
+  outside the span from the switch to the data set up to the end of the CRC delimiter.
+
+Let q be the quantum of the bit in progress in which cycle c falls, counted from 0 at the
+synchronization segment, SP the quantum that ends at the sample point (PROP+PHASE1+2), and
+Q the number of quanta of the bit in progress (PROP+PHASE1+PHASE2+4 of its set). The phase
+error is e = q for q up to SP, and e = q-Q after the sample point. With J = SJW+1 quanta of
+the set in use, the edge has this effect:
+
+.. list-table:: Resynchronization on the delayed RX
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Phase error
+     - Effect
+   * - e = 0
+     - None.
+   * - e > 0 while ``can_txd_o`` was dominant in cycle c-1
+     - None, because a node that sends dominant does not resynchronize on a late edge. In
+       Split and Armed this is the case while the copies send dominant.
+   * - 0 < e <= J, or -J <= e < 0
+     - Cycle c+1 is the first clock of a bit, as after a hard synchronization.
+   * - e > J
+     - Phase segment 1 is lengthened by J quanta, so the sample point and the end of the bit
+       move J quanta later.
+   * - e < -J
+     - Phase segment 2 is shortened by J quanta, so the bit ends J quanta earlier.
+
+The edge is the one synchronization of its bit in every row, also when it moves nothing, so
+a later edge before the next sample point is ignored. In an own frame the set in use is the
+nominal one, and J is the nominal SJW+1.
+
+The example below is the ACK slot of an own classical frame at 1 Mbit/s with the reset
+timing (Q = 16, SP = 11, J = 1 quantum of 5 clocks). Offsets are clocks from the first
+clock of the ACK slot on the copies' timing (offset 0), ``can_txd_o`` is recessive from the
+CRC delimiter on, and the receivers' ACK is the first recessive-to-dominant edge of the
+delayed RX in the slot. The last column applies when the copies disagreed at offset 0.
+
+.. list-table:: Receivers' ACK at 1 Mbit/s, in clocks
+   :header-rows: 1
+   :widths: 22 10 10 34 24
+
+   * - ACK edge at offset
+     - q
+     - e
+     - Next bit boundary at offset
+     - Flag from offset
+   * - 3
+     - 0
+     - 0
+     - 80
+     - 80
+   * - 7
+     - 1
+     - +1
+     - 8, then 88
+     - 8
+   * - 12
+     - 2
+     - +2
+     - 85
+     - 85
+   * - 72
+     - 14
+     - -2
+     - 75
+     - 75
+   * - 77
+     - 15
+     - -1
+     - 78
+     - 78
+
 These rules keep the bit boundaries on those of the transmitting copies. A copy starts
 every bit it sends at a bit start, so within an own frame its agreed edges fall on the
-counted bit starts. The delayed RX comes back late by the loop delay, by more than a data
-bit at 5 Mbit/s and above, so it could not time the copies' own bits. Note that a copy
-that resynchronizes while it transmits recessive (on the ACK of other nodes) moves its own
-bit starts without an edge on its TX, and the channel keeps its count until the next agreed
-edge.
+counted bit starts. A copy that transmits recessive also resynchronizes on the edges of
+other nodes, as at the ACK slot, where the receivers' ACK leaves no edge on its TX. The
+channel sees those edges two clocks late, as the checker copy does, and moves its timing
+with the copies. The echo of the copies' own dominant bits comes back with a positive phase
+error while ``can_txd_o`` is dominant and is ignored, as the copies ignore it. In the data
+phase the delayed RX comes back late by more than a data bit at 5 Mbit/s and above, so it
+cannot time the copies' own data bits, and its late echo of those bits is not used up to
+the end of the CRC delimiter.
 
 The loop delay from ``can_txd_o`` to ``can_rxd_i``, plus 2 cycles of synchronizer, plus
 STAGGER, must be shorter than the synchronization and propagation segments of the nominal
-set together, so that arbitration and the ACK slot are sampled on the bus value. The
+set together, so that arbitration and the ACK slot are sampled on the bus value. In CAN FD
+frames it must also be at most the length of the CRC delimiter, so that the echo of own
+data bits has ended when the delayed RX is used again. The
 testbench has 12 clocks in total against 40 at 1 Mbit/s for classical frames, and a loop
 delay of 14 clocks (18 in total) in the CAN FD tests.
 
@@ -2622,15 +2727,42 @@ a bit on which the copies disagree outside an error flag. Every bit passed throu
 exactly 2 clocks of delay from the main copy's TX.
 
 After a disagreement in cycle D the channel is Blocked from D+1. The flag starts at the
-first bit boundary B with B > D: ``can_txd_o`` is dominant from cycle B for six nominal bit
-times, then recessive. This holds at 125 kbit/s, 500 kbit/s and 1 Mbit/s, and in the data
-phase at the data rates of `Data phase`_.
+first bit boundary B with B > D of the timing the copies use, whichever of these marks it
+first:
+
+- the counted end of the bit, with every synchronization on the delayed RX from D+1 on
+  applied (see `Bit timing`_),
+- an agreed edge of the copies, which is the first clock of a bit on their timing.
+
+``can_txd_o`` is dominant from cycle B for six nominal bit times, then recessive. On an
+agreed edge the flag is dominant from the edge's own cycle, so a flag is never a counted bit
+late when the copies' timing has moved without the channel. From B on, edges of the copies
+no longer move the timing. This holds at 125 kbit/s, 500 kbit/s and 1 Mbit/s, and in the
+data phase at the data rates of `Data phase`_.
+
+.. list-table:: Flag start, in clocks from the first clock of the bit on the copies' timing (offset 0)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - After the disagreement in D, with the counted end of the bit at N
+     - Flag from
+   * - No agreed edge from D+1 to N
+     - N
+   * - Agreed edge in E, with D < E < N
+     - E
+   * - Agreed edge in N
+     - N
+   * - Agreed edge after N
+     - N, and the edge does not stretch the flag
+   * - 1 Mbit/s, D = 0, N = 80, agreed edge at offset 76
+     - 76
 
 While the copies transmit, a bit boundary is the cycle in which a bit start of
 ``main_can_tx_i`` reaches ``can_txd_o``, STAGGER cycles after it. A copy sends a wrong bit
 from its bit start, so D is itself a bit boundary and the flag starts exactly one bit time
-after D, where the bit time is that of the bit in which D falls. A disagreement on the last bit of an end of frame flags from the first bit of the
-intermission. If only the checker copy starts a frame, the timing is not synchronized to it,
+after D, where the bit time is that of the bit in which D falls, as a synchronization edge in
+that bit leaves it. A disagreement on the last bit of an end of frame flags from the first
+bit of the intermission. If only the checker copy starts a frame, the timing is not synchronized to it,
 and the flag starts within one bit time of D and is dominant for exactly six bit times.
 
 After ``rst_ni`` every channel is Held and is Armed at the first bus idle, without a
