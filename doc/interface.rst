@@ -8,7 +8,8 @@ it is either undoable or held. TCM stores are undone through the undo log, perip
 writes wait in the commit buffer, and CAN TX is gated bit by bit at the transceiver pin. A
 divergence shows on the error pin exactly three cycles after the checker drives it. In
 rollback mode the pair is then taken back to the last committed checkpoint and restarted
-within 1,300 cycles.
+within 1,300 cycles. In voting mode a third half runs beside the checker, and a fault of the
+checker or the third half is outvoted and repaired at a checkpoint without a rollback.
 
 This document specifies what is seen at the ports of ``flm_top`` and in the registers. It is
 written so that the reference model and the top-level tests can be built from it alone.
@@ -19,7 +20,9 @@ We use these terms throughout:
 - A *cycle* is one period of ``clk_i`` (80 MHz). "Cycle t+1" is the cycle after cycle t.
 - A value "in cycle t" is the value sampled at the rising edge that ends cycle t.
 - *D* is the cycle in which the checker half drives a value that differs from the value the
-  main half drove in cycle D-2. All fault timing is counted from D.
+  main half drove in cycle D-2. In voting it is also the cycle in which the third half drives
+  a value that differs from the main's of D-2 or the checker's of D. All fault timing is
+  counted from D.
 - A request is *accepted* in the cycle in which its valid and ready are both 1.
 - An *interval* is the run of the main half between two snapshot acknowledges. It is
   *committed* when the checkpoint that closes it commits.
@@ -32,7 +35,8 @@ Clocks and resets
 There is one clock, ``clk_i``, shared by the halves, the block and the CAN bit timing, so
 the block has a single clock domain. ``rst_ni`` is the only reset input. It is asynchronous
 and active low, and it is released through a two-flop synchronizer inside the block. The
-halves get their own resets, ``main_rst_no`` and ``chk_rst_no``, from the block.
+halves get their own resets, ``main_rst_no``, ``chk_rst_no`` and ``thd_rst_no``, from the
+block.
 
 Configuration and types
 -----------------------
@@ -409,6 +413,54 @@ block leaves reset (see `Reset`_). A struct port whose reset value is 0 has ever
      - 0
      - ``main_irq_o`` delayed by STAGGER, in every mode.
 
+.. list-table:: Third half
+   :header-rows: 1
+   :widths: 22 6 16 12 44
+
+   * - Port
+     - Dir
+     - Type
+     - Reset
+     - Description
+   * - ``thd_rst_no``
+     - out
+     - 1
+     - 0
+     - Reset of the third half, active low. Low in every mode but voting (see `Third half
+       resets`_).
+   * - ``thd_axi_req_i``
+     - in
+     - ``axi_req_t``
+     - 
+     - AXI4 master port of the third half, compared only.
+   * - ``thd_tcm_req_i``
+     - in
+     - ``tcm_req_t``
+     - 
+     - TCM requests of the third half, compared only.
+   * - ``thd_retire_i``
+     - in
+     - ``retire_t``
+     - 
+     - Retire trace of the third half.
+   * - ``thd_stat_i``
+     - in
+     - ``core_stat_t``
+     - 
+     - Status of the third half with its checkpoint stream, compared only.
+   * - ``thd_can_tx_i``
+     - in
+     - ``CAN_CH``
+     - 
+     - TX of the third half's controller copies.
+
+The third half has no output port of its own apart from its reset. At the system level it
+takes the checker's outputs (``chk_axi_rsp_o``, ``chk_tcm_rsp_o``, ``chk_ctrl_o``,
+``chk_irq_o``, ``chk_can_rx_o``, ``chk_can_ctl_o`` and ``chk_can_reg_o``), so it sees exactly
+what the checker sees, two cycles behind the main. It has no split-mode ports. Its inputs are
+ignored outside voting, and those of an outvoted third half are ignored until it rejoins
+(see `Voting`_), apart from ``thd_can_tx_i``, because the CAN copies are never outvoted.
+
 .. list-table:: CAN controller copies and transceivers
    :header-rows: 1
    :widths: 22 6 16 12 44
@@ -485,6 +537,13 @@ show as a disagreement. This covers every reset of a copy:
   they fall in R0+1 and R0+1+STAGGER (see `Reset of the block`_),
 - a ``reset`` pulse of ``can_ctl_t`` at a lockstep entry,
 - a ``restart`` pulse, after which the copy stays recessive until it has seen bus idle.
+
+The third half's copies take ``chk_can_rx_o``, ``chk_can_ctl_o`` and ``chk_can_reg_o``, so
+they are reset and restarted with the checker's copies and run as exact copies of them in
+every mode. They must not be reset by ``thd_rst_no``. A rollback or a resynchronization in
+voting resets the third half, and copies cleared there would lose the configuration and
+frame state that the main and checker copies keep, so they would disagree on the next frame.
+Outside voting ``thd_can_tx_i`` is ignored.
 
 The half resets do not reset the copies. A copy keeps running while its half is in reset, and
 its TX is compared as usual.
@@ -593,7 +652,7 @@ the port budgets below. An integrating system must meet them.
        read mux).
    * - ``tcm_mem_req_o``, ``chk_tcm_mem_req_o``
      - Need at most 2.5 ns to the macro (setup and bank decode), and 0.45 ns of hold.
-   * - ``chk_can_tx_i`` to ``can_txd_o``
+   * - ``chk_can_tx_i``, ``thd_can_tx_i`` to ``can_txd_o``
      - At most 2.5 ns inside the block, on top of the input and output budgets, so
        ``can_txd_o`` must be valid 6.25 ns after the clock edge.
    * - ``rst_ni``, ``can_rxd_i``, ``irq_i``
@@ -629,6 +688,10 @@ synthesized netlist against this table.
      - ``chk_can_tx_i``
      - 3
      - Guardian TXD gate, which keeps the transmit delay exactly 2 clocks.
+   * - ``can_txd_o``
+     - ``thd_can_tx_i``
+     - 3
+     - The same gate in voting.
    * - ``tcm_mem_req_o.re``, ``tcm_mem_req_o.raddr``
      - ``main_tcm_req_i.valid``, ``main_tcm_req_i.addr``
      - 1
@@ -660,6 +723,33 @@ macro. The macro takes up to 8.0 ns, so each half must capture its load data wit
 output budget of 3.75 ns. This is the timing requirement of the TCM port on the
 integrating system.
 
+The inputs of the third half are timed as the checker's. Each is sampled by the comparator
+at the end of the cycle in which the third half drives it. Only ``thd_can_tx_i`` is also
+read elsewhere, by the guardians.
+
+.. list-table:: Third-half inputs
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Port
+     - Read by
+     - Cycle
+   * - ``thd_axi_req_i``
+     - AW, AR, W and READY slices of the main-third and checker-third trees
+     - the cycle it is driven
+   * - ``thd_tcm_req_i``
+     - TCM slice of those trees
+     - the cycle it is driven
+   * - ``thd_retire_i``
+     - RETIRE slice of those trees
+     - the cycle it is driven
+   * - ``thd_stat_i``
+     - CKPT slice of those trees. The block never stores the third half's stream words.
+     - the cycle it is driven
+   * - ``thd_can_tx_i``
+     - CAN slice of those trees, and the guardian's compare and TXD gate in voting
+     - the cycle it is driven, and ``can_txd_o`` in the same cycle
+
 The safety, APB, core control and shell outputs below come from flops. Where a port is
 gated, the gate is a 2:1 choice whose select is itself a flop. The cycle numbers in the
 sections named in the table already include these registers.
@@ -688,7 +778,7 @@ sections named in the table already include these registers.
    * - ``main_can_ctl_o``
      - ``reset`` from the mode controller's register, which is 1 in reset. ``restart`` from
        each guardian's register.
-   * - ``main_rst_no``, ``chk_rst_no``, ``main_can_rx_o``
+   * - ``main_rst_no``, ``chk_rst_no``, ``thd_rst_no``, ``main_can_rx_o``
      - The half reset registers and the RXD synchronizer.
    * - ``chk_ctrl_o``, ``chk_irq_o``, ``chk_can_rx_o``, ``chk_can_ctl_o``, ``chk_can_reg_o``
      - The last stage of the STAGGER delay line.
@@ -735,9 +825,9 @@ Half resets
 
 The half resets are asserted together (in the same cycle) and released main first, with
 ``chk_rst_no`` rising exactly STAGGER cycles after ``main_rst_no``. They are asserted
-asynchronously with ``rst_ni``, by a rollback, by a lockstep entry from split mode and by a
-fatal fault, and stay asserted until ``rst_ni`` after a fatal fault. Each assertion lasts at
-least 2 cycles.
+asynchronously with ``rst_ni``, by a rollback, by a lockstep entry from split mode, by an
+entry into voting, by a resynchronization and by a fatal fault, and stay asserted until
+``rst_ni`` after a fatal fault. Each assertion lasts at least 2 cycles.
 
 While a half is in reset the block presents to it:
 
@@ -753,6 +843,44 @@ second cycle after (see `Handshakes at the main's port`_). The comparator is nev
 the two sides of a compared pair differ only because one half is in reset (see
 `Rollback`_).
 
+Third half resets
+~~~~~~~~~~~~~~~~~
+
+``thd_rst_no`` is low in every mode but voting. In voting it is asserted in the same cycle as
+``chk_rst_no`` and released in the same cycle as ``chk_rst_no``, so the third half leaves
+reset with the checker, STAGGER cycles after the main. While it is low the third half must
+drive every output field to 0, and it is presented the checker's inputs as they are.
+
+.. list-table:: Resets of the third half
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - ``thd_rst_no``
+   * - ``rst_ni``
+     - 0 from its assertion, and still 0 after the block leaves reset, because the block
+       leaves reset in fail-silent lockstep.
+   * - Entry into voting
+     - Rises for the first time with ``chk_rst_no`` at the release of the entry's half
+       resets (see `Entry and exit`_).
+   * - Rollback in voting
+     - 0 from S+8 with the other two half resets, and rises with ``chk_rst_no``. The third
+       half is restored with the checker.
+   * - Resynchronization
+     - 0 with the other two half resets after the commit, and rises with ``chk_rst_no``
+       (see `Resynchronization`_).
+   * - Fatal fault in voting
+     - 0 with the other two until ``rst_ni``.
+   * - Exit from voting
+     - 0 from the first cycle of the new effective mode, and it stays 0.
+   * - Rollback, lockstep entry or fatal fault outside voting
+     - Stays 0.
+
+A reset of the block during a resynchronization ends it. The block leaves reset in
+fail-silent lockstep with ``thd_rst_no`` low, as after any reset, and nothing of the
+resynchronization is resumed. The slot that it was writing is torn if the reset came before
+its commit had reached the RAM (see `Requests that meet`_).
+
 Core port
 ---------
 
@@ -767,7 +895,8 @@ In both lockstep modes every input of the checker half equals the same input of 
 half STAGGER cycles earlier. This holds for the AXI4 responses and readies, the TCM
 responses, the core control (halt, snapshot request, checkpoint ready, restore stream), the
 interrupts, CAN RX, CAN control and the CAN register requests. The checker's AXI4 and TCM
-requests go only to the comparator.
+requests go only to the comparator. In voting the third half takes the checker's inputs, so
+it sees them in the same cycles as the checker.
 
 In split mode the checker's AXI4 port is wired straight through, without a register, to
 ``chk_axi_req_o`` and ``chk_axi_rsp_i``, and its TCM port to ``chk_tcm_mem_req_o`` and
@@ -778,7 +907,8 @@ control, interrupts and CAN signals are still the main's, delayed by STAGGER.
 
 The halves must be deterministic: given the same inputs in the same cycles, a checker half
 drives the same outputs as the main half, STAGGER cycles later, in every field, whether
-the field's valid is set or not.
+the field's valid is set or not. A third half drives the same outputs as the checker in the
+same cycles.
 
 Halt and release
 ~~~~~~~~~~~~~~~~
@@ -832,8 +962,8 @@ N-1, and ``ckpt_last`` is 1 on word N-1 only. The first word may be presented fr
 cycle after ``snap_ack``. ``ckpt_ready`` comes from a register and may be 0 in any cycle.
 It never depends on ``ckpt_valid`` of the same cycle. A core must hold a
 presented word until it is accepted. The block reads the stream from the main only and
-compares the checker's stream in the checkpoint slice. If the checkpoint is abandoned by a
-rollback, the half is reset and its stream ends there.
+compares the checker's stream in the checkpoint slice, and in voting the third half's too.
+If the checkpoint is abandoned by a rollback, the half is reset and its stream ends there.
 
 Restore stream
 ~~~~~~~~~~~~~~
@@ -844,7 +974,8 @@ stream, and ``restore_last`` is 1 on word N-1. The core takes a word when ``rest
 and ``restore_ready`` are both 1. A new stream replaces the earlier one, whether that was
 partial or complete. After ``restore_last`` the state is complete, and the core restarts
 from the last complete stream at the release. The checker receives the same stream STAGGER
-cycles later and its ``restore_ready`` is compared.
+cycles later and its ``restore_ready`` is compared. In voting the third half receives the
+checker's stream in the same cycles, and its ``restore_ready`` is compared too.
 
 ``restore_valid``, ``restore_data`` and ``restore_last`` come from an output register. A
 word is loaded into it when the register is empty or its word is taken in the same cycle,
@@ -1873,7 +2004,8 @@ self-test miss in fail-silent mode counts nothing.
 A mode-change checkpoint out of split mode reads the main alone. It compares nothing and
 runs no self-test, because the checker is reset and restored from the main's slot
 afterwards. Every mode-change checkpoint raises ``halt`` together with ``snap_req``, so
-both halves stop at the boundary and stay halted after the stream.
+every half stops at the boundary and stays halted after the stream. The checkpoint of a
+resynchronization does the same (see `Resynchronization`_).
 
 Slot layout
 ~~~~~~~~~~~
@@ -2011,8 +2143,17 @@ guardian saw a disagreement until the channel is re-armed. The CAN slice is comp
 the cycle after ``rst_ni`` is released and through every ``reset`` and ``restart`` of the
 controller copies, which keep their TX recessive in reset (see `Ports`_).
 
+In voting the comparator compares three pairs in every slice, each through a tree of its
+own with the same two stages: main and checker (``PAIR_MAIN_CHK``), main and third
+(``PAIR_MAIN_THD``) and checker and third (``PAIR_CHK_THD``). The third half's output of
+cycle D is compared with the main's of D-2 and with the checker's of D, so every pair's flag
+of a divergence in D is registered at the end of D+1 and ``err_o`` changes in D+3. The
+lockstep modes use the main-checker tree alone, and a tree that is not in use is cleared and
+holds 0. The CAN mask of a channel applies in every tree.
+
 A detected mismatch is one *event*. Further differences belong to that event until the
-comparator is re-armed by the rollback. In split mode the comparator is off.
+comparator is re-armed by the rollback. In voting an outvote is an event too, after which
+only the remaining pair is compared (see `Outvote`_). In split mode the comparator is off.
 
 Fault classes
 ~~~~~~~~~~~~~
@@ -2032,6 +2173,19 @@ Fault classes
      - recoverable
      - The same event as the CAN slice mismatch of that cycle, plus the guardian's flag
        and IRQ_CAN.
+   * - Outvote in voting (see `Odd-half decision`_)
+     - recoverable
+     - The odd half leaves every compare, resynchronization, FTTI timer started,
+       recoverable pattern on ``err_o``, CNT_MISMATCH, CNT_VOTED, IRQ_VOTED, VOTE_STATUS.
+   * - Any other mismatch, guardian disagreement or self-test miss in voting
+     - recoverable
+     - As in rollback mode. The rollback restores all three halves.
+   * - Mismatch from the re-arm of a resynchronization's restore up to its release
+     - fatal
+     - CAUSE_RB_MISMATCH.
+   * - Resynchronization not released within FTTI cycles of the outvote
+     - fatal
+     - CAUSE_FTTI.
    * - Mismatch in fail-silent mode
      - fatal
      - CAUSE_MISMATCH.
@@ -2079,7 +2233,7 @@ Fault classes
 
 A fatal fault, in the cycle after fault collection sees it:
 
-- asserts ``halt``, and both half resets one cycle later, until ``rst_ni``,
+- asserts ``halt``, and every half reset one cycle later, until ``rst_ni``,
 - drops every write not yet released and discards every response (see
   `The system master at a rollback or fatal fault`_),
 - stops the tap from accepting requests (stores already accepted finish),
@@ -2119,8 +2273,9 @@ Every new event, an escalation included, inverts the pin in its own E+1 and rest
 pattern there, so each event shows an edge at its exact latency. Two events in one cycle
 make one edge, with the pattern of the more severe. ``err_o`` is the pin register itself,
 so the latency stays exactly D+3. The recoverable pattern ends once the
-rollback has released the main and at least 16 cycles have passed since the last pattern
-start. It then stops at its next inversion that takes ``err_o`` to 0, or at once if
+rollback, or in voting the resynchronization of an outvote, has released the main and at
+least 16 cycles have passed since the last pattern start. It then stops at its next
+inversion that takes ``err_o`` to 0, or at once if
 ``err_o`` is already 0, and ``err_o`` stays 0.
 
 Reset request and interrupt
@@ -2149,7 +2304,8 @@ in cycle C changes the registers in C+1 and ``irq_o`` in C+2.
      - the first fatal fault
    * - 2
      - IRQ_RB_DONE
-     - a rollback release, or the release of a lockstep entry
+     - a rollback release, the release of a lockstep or voting entry, or the release of a
+       resynchronization
    * - 3
      - IRQ_CORRECTED
      - every corrected log entry, slot check with a corrected word, corrected held beat or
@@ -2172,6 +2328,9 @@ in cycle C changes the registers in C+1 and ``irq_o`` in C+2.
    * - 9
      - IRQ_COMMIT
      - every commit
+   * - 10
+     - IRQ_VOTED
+     - an outvote
 
 FTTI timer
 ~~~~~~~~~~
@@ -2181,6 +2340,10 @@ first, the fault is fatal (CAUSE_FTTI). Fault collection sees it in cycle S+FTTI
 is the rollback start (see `Rollback`_), so ``err_o`` shows it in D+3+FTTI. The same FTTI
 bounds a repeat on one CAN channel. A second disagreement whose D is less than FTTI cycles
 after the first one's D is fatal.
+
+In voting the timer also starts at an outvote, in its cycle E, and stops at the release of
+the resynchronization, so an overrun is seen in E+FTTI. A rollback that starts during an
+outvote restarts the timer in its S (see `Faults during an outvote`_).
 
 Rollback
 --------
@@ -2219,6 +2382,11 @@ injection in cycle T). The sequence is:
      - When the replay and the restore are done, ``halt`` falls for the main, and for the
        checker STAGGER cycles later. next is set to base. IRQ_RB_DONE is raised and the
        FTTI timer stops.
+
+In voting a rollback runs the same way for all three halves. ``thd_rst_no`` is asserted
+with the other two half resets in S+8 and released with ``chk_rst_no``, the third half takes
+the checker's restore stream, and the comparator is re-armed with all three pairs. A rollback
+ends an outvote and cancels a pending resynchronization.
 
 The budget is measured from ``err_o``'s first edge (D+3) to the cycle in which the main's
 ``halt`` falls. It is at most 1,300 cycles with 1,024 live entries and 96 words.
@@ -2317,6 +2485,10 @@ Modes
      - 2
      - The halves run independently on their own ports. Comparator, log, checkpoints,
        self-test and guardian compares off. The guardians pass the main copies' TX.
+   * - Voting
+     - 3
+     - As lockstep with rollback, with the third half compared against both others. An odd
+       checker or third half is outvoted and resynchronized (see `Voting`_).
 
 Writing MODE sets the requested mode. A MODE write whose access phase is in cycle A and
 which starts or queues a change shows as pending (MODE bit 4, STATUS bit 7) from A+2, so a
@@ -2355,6 +2527,10 @@ handled in the old mode. The other changes switch later, as the table gives.
        The comparator is re-armed by the restore as by a rollback (see `Second fault and
        repeats`_), and a mismatch from the re-arm up to the release is fatal
        (CAUSE_MISMATCH). The effective mode changes in the cycle after the release.
+   * - Into voting, from any mode
+     - See `Entry and exit`_.
+   * - Out of voting, to any mode
+     - See `Entry and exit`_.
 
 On ENTRY_TIMEOUT expiry lockstep is entered anyway, and every channel that is not idle
 enters Held (recessive until bus idle, then Armed without a restart). While the block waits,
@@ -2369,11 +2545,243 @@ The commit buffer accepts nothing on the main's port from the cycle after the ma
 accepted in the new mode, after the mode-change checkpoint, so a rollback to that
 checkpoint or the restore of a lockstep entry issues it only once.
 
+Voting
+------
+
+In voting the third half runs beside the checker on the checker's inputs, and the comparator
+compares all three halves. Everything else works as in lockstep with rollback: the log, the
+checkpoints and their self-test, the commit buffer, which releases writes at commits, the
+side-effecting windows and the rollback. A fault of the checker or the third half is
+outvoted and repaired by a resynchronization at a checkpoint, without a rollback. A fault of
+the main half still rolls back, because the main drives the TCM and the system before any
+compare, and its read addresses choose the data that all three halves receive.
+
+Odd-half decision
+~~~~~~~~~~~~~~~~~
+
+Fault collection sees each pair's stage-2 flags in E = D+2, with the self-test injection
+masked out as in `Self-test`_. It first combines the flags of each pair over every slice but
+CAN, so a decision never rests on a single slice, and then decides on the three combined
+flags:
+
+.. list-table:: Odd-half decision on the combined pair flags seen in E
+   :header-rows: 1
+   :widths: 16 16 16 52
+
+   * - Main-checker
+     - Main-third
+     - Checker-third
+     - Decision
+   * - 1
+     - 0
+     - 1
+     - The checker is odd and is outvoted.
+   * - 0
+     - 1
+     - 1
+     - The third half is odd and is outvoted.
+   * - 1
+     - 1
+     - 0
+     - Fault of the main: mismatch of rollback mode.
+   * - one of the three set alone
+     - 
+     - 
+     - Mismatch of rollback mode.
+   * - 1
+     - 1
+     - 1
+     - Mismatch of rollback mode.
+   * - 0
+     - 0
+     - 0
+     - No comparator event.
+
+A half is odd only when both of its pairs are set and the third pair is clear. Any other set
+of flags is a mismatch of rollback mode, so a compare tree that has failed silently can never
+turn a fault of the main into an outvote. A CAN slice flag of any pair, a guardian
+disagreement and a self-test miss are mismatches of rollback mode too, and when one of them
+is seen in the same cycle as an outvote pattern, the rollback is taken and there is no
+outvote. While a half is out, only the pair of the other two is compared, and any flag of it
+is a mismatch of rollback mode.
+
+``err_o`` is loaded at the end of E from any flag, as in the lockstep modes, so the pin edge
+stays at D+3 and does not wait for the decision. The decision is taken in E from the same
+registered flags and acts from E+1. A mismatch of rollback mode starts its rollback in S = E,
+as in rollback mode, with the same cycle table (see `Rollback`_).
+
+Outvote
+~~~~~~~
+
+An outvote seen in cycle E has these effects:
+
+- From E+1 fault collection ignores every flag of the odd half's two pairs, and the
+  comparator clears those two trees. The main and the remaining half go on in lockstep.
+- ``err_o`` inverts in E+1 (D+3) and runs the recoverable pattern. The pattern ends as after
+  a rollback, with the release of the resynchronization in place of the rollback's release.
+- CNT_MISMATCH and CNT_VOTED count the event, IRQ_VOTED is set in E+1, and VOTE_STATUS shows
+  the odd half and bits 2 and 3 from E+1 (see `Registers`_). CNT_ROLLBACK and
+  IRQ_RECOVERABLE do not count it.
+- The FTTI timer starts in E and stops at the release of the resynchronization.
+- The resynchronization is requested. No log entry is replayed and no write is dropped,
+  because every output of the main was compared against the remaining half.
+- A side-effecting read is not dropped. It goes to the system in the same cycle as it would
+  without the outvote, because the main's request was cleared by the remaining half. Only a
+  mismatch of rollback mode drops one.
+- The odd half runs on, out of every compare, until the resynchronization resets it, and
+  the self-test skips its trees (see `Self-test`_).
+- The CAN controller copies are not outvoted. Every guardian goes on comparing all three
+  copies (see `Guardians in voting`_).
+
+Resynchronization
+~~~~~~~~~~~~~~~~~
+
+The resynchronization is a checkpoint taken at once with every half halted after its
+snapshot, as at a mode change, followed by a restore of all three halves from that
+checkpoint. It is requested from E+1 as a level trigger. If no checkpoint is in progress it
+starts one in E+1, so ``snap_req`` and ``halt`` rise in E+2, or in C+5 when a commit came in
+cycle C at E-2 or later. A checkpoint that is in progress at the outvote finishes without the
+odd half and commits, and the resynchronization's ``snap_req`` rises in the fifth cycle after
+that commit.
+
+.. list-table:: Resynchronization, outvote in E, no checkpoint in progress
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Action
+   * - E+1
+     - The odd half is out of every compare. The resynchronization is requested.
+   * - E+2
+     - ``snap_req`` and ``halt`` rise to the main, and STAGGER cycles later to the checker
+       and the third half.
+   * - A
+     - The main's ``snap_ack``. Every half stays halted after its snapshot.
+   * - A+1 to L
+     - The main's stream is written into the slot and the remaining half's stream is
+       compared. The self-test runs without the odd half's trees.
+   * - C = L+8
+     - The commit, as for any checkpoint. base moves to mark, the closed interval's writes
+       become releasable, CNT_COMMIT counts and IRQ_COMMIT is raised.
+   * - C+2 to C+4
+     - ``main_rst_no``, ``chk_rst_no`` and ``thd_rst_no`` are asserted together, and the
+       committed slot is read once and streamed into the halves, as for a lockstep entry
+       (see `Restored slot`_).
+   * - after the resets
+     - The comparator is re-armed with all three pairs once the halves have held reset long
+       enough, at the latest when ``main_rst_no`` rises. The halves leave reset with
+       ``halt`` = 1, main first, checker and third half STAGGER cycles later.
+   * - release
+     - ``halt`` falls for the main, and STAGGER cycles later for the checker and the third
+       half. The odd half has rejoined. VOTE_STATUS bits 2 and 3 clear in the next cycle,
+       IRQ_RB_DONE is raised and the FTTI timer stops.
+
+The live log is empty at the commit, because every half halted at the snapshot, so nothing
+is replayed, and the commit buffer drops nothing. The main's port is closed from the cycle
+after ``snap_ack`` up to and including the cycle after the release, as at a mode change. The
+CAN controller copies are not reset. The restored slot is checked as at a rollback, and a
+slot that fails the check is fatal (CAUSE_NO_SLOT).
+
+The bound of a resynchronization runs from the outvote E to the release of the main. It is
+at most 400 cycles with 96 state words, and it counts halves that acknowledge a snapshot in
+the cycle after ``snap_req`` rises, present a stream word in every cycle from the cycle after
+``snap_ack`` and take a restore word in every cycle. Every cycle that a half waits beyond that
+adds one cycle to the bound.
+
+.. list-table:: Resynchronization budget, 96 words
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycles
+   * - Outvote to ``snap_req``
+     - 2, or up to 5 after a commit
+   * - ``snap_req`` to the main's ``snap_ack``
+     - 1
+   * - Stream of 96 words
+     - 96
+   * - Last word to commit
+     - 8
+   * - Commit to release: half resets, one read pass of the slot with its check, restore of
+       96 words
+     - about 115
+   * - Total with no checkpoint in progress
+     - about 225
+   * - A checkpoint in progress that finishes first (its ``snap_ack``, 96 words, commit and
+       5 cycles to the next ``snap_req``)
+     - up to 108 more
+   * - Total, outvote to main release
+     - about 333, limit 400
+
+FTTI must be at least 400 cycles in voting, which is the smallest value that covers the
+bound. With a smaller FTTI a resynchronization that meets its bound can end in CAUSE_FTTI.
+The reset value of FTTI covers it.
+
+Faults during an outvote
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A mismatch of rollback mode before the resynchronization has committed (a flag of the
+  remaining pair, a CAN slice flag, a guardian disagreement or a self-test miss) starts a
+  rollback to the last committed checkpoint. The resynchronization checkpoint, if it has
+  started, is abandoned like any other. The rollback restores all three halves and re-arms
+  all three pairs, which ends the outvote and cancels the resynchronization. VOTE_STATUS
+  bits 2 and 3 clear in S+1, and the odd half is compared again from the rollback's re-arm.
+  The FTTI timer restarts in S. From the rollback's re-arm up to its release every mismatch
+  is fatal (CAUSE_RB_MISMATCH), as in rollback mode.
+- A mismatch of rollback mode seen in the commit cycle C of the resynchronization starts a
+  rollback, which restores the checkpoint just committed. The restore of the
+  resynchronization is not started.
+- From C+1 up to the re-arm of the resynchronization's restore, differences belong to the
+  resynchronization, because the halves are halted and then reset. From the re-arm up to the
+  release every mismatch is fatal (CAUSE_RB_MISMATCH).
+- A resynchronization that has not released the main within FTTI cycles of the outvote is
+  fatal (CAUSE_FTTI).
+- A mode request waits until the resynchronization has released the halves. A mode-change
+  checkpoint in progress at the outvote commits as an ordinary checkpoint, and the change
+  stays pending.
+
+Entry and exit
+~~~~~~~~~~~~~~
+
+An entry into voting, from any mode, runs as follows:
+
+1. A mode-change checkpoint with every half halted. From split it is main-only, from a
+   lockstep mode it has the compare and self-test of that mode.
+2. After the commit the block waits until every CAN channel is idle, for at most
+   ENTRY_TIMEOUT cycles, with the halves halted. The guardians keep the state of the old
+   mode meanwhile, so a frame on the bus finishes undisturbed.
+3. At that idle the block pulses ``reset`` on every channel of every copy (the checker and
+   third copies STAGGER cycles later), asserts the main and checker half resets (the third
+   is in reset already), clears the comparator pipeline and the guardians' compare and flag
+   state, and sets base and next of the log to the checkpoint's mark.
+4. The half resets are released, the main first and the checker and third half STAGGER
+   cycles later, so ``thd_rst_no`` rises with ``chk_rst_no``. The halves leave reset halted,
+   and all three are restored from the committed slot. The comparator is re-armed with all
+   three pairs as at a rollback, and a mismatch from the re-arm up to the release is fatal
+   (CAUSE_MISMATCH).
+5. ``halt`` falls for the main, and STAGGER cycles later for the checker and the third half.
+   The effective mode becomes voting in the cycle after this release, and IRQ_MODE_DONE and
+   IRQ_RB_DONE are raised.
+
+The reset of the copies clears their configuration and every frame that they had queued
+but not started, so software configures them again after the entry. On ENTRY_TIMEOUT expiry
+the entry goes ahead, and every channel that is not idle enters Held as at an entry from
+split.
+
+An exit from voting keeps the main and checker copies, which were compared all along, so a
+frame on the bus finishes. Its mode-change checkpoint runs in voting, with every half halted.
+To a lockstep mode, the effective mode changes in the cycle after the commit, and then
+``halt`` falls for the main and the checker. To split, the held writes of the closed
+interval drain first, as from any lockstep mode. In both cases ``thd_rst_no`` falls in the
+first cycle of the new effective mode and stays low, and from that cycle the guardians
+compare two copies.
+
 CAN guardian
 ------------
 
-Each channel sits between the two controller copies and the transceiver. It delays the main
-copy's TX by STAGGER flops and compares it with the checker copy's TX every clock.
+Each channel sits between the controller copies and the transceiver. It delays the main
+copy's TX by STAGGER flops and compares it with the checker copy's TX every clock, and in
+voting also with the third copy's (see `Guardians in voting`_).
 
 Bit timing
 ~~~~~~~~~~
@@ -2793,12 +3201,43 @@ and the entry waited for bus idle. A flipped main TX bit in the first bit after 
 channel that was put in Held by the entry (bus busy or stuck at ENTRY_TIMEOUT) is Armed at
 bus idle without a restart pulse, because both copies were reset at the entry.
 
+Guardians in voting
+~~~~~~~~~~~~~~~~~~~
+
+The guardians do not vote. A copy that differs from the other two has already seen the bus
+differ from its own bits, so it ends the frame in a different state, and only an error frame
+followed by a restart of every copy brings the copies together again.
+
+In voting every channel compares the delayed main TX, ``chk_can_tx_i`` and ``thd_can_tx_i``
+every clock, through two compares: the delayed main TX with the checker TX, and with the
+third TX. In Armed, ``can_txd_o`` in cycle t is ``main_can_tx_i`` of cycle t-2 OR
+``chk_can_tx_i`` of cycle t OR ``thd_can_tx_i`` of cycle t, so it is dominant only while all
+three are dominant and still exactly 2 clocks behind the main. A disagreement is a cycle in
+which either compare differs, which is the case when any copy differs from the others. It is
+handled as a disagreement of rollback mode: Blocked from D+1, the flag at the next bit
+boundary, the delimiter, Held, the restart of all three copies at bus idle and the re-arm
+(see `Recovery`_). The third copies follow ``chk_can_ctl_o.restart``. The disagreement is
+also the CAN slice mismatch of its cycle, which starts a rollback, and a second one on the
+same channel within FTTI cycles is fatal.
+
+An agreed edge in voting is a cycle in which all three copies change to the same value. An
+edge of one or two copies alone is a disagreement and never moves the timing. The delayed RX
+synchronizes the timing as in the lockstep modes, because it is the RX that both the checker
+copy and the third copy see.
+
+The CAN slice stays out of the odd-half decision, and a CAN slice flag of any pair is a
+mismatch of rollback mode. An outvote of a half does not change any channel, because the
+controller copies are not part of a half. At an entry into voting every channel is Armed
+from the release and compares three copies. At an exit it compares two from the first cycle
+of the new mode, and ``thd_can_tx_i`` is ignored from then on.
+
 Self-test
 ---------
 
 During every checkpoint in a lockstep mode that is not main-only, the block injects once
 into each of the eight comparator slices and the four guardian channels, one injection per
-cycle. Let A be the cycle of the main's ``snap_ack``. Injection k is in cycle T = A+3+k,
+cycle. Voting adds injections into the other two trees and the guardians' third inputs (see
+`Self-test in voting`_). Let A be the cycle of the main's ``snap_ack``. Injection k is in cycle T = A+3+k,
 into AW, AR, W, READY, TCM, RETIRE, CAN and CKPT for k = 0 to 7 and into guardian channels
 0 to 3 for k = 8 to 11. An injection inverts one bit on the checker side of a compare in
 cycle T only. It never reaches the halves, ``can_txd_o``, a guardian's state or flag,
@@ -2906,6 +3345,54 @@ rollback start or fatal fault in A+1 ends the self-test before its first injecti
 in A+16 comes after the last check has been made. A self-test that is ended this way never
 passes, even when every check it made has passed, because its checkpoint is abandoned.
 
+Self-test in voting
+~~~~~~~~~~~~~~~~~~~
+
+In voting the self-test injects once into each of the three trees of every slice and into
+the checker input and the third input of every guardian channel, 32 injections in all, one
+per cycle in T = A+3+k. The first twelve are those of the lockstep modes.
+
+.. list-table:: Injections in voting
+   :header-rows: 1
+   :widths: 16 84
+
+   * - k
+     - Target
+   * - 0 to 7
+     - AW, AR, W, READY, TCM, RETIRE, CAN and CKPT, main-checker tree
+   * - 8 to 11
+     - Guardian channels 0 to 3, checker input
+   * - 12 to 19
+     - AW to CKPT in the same order, main-third tree
+   * - 20 to 27
+     - AW to CKPT in the same order, checker-third tree
+   * - 28 to 31
+     - Guardian channels 0 to 3, third input
+
+An injection into the main-checker tree inverts the checker's bit, and one into the
+main-third or checker-third tree inverts the third half's bit, inside that tree only. Every
+tree uses the same bit P. The last check is in A+36, so a checkpoint's self-test takes about
+three times as many cycles as in the lockstep modes, and with 96 words it still ends before
+the commit. While a half is out after an outvote, the injections into its two trees are
+neither made nor checked, and their cycles stay empty. The guardian injections are made in
+every voting checkpoint, because the controller copies are never outvoted.
+
+The checks follow the table under `Checks`_, with these additions:
+
+- A slice injection is checked on the stage-2 flag of its own tree in T+2.
+- A guardian channel's disagreement register holds the OR of its two compares (the delayed
+  main TX with the checker TX, and with the third TX), and an injection inverts its input at
+  its own compare. The check observes that compare, registered, in T+1. The expected value
+  is the inverse of the comparator's compare of the same pair of the channel in T, ahead of
+  the mask, the tree enable and the injection.
+- For a masked channel, the CAN slice check of the main-checker and main-third trees expects
+  the inverse of the guardian's compare of that pair in T, and the check of the
+  checker-third tree expects the inverse of the XOR of the guardian's two compares.
+
+Misses are handled as in rollback mode. There is one repeat flag for each injection target (a
+tree of a slice, an input of a guardian channel). A rollback start or fatal fault ends the
+self-test as above, for every S from A+1 up to and including A+36.
+
 Registers
 ---------
 
@@ -2924,8 +3411,8 @@ the refusal that ``pslverr`` shows is exactly the one applied, because the state
 on (KEY, the lock and the offset) only changes at the end of an access phase. ``pstrb`` selects
 the bytes written, and a KEY or MODE write is decoded from the data after masking with
 ``pstrb``. ``pprot`` is ignored. ``pslverr`` is 1, and a write has no effect, for an
-unmapped offset, for a write to a read-only register, for a configuration write while
-configuration is closed or locked, and for a MODE write of the value 3. Unmapped offsets and
+unmapped offset, for a write to a read-only register and for a configuration write while
+configuration is closed or locked. Unmapped offsets and
 reserved bits read 0.
 
 Writing KEY_OPEN (0xA5C35A3C) to KEY opens configuration writes. Writing KEY_LOCK
@@ -2945,9 +3432,9 @@ IRQ_LOCKED_WR.
    * - 0x000
      - ID
      - RO
-     - 0x464C4D11
+     - 0x464C4D12
      - Block identifier. Bits 31:8 are "FLM" in ASCII, bits 7:4 the major and bits 3:0
-       the minor release number (1.1).
+       the minor release number (1.2).
    * - 0x004
      - KEY
      - W, R
@@ -2957,7 +3444,8 @@ IRQ_LOCKED_WR.
      - MODE
      - config
      - 0
-     - Write: bits 1:0 requested mode. Read: bits 1:0 effective mode, bit 4 change pending.
+     - Write: bits 1:0 requested mode (3 is voting). Read: bits 1:0 effective mode, bit 4
+       change pending.
    * - 0x00C
      - CKPT_TIMER
      - config
@@ -3012,12 +3500,12 @@ IRQ_LOCKED_WR.
      - IRQ_STATUS
      - W1C
      - 0
-     - Bits 9:0, see `Reset request and interrupt`_.
+     - Bits 10:0, see `Reset request and interrupt`_.
    * - 0x064
      - IRQ_ENABLE
      - RW
      - 0
-     - Bits 9:0.
+     - Bits 10:0.
    * - 0x070
      - STATUS
      - RO
@@ -3044,7 +3532,7 @@ IRQ_LOCKED_WR.
      - CNT_MISMATCH
      - counter
      - 0
-     - Comparator mismatch events, recoverable or fatal.
+     - Comparator mismatch events, recoverable or fatal, outvotes included.
    * - 0x084
      - CNT_ROLLBACK
      - counter
@@ -3068,6 +3556,19 @@ IRQ_LOCKED_WR.
      - counter
      - 0
      - Committed checkpoints.
+   * - 0x094
+     - CNT_VOTED
+     - counter
+     - 0
+     - Outvotes.
+   * - 0x098
+     - VOTE_STATUS
+     - RO
+     - 0
+     - [1:0] last odd half (``flm_odd_e``: 0 none, 1 checker, 2 third), 0 until the first
+       outvote, [2] a resynchronization is pending or under way, [3] an odd half is out of
+       the compare. Bits 2 and 3 are set from E+1 of an outvote to the cycle after the
+       release of its resynchronization, or to S+1 of a rollback that cancels it.
    * - 0x0A0 + 4c
      - CAN_DBTc
      - config
@@ -3076,7 +3577,8 @@ IRQ_LOCKED_WR.
 
 Counters are 16 bits in bits 15:0 and saturate at 0xFFFF. A counter counts events by the
 cycle in which fault collection sees them: E of a mismatch or fatal fault, S of a rollback,
-the commit cycle, the cycle of a torn slot report and the cycle of each correction. An
+the commit cycle, the cycle of a torn slot report, the cycle of each correction and E of an
+outvote. An
 event of cycle t is added at the end of t+1 at the earliest.
 
 Any write clears a counter. A write whose access phase is in cycle C sets the counter to
@@ -3338,6 +3840,56 @@ order is stated to be free.
    * - Reset during a rollback
      - The TCM may be partly replayed. The block starts in fail-silent mode and never
        restores a checkpoint from before the reset.
+   * - Outvote seen in the commit cycle C of a checkpoint
+     - The commit stands. The resynchronization's ``snap_req`` rises in C+5, and no
+       checkpoint in progress is added to its bound.
+   * - Outvote during a checkpoint, before or after its ``snap_ack``
+     - The checkpoint finishes without the odd half, in its compare and in the rest of its
+       self-test, and commits as usual. The resynchronization's ``snap_req`` rises in the
+       fifth cycle after that commit.
+   * - Main-checker and main-third flags set, checker-third clear, in one cycle
+     - A fault of the main, not an outvote. The rollback starts in E.
+   * - Outvote pattern of one half and the remaining pair's flag in one cycle
+     - All three pairs are set, a mismatch of rollback mode. No outvote.
+   * - Faults of the checker and of the third half in two slices in one cycle
+     - The combined flags of all three pairs are set, a mismatch of rollback mode. No half
+       leaves the compare.
+   * - Outvote pattern and a CAN slice flag, guardian disagreement or self-test miss in one
+       cycle
+     - One recoverable event and one rollback. CNT_VOTED does not count, and no
+       resynchronization is requested.
+   * - Outvote in a self-test injection cycle, on another bit
+     - The injection is masked out of the decision, and the outvote is taken as in any
+       other cycle.
+   * - Divergence of the checker or third half on the injected bit of a tree
+     - A miss. The injected tree's masked flag stays clear, so the other trees show a single
+       pair, and the cycle is one recoverable event with a rollback.
+   * - Outvote and a MODE write, or a MODE write during a resynchronization
+     - The request is pending and is served by a mode-change checkpoint after the
+       resynchronization's release.
+   * - Outvote while a mode-change checkpoint is in progress
+     - The checkpoint commits as an ordinary one, and the change stays pending.
+   * - Outvote seen in t+1 to t+4 of a side-effecting read accepted in t
+     - The read is not dropped and goes to the system as without the outvote.
+   * - Mismatch of the remaining pair before the resynchronization commits
+     - Rollback to the last committed checkpoint. All three halves are restored, the
+       outvote ends and the resynchronization is cancelled.
+   * - Mismatch of rollback mode in the commit cycle of the resynchronization
+     - The commit stands, and the rollback restores that checkpoint. The resynchronization's
+       restore is not started.
+   * - Mismatch from the re-arm of a resynchronization's restore up to its release
+     - Fatal (CAUSE_RB_MISMATCH).
+   * - Reset during a resynchronization
+     - The resynchronization ends. The block leaves reset in fail-silent lockstep with the
+       third half held, and a slot written before its commit reached the RAM is torn.
+   * - One CAN copy differs from the other two in voting
+     - A disagreement of rollback mode: flag at the next bit boundary, restart of all three
+       copies at bus idle, and a rollback. TXD never carries the differing bit.
+   * - Entry into voting and a frame on the bus
+     - The entry waits for bus idle on every channel, at most ENTRY_TIMEOUT cycles, and
+       resets every copy at that idle. The frame finishes undisturbed.
+   * - Exit from voting and a frame on the bus
+     - The main and checker copies are kept, and the frame finishes undisturbed.
    * - KEY_LOCK and a later KEY_OPEN
      - The KEY_OPEN is refused until reset.
 
