@@ -25,10 +25,14 @@ RTL, of the requests that meet, the detection timing and the CAN guardian, and b
 the tests at further seeds. The five rows after them come from a review of the CAN FD data
 phase, which worked cases through the bit-rate switch, the frame tracker and the timing of
 own and received frames at 1 Mbit/s with 8 Mbit/s and a loop of 14 clocks from TXD to RXD.
-The last five rows are faults of the data-phase design found while it was built, by its
+The next five rows are faults of the data-phase design found while it was built, by its
 unit and top-level tests and by reading the specification against the ISO frame rules.
-None of the fixes before that review has had a review of its own. The specification states the resulting rule
-of every row. The last column names the test or run that covers the case. A unit testbench
+None of the fixes before that review has had a review of its own. The last four rows come
+from a review of the triple-modular voting mode against the whole design, which also worked
+cases through two additions to the guardian's own-frame timing: the resynchronization on the
+delayed RX at the ACK slot, and a flag that starts on an agreed edge of the copies. The
+3-cycle latency of each compare tree, the rollback bound, and a resynchronization without
+replay or dropped writes held up. The specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench
 is named by its folder, with the case in parentheses, a top-level test by its result name,
 and a protocol model by its file, which ``make model`` runs.
 
@@ -644,3 +648,50 @@ and a protocol model by its file, which ``make model`` runs.
      - The entry clear is taken in Split too. If the data set is in use, the cycle after
        the entry starts a nominal phase segment 2.
      - ``dv/unit/can_fd`` (entry in the data phase)
+   * - In voting, channel 0 receives frame R. An upset in the main copy's receive register
+       fails its CRC, so that copy gives no ACK and flags after the ACK delimiter. A guardian
+       that voted would pass the other copies' ACK and hide the flag, so R is intact on the
+       bus, but at EOF the main copy reports an error while the other two report R. The
+       halves read different status, and the rollback that follows cannot repair the copies,
+       which diverge again after it. An upset on the transmit side makes the main copy resend
+       a frame that the others do not.
+     - serious
+     - The guardians do not vote. In voting a difference of any copy is a disagreement of
+       rollback mode, with the flag at the next bit boundary and all three copies restarted
+       at bus idle, and TXD is dominant only while all three copies are dominant.
+     - ``top/vote_can_upsets_125k``, ``top/vote_can_upsets_500k``,
+       ``top/vote_can_upsets_1m``, ``top/vote_can_upsets_1m_8m``
+   * - In rollback mode channel 0 sends a 130-bit frame at 125 kbit/s. MODE is set to
+       voting, and the mode-change checkpoint commits about 150 cycles later, in mid-frame.
+       An entry that resets every controller copy at once drives TXD recessive in mid-frame,
+       the other nodes flag a stuff error, and the frame is lost while the restored halves
+       still hold it queued.
+     - serious
+     - An entry into voting from any mode waits, with every half halted, until every CAN bus
+       is idle, and resets the copies of every channel at that idle before the halves are
+       released. Leaving voting keeps the main and checker copies, which were compared all
+       along.
+     - ``top/vote_entry_exit_frames``
+   * - The main-third tree's stage-2 flag of the AR slice sticks at 0 after a self-test, and
+       the main's AR address of a side-effecting read then flips. Only the main-checker flag
+       is set, a pattern that the first form left undecided, so the read was cleared and
+       reached the wrong device register. In a second case the checker diverges in the
+       RETIRE slice and the third half in the TCM slice in one cycle. Each slice names a
+       different odd half, both leave the compare, and the main runs on unchecked.
+     - serious
+     - Fault collection combines each pair's flags over every slice but CAN before it
+       decides. A half is odd only when both of its pairs are set and the third pair is
+       clear, and any other set of flags, one pair alone included, is a mismatch of rollback
+       mode.
+     - ``dv/unit/comparator`` (vote_stuck_tree_main_fault), ``top/vote_two_slices_one_cycle``
+   * - The resynchronization had no bound of its own, and one that meets a running
+       checkpoint takes longer. An outvote that dropped a side-effecting read would leave
+       the main waiting for its response forever. An own-frame resynchronization on RXD as
+       the main copy sees it, instead of as the checker copy sees it, puts a flag in the EOF
+       field two clocks early.
+     - lesser
+     - The bound is counted from the outvote and includes a running checkpoint that finishes
+       first, with a limit of 400 cycles, and the smallest FTTI that covers it is 400. An
+       outvote drops no side-effecting read, and only a mismatch of rollback mode does. The
+       own-frame resynchronization uses the delayed RX, two clocks late.
+     - No test names these cases yet.
