@@ -528,14 +528,15 @@ ignored outside voting, and those of an outvoted third half are ignored until it
 
 A controller copy must keep its TX recessive (1) while it is held in reset, from the cycle
 in which its ``reset`` is 1 up to its release, and after the release until it has ended its
-bus integration. The CAN slice compares the copies' TX from the cycle after ``rst_ni`` is
-released (see `Compared slices`_), while the checker's copies are still in reset, and the
+bus integration. The CAN slice compares the copies' TX from R0, the first cycle out of reset
+(see `Compared slices`_), while the checker's copies are still in reset, and the
 guardian gates TXD with the checker copy's TX, so a copy that drove dominant in reset would
 show as a disagreement. This covers every reset of a copy:
 
 - the block reset, with ``main_can_ctl_o.reset`` and ``chk_can_ctl_o.reset`` at 1 until
   they fall in R0+1 and R0+1+STAGGER (see `Reset of the block`_),
-- a ``reset`` pulse of ``can_ctl_t`` at a lockstep entry,
+- a ``reset`` pulse of ``can_ctl_t`` at a lockstep entry from split or at an entry into
+  voting,
 - a ``restart`` pulse, after which the copy stays recessive until it has seen bus idle.
 
 The third half's copies take ``chk_can_rx_o``, ``chk_can_ctl_o`` and ``chk_can_reg_o``, so
@@ -2140,7 +2141,7 @@ Fault collection sees the flag in D+2 and registers ``err_o`` at the end of D+2,
 changes in D+3. This holds in both lockstep modes, during a checkpoint and during a
 self-test injection. A CAN channel is masked out of the CAN slice from the cycle after its
 guardian saw a disagreement until the channel is re-armed. The CAN slice is compared from
-the cycle after ``rst_ni`` is released and through every ``reset`` and ``restart`` of the
+R0 on (see `Reset of the block`_) and through every ``reset`` and ``restart`` of the
 controller copies, which keep their TX recessive in reset (see `Ports`_).
 
 In voting the comparator compares three pairs in every slice, each through a tree of its
@@ -3861,9 +3862,10 @@ order is stated to be free.
    * - Outvote in a self-test injection cycle, on another bit
      - The injection is masked out of the decision, and the outvote is taken as in any
        other cycle.
-   * - Divergence of the checker or third half on the injected bit of a tree
-     - A miss. The injected tree's masked flag stays clear, so the other trees show a single
-       pair, and the cycle is one recoverable event with a rollback.
+   * - Divergence on the injected bit of a tree that cancels the injection in T
+     - A miss, which is a mismatch of rollback mode, so the cycle is one recoverable event
+       with a rollback and no outvote. A divergence on that bit that does not cancel the
+       injection is decided on the masked flags as in any other cycle.
    * - Outvote and a MODE write, or a MODE write during a resynchronization
      - The request is pending and is served by a mode-change checkpoint after the
        resynchronization's release.
