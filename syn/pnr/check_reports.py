@@ -9,6 +9,7 @@ import sys
 SLACK = re.compile(r"^slack (\S+) (setup|hold) wns (-?[0-9.]+) tns (-?[0-9.]+)$")
 UNROUTED_NET = re.compile(r"^unrouted net \S+$")
 UNROUTED_COUNT = re.compile(r"^unrouted nets ([0-9]+)$")
+ANTENNA_COUNT = re.compile(r"^antenna violations ([0-9]+)$")
 CHECKS = (("slow", "setup"), ("slow", "hold"), ("fast", "setup"), ("fast", "hold"))
 
 
@@ -40,6 +41,7 @@ def read_corners(path):
         raise CheckError(f"missing report {path}")
     slack = {}
     unrouted = None
+    antennas = None
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
@@ -52,6 +54,10 @@ def read_corners(path):
             if match:
                 unrouted = int(match.group(1))
                 continue
+            match = ANTENNA_COUNT.match(line)
+            if match:
+                antennas = int(match.group(1))
+                continue
             if UNROUTED_NET.match(line):
                 continue
             raise CheckError(f"{path}:{number}: cannot parse '{line}'")
@@ -60,7 +66,9 @@ def read_corners(path):
             raise CheckError(f"{path}: no {check} slack at the {corner} corner")
     if unrouted is None:
         raise CheckError(f"{path}: no unrouted net count")
-    return slack, unrouted
+    if antennas is None:
+        raise CheckError(f"{path}: no antenna violation count")
+    return slack, unrouted, antennas
 
 
 def main():
@@ -86,7 +94,7 @@ def main():
             os.path.join(args.logs, "5_2_route.json"),
             ["detailedroute__route__drc_errors", "detailedroute__route__wirelength"],
         )
-        slack, unrouted = read_corners(os.path.join(args.reports, "6_corners.rpt"))
+        slack, unrouted, antennas = read_corners(os.path.join(args.reports, "6_corners.rpt"))
     except CheckError as error:
         print(f"{label}: FAIL ({error})")
         return 1
@@ -101,10 +109,12 @@ def main():
         failures.append("router DRC violations")
     if unrouted != 0:
         failures.append("unrouted nets")
+    if antennas != 0:
+        failures.append("antenna violations")
 
     print(
         "{}: cells {} area {:.0f} um2 utilization {:.1f} % (standard cells {:.1f} %) macros {} "
-        "wire {:.0f} um DRC {} unrouted {}".format(
+        "wire {:.0f} um DRC {} unrouted {} antenna violations {}".format(
             label,
             int(final["finish__design__instance__count"]),
             final["finish__design__instance__area"],
@@ -114,6 +124,7 @@ def main():
             route["detailedroute__route__wirelength"],
             drc,
             unrouted,
+            antennas,
         )
     )
     print(

@@ -127,11 +127,11 @@ export PRE_GLOBAL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/global_route.tcl
 export SKIP_ANTENNA_REPAIR = 1
 export POST_GLOBAL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/antenna.tcl
 # Hold and antennas are repaired once more on the routed design, with the
-# extracted wires (route_repair.tcl). The stock antenna loop after the
-# detailed route is replaced by the one there, which runs after the hold
-# repair's reroute.
+# extracted wires, before the fill (route_repair.tcl). The stock antenna loop
+# after the detailed route is replaced by the one there, which runs after the
+# hold repair's reroute.
 export SKIP_ANTENNA_REPAIR_POST_DRT = 1
-export POST_DETAIL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/route_repair.tcl
+export PRE_FILLCELL_TCL = $(FLM_ROOT)/syn/pnr/route_repair.tcl
 
 # The machine is shared, so the flow gets three threads, not all of them.
 export NUM_CORES ?= 3

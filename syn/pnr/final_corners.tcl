@@ -26,6 +26,10 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $out "unrouted nets $unrouted"
+
+# ANTENNAS
+set antenna_violations [check_antennas -report_file $::env(REPORTS_DIR)/6_antennas.log]
+puts $out "antenna violations $antenna_violations"
 close $out
 
 # PATHS OF INTEREST

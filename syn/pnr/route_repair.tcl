@@ -1,5 +1,8 @@
 # HOLD AND ANTENNA REPAIR ON THE ROUTED DESIGN
-# Sourced after the detailed route (POST_DETAIL_ROUTE_TCL), before the fill.
+# Sourced before the fill (PRE_FILLCELL_TCL), in a process that loaded the
+# routed design. In the detailed route's own process the router keeps its
+# pin access callbacks, and a hold buffer inserted there crashed it (signal 11
+# in FlexPA::genInstAccessPoints), so the repair runs before any router call.
 # The repairs at the clock tree and the global route see estimated wires,
 # and the detailed route lays some wires and the clock nets differently, so a
 # few hold paths that had their margin on the estimate end negative. Here the
@@ -12,6 +15,25 @@
 set flm_hold_margin [expr {[info exists ::env(FLM_ROUTE_HOLD_MARGIN)] ? $::env(FLM_ROUTE_HOLD_MARGIN) : 0.05}]
 set flm_antenna_passes [expr {[info exists ::env(FLM_ROUTE_ANTENNA_PASSES)] ? $::env(FLM_ROUTE_ANTENNA_PASSES) : 5}]
 set flm_route_report [open $::env(REPORTS_DIR)/5_route_repair.rpt w]
+
+# Router arguments as in the detailed route step
+set flm_drt_args [list -output_drc $::env(REPORTS_DIR)/5_route_repair_drc.rpt \
+  -output_maze $::env(RESULTS_DIR)/maze_repair.log -verbose 1]
+append_env_var flm_drt_args dbProcessNode -db_process_node 1
+append_env_var flm_drt_args OR_SEED -or_seed 1
+append_env_var flm_drt_args OR_K -or_k 1
+append_env_var flm_drt_args VIA_IN_PIN_MIN_LAYER -via_in_pin_bottom_layer 1
+append_env_var flm_drt_args VIA_IN_PIN_MAX_LAYER -via_in_pin_top_layer 1
+append_env_var flm_drt_args DISABLE_VIA_GEN -disable_via_gen 0
+append_env_var flm_drt_args REPAIR_PDN_VIA_LAYER -repair_pdn_vias 1
+append_env_var flm_drt_args DETAILED_ROUTE_END_ITERATION -droute_end_iter 1
+
+proc flm_route {out} {
+  detailed_route {*}$::flm_drt_args
+  set drc [drt::detailed_route_num_drvs]
+  puts $out "detailed route drc $drc"
+  puts "route repair: detailed route drc $drc"
+}
 
 proc flm_extract {} {
   define_process_corner -ext_model_index 0 X
@@ -75,6 +97,7 @@ proc flm_unroute_touched {before} {
   return $touched
 }
 
+set_propagated_clock [all_clocks]
 flm_extract
 flm_slack_line $flm_route_report routed
 
@@ -88,7 +111,7 @@ if {$flm_hold_wns < $flm_hold_margin} {
   set touched [flm_unroute_touched $before]
   puts $flm_route_report "hold repair touched nets $touched"
   puts "route repair: hold repair touched $touched nets, routing them again"
-  detailed_route {*}$all_args
+  flm_route $flm_route_report
   flm_extract
   flm_slack_line $flm_route_report repaired
 } else {
@@ -101,7 +124,7 @@ puts $flm_route_report "antenna pass $flm_pass violations $flm_violations"
 while {$flm_violations > 0 && $flm_pass < $flm_antenna_passes} {
   incr flm_pass
   repair_antennas -iterations 1
-  detailed_route {*}$all_args
+  flm_route $flm_route_report
   set flm_violations [check_antennas]
   puts $flm_route_report "antenna pass $flm_pass violations $flm_violations"
 }
