@@ -232,8 +232,8 @@ void FdNode::set_bit_length(bool data) {
 
 void FdNode::clock(uint64_t cycle, int rx, bool restart) {
   step(cycle, rx, restart);
-  if (cycle + 1 >= ack_from_ && cycle + 1 < ack_to_ && state_ == State::RECEIVE) tx_ = 0;
-  if (cycle + 1 >= glitch_first_ && cycle + 1 < glitch_end_) tx_ = 0;
+  forced_ = (cycle + 1 >= ack_from_ && cycle + 1 < ack_to_ && state_ == State::RECEIVE) ||
+            (cycle + 1 >= glitch_first_ && cycle + 1 < glitch_end_);
 }
 
 void FdNode::step(uint64_t cycle, int rx, bool restart) {
@@ -273,7 +273,7 @@ void FdNode::step(uint64_t cycle, int rx, bool restart) {
     bool allowed = !(state_ == State::SEND && (data_set_ || echo));
     if (allowed) {
       synchronized_ = true;
-      CanSync sync = can_resync(count_, end_at_, sample_at_, t.quantum(), t.sjw + 1, tx_ == 0);
+      CanSync sync = can_resync(count_, end_at_, sample_at_, t.quantum(), t.sjw + 1, tx() == 0);
       const int shift = can_resync_shift(sync, count_, end_at_);
       if (sync.kind == CanSync::RESTART && sync.late) {
         // the bit in progress starts again in the next clock

@@ -129,9 +129,9 @@ class FdNode {
   // bit of intermission, as a node whose timing leads by nearly a bit would
   int start_after = 11;
   void clock(uint64_t cycle, int rx, bool restart);
-  int tx() const { return tx_; }
+  int tx() const { return forced_ ? 0 : tx_; }
   size_t pending() const { return pending_.size(); }
-  bool quiet() const { return state_ == State::WAIT && tx_ == 1; }
+  bool quiet() const { return state_ == State::WAIT && tx_ == 1 && !forced_; }
   bool in_data_set() const { return data_set_; }
   bool sending() const { return state_ == State::SEND; }
   bool receiving() const { return state_ == State::RECEIVE; }
@@ -214,6 +214,7 @@ class FdNode {
   State state_ = State::WAIT;
   uint64_t glitch_first_ = 0, glitch_end_ = 0;
   uint64_t ack_from_ = 0, ack_to_ = 0;  // a moved ACK
+  bool forced_ = false;  // TX dominant for a moved ACK or a glitch in the next cycle
   void step(uint64_t cycle, int rx, bool restart);
   int tx_ = 1, last_tx_ = 1, last_rx_ = 1;
   int sampled_rx_ = 1;         // RX at the last sample point

@@ -190,7 +190,14 @@ class CanBench {
     int64_t shift = 0;  // grid moved by resynchronization
     int last_rx = 1, sampled_rx = 1;
     bool synchronized = false;
-    std::vector<uint64_t> starts;  // cycle in which each bit first started
+    std::vector<uint64_t> starts;      // cycle in which each bit first started
+    std::vector<uint64_t> all_starts;  // every first clock of a bit, a restarted one included
+    // the first clock of a bit after cycle t on this copy's TX, 0 if none is known
+    uint64_t next_start(uint64_t t) const {
+      for (uint64_t s : all_starts)
+        if (s > t) return s;
+      return 0;
+    }
     int tx(uint64_t cycle) const {
       if (cycle < start || cycle >= stop) return 1;
       int64_t offset = int64_t(cycle - start) - shift;
@@ -306,6 +313,7 @@ class CanBench {
       if (next >= script.start && next < script.stop && offset >= 0 && uint64_t(offset) % script.bit == 0) {
         const size_t k = size_t(uint64_t(offset) / script.bit);
         if (k < script.bits.size() && k <= script.last && k == script.starts.size()) script.starts.push_back(next);
+        if (k < script.bits.size() && k <= script.last) script.all_starts.push_back(next);
       }
     }
   }
@@ -378,7 +386,9 @@ FlagTimes check_flag(Check& c, const CanBench& bench, int ch, const Timing& timi
                      uint64_t end, bool expect_restart, const std::string& name) {
   FlagTimes times;
   const uint64_t bit = timing.clocks();
-  for (uint64_t t = d + 1; t < end && t <= d + bit; t++) {
+  // a bit that the copies lengthened on a late edge ends after one bit time
+  const uint64_t last = std::max(d + bit, flag_at);
+  for (uint64_t t = d + 1; t < end && t <= last; t++) {
     if (!bench.txd(ch, t)) {
       times.flag = t;
       break;
@@ -633,7 +643,14 @@ CanResult can_fields(const HarnessOptions& options) {
       const uint64_t previous = state[ch].last_disagreement;
       state[ch].last_disagreement = d;
       check_passed(c, bench, ch, start, d, name);
-      check_flag(c, bench, ch, timing, d, checker_alone ? 0 : d + bit, end, true, name);
+      // The copy that did not invert its bit sets the next boundary: in the ACK slot the
+      // inverting copy sends dominant and does not resynchronize on the late ACK, and a
+      // late ACK within the jump width starts the other copy's bit again.
+      uint64_t flag_at = d + bit;
+      const CanBench::Script* steady = bench.script(ch, !fc.flip_main);
+      const uint64_t lead = fc.flip_main ? 0 : STAGGER;
+      if (steady && steady->next_start(d - lead)) flag_at = steady->next_start(d - lead) + lead;
+      check_flag(c, bench, ch, timing, d, checker_alone ? 0 : flag_at, end, true, name);
       c.expect(edge_at(h, d + PIN_LATENCY), name + ": no err_o edge at D+3");
       if (h.rst_req())
         c.expect(false, name + ": reset request raised in " + num(h.rst_req_rise) + " (D+" +

@@ -505,9 +505,18 @@ CanResult run_cases(const HarnessOptions& options, const FdRates& rates, const s
       expected = boundary;
     }
     // From the ACK slot on, the copies move their bits with the receivers' ACK and the
-    // channel moves its timing with them, so the steady copy's next bit start is the
-    // boundary.
-    if (in_frame && k > bits.crc_delimiter && copy_next != ~0ull) expected = copy_next;
+    // channel moves its timing with them, so the boundary is one nominal bit after the
+    // steady copy's start of bit k, which the intermission bits follow.
+    if (in_frame && k == bits.crc_delimiter + 1 && copy_next != ~0ull) expected = copy_next;
+    if (in_frame && k > bits.crc_delimiter + 1) {
+      for (size_t i = from; i < steady.bit_starts.size(); i++) {
+        const FdNode::BitStart& b = steady.bit_starts[i];
+        if (b.own && bits.find(b.field, b.index) == k) {
+          expected = b.cycle + lead + nominal;
+          break;
+        }
+      }
+    }
     bool resynchronized = !in_frame || k > bits.crc_delimiter + 1;
     bool brs_only_on_txd = in_frame && fc.field == FdField::BRS && bits.brs < 0;
     if (!resynchronized && !brs_only_on_txd)
@@ -742,10 +751,10 @@ CanResult canfd_ack_resync(const HarnessOptions& options) {
   std::printf("  the ACK reaches the copies' RX %d clocks into their ACK slot\n", natural);
 
   // Late ACKs one quantum beyond the jump width move the copies' grid by the jump
-  // width. An early one falls into the CRC delimiter, which is not a synchronization
-  // edge after a switch to the data set, so the early cases use frames without BRS
-  // and one with BRS that moves nothing. A pulse of one copy in the last intermission
-  // bit is followed by the copies' next SOF after an ACK within the jump width.
+  // width. An early one would fall into the CRC delimiter of a frame with BRS, where
+  // the copies' secondary sample point would take it as a bit error, so the early
+  // cases use FD frames without BRS. A pulse of one copy in the last intermission bit
+  // is followed by the copies' next SOF after an ACK within the jump width.
   const int beyond = (jump + 1) * quantum, early = -(jump * quantum + 1);
   std::vector<AckCase> cases;
   for (int late = 1; late >= 0; late--) {
@@ -757,8 +766,9 @@ CanResult canfd_ack_resync(const HarnessOptions& options) {
     cases.push_back({"pulse in intermission bit 2, then SOF", FdField::END_OF_FRAME, 9, late ? jump * quantum : -jump * quantum,
                      late == 1, true});
   }
-  cases.push_back({"EOF bit 6, BRS", FdField::END_OF_FRAME, 6, early, true, false});
-  for (AckCase& ac : cases) ac.offset = int(int64_t(draw.value(uint64_t(ac.offset + beyond), 0, 2 * beyond))) - beyond;
+  // other seeds draw the offset, late only with BRS
+  for (AckCase& ac : cases)
+    ac.offset = int(int64_t(draw.value(uint64_t(ac.offset + beyond), ac.brs ? uint64_t(beyond) : 0, 2 * beyond))) - beyond;
 
   uint64_t last_d = 0;
   int measured = 0;
@@ -818,17 +828,37 @@ CanResult canfd_ack_resync(const HarnessOptions& options) {
     for (size_t i = steady_resyncs; i < steady.resyncs.size(); i++)
       if (ack && steady.resyncs[i].cycle + nominal >= ack + lead && steady.resyncs[i].cycle < ack + lead + nominal)
         shift_steady += steady.resyncs[i].shift;
-    const int expected_shift = ac.brs && ac.offset < 0 ? 0 : ack_shift(ac.offset, rates.nominal);
+    const int expected_shift = ack_shift(ac.offset, rates.nominal);
+    std::string moves;
+    for (size_t i = main_resyncs; i < ch.main.resyncs.size(); i++)
+      moves += " " + std::to_string(ch.main.resyncs[i].shift) + " at bit " + std::to_string(ch.main.resyncs[i].position) +
+               " in " + num(ch.main.resyncs[i].cycle);
     c.expect(shift_main == expected_shift && shift_steady == expected_shift,
              name + ": the ACK moved the copies' grid by " + std::to_string(shift_main) + " and " +
-                 std::to_string(shift_steady) + " clocks, expected " + std::to_string(expected_shift));
+                 std::to_string(shift_steady) + " clocks, expected " + std::to_string(expected_shift) +
+                 " (main copy:" + moves + ", ACK slot from " + num(ack) + ", CRC delimiter bit " +
+                 std::to_string(frame_bits(frame).crc_delimiter) + ")");
     const int64_t offset = int64_t(f) - int64_t(boundary);
     offset_min = std::min(offset_min, offset);
     offset_max = std::max(offset_max, offset);
     measured++;
     std::printf("  %s: D+%" PRIu64 " to the copies' boundary, flag offset %+" PRId64 ", grid moved %+d\n", name.c_str(),
                 boundary - d, offset, shift_main);
+    if (offset != 0) {
+      // TX of the copies and TXD around the disagreement, for the report
+      std::string edges;
+      for (uint64_t t = d - 4; t < f + 4; t++) {
+        const int main_tx = bench.main_tx(0, t - STAGGER), chk_tx = bench.chk_tx(0, t), txd = bench.txd(0, t);
+        if (main_tx != bench.main_tx(0, t - STAGGER - 1) || chk_tx != bench.chk_tx(0, t - 1) ||
+            txd != bench.txd(0, t - 1))
+          edges += " D" + std::string(t >= d ? "+" : "-") + num(t >= d ? t - d : d - t) + ":" +
+                   std::to_string(main_tx) + std::to_string(chk_tx) + std::to_string(txd);
+      }
+      std::printf("  %s: delayed main, checker and TXD from D:%s\n", name.c_str(), edges.c_str());
+    }
     c.expect(offset == 0, name + ": flag " + std::to_string(offset) + " clocks from the copies' bit boundary");
+    // the frame behind the pulse is sent again before the next case
+    c.expect(h.run_until(FTTI_CYCLES + 400 * nominal, [&] { return bench.settled(0); }), name + ": the bus did not settle");
   }
   node.ack_delay = 0;
   const FdBench::Delay& delay = bench.delay[0];

@@ -774,6 +774,38 @@ module tb_can_fd;
     cover_field[what]++;
   endtask
 
+  // A disagreement after bit "after" of the ACK delimiter (0 the delimiter, 1 to 7 the
+  // EOF bits, 8 to 10 the intermission bits) of an FD frame without BRS, on channels 0
+  // to 2. The other node's ACK reaches the copies a loop delay into their ACK slot,
+  // beyond the jump width, so the copies' bits move by the jump width from there.
+  int after_ack_cases = 0;
+
+  task automatic after_ack_case(input string what, input int after, input bit in_checker);
+    request_t r;
+    frame_bits_t b;
+    int index[NumCh];
+    int base[NumCh];
+    for (int c = 0; c < 3; c++) begin
+      r = make_request(29'(11'h140 + c), 1'b1, 1'b0, 4'd10, passed + c);
+      b = build(to_frame(r));
+      index[c] = find_bit(b, CAN_FIELD_TAIL, BIT_ACK_DELIMITER, 0) + after;
+      base[c] = flags_measured[c];
+      if (after <= 7) send(c, r, 0, index[c], in_checker);
+      else send(c, r, 2, after - 8, in_checker);
+    end
+    wait_recovered(3'b111, what);
+    for (int c = 0; c < 3; c++) begin
+      check(flags_measured[c] == base[c] + 1 && flag_delay[c] == nominal_bit(c), $sformatf(
+            "%s: flag %0d clocks after the disagreement on ch%0d, %0d expected",
+            what,
+            flag_delay[c],
+            c,
+            nominal_bit(c)
+            ));
+    end
+    after_ack_cases++;
+  endtask
+
   // clean frames both ways on every channel
   task automatic clean_traffic(input logic [NumCh-1:0] which, input bit fdf, input bit brs,
                                input logic [3:0] dlc, input string what, input bit ide = 1'b0,
@@ -1075,6 +1107,13 @@ module tb_can_fd;
     own_case("last EOF bit", CAN_FIELD_TAIL, BIT_EOF, 1, 4'd12, 1'b1, 1'b0);
     own_case("data bit without BRS", CAN_FIELD_DATA, BIT_FRAME, 1, 4'd8, 1'b0, 1'b1);
     check(ref_to_nominal_flag.sum() > 0, "nominal set taken back at the start of a flag");
+
+    // DISAGREEMENTS AFTER THE ACK
+    after_ack_case("ACK delimiter after the ACK", 0, 1'b0);
+    for (int i = 0; i < 7; i++) after_ack_case($sformatf("EOF bit %0d after the ACK", i), 1 + i, i % 2 == 0);
+    for (int i = 0; i < 3; i++)
+      after_ack_case($sformatf("intermission bit %0d after the ACK", i), 8 + i, i % 2 == 1);
+    check(after_ack_cases == 11, "every bit after the ACK slot taken");
 
     // A FLIPPED BIT IN BUS IDLE
     begin
