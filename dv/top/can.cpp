@@ -116,6 +116,7 @@ void CanCopy::step(uint64_t cycle, int rx, bool restart) {
     sending_ = false;
     intermission_ = false;
     flip_index_ = -1;
+    pulse_bit_ = -1;
     tx_ = 1;
     idle_clocks_ = 0;
     frame_length = 0;
@@ -192,6 +193,10 @@ void CanCopy::step(uint64_t cycle, int rx, bool restart) {
       return;
     }
     bit_starts.push_back(cycle + 1);
+    if (int(bit_) == pulse_bit_) {
+      glitch(cycle + 1 + uint64_t(pulse_offset_), uint64_t(pulse_clocks_));
+      pulse_bit_ = -1;
+    }
     if (flip_ && sending_) {
       flipped_bit_ = true;
       flip_ = false;

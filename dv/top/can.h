@@ -69,6 +69,12 @@ class CanCopy {
     glitch_first_ = first;
     glitch_end_ = first + clocks;
   }
+  // The same, offset clocks after the start of bit index of the next frame
+  void glitch_in_bit(size_t index, int offset, int clocks) {
+    pulse_bit_ = int(index);
+    pulse_offset_ = offset;
+    pulse_clocks_ = clocks;
+  }
   // A pending frame starts right after the intermission, as ISO 11898-1 has an
   // error-active node do, instead of after eleven recessive bits
   bool back_to_back = false;
@@ -95,6 +101,7 @@ class CanCopy {
   void start_frame(uint64_t cycle);
   void end_frame();
   uint64_t glitch_first_ = 0, glitch_end_ = 0;
+  int pulse_bit_ = -1, pulse_offset_ = 0, pulse_clocks_ = 0;
   int bit_clocks_ = 80, quantum_ = 5, sample_clock_ = 59, sjw_quanta_ = 1;
   std::deque<Job> pending_;
   std::vector<int> bits_;

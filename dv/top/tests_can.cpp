@@ -2038,84 +2038,107 @@ CanResult can_ack_resync(const HarnessOptions& options, int kbit) {
   }
   for (AckCase& ac : cases) ac.offset = int(int64_t(draw.value(uint64_t(ac.offset + beyond), 0, 2 * beyond))) - beyond;
 
+  // Four cases at a time, one on each channel. The frames start 3,000 cycles apart, so
+  // that no disagreement falls into the rollback of the one before.
   std::array<uint64_t, CAN_CHANNELS> last_d{};
   PinTrace::Delay delay;
   int64_t offset_min = 1 << 30, offset_max = -(1 << 30);
   int measured = 0;
-  for (size_t n = 0; n < cases.size(); n++) {
-    const AckCase& ac = cases[n];
-    const int ch = int(n % CAN_CHANNELS);
-    const bool flip_main = draw.value(n % 2, 0, 1) == 1;
-    const int ack_offset = ac.offset;
-    const std::string name = rate + " " + ac.position + ", ACK at " + std::to_string(ack_offset) + " clocks, " +
-                             (flip_main ? "main" : "checker") + " copy, ch" + num(uint64_t(ch));
-    const uint64_t not_before = last_d[ch] ? last_d[ch] + FTTI_CYCLES + 64 : 0;
-    if (!c.expect(wait_ready(h, ch, not_before, FTTI_CYCLES + 60 * bit + 20000), name + ": channel not Armed")) break;
-    CanCopy& main = h.main_can[ch];
-    CanCopy& checker = h.chk_can[ch];
-    CanCopy& upset = flip_main ? main : checker;
-    h.can_node[ch].ack_offset = ack_offset;
-    const size_t disagreements = h.disagree_cycles[ch].size();
-    const size_t flags = h.flag_starts[ch].size();
-
-    const uint64_t start = h.cycle() + 10;
-    main.queue(frame, start);
-    checker.queue(frame, start + STAGGER);
-    if (ac.glitch) {
-      main.back_to_back = checker.back_to_back = true;
+  for (size_t first = 0; first < cases.size(); first += CAN_CHANNELS) {
+    const size_t count = std::min<size_t>(CAN_CHANNELS, cases.size() - first);
+    std::array<std::string, CAN_CHANNELS> names;
+    std::array<bool, CAN_CHANNELS> flip_main{};
+    std::array<size_t, CAN_CHANNELS> disagreements{}, flags{};
+    std::array<uint64_t, CAN_CHANNELS> d{}, grid{}, sof{};
+    std::array<int, CAN_CHANNELS> shift_main{}, shift_checker{};
+    bool ready = true;
+    for (size_t i = 0; i < count; i++) {
+      const int ch = int(i);
+      const AckCase& ac = cases[first + i];
+      flip_main[i] = draw.value((first + i) % 2, 0, 1) == 1;
+      names[i] = rate + " " + ac.position + ", ACK at " + std::to_string(ac.offset) + " clocks, " +
+                 (flip_main[i] ? "main" : "checker") + " copy, ch" + num(uint64_t(ch));
+      const uint64_t not_before = last_d[ch] ? last_d[ch] + FTTI_CYCLES + 64 : 0;
+      ready &= c.expect(wait_ready(h, ch, not_before, FTTI_CYCLES + 60 * bit + 20000), names[i] + ": channel not Armed");
+    }
+    if (!ready) break;
+    for (size_t i = 0; i < count; i++) {
+      const int ch = int(i);
+      const AckCase& ac = cases[first + i];
+      CanCopy& main = h.main_can[ch];
+      CanCopy& checker = h.chk_can[ch];
+      CanCopy& upset = flip_main[i] ? main : checker;
+      h.can_node[ch].ack_offset = ac.offset;
+      disagreements[i] = h.disagree_cycles[ch].size();
+      flags[i] = h.flag_starts[ch].size();
+      const uint64_t start = h.cycle() + 10 + 3000 * uint64_t(ch);
       main.queue(frame, start);
       checker.queue(frame, start + STAGGER);
-    } else {
-      upset.flip_bit(ac.bit);
+      if (ac.glitch) {
+        // a quarter bit of dominant TX from the middle of the bit, then the next frame
+        main.back_to_back = checker.back_to_back = true;
+        main.queue(frame, start);
+        checker.queue(frame, start + STAGGER);
+        upset.glitch_in_bit(ac.bit, int(bit / 2), int(bit / 4));
+      } else {
+        upset.flip_bit(ac.bit);
+      }
     }
-    if (!c.expect(h.run_until(20 * bit, [&] { return main.sending(); }), name + ": the main copy sent nothing")) break;
-    const uint64_t sof = main.frame_start;
-    if (ac.glitch) {
-      // a quarter bit of dominant TX from the middle of the bit
-      const bool reached = h.run_until((frame_bits + 4) * bit, [&] { return main.bit_starts.size() > ac.bit; });
-      if (!c.expect(reached, name + ": the main copy did not reach the bit")) break;
-      const uint64_t bit_start = main.bit_starts[ac.bit];
-      upset.glitch(bit_start + bit / 2 + (flip_main ? 0 : STAGGER), bit / 4);
+
+    // the copies' grid at each disagreement
+    const uint64_t limit = h.cycle() + (frame_bits + 24) * bit + 3000 * CAN_CHANNELS;
+    size_t seen = 0;
+    while (seen < count && h.cycle() < limit) {
+      h.run(1);
+      for (size_t i = 0; i < count; i++) {
+        const int ch = int(i);
+        if (d[i] || h.disagree_cycles[ch].size() <= disagreements[i]) continue;
+        d[i] = h.disagree_cycles[ch][disagreements[i]];
+        grid[i] = h.main_can[ch].frame_start + STAGGER;
+        sof[i] = h.main_can[ch].bit_starts.empty() ? 0 : h.main_can[ch].bit_starts[0];
+        for (const CanCopy::Resync& r : h.main_can[ch].resyncs)
+          if (int(r.bit) + 1 >= ack_slot && int(r.bit) <= ack_slot) shift_main[i] += r.shift;
+        for (const CanCopy::Resync& r : h.chk_can[ch].resyncs)
+          if (int(r.bit) + 1 >= ack_slot && int(r.bit) <= ack_slot) shift_checker[i] += r.shift;
+        last_d[ch] = d[i];
+        seen++;
+      }
     }
-    const bool seen = h.run_until((frame_bits + 4) * bit, [&] { return h.disagree_cycles[ch].size() > disagreements; });
-    if (!c.expect(seen, name + ": no disagreement at the guardian")) break;
-    const uint64_t d = h.disagree_cycles[ch].back();
-    last_d[ch] = d;
-
-    // the copies' grid at the disagreement
-    const uint64_t grid = main.frame_start + STAGGER;
-    const uint64_t boundary = grid + ((d - grid) / bit + 1) * bit;
-    int shift_main = 0, shift_checker = 0;
-    for (const CanCopy::Resync& r : main.resyncs)
-      if (int(r.bit) + 1 >= ack_slot && int(r.bit) <= ack_slot) shift_main += r.shift;
-    for (const CanCopy::Resync& r : checker.resyncs)
-      if (int(r.bit) + 1 >= ack_slot && int(r.bit) <= ack_slot) shift_checker += r.shift;
-    const int expected_shift = ack_shift(ack_offset, int(bit), quantum, jump);
-    c.expect(shift_main == expected_shift && shift_checker == expected_shift,
-             name + ": the ACK moved the copies' grid by " + std::to_string(shift_main) + " and " +
-                 std::to_string(shift_checker) + " clocks, expected " + std::to_string(expected_shift));
-    if (!ac.glitch)
-      c.expect(d == grid + ac.bit * bit, name + ": disagreement in " + num(d) + ", expected the bit start " +
-                                             num(grid + ac.bit * bit));
-
     h.run((FLAG_BITS + 2) * bit);
-    main.back_to_back = checker.back_to_back = false;
-    if (!c.expect(h.flag_starts[ch].size() > flags, name + ": no error flag on TXD")) continue;
-    const uint64_t flag = h.flag_starts[ch][flags];
-    const int64_t offset = int64_t(flag) - int64_t(boundary);
-    offset_min = std::min(offset_min, offset);
-    offset_max = std::max(offset_max, offset);
-    measured++;
-    PinTrace::Delay one;
-    trace.delays(ch, sof, d, one);
-    delay.edges += one.edges;
-    delay.min = std::min(delay.min, one.min);
-    delay.max = std::max(delay.max, one.max);
-    std::printf("  %s: D+%" PRIu64 " to the copies' boundary, flag offset %+" PRId64 ", grid moved %+d, TX delay %d to %d over %" PRIu64 " edges\n",
-                name.c_str(), boundary - d, offset, shift_main, one.min, one.max, one.edges);
-    c.expect(offset == 0, name + ": flag " + std::to_string(offset) + " clocks from the copies' bit boundary");
-    c.expect(one.min == STAGGER && one.max == STAGGER, name + ": transmit delay " + std::to_string(one.min) + " to " +
-                                                          std::to_string(one.max) + " clocks");
+
+    for (size_t i = 0; i < count; i++) {
+      const int ch = int(i);
+      const AckCase& ac = cases[first + i];
+      const std::string& name = names[i];
+      CanCopy& main = h.main_can[ch];
+      CanCopy& checker = h.chk_can[ch];
+      main.back_to_back = checker.back_to_back = false;
+      if (!c.expect(d[i] != 0, name + ": no disagreement at the guardian")) continue;
+      const uint64_t boundary = grid[i] + ((d[i] - grid[i]) / bit + 1) * bit;
+      const int expected_shift = ack_shift(ac.offset, int(bit), quantum, jump);
+      c.expect(shift_main[i] == expected_shift && shift_checker[i] == expected_shift,
+               name + ": the ACK moved the copies' grid by " + std::to_string(shift_main[i]) + " and " +
+                   std::to_string(shift_checker[i]) + " clocks, expected " + std::to_string(expected_shift));
+      if (!ac.glitch)
+        c.expect(d[i] == grid[i] + ac.bit * bit, name + ": disagreement in " + num(d[i]) + ", expected the bit start " +
+                                                     num(grid[i] + ac.bit * bit));
+      if (!c.expect(h.flag_starts[ch].size() > flags[i], name + ": no error flag on TXD")) continue;
+      const uint64_t flag = h.flag_starts[ch][flags[i]];
+      const int64_t offset = int64_t(flag) - int64_t(boundary);
+      offset_min = std::min(offset_min, offset);
+      offset_max = std::max(offset_max, offset);
+      measured++;
+      PinTrace::Delay one;
+      trace.delays(ch, sof[i], d[i], one);
+      delay.edges += one.edges;
+      delay.min = std::min(delay.min, one.min);
+      delay.max = std::max(delay.max, one.max);
+      std::printf("  %s: D+%" PRIu64 " to the copies' boundary, flag offset %+" PRId64 ", grid moved %+d, TX delay %d to %d over %" PRIu64 " edges\n",
+                  name.c_str(), boundary - d[i], offset, shift_main[i], one.min, one.max, one.edges);
+      c.expect(offset == 0, name + ": flag " + std::to_string(offset) + " clocks from the copies' bit boundary");
+      c.expect(one.min == STAGGER && one.max == STAGGER, name + ": transmit delay " + std::to_string(one.min) + " to " +
+                                                            std::to_string(one.max) + " clocks");
+    }
   }
   for (int ch = 0; ch < CAN_CHANNELS; ch++) h.can_node[ch].ack_offset = CAN_LOOP_CLOCKS;
   std::printf("guardian flag after the ACK at %s: offsets %+" PRId64 " to %+" PRId64 " over %d cases, transmit delay %d to %d clocks over %" PRIu64 " edges\n",
