@@ -238,7 +238,9 @@ void Harness::drive() {
     can_bits.w[0] = can_tx;
     apply_faults(can_bits, is_main, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
     can_upset[is_main ? 0 : 1] = uint32_t(can_bits.w[0] ^ can_tx);
+    const uint64_t before_hook = can_bits.w[0];
     if (port_hook) port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
+    can_hooked_[is_main ? 0 : 1] = uint32_t(can_bits.w[0] ^ before_hook);
 
     if (is_main) {
       in.main_axi = unpack_axi_req(axi);
@@ -313,7 +315,9 @@ void Harness::watch_can_reset() {
     for (int c = 0; c < CAN_CHANNELS; c++) {
       const bool reset = !rst_n_ || ((ctl.reset >> c) & 1);
       const bool dominant = !((tx >> c) & 1);
-      const bool upset = (can_upset[side] >> c) & 1;
+      // A port_hook that changes one half's CAN TX alone injects a fault, as an upset does.
+      const uint32_t hooked = side < 2 ? can_hooked_[side] & ~can_hooked_[1 - side] : 0;
+      const bool upset = ((can_upset[side] | hooked) >> c) & 1;
       if (dominant && !upset && (reset || can_integrating_[side][c]) && ++can_reset_violations <= 4)
         fail(std::string(names[side]) + " copy of channel " + std::to_string(c) + ": TX dominant in cycle " +
              std::to_string(cycle_) + " " +

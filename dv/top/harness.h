@@ -292,6 +292,7 @@ class Harness {
   std::array<std::array<uint64_t, CAN_CHANNELS>, 3> can_quiet_{};
   std::array<std::array<bool, CAN_CHANNELS>, 3> can_integrating_{};
   std::array<std::array<uint64_t, CAN_CHANNELS>, 3> can_integrate_bit_{};
+  std::array<uint32_t, 2> can_hooked_{};  // CAN TX bits that port_hook changed in the cycle
   void watch_can_reset();
   std::array<int, CAN_CHANNELS> can_bit_clocks_{};
   PinVcd vcd_;
