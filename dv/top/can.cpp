@@ -117,6 +117,7 @@ void CanCopy::step(uint64_t cycle, int rx, bool restart) {
     intermission_ = false;
     flip_index_ = -1;
     pulse_bit_ = -1;
+    short_bit_ = -1;
     tx_ = 1;
     idle_clocks_ = 0;
     frame_length = 0;
@@ -196,6 +197,11 @@ void CanCopy::step(uint64_t cycle, int rx, bool restart) {
     if (int(bit_) == pulse_bit_) {
       glitch(cycle + 1 + uint64_t(pulse_offset_), uint64_t(pulse_clocks_));
       pulse_bit_ = -1;
+    }
+    if (int(bit_) == short_bit_) {
+      bit_end_ -= short_clocks_;
+      frame_start -= uint64_t(short_clocks_);
+      short_bit_ = -1;
     }
     if (flip_ && sending_) {
       flipped_bit_ = true;

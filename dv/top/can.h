@@ -69,6 +69,12 @@ class CanCopy {
     glitch_first_ = first;
     glitch_end_ = first + clocks;
   }
+  // Bit index of the next frame ends clocks early, as after a resynchronization on an
+  // edge that the guardian does not see
+  void shorten_bit(size_t index, int clocks) {
+    short_bit_ = int(index);
+    short_clocks_ = clocks;
+  }
   // The same, offset clocks after the start of bit index of the next frame
   void glitch_in_bit(size_t index, int offset, int clocks) {
     pulse_bit_ = int(index);
@@ -102,6 +108,7 @@ class CanCopy {
   void end_frame();
   uint64_t glitch_first_ = 0, glitch_end_ = 0;
   int pulse_bit_ = -1, pulse_offset_ = 0, pulse_clocks_ = 0;
+  int short_bit_ = -1, short_clocks_ = 0;
   int bit_clocks_ = 80, quantum_ = 5, sample_clock_ = 59, sjw_quanta_ = 1;
   std::deque<Job> pending_;
   std::vector<int> bits_;

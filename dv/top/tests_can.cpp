@@ -2024,6 +2024,7 @@ CanResult can_ack_resync(const HarnessOptions& options, int kbit) {
     size_t bit;
     int offset;   // ACK edge on the copies' RX, from the first clock of their ACK slot
     bool glitch;  // a short dominant pulse of one copy, then the next frame's SOF
+    int early = 0;  // the copies end the pulse's bit this many clocks before the count
   };
   const int quantum = int(timing.quantum()), jump = timing.sjw + 1;
   const int beyond = (jump + 1) * quantum, within = jump * quantum;
@@ -2037,6 +2038,11 @@ CanResult can_ack_resync(const HarnessOptions& options, int kbit) {
     cases.push_back({"pulse in intermission bit 2, then SOF", frame_bits + 2, late ? within : -within, true});
   }
   for (AckCase& ac : cases) ac.offset = int(int64_t(draw.value(uint64_t(ac.offset + beyond), 0, 2 * beyond))) - beyond;
+  // The copies' SOF, an agreed edge, comes one clock and the jump width before the
+  // count, as after a resynchronization that the channel did not see.
+  cases.push_back({"pulse in intermission bit 2, then SOF 1 clock early", frame_bits + 2, beyond, true, 1});
+  cases.push_back({"pulse in intermission bit 2, then SOF " + num(uint64_t(jump * quantum)) + " clocks early",
+                   frame_bits + 2, beyond, true, jump * quantum});
 
   // Four cases at a time, one on each channel. The frames start 3,000 cycles apart, so
   // that no disagreement falls into the rollback of the one before.
@@ -2080,6 +2086,10 @@ CanResult can_ack_resync(const HarnessOptions& options, int kbit) {
         main.queue(frame, start);
         checker.queue(frame, start + STAGGER);
         upset.glitch_in_bit(ac.bit, int(bit / 2), int(bit / 4));
+        if (ac.early) {
+          main.shorten_bit(ac.bit, ac.early);
+          checker.shorten_bit(ac.bit, ac.early);
+        }
       } else {
         upset.flip_bit(ac.bit);
       }
