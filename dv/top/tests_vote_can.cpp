@@ -92,8 +92,10 @@ CanResult vote_can_upsets(const HarnessOptions& options, int kbit, int data_kbit
   FdBench bench(h, rates, 1u, vcd, LOOP_DELAY);
   bench.voting = true;
   FdBench::Channel& ch = bench.channel(0);
-  FdNode& sender = bench.node(0, bench.add_node(0));
-  FdNode& receiver = bench.node(0, bench.add_node(0));
+  // both nodes are added before either is referenced, because adding moves them
+  const int sender_index = bench.add_node(0), receiver_index = bench.add_node(0);
+  FdNode& sender = bench.node(0, sender_index);
+  FdNode& receiver = bench.node(0, receiver_index);
   const uint64_t nominal = uint64_t(rates.nominal.clocks());
 
   setup(h, bench, c);
@@ -110,7 +112,7 @@ CanResult vote_can_upsets(const HarnessOptions& options, int kbit, int data_kbit
   const std::vector<Upset> upsets = {{0, true}, {1, true}, {2, true}, {0, false}, {1, false}, {2, false}};
   static const char* const copies[] = {"main", "checker", "third"};
   uint64_t last_d = 0;
-  int flags = 0;
+  int flags = 0, received_flags = 0;
   int64_t offset_min = INT64_MAX, offset_max = INT64_MIN;
   for (size_t n = 0; n < upsets.size(); n++) {
     const Upset& u = upsets[n];
@@ -155,16 +157,20 @@ CanResult vote_can_upsets(const HarnessOptions& options, int kbit, int data_kbit
     // The copies differ from the first clock of a bit of their own frame, or from the
     // first clock of the ACK slot of a received frame, so the next bit boundary is one
     // nominal bit later.
-    const int64_t offset = int64_t(f) - int64_t(d + nominal);
-    offset_min = std::min(offset_min, offset);
-    offset_max = std::max(offset_max, offset);
+    // In the copies' own frame they differ from the first clock of a bit, so the next
+    // boundary is one nominal bit later. In a received frame the boundary follows the
+    // delayed RX and falls within one bit.
     flags++;
-    std::printf("  %s: copies differ in %" PRIu64 ", flag at D+%" PRIu64 ", offset %+" PRId64 "\n", name.c_str(), d,
-                f - d, offset);
-    if (u.receive)
+    std::printf("  %s: copies differ in %" PRIu64 ", flag at D+%" PRIu64 "\n", name.c_str(), d, f - d);
+    if (u.receive) {
+      received_flags++;
       c.expect(f > d && f <= d + nominal, name + ": flag at D+" + num(f - d) + ", not within one bit of the difference");
-    else
+    } else {
+      const int64_t offset = int64_t(f) - int64_t(d + nominal);
+      offset_min = std::min(offset_min, offset);
+      offset_max = std::max(offset_max, offset);
       c.expect(offset == 0, name + ": flag at D+" + num(f - d) + ", expected D+" + num(nominal));
+    }
 
     // ONE OUTCOME
     for (int k = 1; k < 3; k++) {
@@ -186,9 +192,11 @@ CanResult vote_can_upsets(const HarnessOptions& options, int kbit, int data_kbit
   bench.close_vcd();
 
   const FdBench::Delay& delay = bench.delay[0];
-  std::printf("guardian flag in voting at %s: offsets %+" PRId64 " to %+" PRId64 " from one bit after the difference "
-              "over %d upsets, transmit delay %d to %d clocks over %" PRIu64 " edges\n",
-              rates.name.c_str(), offset_min, offset_max, flags, delay.min, delay.max, delay.edges);
+  std::printf("guardian flag in voting at %s: offsets %+" PRId64 " to %+" PRId64 " from the next bit boundary over %d "
+              "transmit upsets, %d receive upsets flagged within one bit, transmit delay %d to %d clocks over %" PRIu64
+              " edges\n",
+              rates.name.c_str(), offset_min, offset_max, flags - received_flags, received_flags, delay.min, delay.max,
+              delay.edges);
   c.expect(flags == int(upsets.size()), num(uint64_t(flags)) + " of " + num(upsets.size()) + " upsets flagged");
   c.expect(delay.edges > 0 && delay.min == STAGGER && delay.max == STAGGER,
            "transmit delay from " + std::to_string(delay.min) + " to " + std::to_string(delay.max) + " clocks");
