@@ -59,18 +59,21 @@ module flm_formal_can_guardian
 
   // OBSERVED STATE
   // The flag state and the bit boundaries are read inside the guardian, because the flag is
-  // defined in its own bit timing.
+  // defined in its own bit timing. A bit starts at a counted boundary or at an agreed edge of
+  // the copies, and a flag that waits in Blocked can start at either.
   logic in_flag;
+  logic flag_state;
   logic in_armed;
   logic in_silent;
   logic bit_start;
   logic detect;
   logic data_set;
 
-  assign in_flag = u_dut.state_q == 3'd3;
+  assign flag_state = u_dut.state_q == 3'd3;
+  assign in_flag = flag_state || u_dut.flag_edge;
   assign in_armed = u_dut.state_q == 3'd1;
   assign in_silent = u_dut.state_q == 3'd7;
-  assign bit_start = u_dut.bit_start;
+  assign bit_start = u_dut.bit_start || u_dut.agreed_edge;
   assign detect = u_dut.disagree;
   assign data_set = u_dut.data_set;
 
@@ -82,6 +85,7 @@ module flm_formal_can_guardian
   logic [Stagger-1:0] main_dly_q;
   logic main_dly;
   logic flag_q;
+  logic flag_state_q;
   logic [CountW-1:0] flag_bits_q;
   logic wait_flag_q;  // disagreement seen, no bit boundary yet
   logic silent_q;
@@ -101,12 +105,14 @@ module flm_formal_can_guardian
     if (!rst_ni) begin
       main_dly_q <= '1;
       flag_q <= 1'b0;
+      flag_state_q <= 1'b0;
       flag_bits_q <= '0;
       wait_flag_q <= 1'b0;
       silent_q <= 1'b0;
     end else begin
       main_dly_q <= {main_dly_q[Stagger-2:0], main_tx_i};
       flag_q <= in_flag;
+      flag_state_q <= flag_state;
       silent_q <= in_silent;
       if (in_flag && !flag_q) begin
         flag_bits_q <= CountW'(1);
@@ -159,7 +165,7 @@ module flm_formal_can_guardian
   assign p_flag_on_boundary = !(in_flag && !flag_q) || bit_start;
   assign p_flag_length = !(flag_q && !in_flag) || (flag_bits_q == CountW'(FlagBits) && bit_start);
   assign p_flag_bits_bound = !in_flag || flag_bits_q <= CountW'(FlagBits);
-  assign p_flag_nominal = !(in_flag && !flag_q) || !data_set;
+  assign p_flag_nominal = !(flag_state && !flag_state_q) || !data_set;
   assign p_silent_kept = !silent_q || (in_silent && txd);
 
   always @(posedge clk_i) begin
@@ -211,7 +217,7 @@ module flm_formal_can_guardian
   assert property (in_flag |-> flag_bits_q <= CountW'(FlagBits));
 
   a_flag_nominal :
-  assert property (in_flag && !flag_q |-> !data_set);
+  assert property (flag_state && !flag_state_q |-> !data_set);
 
   a_silent_kept :
   assert property (silent_q |-> in_silent && txd);

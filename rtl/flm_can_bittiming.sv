@@ -10,8 +10,9 @@ module flm_can_bittiming
   input  logic        tx_dominant_i,     // own TXD dominant in the previous clock
   input  logic        tx_sof_i,          // own TXD turns dominant in the next clock
   input  logic        tx_edge_i,         // copies' TX change together in this clock
+  input  logic        follow_i,          // Split, Armed or Blocked, the copies time an own frame
   input  logic        join_i,            // with tx_edge_i, copies join a frame taken from RX
-  input  logic        tx_flag_i,         // own error flag starts in the next clock
+  input  logic        tx_flag_i,         // own error flag starts next, or now at an agreed edge
   input  logic        lost_i,            // own TX recessive in the arbitration field, RX dominant
   input  logic        to_data_i,         // with sample_o, data set from the next clock
   input  logic        to_nominal_i,      // with sample_o, nominal set from the next clock
@@ -20,7 +21,9 @@ module flm_can_bittiming
   output logic        bit_start_next_o,  // the next clock is the first of a bit
   output logic        sample_o,          // last clock of phase segment 1
   output logic        sof_o,             // hard synchronization at a start of frame
+  output logic        edge_o,            // agreed edge that starts a bit in this clock
   output logic        own_frame_o,
+  output logic        own_frame_next_o,
   output logic        data_set_o,
   output logic        bus_idle_o
 );
@@ -32,21 +35,16 @@ module flm_can_bittiming
   localparam int unsigned IdleW = $clog2(IdleBits + 1);
 
   // SEGMENTS OF BOTH SETS
-  // Quantum index of the sample point, of the first phase 2 quantum and of the last quantum
+  // Quantum index of the sample point and of the last quantum
   logic [QuantumW-1:0] sample_nominal;
-  logic [QuantumW-1:0] phase2_nominal;
   logic [QuantumW-1:0] last_nominal;
   logic [QuantumW-1:0] sample_data;
-  logic [QuantumW-1:0] phase2_data;
   logic [QuantumW-1:0] last_data;
 
   assign sample_nominal = QuantumW'(timing_i.prop) + QuantumW'(timing_i.phase1) + QuantumW'(2);
-  assign phase2_nominal = QuantumW'(timing_i.prop) + QuantumW'(timing_i.phase1) + QuantumW'(3);
   assign last_nominal = sample_nominal + QuantumW'(timing_i.phase2) + QuantumW'(1);
   assign sample_data = QuantumW'(data_timing_i.prop) + QuantumW'(data_timing_i.phase1) +
       QuantumW'(2);
-  assign phase2_data = QuantumW'(data_timing_i.prop) + QuantumW'(data_timing_i.phase1) +
-      QuantumW'(3);
   assign last_data = sample_data + QuantumW'(data_timing_i.phase2) + QuantumW'(1);
 
   // STATE
@@ -60,6 +58,8 @@ module flm_can_bittiming
   logic [QuantumW-1:0] last_d;
   logic data_set_q;
   logic data_set_d;
+  logic echo_q;  // bit timed or begun in the data set, when RXD carries the late echo
+  logic echo_d;
   logic synced_q;  // one synchronization between two sample points
   logic synced_d;
   logic rx_q;
@@ -88,6 +88,7 @@ module flm_can_bittiming
   logic flag_sync;
   logic edge_sync;
   logic resync_edge;
+  logic rx_timing;
   logic early;
   logic [QuantumW-1:0] phase_error;
   logic resync;
@@ -108,7 +109,12 @@ module flm_can_bittiming
   assign hard_sync = (tx_sof_i | (falling_edge & ~own_frame_q)) & between;
   assign flag_sync = tx_flag_i & bus_idle_q;
   assign edge_sync = tx_edge_i & (own_frame_q | join_i);
-  assign resync_edge = falling_edge & ~between & ~own_frame_q & ~synced_q & sampled_q & ~edge_sync;
+
+  // In the nominal bits of an own frame RXD resynchronizes the timing as it does a
+  // transmitting copy, which moves its grid on the ACK of other nodes without an edge on its
+  // TX. In and just after the data phase RXD is a loop delay late and is not used.
+  assign rx_timing = ~own_frame_q | (follow_i & ~echo_q);
+  assign resync_edge = falling_edge & ~between & rx_timing & ~synced_q & sampled_q & ~edge_sync;
   assign early = quantum_q <= sample_at_q;
   assign phase_error = early ? quantum_q : last_q - quantum_q + QuantumW'(1);
 
@@ -149,6 +155,10 @@ module flm_can_bittiming
     end
   end
 
+  // A bit that the data set has timed keeps RXD out until it ends, so the echo of the last
+  // data bits is not taken for an edge in the CRC delimiter.
+  assign echo_d = data_set_d | (echo_q & ~restart & ~bit_end & ~edge_sync);
+
   // NEXT POSITION
   // A switch at the sample point continues the bit in phase segment 2 of the new set. A
   // lockstep entry in the data set does the same from any clock of the bit.
@@ -158,7 +168,7 @@ module flm_can_bittiming
   logic first_quantum_end;  // a quantum of one clock in the set of the next bit
 
   assign sample_next = data_set_d ? sample_data : sample_nominal;
-  assign phase2_next = data_set_d ? phase2_data : phase2_nominal;
+  assign phase2_next = sample_next + QuantumW'(1);
   assign last_next = data_set_d ? last_data : last_nominal;
   assign first_quantum_end = (data_set_d ? data_timing_i.brp : timing_i.brp) == '0;
 
@@ -233,6 +243,7 @@ module flm_can_bittiming
       sample_at_q <= '1;
       last_q <= '0;
       data_set_q <= 1'b0;
+      echo_q <= 1'b0;
       synced_q <= 1'b0;
       rx_q <= 1'b1;
       sampled_q <= 1'b1;
@@ -246,6 +257,7 @@ module flm_can_bittiming
       sample_at_q <= sample_at_d;
       last_q <= last_d;
       data_set_q <= data_set_d;
+      echo_q <= echo_d;
       synced_q <= synced_d;
       rx_q <= rx_i;
       sampled_q <= sampled_d;
@@ -260,7 +272,9 @@ module flm_can_bittiming
   assign bit_start_next_o = (restart | bit_end) & ~edge_sync;
   assign sample_o = sample;
   assign sof_o = hard_sync;
+  assign edge_o = edge_sync;
   assign own_frame_o = own_frame_q;
+  assign own_frame_next_o = own_frame_d;
   assign data_set_o = data_set_q;
   assign bus_idle_o = bus_idle_q;
 
@@ -283,7 +297,7 @@ module flm_can_bittiming
   assert property (tx_sof_i && between |=> bit_start_o && own_frame_o && !bus_idle_o);
 
   a_own_flag :
-  assert property (tx_flag_i |-> bit_start_next_o);
+  assert property (tx_flag_i |-> bit_start_next_o || edge_sync);
 
   a_own_flag_nominal :
   assert property (tx_flag_i |=> !data_set_o && !bus_idle_o);
@@ -291,8 +305,14 @@ module flm_can_bittiming
   a_own_frame_not_idle :
   assert property (own_frame_q |-> !bus_idle_q);
 
-  a_no_rx_sync_in_own_frame :
-  assert property (own_frame_q |-> !resync_edge && (!hard_sync || tx_sof_i));
+  a_no_rx_hard_sync_in_own_frame :
+  assert property (own_frame_q && hard_sync |-> tx_sof_i);
+
+  a_no_rx_sync_in_own_data_phase :
+  assert property (own_frame_q && (data_set_q || echo_q || !follow_i) |-> !resync_edge);
+
+  a_echo_with_data_set :
+  assert property (data_set_q |-> echo_q);
 
   a_edge_restarts :
   assert property (edge_sync |=> !bit_start_o && (presc_q == PrescW'(1) || quantum_q == QuantumW'(1)));
@@ -333,6 +353,15 @@ module flm_can_bittiming
 
   c_resync_data :
   cover property (resync && data_set_q);
+
+  c_resync_own_frame :
+  cover property (resync && own_frame_q);
+
+  c_resync_own_frame_late :
+  cover property (resync && own_frame_q && early);
+
+  c_echo_after_data_phase :
+  cover property (own_frame_q && echo_q && !data_set_q && falling_edge);
 
   c_start_in_intermission :
   cover property (hard_sync && !bus_idle_q && !tx_sof_i);

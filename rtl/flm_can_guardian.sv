@@ -55,40 +55,40 @@ module flm_can_guardian
   logic recover_d;
   logic [31:0] window_q;  // repeat window from the last disagreement
   logic [31:0] window_d;
-  logic [Stagger-1:0] main_dly_q;
+  logic [Stagger:0] main_dly_q;  // one more than the delay, for the previous bit
   logic [Stagger-1:0] rx_dly_q;  // RXD as the checker copy sees it
   logic pass_q;  // TXD follows the main copy
   logic gate_q;  // TXD also needs the checker copy
-  logic flag_q;  // TXD dominant
+  logic [1:0] txd_table_q;  // next TXD for either checker TX
+  logic [1:0] txd_table_d;
   logic txd_q;
   logic disagree_q;  // compare while Armed, self-test injection included
   logic inject_armed_q;  // injection into an Armed compare
   logic compare_q;  // compare ahead of the state gating
   logic repeat_q;
   logic restart_q;
-  logic main_last_q;  // delayed main TX in the previous clock
   logic chk_last_q;
 
   // MAIN COPY DELAY
   logic main_dly;
   logic main_dly_next;
+  logic main_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       main_dly_q <= '1;
-      rx_dly_q <= '1;
-      main_last_q <= 1'b1;
+      rx_dly_q   <= '1;
       chk_last_q <= 1'b1;
     end else begin
-      main_dly_q <= {main_dly_q[Stagger-2:0], main_tx_i};
-      rx_dly_q <= {rx_dly_q[Stagger-2:0], rxd_i};
-      main_last_q <= main_dly_q[Stagger-1];
+      main_dly_q <= {main_dly_q[Stagger-1:0], main_tx_i};
+      rx_dly_q   <= {rx_dly_q[Stagger-2:0], rxd_i};
       chk_last_q <= chk_tx_i;
     end
   end
 
   assign main_dly = main_dly_q[Stagger-1];
   assign main_dly_next = main_dly_q[Stagger-2];
+  assign main_last = main_dly_q[Stagger];
 
   // COMPARE
   // The self-test injection goes through the one compare and the disagreement register. The
@@ -117,7 +117,9 @@ module flm_can_guardian
   logic bit_start_next;
   logic sample;
   logic sof;
+  logic agreed_edge;
   logic own_frame;
+  logic own_frame_next;
   logic data_set;
   logic bus_idle;
   logic tx_sof;
@@ -128,7 +130,7 @@ module flm_can_guardian
   logic to_data;
   logic to_nominal;
   logic arbitration;
-
+  logic follow;
   logic join_frame;
 
   assign rx_dly = rx_dly_q[Stagger-1];
@@ -137,11 +139,12 @@ module flm_can_guardian
 
   // Agreed edges take the copies' raw TX, so a self-test injection never moves the timing.
   // Only while TXD passes the copies, or a flag waits for their next boundary, do their
-  // edges time the channel. From the flag on they may go on sending, and their edges must
-  // neither stretch the flag and delimiter nor move the timing of the wait for idle.
-  assign tx_edge = (main_dly ^ main_last_q) &
-      ((state_q == ST_SPLIT) | ((chk_tx_i ^ chk_last_q) & (main_dly == chk_tx_i))) &
-      ((state_q == ST_SPLIT) | (state_q == ST_ARMED) | (state_q == ST_BLOCKED));
+  // edges and the RXD of an own frame time the channel. From the flag on the copies may go on
+  // sending, and their edges must neither stretch the flag and delimiter nor move the timing
+  // of the wait for idle.
+  assign follow = (state_q == ST_SPLIT) | (state_q == ST_ARMED) | (state_q == ST_BLOCKED);
+  assign tx_edge = (main_dly ^ main_last) &
+      ((state_q == ST_SPLIT) | ((chk_tx_i ^ chk_last_q) & (main_dly == chk_tx_i))) & follow;
 
   flm_can_bittiming u_bittiming (
     .clk_i           (clk_i),
@@ -152,6 +155,7 @@ module flm_can_guardian
     .tx_dominant_i   (~txd_q),
     .tx_sof_i        (tx_sof),
     .tx_edge_i       (tx_edge),
+    .follow_i        (follow),
     .join_i          (join_frame),
     .tx_flag_i       (flag_start),
     .lost_i          (lost),
@@ -162,7 +166,9 @@ module flm_can_guardian
     .bit_start_next_o(bit_start_next),
     .sample_o        (sample),
     .sof_o           (sof),
+    .edge_o          (agreed_edge),
     .own_frame_o     (own_frame),
+    .own_frame_next_o(own_frame_next),
     .data_set_o      (data_set),
     .bus_idle_o      (bus_idle)
   );
@@ -173,7 +179,6 @@ module flm_can_guardian
   logic track_bit;
   logic hold;
   logic stop;
-  logic tracker_data_set;
   logic tracker_error;
   logic in_frame;
   can_field_e field;
@@ -195,7 +200,7 @@ module flm_can_guardian
     .sample_i     (sample),
     .bit_i        (track_bit),
     .hold_i       (hold),
-    .data_set_o   (tracker_data_set),
+    .data_set_i   (data_set),
     .to_data_o    (to_data),
     .to_nominal_o (to_nominal),
     .error_o      (tracker_error),
@@ -207,7 +212,10 @@ module flm_can_guardian
   // STATE
   // An entry from Split also ends the frame for the tracker and leaves the data set, so it
   // is not limited to the lockstep states.
+  logic flag_edge;  // the flag starts at an agreed edge in this clock
+
   assign entry_clear = clear_i & lockstep & ~fatal_i & (state_q != ST_SILENT);
+  assign flag_edge   = (state_q == ST_BLOCKED) & agreed_edge;
 
   always_comb begin
     state_d = state_q;
@@ -245,7 +253,7 @@ module flm_can_guardian
       end
 
       ST_BLOCKED: begin
-        if (bit_start_next) begin
+        if (bit_start_next || flag_edge) begin
           state_d = ST_FLAG;
         end
       end
@@ -326,7 +334,7 @@ module flm_can_guardian
       window_q <= '0;
       pass_q <= 1'b0;
       gate_q <= 1'b0;
-      flag_q <= 1'b0;
+      txd_table_q <= '1;
       txd_q <= 1'b1;
       disagree_q <= 1'b0;
       inject_armed_q <= 1'b0;
@@ -341,7 +349,7 @@ module flm_can_guardian
       window_q <= window_d;
       pass_q <= state_d == ST_SPLIT || state_d == ST_ARMED;
       gate_q <= state_d == ST_ARMED;
-      flag_q <= state_d == ST_FLAG;
+      txd_table_q <= txd_table_d;
       txd_q <= txd_o;
       disagree_q <= detect;
       inject_armed_q <= inject_armed;
@@ -353,9 +361,26 @@ module flm_can_guardian
   end
 
   // TXD GATE
-  // Kept to one level of gates after flops so that the checker copy's TX reaches the pin with
-  // nothing but this gate in the way.
-  assign txd_o = ~flag_q & (~pass_q | main_dly | (gate_q & chk_tx_i));
+  // TXD is prepared a clock ahead for either value of the checker copy's TX, which then reaches
+  // the pin through one 2:1 mux. A flag that waits in Blocked starts at an agreed edge of the
+  // next clock, which the delayed main TX announces and the checker TX completes.
+  logic edge_next;
+
+  assign edge_next = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) & own_frame_next;
+
+  always_comb begin
+    for (int chk = 0; chk < 2; chk++) begin
+      unique case (state_d)
+        ST_SPLIT: txd_table_d[chk] = main_dly_next;
+        ST_ARMED: txd_table_d[chk] = main_dly_next | 1'(chk);
+        ST_BLOCKED: txd_table_d[chk] = ~edge_next | (1'(chk) != main_dly_next);
+        ST_FLAG: txd_table_d[chk] = 1'b0;
+        default: txd_table_d[chk] = 1'b1;
+      endcase
+    end
+  end
+
+  assign txd_o = txd_table_q[chk_tx_i];
 
   assign disagree_o = disagree_q ^ inject_armed_q;
   assign repeat_o = repeat_q;
@@ -376,10 +401,18 @@ module flm_can_guardian
   assert property (state_q != ST_SPLIT && state_q != ST_FLAG && (main_dly ^ chk_tx_i) |-> txd_o);
 
   a_dominant_states :
-  assert property (!txd_o |-> state_q == ST_SPLIT || state_q == ST_ARMED || state_q == ST_FLAG);
+  assert property (!txd_o |-> state_q == ST_SPLIT || state_q == ST_ARMED || state_q == ST_FLAG ||
+      flag_edge);
 
   a_flag_on_boundary :
-  assert property (state_q != ST_FLAG ##1 state_q == ST_FLAG |-> bit_start);
+  assert property (state_q != ST_FLAG ##1 state_q == ST_FLAG |-> bit_start || $past(flag_edge));
+
+  a_blocked_flag_at_edge :
+  assert property (state_q == ST_BLOCKED |-> txd_o == !flag_edge);
+
+  a_txd_gate :
+  assert property (txd_o == ((state_q == ST_FLAG || flag_edge) ? 1'b0 :
+      (state_q == ST_SPLIT) ? main_dly : (state_q == ST_ARMED) ? main_dly | chk_tx_i : 1'b1));
 
   a_disagree_pulse :
   assert property (disagree_o |=> !disagree_o);
@@ -417,9 +450,6 @@ module flm_can_guardian
   a_disagree_register_armed :
   assert property (disagree_q |-> $past(armed));
 
-  a_set_as_tracker :
-  assert property (data_set == tracker_data_set);
-
   a_data_set_in_frame :
   assert property (data_set |-> in_frame);
 
@@ -452,6 +482,13 @@ module flm_can_guardian
 
   c_to_nominal_at_flag :
   cover property (flag_start && data_set);
+
+  // Flag at an agreed edge before the counted boundary
+  c_flag_at_edge :
+  cover property (flag_edge);
+
+  c_flag_at_edge_in_data_phase :
+  cover property (flag_edge && data_set);
 
   // Disagreement in each field of a frame
   for (genvar f = int'(CAN_FIELD_SOF); f <= int'(CAN_FIELD_TAIL); f++) begin : g_field_cover

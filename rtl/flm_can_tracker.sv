@@ -9,7 +9,7 @@ module flm_can_tracker
   input  logic       sample_i,
   input  logic       bit_i,          // 1 recessive
   input  logic       hold_i,         // disagreement pending, no error from here on
-  output logic       data_set_o,
+  input  logic       data_set_i,     // parameter set of the bit timing
   output logic       to_data_o,
   output logic       to_nominal_o,
   output logic       error_o,
@@ -82,8 +82,6 @@ module flm_can_tracker
   logic held_d;
   logic in_frame_q;
   logic in_frame_d;
-  logic data_set_q;
-  logic data_set_d;
   can_field_e field_q;
   can_field_e field_d;
   logic arbitration_q;
@@ -120,7 +118,7 @@ module flm_can_tracker
 
   assign error_o = stuff_error | fixed_error | delimiter_error;
   assign to_data_o = frame_bit & (state_q == ST_BRS) & bit_i;
-  assign to_nominal_o = data_set_q & (error_o | frame_end);
+  assign to_nominal_o = data_set_i & (error_o | frame_end);
 
   // DATA LENGTH
   logic [  DlcW-1:0] dlc;
@@ -317,13 +315,12 @@ module flm_can_tracker
     end
   end
 
-  // FRAME AND PARAMETER SET
+  // FRAME
   logic frame_over;
 
   assign frame_over = stop_i | error_o | frame_end | false_start;
   assign in_frame_d = start_i ? ~stop_i : in_frame_q & ~frame_over;
   assign held_d = in_frame_d & (hold_i | (held_q & ~start_i));
-  assign data_set_d = (data_set_q | to_data_o) & ~to_nominal_o & ~start_i & ~stop_i;
 
   // FIELD
   always_comb begin
@@ -364,7 +361,6 @@ module flm_can_tracker
       dlc_q <= '0;
       held_q <= 1'b0;
       in_frame_q <= 1'b0;
-      data_set_q <= 1'b0;
       field_q <= CAN_FIELD_IDLE;
       arbitration_q <= 1'b0;
     end else begin
@@ -380,13 +376,11 @@ module flm_can_tracker
       dlc_q <= dlc_d;
       held_q <= held_d;
       in_frame_q <= in_frame_d;
-      data_set_q <= data_set_d;
       field_q <= field_d;
       arbitration_q <= field_d == CAN_FIELD_ARBITRATION;
     end
   end
 
-  assign data_set_o = data_set_q;
   assign arbitration_o = arbitration_q;
   assign in_frame_o = in_frame_q;
   assign field_o = field_q;
@@ -413,16 +407,16 @@ module flm_can_tracker
   assert property (error_o |=> !in_frame_o);
 
   a_data_set_fd :
-  assert property (data_set_o |-> in_frame_o && fd_q);
+  assert property (data_set_i |-> in_frame_o && fd_q);
 
   a_data_set_after_brs :
-  assert property (data_set_o |-> state_q inside {[ST_ESI : ST_CRC_DELIMITER]});
+  assert property (data_set_i |-> state_q inside {[ST_ESI : ST_CRC_DELIMITER]});
 
   a_data_set_rise :
-  assert property ($rose(data_set_o) |-> $past(to_data_o));
+  assert property ($rose(data_set_i) |-> $past(to_data_o));
 
   a_data_set_fall :
-  assert property ($fell(data_set_o) |-> $past(to_nominal_o || start_i || stop_i));
+  assert property ($fell(data_set_i) |-> $past(to_nominal_o || start_i || stop_i));
 
   a_field_outside_frame :
   assert property (!in_frame_o |-> field_o == CAN_FIELD_IDLE || field_o == CAN_FIELD_TAIL);
@@ -434,10 +428,10 @@ module flm_can_tracker
   assert property (arbitration_o == (field_o == CAN_FIELD_ARBITRATION));
 
   a_start :
-  assert property (start_i && !stop_i |=> in_frame_o && field_o == CAN_FIELD_SOF && !data_set_o);
+  assert property (start_i && !stop_i |=> in_frame_o && field_o == CAN_FIELD_SOF && !data_set_i);
 
   a_stop :
-  assert property (stop_i |=> !in_frame_o && field_o == CAN_FIELD_TAIL && !data_set_o);
+  assert property (stop_i |=> !in_frame_o && field_o == CAN_FIELD_TAIL && !data_set_i);
 
   a_run_bound :
   assert property (run_q <= RunW'(StuffRun));
@@ -525,7 +519,7 @@ module flm_can_tracker
   cover property (frame_end && !bit_i && !check);
 
   c_stop_in_data_phase :
-  cover property (stop_i && data_set_o);
+  cover property (stop_i && data_set_i);
 `endif
 
 endmodule

@@ -18,9 +18,9 @@ module flm_sva_can_guardian
   input logic               txd_i,
 
   // GUARDIAN STATE
-  input logic in_flag_i,
+  input logic in_flag_i,    // flag state, or a flag starting at an agreed edge
   input logic in_armed_i,
-  input logic bit_start_i,
+  input logic bit_start_i,  // counted boundary or agreed edge
   input logic detect_i      // the copies disagree while Armed
 );
 
@@ -154,8 +154,8 @@ bind flm_can_guardian flm_sva_can_guardian #(
   .main_tx_i  (main_tx_i),
   .chk_tx_i   (chk_tx_i),
   .txd_i      (txd_o),
-  .in_flag_i  (state_q == ST_FLAG),
+  .in_flag_i  (state_q == ST_FLAG || flag_edge),
   .in_armed_i (state_q == ST_ARMED),
-  .bit_start_i(bit_start),
+  .bit_start_i(bit_start || agreed_edge),
   .detect_i   (disagree)
 );
