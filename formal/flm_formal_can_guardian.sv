@@ -1,4 +1,4 @@
-// Proof harness of one CAN guardian in a lockstep mode at short bit times of both sets.
+// Proof harness of one CAN guardian in a lockstep or voting mode at short bit times of both sets.
 module flm_formal_can_guardian
   import flm_pkg::*;
 (
@@ -10,8 +10,10 @@ module flm_formal_can_guardian
   input can_timing_t        data_timing_i,
   input logic        [31:0] ftti_i,
   input logic               inject_i,
+  input logic               inject_thd_i,
   input logic               main_tx_i,
   input logic               chk_tx_i,
+  input logic               thd_tx_i,
   input logic               rxd_i
 );
 
@@ -43,8 +45,10 @@ module flm_formal_can_guardian
     .data_timing_i(data_timing_i),
     .ftti_i       (ftti_i),
     .inject_i     (inject_i),
+    .inject_thd_i (inject_thd_i),
     .main_tx_i    (main_tx_i),
     .chk_tx_i     (chk_tx_i),
+    .thd_tx_i     (thd_tx_i),
     .rxd_i        (rxd_i),
     .txd_o        (txd),
     .disagree_o   (disagree),
@@ -128,13 +132,16 @@ module flm_formal_can_guardian
   end
 
   // ENVIRONMENT
-  // The mode stays in lockstep and both bit timings are constant and short, so a whole flag
-  // and delimiter fit in the proof. The RX and both TX inputs are free, so the frame tracker
-  // sees every bit sequence and either set can be in use at a disagreement.
+  // The mode stays in a lockstep mode or in voting and both bit timings are constant and
+  // short, so a whole flag and delimiter fit in the proof. The RX and every TX input are free,
+  // so the frame tracker sees every bit sequence and either set can be in use at a
+  // disagreement.
   logic env_ok;
+  logic voting;
 
+  assign voting = mode_i == MODE_VOTING;
   assign env_ok = (init_q ? !rst_ni : rst_ni)
-      && (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK)
+      && (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK || voting)
       && (init_q || (mode_i == mode_q && timing_i == timing_q && data_timing_i == data_timing_q
           && ftti_i == ftti_q))
       && timing_i.brp <= 8'd1
@@ -149,6 +156,8 @@ module flm_formal_can_guardian
   // PROPERTIES
 `ifdef FORMAL
   logic p_no_disagreeing_bit;
+  logic p_no_disagreeing_third;
+  logic p_every_copy_dominant;
   logic p_armed_gate;
   logic p_flag_dominant;
   logic p_flag_start;
@@ -159,7 +168,10 @@ module flm_formal_can_guardian
   logic p_silent_kept;
 
   assign p_no_disagreeing_bit = txd || main_dly == chk_tx_i || in_flag;
-  assign p_armed_gate = !in_armed || txd == (main_dly | chk_tx_i);
+  assign p_no_disagreeing_third = txd || !voting || main_dly == thd_tx_i || in_flag;
+  assign p_every_copy_dominant = txd || in_flag ||
+      (!main_dly && !chk_tx_i && (!voting || !thd_tx_i));
+  assign p_armed_gate = !in_armed || txd == (main_dly | chk_tx_i | (voting & thd_tx_i));
   assign p_flag_dominant = !in_flag || !txd;
   assign p_flag_start = !(wait_flag_q && bit_start) || in_flag;
   assign p_flag_on_boundary = !(in_flag && !flag_q) || bit_start;
@@ -177,6 +189,8 @@ module flm_formal_can_guardian
 `endif
     if (!init_q && rst_ni) begin
       assert (p_no_disagreeing_bit);
+      assert (p_no_disagreeing_third);
+      assert (p_every_copy_dominant);
       assert (p_armed_gate);
       assert (p_flag_dominant);
       assert (p_flag_start);
@@ -187,6 +201,7 @@ module flm_formal_can_guardian
       assert (p_silent_kept);
       cover (detect);
       cover (flag_q && !in_flag);
+      cover (detect && voting && main_dly == chk_tx_i);
     end
   end
 `else
@@ -198,8 +213,14 @@ module flm_formal_can_guardian
   a_no_disagreeing_bit :
   assert property (!txd && main_dly != chk_tx_i |-> in_flag);
 
+  a_no_disagreeing_third :
+  assert property (!txd && voting && main_dly != thd_tx_i |-> in_flag);
+
+  a_every_copy_dominant :
+  assert property (!txd && !in_flag |-> !main_dly && !chk_tx_i && (!voting || !thd_tx_i));
+
   a_armed_gate :
-  assert property (in_armed |-> txd == (main_dly | chk_tx_i));
+  assert property (in_armed |-> txd == (main_dly | chk_tx_i | (voting & thd_tx_i)));
 
   a_flag_dominant :
   assert property (in_flag |-> !txd);

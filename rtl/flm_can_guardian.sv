@@ -1,4 +1,4 @@
-// Bus guardian of one CAN and CAN FD channel between the two controller copies and the transceiver.
+// Bus guardian of one CAN and CAN FD channel between the controller copies and the transceiver.
 module flm_can_guardian
   import flm_pkg::*;
 #(
@@ -12,9 +12,11 @@ module flm_can_guardian
   input  can_timing_t        timing_i,
   input  can_timing_t        data_timing_i,
   input  logic        [31:0] ftti_i,
-  input  logic               inject_i,       // self-test, inverts the checker TX at the compare
+  input  logic               inject_i,       // self-test, inverts the checker TX at its compare
+  input  logic               inject_thd_i,   // self-test, inverts the third TX at its compare
   input  logic               main_tx_i,
   input  logic               chk_tx_i,
+  input  logic               thd_tx_i,       // compared in voting only
   input  logic               rxd_i,          // synchronized RXD
   output logic               txd_o,
   output logic               disagree_o,
@@ -59,15 +61,19 @@ module flm_can_guardian
   logic [Stagger-1:0] rx_dly_q;  // RXD as the checker copy sees it
   logic pass_q;  // TXD follows the main copy
   logic gate_q;  // TXD also needs the checker copy
-  logic [1:0] txd_table_q;  // next TXD for either checker TX
-  logic [1:0] txd_table_d;
+  logic [3:0] txd_table_q;  // next TXD for each {third, checker} TX
+  logic [3:0] txd_table_d;
   logic txd_q;
-  logic disagree_q;  // compare while Armed, self-test injection included
-  logic inject_armed_q;  // injection into an Armed compare
+  logic voting_q;  // voting in the previous clock
+  logic disagree_q;  // main and checker compare while Armed, self-test injection included
+  logic disagree_thd_q;  // main and third compare while Armed, self-test injection included
+  logic inject_armed_q;  // injections into an Armed compare
+  logic inject_thd_armed_q;
   logic compare_q;  // compare ahead of the state gating
   logic repeat_q;
   logic restart_q;
   logic chk_last_q;
+  logic thd_last_q;
 
   // MAIN COPY DELAY
   logic main_dly;
@@ -79,10 +85,12 @@ module flm_can_guardian
       main_dly_q <= '1;
       rx_dly_q   <= '1;
       chk_last_q <= 1'b1;
+      thd_last_q <= 1'b1;
     end else begin
       main_dly_q <= {main_dly_q[Stagger-1:0], main_tx_i};
       rx_dly_q   <= {rx_dly_q[Stagger-2:0], rxd_i};
       chk_last_q <= chk_tx_i;
+      thd_last_q <= thd_tx_i;
     end
   end
 
@@ -91,22 +99,49 @@ module flm_can_guardian
   assign main_last = main_dly_q[Stagger];
 
   // COMPARE
-  // The self-test injection goes through the one compare and the disagreement register. The
-  // state machine, the repeat check and the report take it out again with a known value, so
-  // they follow the copies alone.
-  logic differ;
+  // The delayed main TX has a compare with the checker TX and, in voting, one with the third
+  // TX. A self-test injection inverts its input at its own compare and goes through that
+  // compare's disagreement register. The state machine, the repeat check and the report take
+  // it out again with a known value, so they follow the copies alone.
+  logic mode_voting;
+  logic voting;  // third copy compared
+  logic inject_thd;
+  logic differ_chk;
+  logic differ_thd;
+  logic differ;  // the injected compare, or both
   logic lockstep;
   logic armed;
-  logic detect;
+  logic detect_chk;
+  logic detect_thd;
   logic inject_armed;
+  logic inject_thd_armed;
   logic disagree;  // copies disagree while Armed
 
-  assign differ = main_dly ^ (chk_tx_i ^ inject_i);
+  // The third copy is compared from the second clock of voting and dropped in the first clock
+  // after it, so the TXD gate, which is prepared a clock ahead, always takes every copy that
+  // the compare takes.
+  assign mode_voting = mode_i == MODE_VOTING;
+  assign voting = voting_q & mode_voting;
+  assign inject_thd = inject_thd_i & voting;
+  assign differ_chk = main_dly ^ (chk_tx_i ^ inject_i);
+  assign differ_thd = voting & (main_dly ^ (thd_tx_i ^ inject_thd));
   assign lockstep = mode_i != MODE_SPLIT;
   assign armed = (state_q == ST_ARMED) & lockstep;
-  assign detect = armed & differ;
+  assign detect_chk = armed & differ_chk;
+  assign detect_thd = armed & differ_thd;
   assign inject_armed = armed & inject_i;
-  assign disagree = detect ^ inject_armed;
+  assign inject_thd_armed = armed & inject_thd;
+  assign disagree = (detect_chk ^ inject_armed) | (detect_thd ^ inject_thd_armed);
+
+  always_comb begin
+    if (inject_thd) begin
+      differ = differ_thd;
+    end else if (inject_i) begin
+      differ = differ_chk;
+    end else begin
+      differ = differ_chk | differ_thd;
+    end
+  end
 
   // BIT TIMING
   // The bit timing is that of the transmitting copies as seen at TXD. It receives RXD late by
@@ -143,8 +178,13 @@ module flm_can_guardian
   // sending, and their edges must neither stretch the flag and delimiter nor move the timing
   // of the wait for idle.
   assign follow = (state_q == ST_SPLIT) | (state_q == ST_ARMED) | (state_q == ST_BLOCKED);
+  logic chk_edge;
+  logic thd_edge;
+
+  assign chk_edge = (chk_tx_i ^ chk_last_q) & (main_dly == chk_tx_i);
+  assign thd_edge = (thd_tx_i ^ thd_last_q) & (main_dly == thd_tx_i);
   assign tx_edge = (main_dly ^ main_last) &
-      ((state_q == ST_SPLIT) | ((chk_tx_i ^ chk_last_q) & (main_dly == chk_tx_i))) & follow;
+      ((state_q == ST_SPLIT) | (chk_edge & (thd_edge | ~voting_q))) & follow;
 
   flm_can_bittiming u_bittiming (
     .clk_i           (clk_i),
@@ -336,8 +376,11 @@ module flm_can_guardian
       gate_q <= 1'b0;
       txd_table_q <= '1;
       txd_q <= 1'b1;
+      voting_q <= 1'b0;
       disagree_q <= 1'b0;
+      disagree_thd_q <= 1'b0;
       inject_armed_q <= 1'b0;
+      inject_thd_armed_q <= 1'b0;
       compare_q <= 1'b0;
       repeat_q <= 1'b0;
       restart_q <= 1'b0;
@@ -351,8 +394,11 @@ module flm_can_guardian
       gate_q <= state_d == ST_ARMED;
       txd_table_q <= txd_table_d;
       txd_q <= txd_o;
-      disagree_q <= detect;
+      voting_q <= mode_voting;
+      disagree_q <= detect_chk;
+      disagree_thd_q <= detect_thd;
       inject_armed_q <= inject_armed;
+      inject_thd_armed_q <= inject_thd_armed;
       compare_q <= differ;
       // The window holds FTTI+1-k in cycle D+k, so a value above one means k < FTTI.
       repeat_q <= disagree && window_q[31:1] != '0;
@@ -361,33 +407,37 @@ module flm_can_guardian
   end
 
   // TXD GATE
-  // TXD is prepared a clock ahead for either value of the checker copy's TX, which then reaches
-  // the pin through one 2:1 mux. A flag that waits in Blocked starts at an agreed edge of the
-  // next clock, which the delayed main TX announces and the checker TX completes.
+  // TXD is prepared a clock ahead for each value of the checker and third TX, which then reach
+  // the pin through a 4:1 mux. A flag that waits in Blocked starts at an agreed edge of the
+  // next clock, which the delayed main TX announces and the other copies complete.
   logic edge_next;
 
-  assign edge_next = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) & own_frame_next;
+  assign edge_next = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) &
+      ((thd_tx_i == main_dly) | ~mode_voting) & own_frame_next;
 
   always_comb begin
-    for (int chk = 0; chk < 2; chk++) begin
+    for (int index = 0; index < 4; index++) begin
       unique case (state_d)
-        ST_SPLIT: txd_table_d[chk] = main_dly_next;
-        ST_ARMED: txd_table_d[chk] = main_dly_next | 1'(chk);
-        ST_BLOCKED: txd_table_d[chk] = ~edge_next | (1'(chk) != main_dly_next);
-        ST_FLAG: txd_table_d[chk] = 1'b0;
-        default: txd_table_d[chk] = 1'b1;
+        ST_SPLIT: txd_table_d[index] = main_dly_next;
+        ST_ARMED: txd_table_d[index] = main_dly_next | index[0] | (index[1] & mode_voting);
+        ST_BLOCKED:
+        txd_table_d[index] = ~edge_next | (index[0] != main_dly_next) |
+            (mode_voting & (index[1] != main_dly_next));
+        ST_FLAG: txd_table_d[index] = 1'b0;
+        default: txd_table_d[index] = 1'b1;
       endcase
     end
   end
 
-  assign txd_o = txd_table_q[chk_tx_i];
+  assign txd_o = txd_table_q[{thd_tx_i, chk_tx_i}];
 
-  assign disagree_o = disagree_q ^ inject_armed_q;
+  assign disagree_o = (disagree_q ^ inject_armed_q) | (disagree_thd_q ^ inject_thd_armed_q);
   assign repeat_o = repeat_q;
   assign mask_o = recover_q;
   assign bus_idle_o = bus_idle;
   assign armed_o = gate_q;
-  assign st_disagree_o = disagree_q;
+  assign st_disagree_o = inject_thd_armed_q ? disagree_thd_q :
+      inject_armed_q ? disagree_q : disagree_q | disagree_thd_q;
   assign st_compare_o = compare_q;
   assign restart_o = restart_q;
 
@@ -397,8 +447,19 @@ module flm_can_guardian
   default clocking cb @(posedge clk_i);
   endclocking
 
+  logic copies_disagree;  // the copies' own compare
+
+  assign copies_disagree = (main_dly ^ chk_tx_i) | (voting & (main_dly ^ thd_tx_i));
+
   a_no_disagreeing_bit :
-  assert property (state_q != ST_SPLIT && state_q != ST_FLAG && (main_dly ^ chk_tx_i) |-> txd_o);
+  assert property (state_q != ST_SPLIT && state_q != ST_FLAG && copies_disagree |-> txd_o);
+
+  a_every_copy_dominant :
+  assert property (!txd_o && state_q != ST_SPLIT && state_q != ST_FLAG && !flag_edge |->
+      !main_dly && !chk_tx_i && (!voting_q || !thd_tx_i));
+
+  a_third_ignored :
+  assert property (!voting |-> !differ_thd && !detect_thd && !inject_thd_armed);
 
   a_dominant_states :
   assert property (!txd_o |-> state_q == ST_SPLIT || state_q == ST_ARMED || state_q == ST_FLAG ||
@@ -412,7 +473,8 @@ module flm_can_guardian
 
   a_txd_gate :
   assert property (txd_o == ((state_q == ST_FLAG || flag_edge) ? 1'b0 :
-      (state_q == ST_SPLIT) ? main_dly : (state_q == ST_ARMED) ? main_dly | chk_tx_i : 1'b1));
+      (state_q == ST_SPLIT) ? main_dly :
+      (state_q == ST_ARMED) ? main_dly | chk_tx_i | (voting_q & thd_tx_i) : 1'b1));
 
   a_disagree_pulse :
   assert property (disagree_o |=> !disagree_o);
@@ -439,16 +501,16 @@ module flm_can_guardian
   assert property (sample |-> !bit_start);
 
   a_report_without_injection :
-  assert property ($past(rst_ni) |-> disagree_o == $past(armed & (main_dly ^ chk_tx_i)));
+  assert property ($past(rst_ni) |-> disagree_o == $past(armed & copies_disagree));
 
   a_state_without_injection :
-  assert property (disagree == (armed & (main_dly ^ chk_tx_i)));
+  assert property (disagree == (armed & copies_disagree));
 
   a_compare_registered :
   assert property ($past(rst_ni) |-> compare_q == $past(differ));
 
   a_disagree_register_armed :
-  assert property (disagree_q |-> $past(armed));
+  assert property (disagree_q || disagree_thd_q |-> $past(armed));
 
   a_data_set_in_frame :
   assert property (data_set |-> in_frame);
@@ -489,6 +551,22 @@ module flm_can_guardian
 
   c_flag_at_edge_in_data_phase :
   cover property (flag_edge && data_set);
+
+  // Disagreement of each copy against the other two in voting
+  c_voting_main_differs :
+  cover property (armed && voting && main_dly != chk_tx_i && chk_tx_i == thd_tx_i);
+
+  c_voting_checker_differs :
+  cover property (armed && voting && chk_tx_i != main_dly && main_dly == thd_tx_i);
+
+  c_voting_third_differs :
+  cover property (armed && voting && thd_tx_i != main_dly && main_dly == chk_tx_i);
+
+  c_voting_inject_third :
+  cover property (inject_thd_armed);
+
+  c_voting_flag_at_edge :
+  cover property (flag_edge && voting);
 
   // Disagreement in each field of a frame
   for (genvar f = int'(CAN_FIELD_SOF); f <= int'(CAN_FIELD_TAIL); f++) begin : g_field_cover

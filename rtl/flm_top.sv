@@ -155,6 +155,7 @@ module flm_top
   logic gd_clear;
 
   logic [CAN_CH-1:0] gd_inject;
+  logic [CAN_CH-1:0] gd_inject_thd;
   logic st_start;
   logic st_done;
   logic st_pass;
@@ -318,6 +319,9 @@ module flm_top
 
   // THIRD HALF RESET
   assign thd_rst_no = 1'b0;
+
+  // Guardian third inputs, not injected yet
+  assign gd_inject_thd = '0;
 
   flm_lockstep_shell #(
     .Cfg      (Cfg),
@@ -719,8 +723,10 @@ module flm_top
     .can_data_timing_i(cfg.can_data_timing),
     .ftti_i           (cfg.ftti),
     .gd_inject_i      (gd_inject),
+    .gd_inject_thd_i  (gd_inject_thd),
     .main_can_tx_i    (main_can_tx_i),
     .chk_can_tx_i     (chk_can_tx_i),
+    .thd_can_tx_i     (thd_can_tx_i),
     .can_rxd_i        (rxd_sync),
     .can_txd_o        (can_txd_o),
     .gd_disagree_o    (gd_disagree),

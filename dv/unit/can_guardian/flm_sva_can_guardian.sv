@@ -15,6 +15,7 @@ module flm_sva_can_guardian
   input logic        [31:0] ftti_i,
   input logic               main_tx_i,
   input logic               chk_tx_i,
+  input logic               thd_tx_i,
   input logic               txd_i,
 
   // GUARDIAN STATE
@@ -60,9 +61,9 @@ module flm_sva_can_guardian
   end
 
   // ENVIRONMENT
-  // The properties hold from reset while the mode stays in the lockstep mode it had then, the
-  // bit timing and FTTI stay as they were, and no lockstep entry or fatal fault comes. The
-  // proof limits the bit timing to short bits, which the testbench does not.
+  // The properties hold from reset while the mode stays in the lockstep or voting mode it had
+  // then, the bit timing and FTTI stay as they were, and no lockstep entry or fatal fault
+  // comes. The proof limits the bit timing to short bits, which the testbench does not.
   flm_mode_e mode_q;
   can_timing_t timing_q;
   logic [31:0] ftti_q;
@@ -70,7 +71,10 @@ module flm_sva_can_guardian
   bit env_held_q;  // environment held since reset
   logic window;
 
-  assign env_ok = (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK)
+  logic voting;
+
+  assign voting = mode_i == MODE_VOTING;
+  assign env_ok = (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK || voting)
       && mode_i == mode_q && timing_i == timing_q && ftti_i == ftti_q && !clear_i && !fatal_i;
 
   always_ff @(posedge clk_i) begin
@@ -121,8 +125,14 @@ module flm_sva_can_guardian
   default disable iff (!rst_ni || !window); a_no_disagreeing_bit :
   assert property (!txd_i && main_dly != chk_tx_i |-> in_flag_i);
 
+  a_no_disagreeing_third :
+  assert property (!txd_i && voting && main_dly != thd_tx_i |-> in_flag_i);
+
+  a_every_copy_dominant :
+  assert property (!txd_i && !in_flag_i |-> !main_dly && !chk_tx_i && (!voting || !thd_tx_i));
+
   a_armed_gate :
-  assert property (in_armed_i |-> txd_i == (main_dly | chk_tx_i));
+  assert property (in_armed_i |-> txd_i == (main_dly | chk_tx_i | (voting & thd_tx_i)));
 
   a_flag_dominant :
   assert property (in_flag_i |-> !txd_i);
@@ -153,6 +163,7 @@ bind flm_can_guardian flm_sva_can_guardian #(
   .ftti_i     (ftti_i),
   .main_tx_i  (main_tx_i),
   .chk_tx_i   (chk_tx_i),
+  .thd_tx_i   (thd_tx_i),
   .txd_i      (txd_o),
   .in_flag_i  (state_q == ST_FLAG || flag_edge),
   .in_armed_i (state_q == ST_ARMED),
