@@ -1,3 +1,9 @@
+# MACRO HOLD MARGIN
+# The extra hold uncertainty of global_route.tcl served the repair only.
+if {[info exists ::flm_macro_clocks] && [llength $::flm_macro_clocks] > 0} {
+  unset_clock_uncertainty -hold $::flm_macro_clocks
+}
+
 # ANTENNA REPAIR AT THE GLOBAL ROUTE
 # The stock repair on the global route fixes most violations with jumpers,
 # breaks of a long wire to the layer above, which the detailed route does not

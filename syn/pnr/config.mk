@@ -126,12 +126,13 @@ export PRE_GLOBAL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/global_route.tcl
 # antenna.tcl, which inserts diodes instead of jumpers.
 export SKIP_ANTENNA_REPAIR = 1
 export POST_GLOBAL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/antenna.tcl
-# Hold and antennas are repaired once more on the routed design, with the
-# extracted wires, before the fill (route_repair.tcl). The stock antenna loop
-# after the detailed route is replaced by the one there, which runs after the
-# hold repair's reroute.
+# The stock antenna loop after the detailed route is replaced by the one in
+# route_repair.tcl, which also reports the slack from the extracted wires.
 export SKIP_ANTENNA_REPAIR_POST_DRT = 1
-export PRE_FILLCELL_TCL = $(FLM_ROOT)/syn/pnr/route_repair.tcl
+export POST_DETAIL_ROUTE_TCL = $(FLM_ROOT)/syn/pnr/route_repair.tcl
+# Extra hold margin at the SRAM macro clock pins for the repair at the global
+# route (global_route.tcl), in ns
+export FLM_MACRO_HOLD_MARGIN ?= 0.25
 
 # The machine is shared, so the flow gets three threads, not all of them.
 export NUM_CORES ?= 3
