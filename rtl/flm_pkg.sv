@@ -131,7 +131,8 @@ package flm_pkg;
   localparam int unsigned IRQ_CAN = 7;
   localparam int unsigned IRQ_MODE_DONE = 8;
   localparam int unsigned IRQ_COMMIT = 9;
-  localparam int unsigned NUM_IRQ = 10;
+  localparam int unsigned IRQ_VOTED = 10;
+  localparam int unsigned NUM_IRQ = 11;
 
   // AXI4
   typedef struct packed {
