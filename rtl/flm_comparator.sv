@@ -1,4 +1,4 @@
-// Two-stage compare of the checker's outputs against the main's delayed outputs.
+// Two-stage compare of the halves' outputs, one XOR tree per pair of halves.
 module flm_comparator
   import flm_pkg::*;
 #(
@@ -20,9 +20,18 @@ module flm_comparator
   input  retire_t                                     chk_retire_i,
   input  core_stat_t                                  chk_stat_i,
   input  logic       [    CAN_CH-1:0]                 chk_can_tx_i,
+  input  axi_req_t                                    thd_axi_req_i,
+  input  tcm_req_t                                    thd_tcm_req_i,
+  input  retire_t                                     thd_retire_i,
+  input  core_stat_t                                  thd_stat_i,
+  input  logic       [    CAN_CH-1:0]                 thd_can_tx_i,
+  input  logic       [ NUM_PAIRS-1:0]                 pair_enable_i,
   input  logic       [    CAN_CH-1:0]                 gd_mask_i,
   input  logic       [NUM_SLICES-1:0]                 cmp_inject_valid_i,
   input  logic       [NUM_SLICES-1:0][InjectBitW-1:0] cmp_inject_bit_i,
+  input  flm_pair_e  [NUM_SLICES-1:0]                 cmp_inject_pair_i,
+  output logic       [ NUM_PAIRS-1:0][NUM_SLICES-1:0] cmp_pair_raw_o,
+  output logic       [ NUM_PAIRS-1:0][NUM_SLICES-1:0] cmp_pair_masked_o,
   output logic       [NUM_SLICES-1:0]                 cmp_flag_raw_o,
   output logic       [NUM_SLICES-1:0]                 cmp_flag_masked_o,
   output logic                                        cmp_st_can_o,
@@ -59,132 +68,201 @@ module flm_comparator
   // SLICE VECTORS
   logic [NUM_SLICES-1:0][PadW-1:0] main_vec;
   logic [NUM_SLICES-1:0][PadW-1:0] chk_vec;
-  logic [NUM_SLICES-1:0][PadW-1:0] diff;
-  logic [NUM_SLICES-1:0][PadW-1:0] flip;
-  logic [CAN_CH-1:0] can_compare;  // CAN compare with the injection, ahead of the mask
+  logic [NUM_SLICES-1:0][PadW-1:0] thd_vec;
+
+  function automatic logic [NUM_SLICES-1:0][PadW-1:0] slices(
+      axi_req_t axi, tcm_req_t tcm, retire_t retire, core_stat_t stat, logic [CAN_CH-1:0] can);
+    logic [NUM_SLICES-1:0][PadW-1:0] vec;
+    vec = '0;
+    vec[SLICE_AW][AwW-1:0] = {axi.aw, axi.aw_valid};
+    vec[SLICE_AR][ArW-1:0] = {axi.ar, axi.ar_valid};
+    vec[SLICE_W][WW-1:0] = {axi.w, axi.w_valid};
+    vec[SLICE_READY][ReadyW-1:0] = {axi.b_ready, axi.r_ready};
+    vec[SLICE_TCM][TcmW-1:0] = tcm;
+    vec[SLICE_RETIRE][RetireW-1:0] = retire;
+    vec[SLICE_CAN][CanW-1:0] = can;
+    vec[SLICE_CKPT][CkptW-1:0] = stat;
+    return vec;
+  endfunction
+
+  assign main_vec = slices(
+      main_dly_axi_req_i, main_dly_tcm_req_i, main_dly_retire_i, main_dly_stat_i, main_dly_can_tx_i
+  );
+  assign chk_vec = slices(chk_axi_req_i, chk_tcm_req_i, chk_retire_i, chk_stat_i, chk_can_tx_i);
+  assign thd_vec = slices(thd_axi_req_i, thd_tcm_req_i, thd_retire_i, thd_stat_i, thd_can_tx_i);
+
+  // PAIR OPERANDS
+  // The second operand of a pair is the checker or the third half, never the main.
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] first_vec;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] second_vec;
 
   always_comb begin
-    main_vec = '0;
-    main_vec[SLICE_AW][AwW-1:0] = {main_dly_axi_req_i.aw, main_dly_axi_req_i.aw_valid};
-    main_vec[SLICE_AR][ArW-1:0] = {main_dly_axi_req_i.ar, main_dly_axi_req_i.ar_valid};
-    main_vec[SLICE_W][WW-1:0] = {main_dly_axi_req_i.w, main_dly_axi_req_i.w_valid};
-    main_vec[SLICE_READY][ReadyW-1:0] = {main_dly_axi_req_i.b_ready, main_dly_axi_req_i.r_ready};
-    main_vec[SLICE_TCM][TcmW-1:0] = main_dly_tcm_req_i;
-    main_vec[SLICE_RETIRE][RetireW-1:0] = main_dly_retire_i;
-    main_vec[SLICE_CAN][CanW-1:0] = main_dly_can_tx_i;
-    main_vec[SLICE_CKPT][CkptW-1:0] = main_dly_stat_i;
-
-    chk_vec = '0;
-    chk_vec[SLICE_AW][AwW-1:0] = {chk_axi_req_i.aw, chk_axi_req_i.aw_valid};
-    chk_vec[SLICE_AR][ArW-1:0] = {chk_axi_req_i.ar, chk_axi_req_i.ar_valid};
-    chk_vec[SLICE_W][WW-1:0] = {chk_axi_req_i.w, chk_axi_req_i.w_valid};
-    chk_vec[SLICE_READY][ReadyW-1:0] = {chk_axi_req_i.b_ready, chk_axi_req_i.r_ready};
-    chk_vec[SLICE_TCM][TcmW-1:0] = chk_tcm_req_i;
-    chk_vec[SLICE_RETIRE][RetireW-1:0] = chk_retire_i;
-    chk_vec[SLICE_CAN][CanW-1:0] = chk_can_tx_i;
-    chk_vec[SLICE_CKPT][CkptW-1:0] = chk_stat_i;
+    first_vec[PAIR_MAIN_CHK]  = main_vec;
+    second_vec[PAIR_MAIN_CHK] = chk_vec;
+    first_vec[PAIR_MAIN_THD]  = main_vec;
+    second_vec[PAIR_MAIN_THD] = thd_vec;
+    first_vec[PAIR_CHK_THD]   = chk_vec;
+    second_vec[PAIR_CHK_THD]  = thd_vec;
   end
 
   // INJECTION DECODE
+  logic [NUM_SLICES-1:0][PadW-1:0] flip;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] pair_flip;
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_flip
     assign flip[s] = cmp_inject_valid_i[s] ? (PadW'(1) << cmp_inject_bit_i[s]) : '0;
+    for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
+      assign pair_flip[p][s] = (cmp_inject_pair_i[s] == flm_pair_e'(p)) ? flip[s] : '0;
+    end
   end
 
   // COMPARE
-  // The injection inverts the checker's bit ahead of the XOR, so the self-test exercises the
-  // gate itself. A masked CAN channel is dropped from both flags from the cycle its mask is
-  // asserted, injection included. The guardian raises the mask one cycle after the
-  // disagreement, so its first cycle is flagged.
-  assign can_compare = main_vec[SLICE_CAN][CanW-1:0] ^ chk_vec[SLICE_CAN][CanW-1:0] ^
-      flip[SLICE_CAN][CanW-1:0];
+  // The injection inverts the second operand's bit ahead of the XOR of one tree, so the
+  // self-test exercises the gate itself. A masked CAN channel is dropped from every tree from
+  // the cycle its mask is asserted, injection included. The guardian raises the mask one cycle
+  // after the disagreement, so its first cycle is flagged.
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] diff;
+  logic [NUM_PAIRS-1:0][CAN_CH-1:0] can_compare;  // with the injection, ahead of the mask
 
-  always_comb begin
-    diff = main_vec ^ (chk_vec ^ flip);
-    diff[SLICE_CAN][CanW-1:0] = can_compare & ~gd_mask_i;
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_compare
+    assign can_compare[p] = first_vec[p][SLICE_CAN][CanW-1:0] ^
+        second_vec[p][SLICE_CAN][CanW-1:0] ^ pair_flip[p][SLICE_CAN][CanW-1:0];
+
+    always_comb begin
+      diff[p] = first_vec[p] ^ (second_vec[p] ^ pair_flip[p]);
+      diff[p][SLICE_CAN][CanW-1:0] = can_compare[p] & ~gd_mask_i;
+    end
   end
 
   // STAGE 1
-  logic clear;
-  logic [NUM_SLICES-1:0][Groups-1:0] raw_group_d;
-  logic [NUM_SLICES-1:0][Groups-1:0] raw_group_q;
-  logic [NUM_SLICES-1:0][Groups-1:0] masked_group_d;
-  logic [NUM_SLICES-1:0][Groups-1:0] masked_group_q;
+  logic [NUM_PAIRS-1:0] clear;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][Groups-1:0] raw_group_d;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][Groups-1:0] raw_group_q;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][Groups-1:0] masked_group_d;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][Groups-1:0] masked_group_q;
   logic can_probe_d;  // injected CAN channel after the XOR, ahead of the mask
   logic can_probe_q;
 
-  assign clear = cmp_rearm_i | !cmp_enable_i;
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_stage1
+    assign clear[p] = cmp_rearm_i | !cmp_enable_i | !pair_enable_i[p];
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_stage1
-    for (genvar g = 0; g < Groups; g++) begin : g_group
-      if (g * GROUP_W < slice_width(s)) begin : g_used
-        assign raw_group_d[s][g] = |diff[s][g*GROUP_W+:GROUP_W];
-        assign masked_group_d[s][g] = |(diff[s][g*GROUP_W+:GROUP_W] & ~flip[s][g*GROUP_W+:GROUP_W]);
-      end else begin : g_unused
-        assign raw_group_d[s][g] = 1'b0;
-        assign masked_group_d[s][g] = 1'b0;
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+      for (genvar g = 0; g < Groups; g++) begin : g_group
+        if (g * GROUP_W < slice_width(s)) begin : g_used
+          assign raw_group_d[p][s][g] = |diff[p][s][g*GROUP_W+:GROUP_W];
+          assign masked_group_d[p][s][g] =
+              |(diff[p][s][g*GROUP_W+:GROUP_W] & ~pair_flip[p][s][g*GROUP_W+:GROUP_W]);
+        end else begin : g_unused
+          assign raw_group_d[p][s][g] = 1'b0;
+          assign masked_group_d[p][s][g] = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_group_q[p] <= '0;
+        masked_group_q[p] <= '0;
+      end else if (clear[p]) begin
+        raw_group_q[p] <= '0;
+        masked_group_q[p] <= '0;
+      end else begin
+        raw_group_q[p] <= raw_group_d[p];
+        masked_group_q[p] <= masked_group_d[p];
       end
     end
   end
 
-  assign can_probe_d = |(can_compare & flip[SLICE_CAN][CanW-1:0]);
+  // Only the tree that takes the injection has a flip, so the probe ORs the trees.
+  always_comb begin
+    can_probe_d = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      can_probe_d |= |(can_compare[p] & pair_flip[p][SLICE_CAN][CanW-1:0]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      raw_group_q <= '0;
-      masked_group_q <= '0;
       can_probe_q <= 1'b0;
-    end else if (clear) begin
-      raw_group_q <= '0;
-      masked_group_q <= '0;
+    end else if (clear[PAIR_MAIN_CHK] && clear[PAIR_MAIN_THD] && clear[PAIR_CHK_THD]) begin
       can_probe_q <= 1'b0;
     end else begin
-      raw_group_q <= raw_group_d;
-      masked_group_q <= masked_group_d;
       can_probe_q <= can_probe_d;
     end
   end
 
   // CAN REFERENCE
-  // The copies' own CAN difference, without mask or injection, is the expected value of the
-  // guardian self-test checks.
+  // The copies' own CAN difference in the enabled pairs, without mask or injection, is the
+  // expected value of the guardian self-test checks.
+  logic [CAN_CH-1:0] can_diff_d;
   logic [CAN_CH-1:0] can_diff_q;
+
+  always_comb begin
+    can_diff_d = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (pair_enable_i[p]) begin
+        can_diff_d |= first_vec[p][SLICE_CAN][CanW-1:0] ^ second_vec[p][SLICE_CAN][CanW-1:0];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) can_diff_q <= '0;
-    else can_diff_q <= main_dly_can_tx_i ^ chk_can_tx_i;
+    else can_diff_q <= can_diff_d;
   end
 
   // STAGE 2
-  logic [NUM_SLICES-1:0] raw_d;
-  logic [NUM_SLICES-1:0] masked_d;
-  logic [NUM_SLICES-1:0] raw_q;
-  logic [NUM_SLICES-1:0] masked_q;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] raw_d;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] masked_d;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] raw_q;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] masked_q;
   logic st_can_q;
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_stage2
-    assign raw_d[s] = |raw_group_q[s];
-    assign masked_d[s] = |masked_group_q[s];
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_stage2
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+      assign raw_d[p][s] = |raw_group_q[p][s];
+      assign masked_d[p][s] = |masked_group_q[p][s];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_q[p] <= '0;
+        masked_q[p] <= '0;
+      end else if (clear[p]) begin
+        raw_q[p] <= '0;
+        masked_q[p] <= '0;
+      end else begin
+        raw_q[p] <= raw_d[p];
+        masked_q[p] <= masked_d[p];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      raw_q <= '0;
-      masked_q <= '0;
       st_can_q <= 1'b0;
-    end else if (clear) begin
-      raw_q <= '0;
-      masked_q <= '0;
+    end else if (clear[PAIR_MAIN_CHK] && clear[PAIR_MAIN_THD] && clear[PAIR_CHK_THD]) begin
       st_can_q <= 1'b0;
     end else begin
-      raw_q <= raw_d;
-      masked_q <= masked_d;
       st_can_q <= can_probe_q;
     end
   end
 
-  assign cmp_flag_raw_o = raw_q;
-  assign cmp_flag_masked_o = masked_q;
-  assign cmp_st_can_o = st_can_q;
+  // OUTPUTS
+  // A tree reads 0 from the cycle its pair is disabled, while its registers clear behind it,
+  // so the flags of an outvoted half never reach fault collection again.
+  always_comb begin
+    cmp_flag_raw_o = '0;
+    cmp_flag_masked_o = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      cmp_pair_raw_o[p] = pair_enable_i[p] ? raw_q[p] : '0;
+      cmp_pair_masked_o[p] = pair_enable_i[p] ? masked_q[p] : '0;
+      cmp_flag_raw_o |= cmp_pair_raw_o[p];
+      cmp_flag_masked_o |= cmp_pair_masked_o[p];
+    end
+  end
+
+  assign cmp_st_can_o   = st_can_q;
   assign cmp_can_diff_o = can_diff_q;
 
   // ASSERTIONS
@@ -194,33 +272,35 @@ module flm_comparator
   default disable iff (!rst_ni);
 
   // Flags of the cycle from the uninjected difference, the masked one without the injected bit
-  logic [NUM_SLICES-1:0][PadW-1:0] plain_diff;
-  logic [NUM_SLICES-1:0][PadW-1:0] flip_open;  // injection outside the masked CAN channels
-  logic [NUM_SLICES-1:0] raw_now;
-  logic [NUM_SLICES-1:0] masked_now;
-  logic [1:0][NUM_SLICES-1:0] flags;
-  logic [1:0][NUM_SLICES-1:0] flags_now;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] plain_diff;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] flip_open;  // outside the masked channels
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] raw_now;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] masked_now;
+  logic [NUM_PAIRS-1:0] advance;  // stage registers of the tree load their inputs
   logic can_probe_now;
-  logic advance;  // stage registers load their inputs
+  logic any_clear;
 
   always_comb begin
-    plain_diff = main_vec ^ chk_vec;
-    plain_diff[SLICE_CAN][CanW-1:0] = plain_diff[SLICE_CAN][CanW-1:0] & ~gd_mask_i;
-    flip_open = flip;
-    flip_open[SLICE_CAN][CanW-1:0] = flip[SLICE_CAN][CanW-1:0] & ~gd_mask_i;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      plain_diff[p] = first_vec[p] ^ second_vec[p];
+      plain_diff[p][SLICE_CAN][CanW-1:0] = plain_diff[p][SLICE_CAN][CanW-1:0] & ~gd_mask_i;
+      flip_open[p] = pair_flip[p];
+      flip_open[p][SLICE_CAN][CanW-1:0] = pair_flip[p][SLICE_CAN][CanW-1:0] & ~gd_mask_i;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        raw_now[p][s] = |(plain_diff[p][s] ^ flip_open[p][s]);
+        masked_now[p][s] = |(plain_diff[p][s] & ~pair_flip[p][s]);
+      end
+      advance[p] = rst_ni && !clear[p];
+    end
+
+    can_probe_now = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      can_probe_now |= |(((first_vec[p][SLICE_CAN][CanW-1:0] ^ second_vec[p][SLICE_CAN][CanW-1:0])
+          & pair_flip[p][SLICE_CAN][CanW-1:0]) ^ pair_flip[p][SLICE_CAN][CanW-1:0]);
+    end
   end
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_model
-    assign raw_now[s] = |(plain_diff[s] ^ flip_open[s]);
-    assign masked_now[s] = |(plain_diff[s] & ~flip[s]);
-  end
-
-  assign can_probe_now = |((main_dly_can_tx_i ^ chk_can_tx_i) & flip[SLICE_CAN][CanW-1:0]) ^
-      |flip[SLICE_CAN][CanW-1:0];
-
-  assign flags = {cmp_flag_raw_o, cmp_flag_masked_o};
-  assign flags_now = {raw_now, masked_now};
-  assign advance = rst_ni && !clear;
+  assign any_clear = &clear;
 
   initial begin
     assert (MaxW >= AwW && MaxW >= ArW && MaxW >= WW && MaxW >= TcmW && MaxW >= CkptW);
@@ -228,24 +308,68 @@ module flm_comparator
     assert ((1 << InjectBitW) >= MaxW);
   end
 
-  a_flag_two_cycles :
-  assert property ($past(advance, 2) && !$past(clear) |-> flags == $past(flags_now, 2));
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair_checks
+    a_flag_two_cycles :
+    assert property ($past(
+        advance[p], 2
+    ) && !$past(
+        clear[p]
+    ) && pair_enable_i[p] |-> cmp_pair_raw_o[p] == $past(
+        raw_now[p], 2
+    ) && cmp_pair_masked_o[p] == $past(
+        masked_now[p], 2
+    ));
+
+    a_disabled_tree_reads_zero :
+    assert property (!pair_enable_i[p] |-> cmp_pair_raw_o[p] == '0 && cmp_pair_masked_o[p] == '0);
+
+    a_clear_empties :
+    assert property (clear[p] |=> raw_q[p] == '0 && masked_q[p] == '0);
+
+    a_masked_within_raw :
+    assert property ((cmp_pair_masked_o[p] & ~cmp_pair_raw_o[p]) == '0);
+  end
+
+  a_flags_are_tree_union :
+  assert property (cmp_flag_raw_o == (cmp_pair_raw_o[0] | cmp_pair_raw_o[1] | cmp_pair_raw_o[2])
+      && cmp_flag_masked_o ==
+      (cmp_pair_masked_o[0] | cmp_pair_masked_o[1] | cmp_pair_masked_o[2]));
 
   a_can_reference :
-  assert property ($past(rst_ni) |-> cmp_can_diff_o == $past(main_dly_can_tx_i ^ chk_can_tx_i));
+  assert property ($past(rst_ni) |-> cmp_can_diff_o == $past(can_diff_d));
 
   a_masked_channel_probe :
-  assert property ($past(advance, 2) && !$past(clear) |-> cmp_st_can_o == $past(can_probe_now, 2));
-
-  a_clear_empties :
-  assert property (clear |=> cmp_flag_raw_o == '0 && cmp_flag_masked_o == '0);
-
-  a_masked_within_raw :
-  assert property ((cmp_flag_masked_o & ~cmp_flag_raw_o) == '0);
+  assert property ($past(
+      rst_ni && !any_clear, 2
+  ) && !$past(
+      any_clear
+  ) |-> cmp_st_can_o == $past(
+      can_probe_now, 2
+  ));
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_inject_range
     a_inject_in_slice :
     assert property (cmp_inject_valid_i[s] |-> int'(cmp_inject_bit_i[s]) < slice_width(s));
+
+    a_inject_pair_legal :
+    assert property (cmp_inject_valid_i[s] |-> cmp_inject_pair_i[s] inside
+        {PAIR_MAIN_CHK, PAIR_MAIN_THD, PAIR_CHK_THD});
+  end
+
+  // COVER POINTS
+  logic [NUM_PAIRS-1:0] inject_tree;  // an injection into the tree in this cycle
+
+  always_comb begin
+    inject_tree = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (cmp_inject_valid_i[s]) inject_tree[cmp_inject_pair_i[s]] = 1'b1;
+    end
+  end
+
+  // Injection into each enabled tree
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_tree_covers
+    c_inject_tree :
+    cover property (inject_tree[p] && pair_enable_i[p]);
   end
 `endif
 
