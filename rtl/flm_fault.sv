@@ -1,54 +1,63 @@
-// Fault collection by severity, error pin pattern, FTTI timer and fatal latch.
+// Fault collection by severity, odd-half vote, error pin pattern, FTTI timer and fatal latch.
 module flm_fault
   import flm_pkg::*;
 #(
   parameter flm_cfg_t Cfg = FLM_CFG_DEFAULT
 ) (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
-  input  flm_mode_e                          mode_i,
-  input  logic                               cmp_enable_i,
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
+  input  flm_mode_e                                          mode_i,
+  input  logic                                               cmp_enable_i,
   // Only ftti of the register configuration are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  flm_regcfg_t                        cfg_i,
+  input  flm_regcfg_t                                        cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic        [      NUM_SLICES-1:0] cmp_flag_masked_i,
-  input  logic        [Cfg.can_channels-1:0] gd_disagree_i,
-  input  logic                               gd_repeat_i,
-  input  logic                               log_ue_i,
-  input  logic                               log_ce_i,
-  input  logic                               rb_no_slot_i,
-  input  logic                               rb_repeat_i,
-  input  logic                               slot_ce_i,
-  input  logic                               slot_torn_i,
-  input  logic                               st_miss_i,
-  input  logic                               st_miss_repeat_i,
-  input  logic                               cb_ce_i,
-  input  logic                               cb_cmd_ce_i,
-  input  logic                               cb_ue_i,
-  input  logic                               cb_se_replay_i,
-  input  logic                               cb_bus_err_i,
-  input  logic                               reg_locked_wr_i,
-  input  logic                               cmp_rearm_i,
-  input  logic                               rb_done_i,
-  input  logic                               entry_done_i,
-  input  logic                               ckpt_commit_i,
-  input  logic                               mode_done_i,
-  input  logic                               cnt_corrected_clear_i,
-  output logic                               mismatch_o,
-  output logic                               fatal_seen_o,           // fatal fault seen this cycle
-  output logic                               rb_start_o,
-  output logic                               fatal_o,
-  output logic                               fatal_next_o,           // fatal_o of the next cycle
-  output flm_cause_e                         cause_o,
-  output logic                               rst_req_o,
-  output logic                               err_o,
-  output logic        [         NUM_IRQ-1:0] irq_event_o,
-  output logic                               cnt_mismatch_o,
-  output logic                               cnt_rollback_o,
-  output logic                               cnt_torn_o,
-  output logic                               cnt_corrected_o,
-  output logic                               cnt_commit_o
+  input  logic        [       NUM_PAIRS-1:0][NUM_SLICES-1:0] cmp_pair_masked_i,
+  input  logic        [Cfg.can_channels-1:0]                 gd_disagree_i,
+  input  logic                                               gd_repeat_i,
+  input  logic                                               log_ue_i,
+  input  logic                                               log_ce_i,
+  input  logic                                               rb_no_slot_i,
+  input  logic                                               rb_repeat_i,
+  input  logic                                               slot_ce_i,
+  input  logic                                               slot_torn_i,
+  input  logic                                               st_miss_i,
+  input  logic                                               st_miss_repeat_i,
+  input  logic                                               cb_ce_i,
+  input  logic                                               cb_cmd_ce_i,
+  input  logic                                               cb_ue_i,
+  input  logic                                               cb_se_replay_i,
+  input  logic                                               cb_bus_err_i,
+  input  logic                                               reg_locked_wr_i,
+  input  logic                                               cmp_rearm_i,
+  input  logic                                               rb_done_i,
+  input  logic                                               entry_done_i,
+  input  logic                                               ckpt_commit_i,
+  input  logic                                               mode_done_i,
+  input  logic                                               resync_done_i,
+  input  logic                                               cnt_corrected_clear_i,
+  output logic                                               mismatch_o,
+  // fatal fault seen this cycle
+  output logic                                               fatal_seen_o,
+  output logic                                               rb_start_o,
+  output logic                                               fatal_o,
+  // fatal_o of the next cycle
+  output logic                                               fatal_next_o,
+  output flm_cause_e                                         cause_o,
+  output logic                                               rst_req_o,
+  output logic                                               err_o,
+  output logic        [         NUM_IRQ-1:0]                 irq_event_o,
+  output logic                                               cnt_mismatch_o,
+  output logic                                               cnt_rollback_o,
+  output logic                                               cnt_torn_o,
+  output logic                                               cnt_corrected_o,
+  output logic                                               cnt_commit_o,
+  output logic        [       NUM_PAIRS-1:0]                 pair_enable_o,
+  output logic                                               outvote_o,
+  output flm_odd_e                                           odd_half_o,
+  output logic                                               odd_out_o,
+  output logic                                               resync_req_o,
+  output logic                                               cnt_voted_o
 );
 
   localparam int unsigned RecovHalf = 8;  // recoverable pattern toggles every 8 cycles
@@ -63,6 +72,13 @@ module flm_fault
     RB_ARMED = 2'd2   // comparator re-armed, any mismatch is fatal
   } rb_phase_e;
 
+  // An outvoted half stays out until the resynchronization restore re-arms the comparator.
+  typedef enum logic [1:0] {
+    VOTE_NONE  = 2'd0,  // every half of the mode in the compare
+    VOTE_OUT   = 2'd1,  // odd half out, resynchronization requested
+    VOTE_ARMED = 2'd2   // restore re-armed with all three pairs, up to its release
+  } vote_phase_e;
+
   typedef enum logic [1:0] {
     PAT_IDLE  = 2'd0,
     PAT_RECOV = 2'd1,
@@ -71,6 +87,7 @@ module flm_fault
 
   // EVENT DETECTION
   logic lockstep;
+  logic voting;
   logic cmp_event;
   logic gd_event;
   logic st_recov;
@@ -81,10 +98,41 @@ module flm_fault
   logic ftti_expired;
   flm_cause_e cause_d;
   rb_phase_e rb_phase_q;
+  vote_phase_e vote_phase_q;
   logic fatal_q;
 
-  assign lockstep  = mode_i != MODE_SPLIT;
-  assign cmp_event = cmp_enable_i && |cmp_flag_masked_i;
+  // PAIR FLAGS
+  // Each pair is combined over every slice but the CAN slice before the vote, so no decision
+  // rests on one slice. Disabled trees already read 0 at the comparator outputs.
+  logic [NUM_PAIRS-1:0] pair_flag;
+  logic can_flag;
+  logic odd_checker;
+  logic odd_third;
+  logic vote_clean;  // odd-half pattern and nothing that calls for a rollback
+
+  always_comb begin
+    pair_flag = '0;
+    can_flag  = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (s == int'(SLICE_CAN)) can_flag |= cmp_pair_masked_i[p][s];
+        else pair_flag[p] |= cmp_pair_masked_i[p][s];
+      end
+    end
+  end
+
+  assign lockstep = mode_i != MODE_SPLIT;
+  assign voting = mode_i == MODE_VOTING;
+  assign cmp_event = cmp_enable_i && (|pair_flag || can_flag);
+
+  // A half is odd only when both of its pairs are set and the third pair is clear. Every other
+  // pattern, one pair alone or all three included, is a mismatch of rollback mode, so a tree
+  // that has failed silently never turns a fault of the main into an outvote.
+  assign odd_checker = pair_flag[PAIR_MAIN_CHK] && pair_flag[PAIR_CHK_THD] &&
+      !pair_flag[PAIR_MAIN_THD];
+  assign odd_third = pair_flag[PAIR_MAIN_THD] && pair_flag[PAIR_CHK_THD] &&
+      !pair_flag[PAIR_MAIN_CHK];
+
   // The guardian reports a disagreement of cycle D, and its repeat, in D+1. Both are delayed
   // by one more cycle so that the pin edge falls in D+3, together with the CAN slice.
   logic gd_disagree_q;
@@ -102,18 +150,26 @@ module flm_fault
 
   assign gd_event = lockstep && gd_disagree_q;
 
-  // The first self-test miss of a slice or channel is recovered in rollback mode. A second
-  // miss of the same bit in a row, or any miss in fail-silent mode, is fatal.
+  // The first self-test miss of a slice or channel is recovered in rollback and voting mode.
+  // A second miss of the same bit in a row, or any miss in fail-silent mode, is fatal.
   assign st_fatal = st_miss_i && (mode_i == MODE_FAIL_SILENT || st_miss_repeat_i);
-  assign st_recov = st_miss_i && mode_i == MODE_ROLLBACK && !st_miss_repeat_i;
+  assign st_recov = st_miss_i && (mode_i == MODE_ROLLBACK || voting) && !st_miss_repeat_i;
 
-  assign recov_event = !fatal_q && mode_i == MODE_ROLLBACK && rb_phase_q == RB_IDLE &&
-                       (cmp_event || gd_event || st_recov);
+  assign vote_clean = voting && cmp_enable_i && (odd_checker || odd_third) && !can_flag &&
+      !gd_event && !st_miss_i;
+
+  // The compare is always on in the lockstep modes. In voting it is off while the restore of
+  // a resynchronization resets the halves, and no rollback may start then, because the
+  // rollback engine is busy with that restore.
+  assign recov_event = !fatal_q && (mode_i == MODE_ROLLBACK || voting) && cmp_enable_i &&
+                       rb_phase_q == RB_IDLE && vote_phase_q != VOTE_ARMED &&
+                       ((cmp_event && !vote_clean) || gd_event || st_recov);
 
   logic can_failsilent;
   logic failsilent_mismatch;
   logic entry_mismatch;
   logic armed_mismatch;
+  logic resync_mismatch;
 
   // A rollback started in the commit cycle of a change to fail-silent runs on in the new mode,
   // and its differences still belong to its own event until the re-arm.
@@ -121,11 +177,14 @@ module flm_fault
   assign failsilent_mismatch = mode_i == MODE_FAIL_SILENT && rb_phase_q == RB_IDLE && cmp_event;
   assign entry_mismatch = mode_i == MODE_SPLIT && cmp_event;  // restore of a lockstep entry
   assign armed_mismatch = rb_phase_q == RB_ARMED && cmp_event;
+  // The resynchronization restores the halves without a replay, as a lockstep entry does, and
+  // no rollback can start while it runs.
+  assign resync_mismatch = vote_phase_q == VOTE_ARMED && cmp_event;
 
   always_comb begin
     cause_d = CAUSE_NONE;
     if (can_failsilent) cause_d = CAUSE_CAN_FAILSILENT;
-    else if (failsilent_mismatch || entry_mismatch) cause_d = CAUSE_MISMATCH;
+    else if (failsilent_mismatch || entry_mismatch || resync_mismatch) cause_d = CAUSE_MISMATCH;
     else if (armed_mismatch) cause_d = CAUSE_RB_MISMATCH;
     else if (log_ue_i) cause_d = CAUSE_LOG_UE;
     else if (rb_no_slot_i) cause_d = CAUSE_NO_SLOT;
@@ -137,12 +196,16 @@ module flm_fault
     else if (cb_se_replay_i) cause_d = CAUSE_SE_REPLAY;
   end
 
-  assign fatal_any = cause_d != CAUSE_NONE;
+  assign fatal_any   = cause_d != CAUSE_NONE;
   assign fatal_event = fatal_any && !fatal_q;
+
+  logic outvote;
 
   assign mismatch_o = cmp_event;
   assign fatal_seen_o = fatal_any;
   assign rb_start_o = recov_event && !fatal_any;
+  assign outvote = vote_clean && !fatal_q && !fatal_any && rb_phase_q == RB_IDLE &&
+      vote_phase_q == VOTE_NONE;
 
   // ROLLBACK PHASE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,27 +224,92 @@ module flm_fault
     end
   end
 
+  // VOTE PHASE
+  // A rollback restores all three halves, so it ends an outvote and cancels its
+  // resynchronization. Outside voting the phase stays at VOTE_NONE.
+  flm_odd_e odd_q;  // half out of the compare
+  flm_odd_e odd_last_q;  // last odd half since reset
+  logic resync_release;
+
+  assign resync_release = resync_done_i && vote_phase_q != VOTE_NONE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vote_phase_q <= VOTE_NONE;
+      odd_q <= ODD_NONE;
+      odd_last_q <= ODD_NONE;
+    end else begin
+      if (outvote) odd_last_q <= odd_checker ? ODD_CHECKER : ODD_THIRD;
+
+      if (!voting || fatal_q || fatal_event || rb_start_o) begin
+        vote_phase_q <= VOTE_NONE;
+        odd_q <= ODD_NONE;
+      end else begin
+        unique case (vote_phase_q)
+          VOTE_NONE: begin
+            if (outvote) begin
+              vote_phase_q <= VOTE_OUT;
+              odd_q <= odd_checker ? ODD_CHECKER : ODD_THIRD;
+            end
+          end
+          VOTE_OUT: begin
+            if (resync_done_i) begin
+              vote_phase_q <= VOTE_NONE;
+              odd_q <= ODD_NONE;
+            end else if (cmp_rearm_i) begin
+              vote_phase_q <= VOTE_ARMED;
+              odd_q <= ODD_NONE;
+            end
+          end
+          VOTE_ARMED: if (resync_done_i) vote_phase_q <= VOTE_NONE;
+          default: vote_phase_q <= VOTE_NONE;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    pair_enable_o = NUM_PAIRS'(1) << PAIR_MAIN_CHK;
+    if (voting) begin
+      unique case (odd_q)
+        ODD_CHECKER: pair_enable_o = NUM_PAIRS'(1) << PAIR_MAIN_THD;
+        ODD_THIRD:   pair_enable_o = NUM_PAIRS'(1) << PAIR_MAIN_CHK;
+        default:     pair_enable_o = '1;
+      endcase
+    end
+  end
+
+  assign outvote_o = outvote;
+  assign odd_half_o = odd_last_q;
+  assign odd_out_o = vote_phase_q == VOTE_OUT;
+  assign resync_req_o = vote_phase_q != VOTE_NONE;
+
   // FTTI TIMER
   logic ftti_run_q;
   logic [31:0] ftti_left_q;
   logic ftti_zero_q;  // ftti_left_q is zero
+  logic ftti_vote_q;  // timing a resynchronization
+  logic ftti_stop;
 
   // The zero flag is registered because the compare feeds the rollback start.
-  assign ftti_expired = ftti_run_q && !rb_done_i && ftti_zero_q;
+  assign ftti_stop = ftti_vote_q ? resync_release : rb_done_i;
+  assign ftti_expired = ftti_run_q && !ftti_stop && ftti_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ftti_run_q  <= 1'b0;
       ftti_left_q <= '0;
       ftti_zero_q <= 1'b1;
+      ftti_vote_q <= 1'b0;
     end else if (fatal_q || fatal_event) begin
       ftti_run_q <= 1'b0;
-    end else if (rb_start_o) begin
+    end else if (rb_start_o || outvote) begin
       ftti_run_q  <= 1'b1;
       ftti_left_q <= (cfg_i.ftti == '0) ? '0 : cfg_i.ftti - 32'd1;
       ftti_zero_q <= cfg_i.ftti <= 32'd1;
+      ftti_vote_q <= outvote;
     end else if (ftti_run_q) begin
-      if (rb_done_i) begin
+      if (ftti_stop) begin
         ftti_run_q <= 1'b0;
       end else begin
         ftti_left_q <= ftti_left_q - 32'd1;
@@ -241,7 +369,7 @@ module flm_fault
       pattern_q <= PAT_FATAL;
       pin_q <= !pin_q;
       tick_q <= '0;
-    end else if (rb_start_o) begin
+    end else if (rb_start_o || outvote) begin
       pattern_q <= PAT_RECOV;
       pin_q <= !pin_q;
       tick_q <= '0;
@@ -250,7 +378,7 @@ module flm_fault
     end else begin
       tick_q <= tick_q + TickW'(1);
       if (!aged) age_q <= age_q + AgeW'(1);
-      if (rb_done_i) recovered_q <= 1'b1;
+      if (rb_done_i || resync_release) recovered_q <= 1'b1;
       if (toggle) pin_q <= !pin_q;
 
       // Stop at once on a low pin, or with the inversion that takes it low, so the last level
@@ -271,6 +399,7 @@ module flm_fault
   logic cnt_torn_q;
   logic cnt_corrected_q;
   logic cnt_commit_q;
+  logic cnt_voted_q;
 
   // Log, slot, beat and command corrections can arrive in one cycle, while the counter takes
   // one increment per cycle, so the others wait in a backlog. Only the replay and the release
@@ -298,6 +427,7 @@ module flm_fault
     irq_d[IRQ_CAN] = gd_event;
     irq_d[IRQ_MODE_DONE] = mode_done_i;
     irq_d[IRQ_COMMIT] = ckpt_commit_i;
+    irq_d[IRQ_VOTED] = outvote;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,6 +438,7 @@ module flm_fault
       cnt_corrected_q <= 1'b0;
       corrected_pending_q <= '0;
       cnt_commit_q <= 1'b0;
+      cnt_voted_q <= 1'b0;
     end else begin
       // A rollback started by a self-test miss alone is not a mismatch.
       cnt_mismatch_q <= (rb_start_o && (cmp_event || gd_event)) ||
@@ -319,6 +450,7 @@ module flm_fault
       cnt_corrected_q <= corrected_total != '0;
       corrected_pending_q <= (corrected_total == '0) ? '0 : BacklogW'(corrected_total - 1'b1);
       cnt_commit_q <= ckpt_commit_i;
+      cnt_voted_q <= outvote;
     end
   end
 
@@ -329,6 +461,7 @@ module flm_fault
   assign cnt_torn_o = cnt_torn_q;
   assign cnt_corrected_o = cnt_corrected_q;
   assign cnt_commit_o = cnt_commit_q;
+  assign cnt_voted_o = cnt_voted_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -343,7 +476,7 @@ module flm_fault
   assign steady = fatal && !fatal_event;
 
   a_event_edge :
-  assert property (fatal_event || rb_start_o |=> err_o != $past(err_o));
+  assert property (fatal_event || rb_start_o || outvote |=> err_o != $past(err_o));
 
   a_quiet_without_fault :
   assert property (pattern_q == PAT_IDLE |-> !err_o);
@@ -352,7 +485,7 @@ module flm_fault
   assert property (fatal && $past(steady) && $past(fatal, 2) |-> err_o != $past(err_o, FatalHalf));
 
   a_pin_changes_on_schedule :
-  assert property ($changed(err_o) |-> $past(toggle || rb_start_o || fatal_event));
+  assert property ($changed(err_o) |-> $past(toggle || rb_start_o || outvote || fatal_event));
 
   a_fatal_sticky :
   assert property (fatal_o |=> fatal_o && rst_req_o && pattern_q == PAT_FATAL);
@@ -361,13 +494,13 @@ module flm_fault
   assert property (fatal_o |-> cause_o != CAUSE_NONE);
 
   a_rb_start_rollback_mode :
-  assert property (rb_start_o |-> mode_i == MODE_ROLLBACK && !fatal_o);
+  assert property (rb_start_o |-> (mode_i == MODE_ROLLBACK || voting) && !fatal_o);
 
   a_no_flag_in_split :
   assert property (mode_i == MODE_SPLIT && !cmp_enable_i |-> !mismatch_o && !rb_start_o);
 
   a_compare_in_lockstep :
-  assert property (lockstep |-> cmp_enable_i);
+  assert property (mode_i inside {MODE_FAIL_SILENT, MODE_ROLLBACK} |-> cmp_enable_i);
 
   a_phase_legal :
   assert property (rb_phase_q inside {RB_IDLE, RB_OPEN, RB_ARMED});
@@ -376,10 +509,46 @@ module flm_fault
   assert property (pattern_q inside {PAT_IDLE, PAT_RECOV, PAT_FATAL});
 
   a_one_reaction :
-  assert property (!(rb_start_o && fatal_event));
+  assert property ($onehot0({rb_start_o, fatal_event, outvote}));
+
+  a_vote_phase_legal :
+  assert property (vote_phase_q inside {VOTE_NONE, VOTE_OUT, VOTE_ARMED});
+
+  // Odd-half decision, the same property as the formal proof of the vote
+  a_outvote_needs_two_pairs :
+  assert property (outvote |-> voting && !can_flag && (pair_flag == 3'b101 || pair_flag == 3'b110));
+
+  a_outvote_checker :
+  assert property (outvote && pair_flag == 3'b101 |=> odd_half_o == ODD_CHECKER);
+
+  a_outvote_third :
+  assert property (outvote && pair_flag == 3'b110 |=> odd_half_o == ODD_THIRD);
+
+  a_pairs_outside_voting :
+  assert property (!voting |-> pair_enable_o == 3'b001 && !resync_req_o);
+
+  a_pair_dropped_by_outvote :
+  assert property (voting && $past(
+      voting
+  ) && $past(
+      pair_enable_o
+  ) == 3'b111 && pair_enable_o != 3'b111 |-> $past(
+      outvote
+  ));
+
+  a_odd_half_out :
+  assert property (odd_out_o |-> pair_enable_o == 3'b010 || pair_enable_o == 3'b001);
+
+  a_resync_request_held :
+  assert property (resync_req_o && voting && !resync_done_i && !rb_start_o && !fatal_event
+      |=> resync_req_o || !voting);
+
+  a_outvote_with_request :
+  assert property (outvote |=> resync_req_o && odd_out_o || !voting);
 
   a_recoverable_miss_starts_rollback :
-  assert property (st_recov && !fatal_q && rb_phase_q == RB_IDLE && !fatal_any |-> rb_start_o);
+  assert property (st_recov && !fatal_q && rb_phase_q == RB_IDLE && !fatal_any && cmp_enable_i &&
+      vote_phase_q != VOTE_ARMED |-> rb_start_o);
 
   a_fatal_miss_is_fatal :
   assert property (st_fatal && !fatal_q |-> fatal_event);
@@ -405,7 +574,7 @@ module flm_fault
 
   // Guardian and CAN slice together
   c_guardian_with_can_slice :
-  cover property (gd_event && cmp_flag_masked_i[SLICE_CAN]);
+  cover property (gd_event && can_flag);
 
   // Uncorrectable log entry
   c_log_ue :
@@ -414,6 +583,31 @@ module flm_fault
   // Uncorrectable held beat or command
   c_cb_ue :
   cover property (cb_ue_i && cause_d == CAUSE_CB_UE && !fatal_q);
+
+  // Each flag pattern of the pairs in voting
+  for (genvar v = 1; v < 2 ** NUM_PAIRS; v++) begin : g_pattern_covers
+    c_pair_pattern :
+    cover property (voting && cmp_enable_i && pair_flag == NUM_PAIRS'(v) && !fatal_q);
+  end
+
+  // CAN slice flag in voting
+  c_can_flag_voting :
+  cover property (voting && cmp_enable_i && can_flag && !fatal_q);
+
+  // Outvote of each half
+  c_outvote_checker :
+  cover property (outvote && odd_checker);
+
+  c_outvote_third :
+  cover property (outvote && odd_third);
+
+  // Mismatch of the remaining two before the resynchronization commits
+  c_rollback_while_out :
+  cover property (vote_phase_q == VOTE_OUT && rb_start_o);
+
+  // Resynchronization released
+  c_resync_release :
+  cover property (vote_phase_q == VOTE_ARMED && resync_done_i);
 
   // Counter clear with corrections waiting
   c_clear_with_backlog :
