@@ -14,6 +14,8 @@ module flm_selftest
   input logic ckpt_abort_i,
   input logic cmp_rearm_i,
   input logic [NUM_SLICES-1:0] cmp_flag_raw_i,
+  input logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] cmp_pair_raw_i,
+  input logic [NUM_PAIRS-1:0] pair_enable_i,
   input logic cmp_st_can_i,
   input logic [Cfg.can_channels-1:0] cmp_can_diff_i,
   input logic [Cfg.can_channels-1:0] gd_st_disagree_i,
@@ -22,7 +24,9 @@ module flm_selftest
   input logic [Cfg.can_channels-1:0] gd_mask_i,
   output logic [NUM_SLICES-1:0] cmp_inject_valid_o,
   output logic [NUM_SLICES-1:0][InjectBitW-1:0] cmp_inject_bit_o,
+  output flm_pair_e [NUM_SLICES-1:0] cmp_inject_pair_o,
   output logic [Cfg.can_channels-1:0] gd_inject_o,
+  output logic [Cfg.can_channels-1:0] gd_inject_thd_o,
   output logic st_done_o,
   output logic st_pass_o,
   output logic st_miss_o,
@@ -30,10 +34,33 @@ module flm_selftest
 );
 
   localparam int unsigned Channels = Cfg.can_channels;
-  localparam int unsigned Units = NUM_SLICES + Channels;  // slices first, then channels
-  localparam int unsigned StepW = $clog2(Units + 1);
-  localparam int unsigned ChannelW = $clog2(Channels);
   localparam int unsigned SliceLatency = 2;  // injection to stage-2 flag
+  localparam int unsigned ChannelW = $clog2(Channels);
+
+  // UNITS
+  // The lockstep modes test the main-checker tree of every slice and the checker input of
+  // every channel, in that order. Voting goes on with the main-third and checker-third trees
+  // and the third inputs, so the lockstep units keep their numbers and their cycles.
+  localparam int unsigned LockUnits = NUM_SLICES + Channels;
+  localparam int unsigned ThirdBase = LockUnits + (NUM_PAIRS - 1) * NUM_SLICES;
+  localparam int unsigned Units = ThirdBase + Channels;
+  localparam int unsigned StepW = $clog2(Units + 1);
+
+  function automatic bit unit_is_slice(int unsigned unit);
+    return unit < NUM_SLICES || (unit >= LockUnits && unit < ThirdBase);
+  endfunction
+
+  function automatic int unsigned unit_slice(int unsigned unit);
+    return unit < NUM_SLICES ? unit : (unit - LockUnits) % NUM_SLICES;
+  endfunction
+
+  function automatic int unsigned unit_pair(int unsigned unit);
+    return unit < NUM_SLICES ? int'(PAIR_MAIN_CHK) : 1 + (unit - LockUnits) / NUM_SLICES;
+  endfunction
+
+  function automatic int unsigned unit_channel(int unsigned unit);
+    return unit < ThirdBase ? unit - NUM_SLICES : unit - ThirdBase;
+  endfunction
 
   // SLICE GEOMETRY
   // The probe variable only feeds $bits, so the AXI field widths follow the type parameter.
@@ -62,11 +89,8 @@ module flm_selftest
   st_state_e state_q;
   logic [StepW-1:0] step_q;
   logic [NUM_SLICES-1:0][InjectBitW-1:0] bit_q;
-  logic [NUM_SLICES-1:0] inject_q;
-  logic [Channels-1:0] gd_inject_q;
-  logic [SliceLatency-1:0][NUM_SLICES-1:0] slice_check_q;
-  logic [Channels-1:0] gd_check_q;  // channel compare to be checked this cycle
-  logic [Channels-1:0] gd_done_q;  // channel result seen by fault collection this cycle
+  logic [Units-1:0] inject_q;  // unit injected in this cycle
+  logic [SliceLatency-1:0][Units-1:0] check_q;  // units injected one and two cycles ago
   logic [Channels-1:0] gd_fail_q;
   logic [Channels-1:0] gd_armed_q;
   logic [SliceLatency-1:0] can_masked_q;  // CAN slice injected into a masked channel
@@ -74,8 +98,11 @@ module flm_selftest
   logic [Units-1:0] repeat_q;  // last check of the unit missed
   logic done_q;
   logic miss_q;
+  logic voting;
   logic cancel;
   logic pending;
+
+  assign voting = mode_i == MODE_VOTING;
 
   // CANCEL
   // The abort is taken a cycle late because it follows rb_start, which itself depends on
@@ -95,81 +122,115 @@ module flm_selftest
 
   assign cancel = abort_q || miss_q || cmp_rearm_i;
 
+  // INJECTION OUTPUTS
+  always_comb begin
+    cmp_inject_valid_o = '0;
+    cmp_inject_pair_o = {NUM_SLICES{PAIR_MAIN_CHK}};
+    gd_inject_o = '0;
+    gd_inject_thd_o = '0;
+    for (int unsigned u = 0; u < Units; u++) begin
+      if (inject_q[u]) begin
+        if (unit_is_slice(u)) begin
+          cmp_inject_valid_o[unit_slice(u)] = 1'b1;
+          cmp_inject_pair_o[unit_slice(u)]  = flm_pair_e'(unit_pair(u));
+        end else if (u < ThirdBase) begin
+          gd_inject_o[unit_channel(u)] = 1'b1;
+        end else begin
+          gd_inject_thd_o[unit_channel(u)] = 1'b1;
+        end
+      end
+    end
+  end
+
   // SLICE CHECKS
-  // A masked CAN channel is checked through the probe ahead of the mask, against the
-  // guardian's compare of the same cycle.
-  logic [  ChannelW-1:0] can_channel;
-  logic [NUM_SLICES-1:0] slice_observed;
-  logic [NUM_SLICES-1:0] slice_expected;
-  logic [NUM_SLICES-1:0] slice_fail;
+  // Voting reads the flag of the tree under test. A masked CAN channel is checked through the
+  // probe ahead of the mask, against the guardian's compare of the same cycle.
+  logic [ChannelW-1:0] can_channel;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] slice_observed;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] slice_expected;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] slice_fail;
 
   assign can_channel = bit_q[SLICE_CAN][ChannelW-1:0];
 
   always_comb begin
-    slice_observed = cmp_flag_raw_i;
+    slice_observed = voting ? cmp_pair_raw_i : {NUM_PAIRS{cmp_flag_raw_i}};
     slice_expected = '1;
     if (can_masked_q[SliceLatency-1]) begin
-      slice_observed[SLICE_CAN] = cmp_st_can_i;
-      slice_expected[SLICE_CAN] = can_expect_q;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        slice_observed[p][SLICE_CAN] = cmp_st_can_i;
+        slice_expected[p][SLICE_CAN] = can_expect_q;
+      end
     end
   end
 
   assign slice_fail = slice_observed ^ slice_expected;
 
   // GUARDIAN CHECKS
-  // An Armed channel shows the injection in its disagreement register, any other channel in
-  // its compare register. Both must hold the inverse of the comparator's own compare.
+  // An Armed channel shows the injection on either input in its disagreement register, any
+  // other channel in its compare register. Both must hold the inverse of the comparator's own
+  // compare.
+  logic [Channels-1:0] gd_check;
   logic [Channels-1:0] gd_observed;
   logic [Channels-1:0] gd_fail;
 
+  assign gd_check = check_q[0][NUM_SLICES+:Channels] | check_q[0][ThirdBase+:Channels];
   assign gd_observed = (gd_armed_q & gd_st_disagree_i) | (~gd_armed_q & gd_st_compare_i);
-  assign gd_fail = gd_check_q & ~(gd_observed ^ cmp_can_diff_i);
+  assign gd_fail = gd_check & ~(gd_observed ^ cmp_can_diff_i);
 
   // OUTCOME
+  // A tree that an outvote took out after its injection is not checked.
+  logic [Units-1:0] unit_enabled;
+  logic [Units-1:0] unit_fail;
   logic [Units-1:0] checked;
   logic [Units-1:0] unit_miss;
   logic miss;
 
-  assign checked = cancel ? '0 : {gd_done_q, slice_check_q[SliceLatency-1]};
-  assign unit_miss = checked & {gd_fail_q, slice_fail};
+  for (genvar u = 0; u < Units; u++) begin : g_unit
+    if (unit_is_slice(u)) begin : g_slice
+      assign unit_enabled[u] = pair_enable_i[unit_pair(u)];
+      assign unit_fail[u] = slice_fail[unit_pair(u)][unit_slice(u)];
+    end else begin : g_channel
+      assign unit_enabled[u] = 1'b1;
+      assign unit_fail[u] = gd_fail_q[unit_channel(u)];
+    end
+  end
+
+  assign checked = cancel ? '0 : check_q[SliceLatency-1] & unit_enabled;
+  assign unit_miss = checked & unit_fail;
   assign miss = |unit_miss;
-  assign pending = |slice_check_q || |gd_check_q || |gd_done_q || |inject_q || |gd_inject_q;
+  assign pending = |check_q || |inject_q;
 
   // SEQUENCE
-  logic [NUM_SLICES-1:0] slice_select;
-  logic [  Channels-1:0] channel_select;
+  // Trees of an odd half that is out of the compare keep their cycle with no injection.
+  logic [Units-1:0] unit_select;
+  logic [StepW-1:0] last_step;
 
   always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) slice_select[s] = int'(step_q) == s;
-    for (int c = 0; c < Channels; c++) channel_select[c] = int'(step_q) == NUM_SLICES + c;
+    for (int u = 0; u < Units; u++) unit_select[u] = int'(step_q) == u;
   end
+
+  assign last_step = voting ? StepW'(Units - 1) : StepW'(LockUnits - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
       step_q <= '0;
       inject_q <= '0;
-      gd_inject_q <= '0;
-      slice_check_q <= '0;
+      check_q <= '0;
       can_masked_q <= '0;
       can_expect_q <= 1'b0;
-      gd_check_q <= '0;
       gd_armed_q <= '0;
-      gd_done_q <= '0;
       gd_fail_q <= '0;
       done_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
       inject_q <= '0;
-      gd_inject_q <= '0;
-      slice_check_q <= {slice_check_q[SliceLatency-2:0], inject_q};
+      check_q <= {check_q[SliceLatency-2:0], inject_q};
       can_masked_q <= {
-        can_masked_q[SliceLatency-2:0], inject_q[SLICE_CAN] & gd_mask_i[can_channel]
+        can_masked_q[SliceLatency-2:0], cmp_inject_valid_o[SLICE_CAN] & gd_mask_i[can_channel]
       };
       can_expect_q <= ~gd_st_compare_i[can_channel];
-      gd_check_q <= gd_inject_q;
       gd_armed_q <= gd_armed_i;
-      gd_done_q <= gd_check_q;
       gd_fail_q <= gd_fail;
 
       unique case (state_q)
@@ -183,10 +244,9 @@ module flm_selftest
         end
 
         ST_INJECT: begin
-          inject_q <= slice_select;
-          gd_inject_q <= channel_select;
-          step_q <= step_q + StepW'(1);
-          if (int'(step_q) == Units - 1) state_q <= ST_DRAIN;
+          inject_q <= unit_select & unit_enabled;
+          step_q   <= step_q + StepW'(1);
+          if (step_q == last_step) state_q <= ST_DRAIN;
         end
 
         ST_DRAIN: begin
@@ -203,20 +263,21 @@ module flm_selftest
         state_q <= ST_IDLE;
         done_q <= 1'b0;
         inject_q <= '0;
-        gd_inject_q <= '0;
-        slice_check_q <= '0;
+        check_q <= '0;
         can_masked_q <= '0;
-        gd_check_q <= '0;
-        gd_done_q <= '0;
       end
     end
   end
 
   // REPEAT FLAGS
   // A check that is made sets or clears the flag of its unit. Checks that a cancel left
-  // undone keep the flag, so the next self-test repeats the bit with the flag still set.
+  // undone keep the flag, so the next self-test repeats the bit with the flag still set. A
+  // commit moves every bit on, so it clears the flags, among them those of trees that an
+  // outvote took out before their check.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      repeat_q <= '0;
+    end else if (st_commit_i) begin
       repeat_q <= '0;
     end else begin
       for (int u = 0; u < Units; u++) begin
@@ -239,9 +300,7 @@ module flm_selftest
     end
   end
 
-  assign cmp_inject_valid_o = inject_q;
   assign cmp_inject_bit_o = bit_q;
-  assign gd_inject_o = gd_inject_q;
   assign st_done_o = done_q;
 
   // A run ends at its first miss, so one that completes has passed every check.
@@ -254,7 +313,7 @@ module flm_selftest
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_one_injection :
-  assert property ($onehot0({inject_q, gd_inject_q}));
+  assert property ($onehot0(inject_q));
 
   a_one_check :
   assert property ($onehot0(checked));
@@ -280,13 +339,18 @@ module flm_selftest
   a_repeat_is_miss :
   assert property (st_miss_repeat_o |-> st_miss_o);
 
-  for (genvar u = 0; u < Units; u++) begin : g_check_latency
-    if (u < NUM_SLICES) begin : g_slice
-      a_slice_check_latency :
-      assert property (checked[u] |-> $past(inject_q[u], SliceLatency));
-    end else begin : g_channel
-      a_channel_check_latency :
-      assert property (checked[u] |-> $past(gd_inject_q[u-NUM_SLICES], SliceLatency));
+  a_lockstep_units :
+  assert property (!voting |-> inject_q[Units-1:LockUnits] == '0);
+
+  for (genvar u = 0; u < Units; u++) begin : g_unit_checks
+    a_check_latency :
+    assert property (checked[u] |-> $past(inject_q[u], SliceLatency));
+
+    if (unit_is_slice(u)) begin : g_slice
+      localparam int unsigned Pair = unit_pair(u);
+
+      a_no_injection_into_disabled_tree :
+      assert property (inject_q[u] |-> $past(pair_enable_i[Pair]));
     end
   end
 
@@ -296,6 +360,19 @@ module flm_selftest
   end
 
   initial assert (Channels == 1 << ChannelW);
+
+  // COVER POINTS
+  // Voting self-test with an odd half out
+  c_self_test_with_half_out :
+  cover property (voting && state_q == ST_INJECT && pair_enable_i != '1);
+
+  // Third input of a guardian checked
+  c_third_input_checked :
+  cover property (|checked[Units-1:ThirdBase]);
+
+  // Check dropped by an outvote
+  c_check_dropped :
+  cover property (!cancel && |(check_q[SliceLatency-1] & ~unit_enabled));
 `endif
 
 endmodule
