@@ -130,13 +130,26 @@ module flm_top
   logic [CAN_CH-1:0] mode_can_reset;
 
   logic [NUM_SLICES-1:0] cmp_flag_raw;
-  logic [NUM_SLICES-1:0] cmp_flag_masked;
   logic cmp_st_can;
   logic [CAN_CH-1:0] cmp_can_diff;
   logic [NUM_SLICES-1:0] cmp_inject_valid;
   logic [NUM_SLICES-1:0][7:0] cmp_inject_bit;
+  flm_pair_e [NUM_SLICES-1:0] cmp_inject_pair;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] cmp_pair_raw;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] cmp_pair_masked;
+  logic [NUM_PAIRS-1:0] pair_enable;
   logic cmp_enable;
   logic cmp_rearm;
+
+  // Voting outputs that no unit reads yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic outvote;
+  flm_odd_e odd_half;
+  logic odd_out;
+  logic resync_req;
+  logic cnt_voted;
+  logic [CAN_CH-1:0] gd_inject_thd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic mismatch;
   logic fatal_seen;
@@ -386,11 +399,20 @@ module flm_top
     .chk_retire_i      (chk_retire_i),
     .chk_stat_i        (chk_stat_i),
     .chk_can_tx_i      (chk_can_tx_i),
+    .thd_axi_req_i     (thd_axi_req_i),
+    .thd_tcm_req_i     (thd_tcm_req_i),
+    .thd_retire_i      (thd_retire_i),
+    .thd_stat_i        (thd_stat_i),
+    .thd_can_tx_i      (thd_can_tx_i),
+    .pair_enable_i     (pair_enable),
     .gd_mask_i         (gd_mask),
     .cmp_inject_valid_i(cmp_inject_valid),
     .cmp_inject_bit_i  (cmp_inject_bit),
+    .cmp_inject_pair_i (cmp_inject_pair),
+    .cmp_pair_raw_o    (cmp_pair_raw),
+    .cmp_pair_masked_o (cmp_pair_masked),
     .cmp_flag_raw_o    (cmp_flag_raw),
-    .cmp_flag_masked_o (cmp_flag_masked),
+    .cmp_flag_masked_o (),
     .cmp_st_can_o      (cmp_st_can),
     .cmp_can_diff_o    (cmp_can_diff)
   );
@@ -408,6 +430,8 @@ module flm_top
     .ckpt_abort_i      (ckpt_abort),
     .cmp_rearm_i       (cmp_rearm),
     .cmp_flag_raw_i    (cmp_flag_raw),
+    .cmp_pair_raw_i    (cmp_pair_raw),
+    .pair_enable_i     (pair_enable),
     .cmp_st_can_i      (cmp_st_can),
     .cmp_can_diff_i    (cmp_can_diff),
     .gd_st_disagree_i  (gd_st_disagree),
@@ -416,7 +440,9 @@ module flm_top
     .gd_mask_i         (gd_mask),
     .cmp_inject_valid_o(cmp_inject_valid),
     .cmp_inject_bit_o  (cmp_inject_bit),
+    .cmp_inject_pair_o (cmp_inject_pair),
     .gd_inject_o       (gd_inject),
+    .gd_inject_thd_o   (gd_inject_thd),
     .st_done_o         (st_done),
     .st_pass_o         (st_pass),
     .st_miss_o         (st_miss),
@@ -432,7 +458,7 @@ module flm_top
     .mode_i               (mode),
     .cmp_enable_i         (cmp_enable),
     .cfg_i                (cfg),
-    .cmp_flag_masked_i    (cmp_flag_masked),
+    .cmp_pair_masked_i    (cmp_pair_masked),
     .gd_disagree_i        (gd_disagree),
     .gd_repeat_i          (gd_repeat),
     .log_ue_i             (log_ue),
@@ -454,6 +480,7 @@ module flm_top
     .entry_done_i         (restore_done),
     .ckpt_commit_i        (ckpt_commit),
     .mode_done_i          (mode_done),
+    .resync_done_i        (1'b0),                           // no resynchronization yet
     .cnt_corrected_clear_i(cnt_corrected_clear),
     .mismatch_o           (mismatch),
     .fatal_seen_o         (fatal_seen),
@@ -468,7 +495,13 @@ module flm_top
     .cnt_rollback_o       (cnt_rollback),
     .cnt_torn_o           (cnt_torn),
     .cnt_corrected_o      (cnt_corrected),
-    .cnt_commit_o         (cnt_commit)
+    .cnt_commit_o         (cnt_commit),
+    .pair_enable_o        (pair_enable),
+    .outvote_o            (outvote),
+    .odd_half_o           (odd_half),
+    .odd_out_o            (odd_out),
+    .resync_req_o         (resync_req),
+    .cnt_voted_o          (cnt_voted)
   );
 
   // MODE CONTROLLER
