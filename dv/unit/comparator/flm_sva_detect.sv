@@ -21,10 +21,16 @@ module flm_sva_detect
   input retire_t                  chk_retire_i,
   input core_stat_t               chk_stat_i,
   input logic        [CAN_CH-1:0] chk_can_tx_i,
+  input axi_req_t                 thd_axi_req_i,
+  input tcm_req_t                 thd_tcm_req_i,
+  input retire_t                  thd_retire_i,
+  input core_stat_t               thd_stat_i,
+  input logic        [CAN_CH-1:0] thd_can_tx_i,
 
   // SELF-TEST INJECTION
-  input logic [NUM_SLICES-1:0]                 inject_valid_i,
-  input logic [NUM_SLICES-1:0][InjectBitW-1:0] inject_bit_i,
+  input logic      [NUM_SLICES-1:0]                 inject_valid_i,
+  input logic      [NUM_SLICES-1:0][InjectBitW-1:0] inject_bit_i,
+  input flm_pair_e [NUM_SLICES-1:0]                 inject_pair_i,
 
   // INPUTS THAT THE PROOF TIES OFF
   input logic                        cmp_enable_i,
@@ -70,41 +76,56 @@ module flm_sva_detect
   logic [Latency-1:0] seen_dly_q;  // some divergence by one, two and three cycles ago
   logic               err_q;
 
-  // A divergence on the bit that a self-test injects in that cycle cancels the injection.
-  // The self-test reports that as a miss, so it is left out here, and every other divergence
-  // must reach the pin.
+  // A divergence on the bit that a self-test injects in that cycle cancels the injection in
+  // its tree. The self-test reports that as a miss, so it is left out here, and every other
+  // divergence of a compared pair must reach the pin. Voting compares all three pairs until
+  // the first event.
   localparam int unsigned VecW = $bits(retire_t);  // widest slice
 
-  logic [NUM_SLICES-1:0][VecW-1:0] main_vec;
-  logic [NUM_SLICES-1:0][VecW-1:0] chk_vec;
-  logic [NUM_SLICES-1:0][VecW-1:0] inject_vec;
+  typedef logic [NUM_SLICES-1:0][VecW-1:0] bundle_t;
+
+  function automatic bundle_t slices(axi_req_t axi, tcm_req_t tcm, retire_t retire,
+                                     core_stat_t stat, logic [CAN_CH-1:0] can);
+    bundle_t vec;
+    vec = '0;
+    vec[SLICE_AW] = VecW'({axi.aw, axi.aw_valid});
+    vec[SLICE_AR] = VecW'({axi.ar, axi.ar_valid});
+    vec[SLICE_W] = VecW'({axi.w, axi.w_valid});
+    vec[SLICE_READY] = VecW'({axi.b_ready, axi.r_ready});
+    vec[SLICE_TCM] = VecW'(tcm);
+    vec[SLICE_RETIRE] = VecW'(retire);
+    vec[SLICE_CAN] = VecW'(can);
+    vec[SLICE_CKPT] = VecW'(stat);
+    return vec;
+  endfunction
+
+  bundle_t main_vec;
+  bundle_t chk_vec;
+  bundle_t thd_vec;
+  bundle_t [NUM_PAIRS-1:0] inject_vec;
+  logic [NUM_PAIRS-1:0] pair_differ;
+
+  assign main_vec = slices(
+      main_axi_req_i, main_tcm_req_i, main_retire_i, main_stat_i, main_can_tx_i
+  );
+  assign chk_vec = slices(chk_axi_req_i, chk_tcm_req_i, chk_retire_i, chk_stat_i, chk_can_tx_i);
+  assign thd_vec = slices(thd_axi_req_i, thd_tcm_req_i, thd_retire_i, thd_stat_i, thd_can_tx_i);
 
   always_comb begin
-    main_vec = '0;
-    main_vec[SLICE_AW] = VecW'({main_axi_req_i.aw, main_axi_req_i.aw_valid});
-    main_vec[SLICE_AR] = VecW'({main_axi_req_i.ar, main_axi_req_i.ar_valid});
-    main_vec[SLICE_W] = VecW'({main_axi_req_i.w, main_axi_req_i.w_valid});
-    main_vec[SLICE_READY] = VecW'({main_axi_req_i.b_ready, main_axi_req_i.r_ready});
-    main_vec[SLICE_TCM] = VecW'(main_tcm_req_i);
-    main_vec[SLICE_RETIRE] = VecW'(main_retire_i);
-    main_vec[SLICE_CAN] = VecW'(main_can_tx_i);
-    main_vec[SLICE_CKPT] = VecW'(main_stat_i);
-    chk_vec = '0;
-    chk_vec[SLICE_AW] = VecW'({chk_axi_req_i.aw, chk_axi_req_i.aw_valid});
-    chk_vec[SLICE_AR] = VecW'({chk_axi_req_i.ar, chk_axi_req_i.ar_valid});
-    chk_vec[SLICE_W] = VecW'({chk_axi_req_i.w, chk_axi_req_i.w_valid});
-    chk_vec[SLICE_READY] = VecW'({chk_axi_req_i.b_ready, chk_axi_req_i.r_ready});
-    chk_vec[SLICE_TCM] = VecW'(chk_tcm_req_i);
-    chk_vec[SLICE_RETIRE] = VecW'(chk_retire_i);
-    chk_vec[SLICE_CAN] = VecW'(chk_can_tx_i);
-    chk_vec[SLICE_CKPT] = VecW'(chk_stat_i);
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      inject_vec[s] = inject_valid_i[s] ? VecW'(1) << inject_bit_i[s] : '0;
+    for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        inject_vec[p][s] = inject_valid_i[s] && inject_pair_i[s] == flm_pair_e'(p) ?
+            VecW'(1) << inject_bit_i[s] : '0;
+      end
     end
   end
 
-  assign differ = ((main_vec ^ chk_vec) & ~inject_vec) != '0;
-  assign first  = differ && !seen_q;
+  assign pair_differ[PAIR_MAIN_CHK] = ((main_vec ^ chk_vec) & ~inject_vec[PAIR_MAIN_CHK]) != '0;
+  assign pair_differ[PAIR_MAIN_THD] = ((main_vec ^ thd_vec) & ~inject_vec[PAIR_MAIN_THD]) != '0;
+  assign pair_differ[PAIR_CHK_THD] = ((chk_vec ^ thd_vec) & ~inject_vec[PAIR_CHK_THD]) != '0;
+  assign differ = pair_differ[PAIR_MAIN_CHK] ||
+      (mode_i == MODE_VOTING && (pair_differ[PAIR_MAIN_THD] || pair_differ[PAIR_CHK_THD]));
+  assign first = differ && !seen_q;
 
   always_ff @(posedge clk_i) begin
     err_q <= err_i;
@@ -131,7 +152,8 @@ module flm_sva_detect
   always_comb begin
     inject_ok = (inject_valid_i & (inject_valid_i - 1'b1)) == '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (inject_valid_i[s] && 32'(inject_bit_i[s]) >= SliceBits[s]) begin
+      if (inject_valid_i[s] && (32'(inject_bit_i[s]) >= SliceBits[s] ||
+                                !(inject_pair_i[s] inside {PAIR_MAIN_CHK, PAIR_MAIN_THD, PAIR_CHK_THD}))) begin
         inject_ok = 1'b0;
       end
     end
@@ -143,7 +165,7 @@ module flm_sva_detect
       && !st_miss_i && !st_miss_repeat_i && !cb_ce_i && !cb_ue_i
       && !rb_done_i && !ckpt_commit_i && !mode_done_i;
 
-  assign env_ok = (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK)
+  assign env_ok = mode_i inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_VOTING}
       && mode_i == mode_q && cfg_i == cfg_q && inject_ok && tied_off;
 
   always_ff @(posedge clk_i) begin
@@ -216,8 +238,14 @@ bind tb_comparator flm_sva_detect #(
   .chk_retire_i    (chk_retire),
   .chk_stat_i      (chk_stat),
   .chk_can_tx_i    (chk_can_tx),
+  .thd_axi_req_i   (u_comparator.thd_axi_req_i),
+  .thd_tcm_req_i   (u_comparator.thd_tcm_req_i),
+  .thd_retire_i    (u_comparator.thd_retire_i),
+  .thd_stat_i      (u_comparator.thd_stat_i),
+  .thd_can_tx_i    (u_comparator.thd_can_tx_i),
   .inject_valid_i  (inject_valid),
   .inject_bit_i    (inject_bit),
+  .inject_pair_i   (u_comparator.cmp_inject_pair_i),
   .cmp_enable_i    (cmp_enable),
   .cmp_rearm_i     (cmp_rearm),
   .gd_mask_i       (gd_mask),
