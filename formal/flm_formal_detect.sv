@@ -19,8 +19,14 @@ module flm_formal_detect
   input retire_t                      chk_retire_i,
   input core_stat_t                   chk_stat_i,
   input logic        [    CAN_CH-1:0] chk_can_tx_i,
+  input axi_req_t                     thd_axi_req_i,
+  input tcm_req_t                     thd_tcm_req_i,
+  input retire_t                      thd_retire_i,
+  input core_stat_t                   thd_stat_i,
+  input logic        [    CAN_CH-1:0] thd_can_tx_i,
   input logic        [NUM_SLICES-1:0] inject_valid_i,
-  input logic        [   InjectW-1:0] inject_bit_i
+  input logic        [   InjectW-1:0] inject_bit_i,
+  input flm_pair_e                    inject_pair_i
 );
 
   localparam int unsigned Latency = 3;  // divergence to error pin edge, cycles
@@ -38,14 +44,17 @@ module flm_formal_detect
   };
 
   // SELF-TEST INJECTION
-  // At most one slice is injected per cycle, at a bit inside that slice.
+  // At most one slice is injected per cycle, at a bit inside that slice, into one tree.
   logic [NUM_SLICES-1:0][InjectW-1:0] inject_bits;
+  flm_pair_e [NUM_SLICES-1:0] inject_pairs;
   logic inject_ok;
 
   always_comb begin
-    inject_ok = (inject_valid_i & (inject_valid_i - 1'b1)) == '0;
+    inject_ok = (inject_valid_i & (inject_valid_i - 1'b1)) == '0 &&
+        inject_pair_i inside {PAIR_MAIN_CHK, PAIR_MAIN_THD, PAIR_CHK_THD};
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      inject_bits[s] = inject_bit_i;
+      inject_bits[s]  = inject_bit_i;
+      inject_pairs[s] = inject_pair_i;
       if (inject_valid_i[s] && 32'(inject_bit_i) >= SliceBits[s]) begin
         inject_ok = 1'b0;
       end
@@ -53,26 +62,34 @@ module flm_formal_detect
   end
 
   // DESIGN
-  logic       [NUM_SLICES-1:0] flag_masked;
-  logic                        err;
+  logic       [ NUM_PAIRS-1:0][NUM_SLICES-1:0] pair_masked;
+  logic       [ NUM_PAIRS-1:0]                 pair_enable;
+  logic                                        err;
   // Outputs outside these properties are left unread.
   // verilator lint_off UNUSEDSIGNAL
-  logic       [NUM_SLICES-1:0] flag_raw;
-  logic                        st_can;
-  logic       [    CAN_CH-1:0] can_diff;
-  logic                        fatal_seen;
-  logic                        mismatch;
-  logic                        rb_start;
-  logic                        fatal;
-  logic                        fatal_next;
-  flm_cause_e                  cause;
-  logic                        rst_req;
-  logic       [   NUM_IRQ-1:0] irq_event;
-  logic                        cnt_mismatch;
-  logic                        cnt_rollback;
-  logic                        cnt_torn;
-  logic                        cnt_corrected;
-  logic                        cnt_commit;
+  logic       [ NUM_PAIRS-1:0][NUM_SLICES-1:0] pair_raw;
+  logic       [NUM_SLICES-1:0]                 flag_raw;
+  logic       [NUM_SLICES-1:0]                 flag_masked;
+  logic                                        st_can;
+  logic       [    CAN_CH-1:0]                 can_diff;
+  logic                                        fatal_seen;
+  logic                                        mismatch;
+  logic                                        rb_start;
+  logic                                        fatal;
+  logic                                        fatal_next;
+  flm_cause_e                                  cause;
+  logic                                        rst_req;
+  logic       [   NUM_IRQ-1:0]                 irq_event;
+  logic                                        cnt_mismatch;
+  logic                                        cnt_rollback;
+  logic                                        cnt_torn;
+  logic                                        cnt_corrected;
+  logic                                        cnt_commit;
+  logic                                        outvote;
+  flm_odd_e                                    odd_half;
+  logic                                        odd_out;
+  logic                                        resync_req;
+  logic                                        cnt_voted;
   // verilator lint_on UNUSEDSIGNAL
 
   flm_comparator u_cmp (
@@ -90,9 +107,18 @@ module flm_formal_detect
     .chk_retire_i      (chk_retire_i),
     .chk_stat_i        (chk_stat_i),
     .chk_can_tx_i      (chk_can_tx_i),
+    .thd_axi_req_i     (thd_axi_req_i),
+    .thd_tcm_req_i     (thd_tcm_req_i),
+    .thd_retire_i      (thd_retire_i),
+    .thd_stat_i        (thd_stat_i),
+    .thd_can_tx_i      (thd_can_tx_i),
+    .pair_enable_i     (pair_enable),
     .gd_mask_i         ('0),
     .cmp_inject_valid_i(inject_valid_i),
     .cmp_inject_bit_i  (inject_bits),
+    .cmp_inject_pair_i (inject_pairs),
+    .cmp_pair_raw_o    (pair_raw),
+    .cmp_pair_masked_o (pair_masked),
     .cmp_flag_raw_o    (flag_raw),
     .cmp_flag_masked_o (flag_masked),
     .cmp_st_can_o      (st_can),
@@ -100,48 +126,55 @@ module flm_formal_detect
   );
 
   flm_fault u_fault (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .mode_i           (mode_i),
-    .cmp_enable_i     (mode_i != MODE_SPLIT),
-    .cfg_i            (cfg_i),
-    .cmp_flag_masked_i(flag_masked),
-    .gd_disagree_i    ('0),
-    .gd_repeat_i      (1'b0),
-    .log_ue_i         (1'b0),
-    .log_ce_i         (1'b0),
-    .rb_no_slot_i     (1'b0),
-    .rb_repeat_i      (1'b0),
-    .slot_ce_i        (1'b0),
-    .slot_torn_i      (1'b0),
-    .st_miss_i        (1'b0),
-    .st_miss_repeat_i (1'b0),
-    .cb_ce_i          (1'b0),
-    .cb_cmd_ce_i      (1'b0),
-    .cb_ue_i          (1'b0),
-    .cb_se_replay_i   (1'b0),
-    .cb_bus_err_i     (1'b0),
-    .reg_locked_wr_i  (1'b0),
-    .cmp_rearm_i      (1'b0),
-    .rb_done_i        (1'b0),
-    .entry_done_i     (1'b0),
-    .ckpt_commit_i    (1'b0),
-    .mode_done_i      (1'b0),
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .mode_i               (mode_i),
+    .cmp_enable_i         (mode_i != MODE_SPLIT),
+    .cfg_i                (cfg_i),
+    .cmp_pair_masked_i    (pair_masked),
+    .gd_disagree_i        ('0),
+    .gd_repeat_i          (1'b0),
+    .log_ue_i             (1'b0),
+    .log_ce_i             (1'b0),
+    .rb_no_slot_i         (1'b0),
+    .rb_repeat_i          (1'b0),
+    .slot_ce_i            (1'b0),
+    .slot_torn_i          (1'b0),
+    .st_miss_i            (1'b0),
+    .st_miss_repeat_i     (1'b0),
+    .cb_ce_i              (1'b0),
+    .cb_cmd_ce_i          (1'b0),
+    .cb_ue_i              (1'b0),
+    .cb_se_replay_i       (1'b0),
+    .cb_bus_err_i         (1'b0),
+    .reg_locked_wr_i      (1'b0),
+    .cmp_rearm_i          (1'b0),
+    .rb_done_i            (1'b0),
+    .entry_done_i         (1'b0),
+    .ckpt_commit_i        (1'b0),
+    .mode_done_i          (1'b0),
+    .resync_done_i        (1'b0),
     .cnt_corrected_clear_i(1'b0),
-    .mismatch_o       (mismatch),
-    .fatal_seen_o     (fatal_seen),
-    .rb_start_o       (rb_start),
-    .fatal_o          (fatal),
-    .fatal_next_o     (fatal_next),
-    .cause_o          (cause),
-    .rst_req_o        (rst_req),
-    .err_o            (err),
-    .irq_event_o      (irq_event),
-    .cnt_mismatch_o   (cnt_mismatch),
-    .cnt_rollback_o   (cnt_rollback),
-    .cnt_torn_o       (cnt_torn),
-    .cnt_corrected_o  (cnt_corrected),
-    .cnt_commit_o     (cnt_commit)
+    .mismatch_o           (mismatch),
+    .fatal_seen_o         (fatal_seen),
+    .rb_start_o           (rb_start),
+    .fatal_o              (fatal),
+    .fatal_next_o         (fatal_next),
+    .cause_o              (cause),
+    .rst_req_o            (rst_req),
+    .err_o                (err),
+    .irq_event_o          (irq_event),
+    .cnt_mismatch_o       (cnt_mismatch),
+    .cnt_rollback_o       (cnt_rollback),
+    .cnt_torn_o           (cnt_torn),
+    .cnt_corrected_o      (cnt_corrected),
+    .cnt_commit_o         (cnt_commit),
+    .pair_enable_o        (pair_enable),
+    .outvote_o            (outvote),
+    .odd_half_o           (odd_half),
+    .odd_out_o            (odd_out),
+    .resync_req_o         (resync_req),
+    .cnt_voted_o          (cnt_voted)
   );
 
   // REFERENCE
@@ -162,41 +195,56 @@ module flm_formal_detect
   flm_mode_e mode_q;
   flm_regcfg_t cfg_q;
 
-  // A divergence on the bit that a self-test injects in that cycle cancels the injection.
-  // The self-test reports that as a miss, so it is left out here, and every other divergence
-  // must reach the pin.
+  // A divergence on the bit that a self-test injects in that cycle cancels the injection in
+  // its tree. The self-test reports that as a miss, so it is left out here, and every other
+  // divergence of a compared pair must reach the pin. Voting compares all three pairs until
+  // the first event.
   localparam int unsigned VecW = $bits(retire_t);  // widest slice
 
-  logic [NUM_SLICES-1:0][VecW-1:0] main_vec;
-  logic [NUM_SLICES-1:0][VecW-1:0] chk_vec;
-  logic [NUM_SLICES-1:0][VecW-1:0] inject_vec;
+  typedef logic [NUM_SLICES-1:0][VecW-1:0] bundle_t;
+
+  function automatic bundle_t slices(axi_req_t axi, tcm_req_t tcm, retire_t retire,
+                                     core_stat_t stat, logic [CAN_CH-1:0] can);
+    bundle_t vec;
+    vec = '0;
+    vec[SLICE_AW] = VecW'({axi.aw, axi.aw_valid});
+    vec[SLICE_AR] = VecW'({axi.ar, axi.ar_valid});
+    vec[SLICE_W] = VecW'({axi.w, axi.w_valid});
+    vec[SLICE_READY] = VecW'({axi.b_ready, axi.r_ready});
+    vec[SLICE_TCM] = VecW'(tcm);
+    vec[SLICE_RETIRE] = VecW'(retire);
+    vec[SLICE_CAN] = VecW'(can);
+    vec[SLICE_CKPT] = VecW'(stat);
+    return vec;
+  endfunction
+
+  bundle_t main_vec;
+  bundle_t chk_vec;
+  bundle_t thd_vec;
+  bundle_t [NUM_PAIRS-1:0] inject_vec;
+  logic [NUM_PAIRS-1:0] pair_differ;
+
+  assign main_vec = slices(
+      main_axi_req_i, main_tcm_req_i, main_retire_i, main_stat_i, main_can_tx_i
+  );
+  assign chk_vec = slices(chk_axi_req_i, chk_tcm_req_i, chk_retire_i, chk_stat_i, chk_can_tx_i);
+  assign thd_vec = slices(thd_axi_req_i, thd_tcm_req_i, thd_retire_i, thd_stat_i, thd_can_tx_i);
 
   always_comb begin
-    main_vec = '0;
-    main_vec[SLICE_AW] = VecW'({main_axi_req_i.aw, main_axi_req_i.aw_valid});
-    main_vec[SLICE_AR] = VecW'({main_axi_req_i.ar, main_axi_req_i.ar_valid});
-    main_vec[SLICE_W] = VecW'({main_axi_req_i.w, main_axi_req_i.w_valid});
-    main_vec[SLICE_READY] = VecW'({main_axi_req_i.b_ready, main_axi_req_i.r_ready});
-    main_vec[SLICE_TCM] = VecW'(main_tcm_req_i);
-    main_vec[SLICE_RETIRE] = VecW'(main_retire_i);
-    main_vec[SLICE_CAN] = VecW'(main_can_tx_i);
-    main_vec[SLICE_CKPT] = VecW'(main_stat_i);
-    chk_vec = '0;
-    chk_vec[SLICE_AW] = VecW'({chk_axi_req_i.aw, chk_axi_req_i.aw_valid});
-    chk_vec[SLICE_AR] = VecW'({chk_axi_req_i.ar, chk_axi_req_i.ar_valid});
-    chk_vec[SLICE_W] = VecW'({chk_axi_req_i.w, chk_axi_req_i.w_valid});
-    chk_vec[SLICE_READY] = VecW'({chk_axi_req_i.b_ready, chk_axi_req_i.r_ready});
-    chk_vec[SLICE_TCM] = VecW'(chk_tcm_req_i);
-    chk_vec[SLICE_RETIRE] = VecW'(chk_retire_i);
-    chk_vec[SLICE_CAN] = VecW'(chk_can_tx_i);
-    chk_vec[SLICE_CKPT] = VecW'(chk_stat_i);
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      inject_vec[s] = inject_valid_i[s] ? VecW'(1) << inject_bit_i : '0;
+    for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        inject_vec[p][s] = inject_valid_i[s] && inject_pair_i == flm_pair_e'(p) ?
+            VecW'(1) << inject_bit_i : '0;
+      end
     end
   end
 
-  assign differ = ((main_vec ^ chk_vec) & ~inject_vec) != '0;
-  assign first  = differ && !seen_q;
+  assign pair_differ[PAIR_MAIN_CHK] = ((main_vec ^ chk_vec) & ~inject_vec[PAIR_MAIN_CHK]) != '0;
+  assign pair_differ[PAIR_MAIN_THD] = ((main_vec ^ thd_vec) & ~inject_vec[PAIR_MAIN_THD]) != '0;
+  assign pair_differ[PAIR_CHK_THD] = ((chk_vec ^ thd_vec) & ~inject_vec[PAIR_CHK_THD]) != '0;
+  assign differ = pair_differ[PAIR_MAIN_CHK] ||
+      (mode_i == MODE_VOTING && (pair_differ[PAIR_MAIN_THD] || pair_differ[PAIR_CHK_THD]));
+  assign first = differ && !seen_q;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
@@ -215,12 +263,12 @@ module flm_formal_detect
   end
 
   // ENVIRONMENT
-  // One lockstep mode from reset on, with a fixed configuration and self-test injections at
-  // any time
+  // One lockstep or voting mode from reset on, with a fixed configuration and self-test
+  // injections at any time
   logic env_ok;
 
   assign env_ok = (init_q ? !rst_ni : rst_ni)
-      && (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK)
+      && mode_i inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_VOTING}
       && inject_ok
       && (init_q || (mode_i == mode_q && cfg_i == cfg_q));
 
