@@ -72,9 +72,10 @@ module flm_fault
     RB_ARMED = 2'd2   // comparator re-armed, any mismatch is fatal
   } rb_phase_e;
 
-  // An outvoted half stays out until the resynchronization restore re-arms the comparator.
+  // An outvoted half stays out of the compare until the restore of its resynchronization
+  // re-arms the comparator, and the resynchronization lasts up to the release.
   typedef enum logic [1:0] {
-    VOTE_NONE  = 2'd0,  // every half of the mode in the compare
+    VOTE_NONE  = 2'd0,  // no resynchronization pending
     VOTE_OUT   = 2'd1,  // odd half out, resynchronization requested
     VOTE_ARMED = 2'd2   // restore re-armed with all three pairs, up to its release
   } vote_phase_e;
@@ -161,8 +162,10 @@ module flm_fault
   // The compare is always on in the lockstep modes. In voting it is off while the restore of
   // a resynchronization resets the halves, and no rollback may start then, because the
   // rollback engine is busy with that restore.
+  logic restore_armed_q;  // restore of an entry or resynchronization re-armed, up to its release
+
   assign recov_event = !fatal_q && (mode_i == MODE_ROLLBACK || voting) && cmp_enable_i &&
-                       rb_phase_q == RB_IDLE && vote_phase_q != VOTE_ARMED &&
+                       rb_phase_q == RB_IDLE && !restore_armed_q &&
                        ((cmp_event && !vote_clean) || gd_event || st_recov);
 
   logic can_failsilent;
@@ -175,17 +178,18 @@ module flm_fault
   // and its differences still belong to its own event until the re-arm.
   assign can_failsilent = mode_i == MODE_FAIL_SILENT && gd_event;
   assign failsilent_mismatch = mode_i == MODE_FAIL_SILENT && rb_phase_q == RB_IDLE && cmp_event;
-  assign entry_mismatch = mode_i == MODE_SPLIT && cmp_event;  // restore of a lockstep entry
+  // The restore of an entry from a lockstep mode into voting, and that of a resynchronization,
+  // run in RB_IDLE, and no rollback can start while the rollback engine restores.
+  assign entry_mismatch = (mode_i == MODE_SPLIT || (restore_armed_q && vote_phase_q == VOTE_NONE))
+      && cmp_event;
   assign armed_mismatch = rb_phase_q == RB_ARMED && cmp_event;
-  // The resynchronization restores the halves without a replay, as a lockstep entry does, and
-  // no rollback can start while it runs.
-  assign resync_mismatch = vote_phase_q == VOTE_ARMED && cmp_event;
+  assign resync_mismatch = restore_armed_q && vote_phase_q != VOTE_NONE && cmp_event;
 
   always_comb begin
     cause_d = CAUSE_NONE;
     if (can_failsilent) cause_d = CAUSE_CAN_FAILSILENT;
-    else if (failsilent_mismatch || entry_mismatch || resync_mismatch) cause_d = CAUSE_MISMATCH;
-    else if (armed_mismatch) cause_d = CAUSE_RB_MISMATCH;
+    else if (failsilent_mismatch || entry_mismatch) cause_d = CAUSE_MISMATCH;
+    else if (armed_mismatch || resync_mismatch) cause_d = CAUSE_RB_MISMATCH;
     else if (log_ue_i) cause_d = CAUSE_LOG_UE;
     else if (rb_no_slot_i) cause_d = CAUSE_NO_SLOT;
     else if (ftti_expired) cause_d = CAUSE_FTTI;
@@ -221,6 +225,18 @@ module flm_fault
         RB_ARMED: if (rb_done_i) rb_phase_q <= RB_IDLE;
         default:  rb_phase_q <= RB_IDLE;
       endcase
+    end
+  end
+
+  // RESTORE RE-ARM
+  // A re-arm outside a rollback comes from the restore of an entry or a resynchronization.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_armed_q <= 1'b0;
+    end else if (entry_done_i || resync_done_i || fatal_q) begin
+      restore_armed_q <= 1'b0;
+    end else if (cmp_rearm_i && rb_phase_q == RB_IDLE && !rb_start_o) begin
+      restore_armed_q <= 1'b1;
     end
   end
 
@@ -281,7 +297,9 @@ module flm_fault
 
   assign outvote_o = outvote;
   assign odd_half_o = odd_last_q;
-  assign odd_out_o = vote_phase_q == VOTE_OUT;
+  // Both status bits last from the outvote to the release, while the pairs come back at the
+  // restore's re-arm.
+  assign odd_out_o = vote_phase_q != VOTE_NONE;
   assign resync_req_o = vote_phase_q != VOTE_NONE;
 
   // FTTI TIMER
@@ -419,7 +437,7 @@ module flm_fault
     irq_d = '0;
     irq_d[IRQ_RECOVERABLE] = rb_start_o;
     irq_d[IRQ_FATAL] = fatal_event;
-    irq_d[IRQ_RB_DONE] = rb_done_i || entry_done_i;
+    irq_d[IRQ_RB_DONE] = rb_done_i || entry_done_i || resync_release;
     irq_d[IRQ_CORRECTED] = log_ce_i || slot_ce_i || cb_ce_i || cb_cmd_ce_i;
     irq_d[IRQ_TORN] = slot_torn_i;
     irq_d[IRQ_BUS_ERR] = cb_bus_err_i;
@@ -440,8 +458,8 @@ module flm_fault
       cnt_commit_q <= 1'b0;
       cnt_voted_q <= 1'b0;
     end else begin
-      // A rollback started by a self-test miss alone is not a mismatch.
-      cnt_mismatch_q <= (rb_start_o && (cmp_event || gd_event)) ||
+      // A rollback started by a self-test miss alone is not a mismatch, and an outvote is one.
+      cnt_mismatch_q <= outvote || (rb_start_o && (cmp_event || gd_event)) ||
                         (fatal_event && (cause_d == CAUSE_MISMATCH ||
                                          cause_d == CAUSE_RB_MISMATCH ||
                                          cause_d == CAUSE_CAN_FAILSILENT));
@@ -537,18 +555,22 @@ module flm_fault
   ));
 
   a_odd_half_out :
-  assert property (odd_out_o |-> pair_enable_o == 3'b010 || pair_enable_o == 3'b001);
+  assert property (vote_phase_q == VOTE_OUT && voting |->
+      pair_enable_o == 3'b010 || pair_enable_o == 3'b001);
 
   a_resync_request_held :
   assert property (resync_req_o && voting && !resync_done_i && !rb_start_o && !fatal_event
       |=> resync_req_o || !voting);
+
+  a_no_rollback_in_restore :
+  assert property (restore_armed_q |-> !rb_start_o && !outvote);
 
   a_outvote_with_request :
   assert property (outvote |=> resync_req_o && odd_out_o || !voting);
 
   a_recoverable_miss_starts_rollback :
   assert property (st_recov && !fatal_q && rb_phase_q == RB_IDLE && !fatal_any && cmp_enable_i &&
-      vote_phase_q != VOTE_ARMED |-> rb_start_o);
+      !restore_armed_q |-> rb_start_o);
 
   a_fatal_miss_is_fatal :
   assert property (st_fatal && !fatal_q |-> fatal_event);
