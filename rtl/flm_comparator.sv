@@ -35,7 +35,8 @@ module flm_comparator
   output logic       [NUM_SLICES-1:0]                 cmp_flag_raw_o,
   output logic       [NUM_SLICES-1:0]                 cmp_flag_masked_o,
   output logic                                        cmp_st_can_o,
-  output logic       [    CAN_CH-1:0]                 cmp_can_diff_o
+  output logic       [    CAN_CH-1:0]                 cmp_can_diff_o,
+  output logic       [    CAN_CH-1:0]                 cmp_can_diff_thd_o
 );
 
   // SLICE GEOMETRY
@@ -192,23 +193,25 @@ module flm_comparator
   end
 
   // CAN REFERENCE
-  // The copies' own CAN difference in the enabled pairs, without mask or injection, is the
-  // expected value of the guardian self-test checks.
+  // The copies' own CAN differences of the main with the checker and with the third half,
+  // without mask, tree enable or injection, are the expected values of the guardian self-test
+  // checks on the checker and third inputs.
   logic [CAN_CH-1:0] can_diff_d;
+  logic [CAN_CH-1:0] can_diff_thd_d;
   logic [CAN_CH-1:0] can_diff_q;
+  logic [CAN_CH-1:0] can_diff_thd_q;
 
-  always_comb begin
-    can_diff_d = '0;
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (pair_enable_i[p]) begin
-        can_diff_d |= first_vec[p][SLICE_CAN][CanW-1:0] ^ second_vec[p][SLICE_CAN][CanW-1:0];
-      end
-    end
-  end
+  assign can_diff_d = main_dly_can_tx_i ^ chk_can_tx_i;
+  assign can_diff_thd_d = main_dly_can_tx_i ^ thd_can_tx_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) can_diff_q <= '0;
-    else can_diff_q <= can_diff_d;
+    if (!rst_ni) begin
+      can_diff_q <= '0;
+      can_diff_thd_q <= '0;
+    end else begin
+      can_diff_q <= can_diff_d;
+      can_diff_thd_q <= can_diff_thd_d;
+    end
   end
 
   // STAGE 2
@@ -262,8 +265,9 @@ module flm_comparator
     end
   end
 
-  assign cmp_st_can_o   = st_can_q;
+  assign cmp_st_can_o = st_can_q;
   assign cmp_can_diff_o = can_diff_q;
+  assign cmp_can_diff_thd_o = can_diff_thd_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -336,7 +340,13 @@ module flm_comparator
       (cmp_pair_masked_o[0] | cmp_pair_masked_o[1] | cmp_pair_masked_o[2]));
 
   a_can_reference :
-  assert property ($past(rst_ni) |-> cmp_can_diff_o == $past(can_diff_d));
+  assert property ($past(
+      rst_ni
+  ) |-> cmp_can_diff_o == $past(
+      can_diff_d
+  ) && cmp_can_diff_thd_o == $past(
+      can_diff_thd_d
+  ));
 
   a_masked_channel_probe :
   assert property ($past(
