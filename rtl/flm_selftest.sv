@@ -18,8 +18,10 @@ module flm_selftest
   input logic [NUM_PAIRS-1:0] pair_enable_i,
   input logic cmp_st_can_i,
   input logic [Cfg.can_channels-1:0] cmp_can_diff_i,
+  input logic [Cfg.can_channels-1:0] cmp_can_diff_thd_i,
   input logic [Cfg.can_channels-1:0] gd_st_disagree_i,
   input logic [Cfg.can_channels-1:0] gd_st_compare_i,
+  input logic [Cfg.can_channels-1:0] gd_st_compare_thd_i,
   input logic [Cfg.can_channels-1:0] gd_armed_i,
   input logic [Cfg.can_channels-1:0] gd_mask_i,
   output logic [NUM_SLICES-1:0] cmp_inject_valid_o,
@@ -94,7 +96,7 @@ module flm_selftest
   logic [Channels-1:0] gd_fail_q;
   logic [Channels-1:0] gd_armed_q;
   logic [SliceLatency-1:0] can_masked_q;  // CAN slice injected into a masked channel
-  logic can_expect_q;
+  logic [NUM_PAIRS-1:0] can_expect_q;
   logic [Units-1:0] repeat_q;  // last check of the unit missed
   logic done_q;
   logic miss_q;
@@ -144,7 +146,8 @@ module flm_selftest
 
   // SLICE CHECKS
   // Voting reads the flag of the tree under test. A masked CAN channel is checked through the
-  // probe ahead of the mask, against the guardian's compare of the same cycle.
+  // probe ahead of the mask, against the guardian's compare of the same pair in the same
+  // cycle, which for the checker-third pair is the XOR of its two compares.
   logic [ChannelW-1:0] can_channel;
   logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] slice_observed;
   logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] slice_expected;
@@ -158,7 +161,7 @@ module flm_selftest
     if (can_masked_q[SliceLatency-1]) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
         slice_observed[p][SLICE_CAN] = cmp_st_can_i;
-        slice_expected[p][SLICE_CAN] = can_expect_q;
+        slice_expected[p][SLICE_CAN] = can_expect_q[p];
       end
     end
   end
@@ -167,15 +170,21 @@ module flm_selftest
 
   // GUARDIAN CHECKS
   // An Armed channel shows the injection on either input in its disagreement register, any
-  // other channel in its compare register. Both must hold the inverse of the comparator's own
-  // compare.
+  // other channel in the compare register of the injected input. Both must hold the inverse
+  // of the comparator's own compare of the same pair.
   logic [Channels-1:0] gd_check;
+  logic [Channels-1:0] gd_third;  // check of a third input
+  logic [Channels-1:0] gd_compare;
   logic [Channels-1:0] gd_observed;
+  logic [Channels-1:0] gd_expected;
   logic [Channels-1:0] gd_fail;
 
-  assign gd_check = check_q[0][NUM_SLICES+:Channels] | check_q[0][ThirdBase+:Channels];
-  assign gd_observed = (gd_armed_q & gd_st_disagree_i) | (~gd_armed_q & gd_st_compare_i);
-  assign gd_fail = gd_check & ~(gd_observed ^ cmp_can_diff_i);
+  assign gd_third = check_q[0][ThirdBase+:Channels];
+  assign gd_check = check_q[0][NUM_SLICES+:Channels] | gd_third;
+  assign gd_compare = (gd_third & gd_st_compare_thd_i) | (~gd_third & gd_st_compare_i);
+  assign gd_observed = (gd_armed_q & gd_st_disagree_i) | (~gd_armed_q & gd_compare);
+  assign gd_expected = ~((gd_third & cmp_can_diff_thd_i) | (~gd_third & cmp_can_diff_i));
+  assign gd_fail = gd_check & (gd_observed ^ gd_expected);
 
   // OUTCOME
   // A tree that an outvote took out after its injection is not checked.
@@ -218,7 +227,7 @@ module flm_selftest
       inject_q <= '0;
       check_q <= '0;
       can_masked_q <= '0;
-      can_expect_q <= 1'b0;
+      can_expect_q <= '0;
       gd_armed_q <= '0;
       gd_fail_q <= '0;
       done_q <= 1'b0;
@@ -229,7 +238,10 @@ module flm_selftest
       can_masked_q <= {
         can_masked_q[SliceLatency-2:0], cmp_inject_valid_o[SLICE_CAN] & gd_mask_i[can_channel]
       };
-      can_expect_q <= ~gd_st_compare_i[can_channel];
+      can_expect_q[PAIR_MAIN_CHK] <= ~gd_st_compare_i[can_channel];
+      can_expect_q[PAIR_MAIN_THD] <= ~gd_st_compare_thd_i[can_channel];
+      can_expect_q[PAIR_CHK_THD] <= ~(gd_st_compare_i[can_channel] ^
+                                      gd_st_compare_thd_i[can_channel]);
       gd_armed_q <= gd_armed_i;
       gd_fail_q <= gd_fail;
 
