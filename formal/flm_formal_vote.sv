@@ -83,6 +83,7 @@ module flm_formal_vote
   logic       [NUM_SLICES-1:0]                 flag_masked;
   logic                                        st_can;
   logic       [    CAN_CH-1:0]                 can_diff;
+  logic       [    CAN_CH-1:0]                 can_diff_thd;
   logic                                        fatal_seen;
   logic                                        mismatch;
   logic                                        rb_start;
@@ -131,7 +132,8 @@ module flm_formal_vote
     .cmp_flag_raw_o    (flag_raw),
     .cmp_flag_masked_o (flag_masked),
     .cmp_st_can_o      (st_can),
-    .cmp_can_diff_o    (can_diff)
+    .cmp_can_diff_o    (can_diff),
+    .cmp_can_diff_thd_o(can_diff_thd)
   );
 
   flm_fault u_fault (

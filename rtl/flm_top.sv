@@ -132,6 +132,7 @@ module flm_top
   logic [NUM_SLICES-1:0] cmp_flag_raw;
   logic cmp_st_can;
   logic [CAN_CH-1:0] cmp_can_diff;
+  logic [CAN_CH-1:0] cmp_can_diff_thd;
   logic [NUM_SLICES-1:0] cmp_inject_valid;
   logic [NUM_SLICES-1:0][7:0] cmp_inject_bit;
   flm_pair_e [NUM_SLICES-1:0] cmp_inject_pair;
@@ -414,7 +415,8 @@ module flm_top
     .cmp_flag_raw_o    (cmp_flag_raw),
     .cmp_flag_masked_o (),
     .cmp_st_can_o      (cmp_st_can),
-    .cmp_can_diff_o    (cmp_can_diff)
+    .cmp_can_diff_o    (cmp_can_diff),
+    .cmp_can_diff_thd_o(cmp_can_diff_thd)
   );
 
   // SELF-TEST
@@ -422,31 +424,33 @@ module flm_top
     .Cfg      (Cfg),
     .axi_req_t(axi_req_t)
   ) u_selftest (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .mode_i            (mode),
-    .st_start_i        (st_start),
-    .st_commit_i       (st_commit),
-    .ckpt_abort_i      (ckpt_abort),
-    .cmp_rearm_i       (cmp_rearm),
-    .cmp_flag_raw_i    (cmp_flag_raw),
-    .cmp_pair_raw_i    (cmp_pair_raw),
-    .pair_enable_i     (pair_enable),
-    .cmp_st_can_i      (cmp_st_can),
-    .cmp_can_diff_i    (cmp_can_diff),
-    .gd_st_disagree_i  (gd_st_disagree),
-    .gd_st_compare_i   (gd_st_compare),
-    .gd_armed_i        (gd_armed),
-    .gd_mask_i         (gd_mask),
-    .cmp_inject_valid_o(cmp_inject_valid),
-    .cmp_inject_bit_o  (cmp_inject_bit),
-    .cmp_inject_pair_o (cmp_inject_pair),
-    .gd_inject_o       (gd_inject),
-    .gd_inject_thd_o   (gd_inject_thd),
-    .st_done_o         (st_done),
-    .st_pass_o         (st_pass),
-    .st_miss_o         (st_miss),
-    .st_miss_repeat_o  (st_miss_repeat)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .mode_i             (mode),
+    .st_start_i         (st_start),
+    .st_commit_i        (st_commit),
+    .ckpt_abort_i       (ckpt_abort),
+    .cmp_rearm_i        (cmp_rearm),
+    .cmp_flag_raw_i     (cmp_flag_raw),
+    .cmp_pair_raw_i     (cmp_pair_raw),
+    .pair_enable_i      (pair_enable),
+    .cmp_st_can_i       (cmp_st_can),
+    .cmp_can_diff_i     (cmp_can_diff),
+    .cmp_can_diff_thd_i (cmp_can_diff_thd),
+    .gd_st_disagree_i   (gd_st_disagree),
+    .gd_st_compare_i    (gd_st_compare),
+    .gd_st_compare_thd_i('0),                // no third compare from the guardians yet
+    .gd_armed_i         (gd_armed),
+    .gd_mask_i          (gd_mask),
+    .cmp_inject_valid_o (cmp_inject_valid),
+    .cmp_inject_bit_o   (cmp_inject_bit),
+    .cmp_inject_pair_o  (cmp_inject_pair),
+    .gd_inject_o        (gd_inject),
+    .gd_inject_thd_o    (gd_inject_thd),
+    .st_done_o          (st_done),
+    .st_pass_o          (st_pass),
+    .st_miss_o          (st_miss),
+    .st_miss_repeat_o   (st_miss_repeat)
   );
 
   // FAULT COLLECTION

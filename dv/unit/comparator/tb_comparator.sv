@@ -304,7 +304,8 @@ module tb_comparator;
     .cmp_flag_raw_o    (flag_raw),
     .cmp_flag_masked_o (flag_masked),
     .cmp_st_can_o      (st_can),
-    .cmp_can_diff_o    (can_diff_ref)
+    .cmp_can_diff_o    (can_diff_ref),
+    .cmp_can_diff_thd_o()
   );
 
   flm_fault #(
@@ -401,8 +402,10 @@ module tb_comparator;
     .pair_enable_i     (3'b001),
     .cmp_st_can_i      (st_can),
     .cmp_can_diff_i    (can_diff_ref),
+    .cmp_can_diff_thd_i('0),
     .gd_st_disagree_i  (gd_st_disagree),
     .gd_st_compare_i   (gd_st_compare),
+    .gd_st_compare_thd_i('0),
     .gd_armed_i        (gd_armed),
     .gd_mask_i         (gd_mask),
     .cmp_inject_valid_o(inject_valid),
