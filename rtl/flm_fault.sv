@@ -230,12 +230,13 @@ module flm_fault
 
   // RESTORE RE-ARM
   // A re-arm outside a rollback comes from the restore of an entry or a resynchronization.
+  // The restore of an entry from split is covered by the split mode itself.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_armed_q <= 1'b0;
     end else if (entry_done_i || resync_done_i || fatal_q) begin
       restore_armed_q <= 1'b0;
-    end else if (cmp_rearm_i && rb_phase_q == RB_IDLE && !rb_start_o) begin
+    end else if (cmp_rearm_i && rb_phase_q == RB_IDLE && !rb_start_o && mode_i != MODE_SPLIT) begin
       restore_armed_q <= 1'b1;
     end
   end
