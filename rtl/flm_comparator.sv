@@ -107,32 +107,54 @@ module flm_comparator
   end
 
   // INJECTION DECODE
-  logic [NUM_SLICES-1:0][PadW-1:0] flip;
+  logic [NUM_SLICES-1:0][PadW-1:0] inject_vec;
   logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] pair_flip;
+  logic [NUM_SLICES-1:0][PadW-1:0] flip;  // main-checker tree
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_flip
-    assign flip[s] = cmp_inject_valid_i[s] ? (PadW'(1) << cmp_inject_bit_i[s]) : '0;
+    assign inject_vec[s] = cmp_inject_valid_i[s] ? (PadW'(1) << cmp_inject_bit_i[s]) : '0;
     for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
-      assign pair_flip[p][s] = (cmp_inject_pair_i[s] == flm_pair_e'(p)) ? flip[s] : '0;
+      assign pair_flip[p][s] = (cmp_inject_pair_i[s] == flm_pair_e'(p)) ? inject_vec[s] : '0;
     end
   end
+
+  assign flip = pair_flip[PAIR_MAIN_CHK];
 
   // COMPARE
   // The injection inverts the second operand's bit ahead of the XOR of one tree, so the
   // self-test exercises the gate itself. A masked CAN channel is dropped from every tree from
   // the cycle its mask is asserted, injection included. The guardian raises the mask one cycle
   // after the disagreement, so its first cycle is flagged.
-  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] diff;
+  logic [NUM_SLICES-1:0][PadW-1:0] diff;  // main-checker tree
+  logic [NUM_SLICES-1:0][PadW-1:0] main_thd_diff;
+  logic [NUM_SLICES-1:0][PadW-1:0] chk_thd_diff;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0][PadW-1:0] tree_diff;
   logic [NUM_PAIRS-1:0][CAN_CH-1:0] can_compare;  // with the injection, ahead of the mask
 
-  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_compare
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_can_compare
     assign can_compare[p] = first_vec[p][SLICE_CAN][CanW-1:0] ^
         second_vec[p][SLICE_CAN][CanW-1:0] ^ pair_flip[p][SLICE_CAN][CanW-1:0];
+  end
 
-    always_comb begin
-      diff[p] = first_vec[p] ^ (second_vec[p] ^ pair_flip[p]);
-      diff[p][SLICE_CAN][CanW-1:0] = can_compare[p] & ~gd_mask_i;
-    end
+  always_comb begin
+    diff = main_vec ^ (chk_vec ^ flip);
+    diff[SLICE_CAN][CanW-1:0] = can_compare[PAIR_MAIN_CHK] & ~gd_mask_i;
+  end
+
+  always_comb begin
+    main_thd_diff = main_vec ^ (thd_vec ^ pair_flip[PAIR_MAIN_THD]);
+    main_thd_diff[SLICE_CAN][CanW-1:0] = can_compare[PAIR_MAIN_THD] & ~gd_mask_i;
+  end
+
+  always_comb begin
+    chk_thd_diff = chk_vec ^ (thd_vec ^ pair_flip[PAIR_CHK_THD]);
+    chk_thd_diff[SLICE_CAN][CanW-1:0] = can_compare[PAIR_CHK_THD] & ~gd_mask_i;
+  end
+
+  always_comb begin
+    tree_diff[PAIR_MAIN_CHK] = diff;
+    tree_diff[PAIR_MAIN_THD] = main_thd_diff;
+    tree_diff[PAIR_CHK_THD]  = chk_thd_diff;
   end
 
   // STAGE 1
@@ -150,9 +172,9 @@ module flm_comparator
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
       for (genvar g = 0; g < Groups; g++) begin : g_group
         if (g * GROUP_W < slice_width(s)) begin : g_used
-          assign raw_group_d[p][s][g] = |diff[p][s][g*GROUP_W+:GROUP_W];
+          assign raw_group_d[p][s][g] = |tree_diff[p][s][g*GROUP_W+:GROUP_W];
           assign masked_group_d[p][s][g] =
-              |(diff[p][s][g*GROUP_W+:GROUP_W] & ~pair_flip[p][s][g*GROUP_W+:GROUP_W]);
+              |(tree_diff[p][s][g*GROUP_W+:GROUP_W] & ~pair_flip[p][s][g*GROUP_W+:GROUP_W]);
         end else begin : g_unused
           assign raw_group_d[p][s][g] = 1'b0;
           assign masked_group_d[p][s][g] = 1'b0;
