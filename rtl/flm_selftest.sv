@@ -170,19 +170,17 @@ module flm_selftest
 
   // GUARDIAN CHECKS
   // An Armed channel shows the injection on either input in its disagreement register, any
-  // other channel in the compare register of the injected input. Both must hold the inverse
-  // of the comparator's own compare of the same pair.
+  // other channel in its compare register, each as the compare of the injected input. Both
+  // must hold the inverse of the comparator's own compare of the same pair.
   logic [Channels-1:0] gd_check;
   logic [Channels-1:0] gd_third;  // check of a third input
-  logic [Channels-1:0] gd_compare;
   logic [Channels-1:0] gd_observed;
   logic [Channels-1:0] gd_expected;
   logic [Channels-1:0] gd_fail;
 
   assign gd_third = check_q[0][ThirdBase+:Channels];
   assign gd_check = check_q[0][NUM_SLICES+:Channels] | gd_third;
-  assign gd_compare = (gd_third & gd_st_compare_thd_i) | (~gd_third & gd_st_compare_i);
-  assign gd_observed = (gd_armed_q & gd_st_disagree_i) | (~gd_armed_q & gd_compare);
+  assign gd_observed = (gd_armed_q & gd_st_disagree_i) | (~gd_armed_q & gd_st_compare_i);
   assign gd_expected = ~((gd_third & cmp_can_diff_thd_i) | (~gd_third & cmp_can_diff_i));
   assign gd_fail = gd_check & (gd_observed ^ gd_expected);
 
