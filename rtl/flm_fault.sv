@@ -100,6 +100,7 @@ module flm_fault
   flm_cause_e cause_d;
   rb_phase_e rb_phase_q;
   vote_phase_e vote_phase_q;
+  logic restore_armed_q;  // restore of an entry or resynchronization re-armed, up to its release
   logic fatal_q;
 
   // PAIR FLAGS
@@ -160,10 +161,8 @@ module flm_fault
       !gd_event && !st_miss_i;
 
   // The compare is always on in the lockstep modes. In voting it is off while the restore of
-  // a resynchronization resets the halves, and no rollback may start then, because the
-  // rollback engine is busy with that restore.
-  logic restore_armed_q;  // restore of an entry or resynchronization re-armed, up to its release
-
+  // a resynchronization resets the halves, and no rollback may start then or after the
+  // restore's re-arm, because the rollback engine is busy with that restore.
   assign recov_event = !fatal_q && (mode_i == MODE_ROLLBACK || voting) && cmp_enable_i &&
                        rb_phase_q == RB_IDLE && !restore_armed_q &&
                        ((cmp_event && !vote_clean) || gd_event || st_recov);
