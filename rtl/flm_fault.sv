@@ -396,7 +396,8 @@ module flm_fault
     end else begin
       tick_q <= tick_q + TickW'(1);
       if (!aged) age_q <= age_q + AgeW'(1);
-      if (rb_done_i || resync_release) recovered_q <= 1'b1;
+      if (rb_done_i) recovered_q <= 1'b1;
+      if (resync_release) recovered_q <= 1'b1;
       if (toggle) pin_q <= !pin_q;
 
       // Stop at once on a low pin, or with the inversion that takes it low, so the last level
