@@ -289,13 +289,23 @@ module tb_comparator;
     .chk_retire_i      (chk_retire),
     .chk_stat_i        (chk_stat),
     .chk_can_tx_i      (chk_can_tx),
+    .thd_axi_req_i     (chk_axi_req),
+    .thd_tcm_req_i     (chk_tcm_req),
+    .thd_retire_i      (chk_retire),
+    .thd_stat_i        (chk_stat),
+    .thd_can_tx_i      (chk_can_tx),
+    .pair_enable_i     (3'b001),
     .gd_mask_i         (gd_mask),
     .cmp_inject_valid_i(inject_valid),
     .cmp_inject_bit_i  (inject_bit),
+    .cmp_inject_pair_i ('0),
+    .cmp_pair_raw_o    (),
+    .cmp_pair_masked_o (),
     .cmp_flag_raw_o    (flag_raw),
     .cmp_flag_masked_o (flag_masked),
     .cmp_st_can_o      (st_can),
-    .cmp_can_diff_o    (can_diff_ref)
+    .cmp_can_diff_o    (can_diff_ref),
+    .cmp_can_diff_thd_o()
   );
 
   flm_fault #(
@@ -306,7 +316,7 @@ module tb_comparator;
     .mode_i           (mode),
     .cmp_enable_i     (cmp_enable),
     .cfg_i            (cfg),
-    .cmp_flag_masked_i(flag_masked),
+    .cmp_pair_masked_i({{(NUM_PAIRS - 1) * NUM_SLICES{1'b0}}, flag_masked}),
     .gd_disagree_i    (gd_disagree),
     .gd_repeat_i      (gd_repeat),
     .log_ue_i         (log_ue),
@@ -327,6 +337,7 @@ module tb_comparator;
     .rb_done_i        (rb_done),
     .ckpt_commit_i    (ckpt_commit),
     .mode_done_i      (mode_done),
+    .resync_done_i    (1'b0),
     .cnt_corrected_clear_i(corrected_clear),
     .mismatch_o       (mismatch),
     .fatal_seen_o     (fatal_seen),
@@ -341,7 +352,13 @@ module tb_comparator;
     .cnt_rollback_o   (cnt_rollback),
     .cnt_torn_o       (cnt_torn),
     .cnt_corrected_o  (cnt_corrected),
-    .cnt_commit_o     (cnt_commit)
+    .cnt_commit_o     (cnt_commit),
+    .pair_enable_o    (),
+    .outvote_o        (),
+    .odd_half_o       (),
+    .odd_out_o        (),
+    .resync_req_o     (),
+    .cnt_voted_o      ()
   );
 
   flm_mode_ctrl #(
@@ -381,15 +398,21 @@ module tb_comparator;
     .ckpt_abort_i      (rb_start || fatal),
     .cmp_rearm_i       (cmp_rearm),
     .cmp_flag_raw_i    (flag_raw),
+    .cmp_pair_raw_i    ({{(NUM_PAIRS - 1) * NUM_SLICES{1'b0}}, flag_raw}),
+    .pair_enable_i     (3'b001),
     .cmp_st_can_i      (st_can),
     .cmp_can_diff_i    (can_diff_ref),
+    .cmp_can_diff_thd_i('0),
     .gd_st_disagree_i  (gd_st_disagree),
     .gd_st_compare_i   (gd_st_compare),
+    .gd_st_compare_thd_i('0),
     .gd_armed_i        (gd_armed),
     .gd_mask_i         (gd_mask),
     .cmp_inject_valid_o(inject_valid),
     .cmp_inject_bit_o  (inject_bit),
+    .cmp_inject_pair_o (),
     .gd_inject_o       (gd_inject),
+    .gd_inject_thd_o   (),
     .st_done_o         (st_done),
     .st_pass_o         (st_pass),
     .st_miss_o         (st_miss),
