@@ -169,7 +169,6 @@ module flm_top
   logic gd_clear;
 
   logic [CAN_CH-1:0] gd_inject;
-  logic [CAN_CH-1:0] gd_inject_thd;
   logic st_start;
   logic st_done;
   logic st_pass;
@@ -333,9 +332,6 @@ module flm_top
 
   // THIRD HALF RESET
   assign thd_rst_no = 1'b0;
-
-  // Guardian third inputs, not injected yet
-  assign gd_inject_thd = '0;
 
   flm_lockstep_shell #(
     .Cfg      (Cfg),
