@@ -131,7 +131,8 @@ package flm_pkg;
   localparam int unsigned IRQ_CAN = 7;
   localparam int unsigned IRQ_MODE_DONE = 8;
   localparam int unsigned IRQ_COMMIT = 9;
-  localparam int unsigned NUM_IRQ = 10;
+  localparam int unsigned IRQ_VOTED = 10;
+  localparam int unsigned NUM_IRQ = 11;
 
   // AXI4
   typedef struct packed {
@@ -426,6 +427,10 @@ package flm_pkg;
     logic                  cnt_torn;
     logic                  cnt_corrected;
     logic                  cnt_commit;
+    logic                  cnt_voted;
+    flm_odd_e              odd_half;       // last outvoted half
+    logic                  resync_active;  // resynchronization pending or under way
+    logic                  odd_out;        // an odd half is out of the compare
   } flm_regstat_t;
 
 endpackage
