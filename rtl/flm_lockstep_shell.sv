@@ -12,10 +12,12 @@ module flm_lockstep_shell
   input logic half_rst_req_i,
   input logic fatal_i,
   input logic irq_mask_i,
+  input logic thd_run_i,       // registered, the third half may leave reset
 
   // HALF RESETS
   output logic main_rst_no,
   output logic chk_rst_no,
+  output logic thd_rst_no,
 
   // MAIN HALF INPUTS
   input  axi_rsp_t                         main_axi_rsp_i,
@@ -197,27 +199,38 @@ module flm_lockstep_shell
   assign chk_can_reg_o = delayed.can_reg;
 
   // HALF RESETS
-  // Both halves enter reset in the same cycle, and the checker leaves it Stagger cycles after
-  // the main. Every reset output comes straight from a flop, so it cannot glitch.
+  // Every half enters reset in the same cycle, and the checker leaves it Stagger cycles after
+  // the main. The third half takes the checker's inputs, so it leaves reset only in the cycle
+  // in which the checker does. A run permission that comes while the checker runs waits for
+  // the next release. Every reset output comes straight from a flop, so it cannot glitch.
   logic hold_reset;
   logic main_rst_q;
   logic [Stagger-1:0] chk_rst_q;
+  logic [Stagger-1:0] chk_release;  // next value of each checker stage
+  logic thd_rst_q;
 
   assign hold_reset = half_rst_req_i || fatal_i;
+
+  always_comb begin
+    chk_release[0] = main_rst_q && !hold_reset;
+    for (int i = 1; i < Stagger; i++) chk_release[i] = chk_rst_q[i-1] && !hold_reset;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       main_rst_q <= 1'b0;
       chk_rst_q  <= '0;
+      thd_rst_q  <= 1'b0;
     end else begin
-      main_rst_q   <= !hold_reset;
-      chk_rst_q[0] <= main_rst_q && !hold_reset;
-      for (int i = 1; i < Stagger; i++) chk_rst_q[i] <= chk_rst_q[i-1] && !hold_reset;
+      main_rst_q <= !hold_reset;
+      chk_rst_q  <= chk_release;
+      thd_rst_q  <= chk_release[Stagger-1] && (thd_rst_q || !chk_rst_q[Stagger-1]) && thd_run_i;
     end
   end
 
   assign main_rst_no = main_rst_q;
   assign chk_rst_no  = chk_rst_q[Stagger-1];
+  assign thd_rst_no  = thd_rst_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -295,12 +308,25 @@ module flm_lockstep_shell
   assert property ($rose(chk_rst_no) |-> $past(main_rst_no, Stagger));
 
   a_reset_together :
-  assert property (hold_reset |=> !main_rst_no && !chk_rst_no);
+  assert property (hold_reset |=> !main_rst_no && !chk_rst_no && !thd_rst_no);
+
+  a_third_only_with_checker :
+  assert property (thd_rst_no |-> chk_rst_no);
+
+  a_third_released_with_checker :
+  assert property ($rose(thd_rst_no) |-> $rose(chk_rst_no));
+
+  a_third_held_without_run :
+  assert property (!thd_run_i |=> !thd_rst_no);
 
   // COVER POINTS
   // Interrupt held back by the mask
   c_irq_masked :
   cover property (irq_mask_i && irq_sync_i != '0);
+
+  // Third half released with the checker
+  c_third_released :
+  cover property ($rose(thd_rst_no) && $rose(chk_rst_no));
 `endif
 
 endmodule

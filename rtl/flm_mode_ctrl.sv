@@ -1,4 +1,4 @@
-// Run-time mode changes at a held, committed checkpoint.
+// Run-time mode changes and resynchronizations at a held, committed checkpoint.
 module flm_mode_ctrl
   import flm_pkg::*;
 #(
@@ -11,11 +11,15 @@ module flm_mode_ctrl
   input  flm_regcfg_t                        cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                               fatal_i,
+  input  logic                               rb_start_i,
   input  logic                               rb_active_i,
+  input  logic                               rb_done_i,
   input  logic                               ckpt_commit_i,
+  input  logic                               ckpt_held_i,            // the checkpoint is ours
   input  logic                               restore_done_i,
   input  logic                               cmp_rearm_i,
   input  logic        [Cfg.can_channels-1:0] gd_bus_idle_i,
+  input  logic                               resync_req_i,
   output flm_mode_e                          mode_o,
   output logic                               split_o,                // mode_o is MODE_SPLIT
   output logic                               mode_pending_o,
@@ -26,15 +30,18 @@ module flm_mode_ctrl
   output logic                               restore_req_o,
   output logic                               gd_clear_o,
   output logic        [Cfg.can_channels-1:0] mode_can_reset_o,
-  output logic                               cmp_enable_o
+  output logic                               cmp_enable_o,
+  output logic                               resync_active_o,
+  output logic                               resync_done_o,
+  output logic                               thd_run_o
 );
 
   typedef enum logic [2:0] {
     MC_IDLE     = 3'd0,
     MC_WAIT_RB  = 3'd1,  // a rollback is under way
-    MC_CKPT     = 3'd2,  // mode-change checkpoint requested
-    MC_BUS_IDLE = 3'd3,  // lockstep entry waits for every CAN bus to go idle
-    MC_RESTORE  = 3'd4   // both halves reset and restored from the committed slot
+    MC_CKPT     = 3'd2,  // mode-change or resynchronization checkpoint requested
+    MC_BUS_IDLE = 3'd3,  // an entry waits for every CAN bus to go idle
+    MC_RESTORE  = 3'd4   // every half reset and restored from the committed slot
   } mode_state_e;
 
   mode_state_e state_q;
@@ -43,13 +50,13 @@ module flm_mode_ctrl
   flm_mode_e mode_d;
   flm_mode_e target_q;
   logic [31:0] wait_q;
-  logic request_valid;
-  logic start_valid;  // request served from MC_IDLE
+  logic start_valid;  // mode request to serve from MC_IDLE
   flm_mode_e start_mode;
-  logic next_valid_q;  // request written during a change
+  logic next_valid_q;  // request written while it cannot be served
   flm_mode_e next_mode_q;
   logic bus_ready;
   logic entering;
+  logic own_commit;
   logic done_d;
   logic done_q;
   logic restore_req_d;
@@ -59,16 +66,42 @@ module flm_mode_ctrl
   logic can_reset_d;
   logic can_reset_q;  // 1 in reset, so the controller copies leave reset with the block
   logic split_q;
-  logic entry_armed_q;  // comparator armed during the restore of a lockstep entry
+  logic armed_q;  // comparator re-armed by the restore under way
+  logic thd_run_d;
+  logic thd_run_q;
 
-  assign request_valid = cfg_i.mode_req_pulse &&
-                         cfg_i.mode_req inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT};
-  assign entering = mode_q == MODE_SPLIT && target_q != MODE_SPLIT;
+  // RESYNCHRONIZATION REQUEST
+  logic resync_q;  // pending or under way
+  logic resync_take;
+  logic resync_pending;
+  logic resync_go;
+  logic resync_drop;
+  logic resync_done_d;
+  logic resync_done_q;
 
-  // A MODE write during a change waits until that change has reached its target. The latest
-  // write wins.
-  assign start_valid = request_valid || next_valid_q;
-  assign start_mode = request_valid ? cfg_i.mode_req : next_mode_q;
+  // The request is a level that fault collection drops after the release, and a rollback
+  // cancels it. It is not taken again in the cycles where it may still show a served or
+  // cancelled resynchronization.
+  assign resync_take = resync_req_i && !resync_q && !resync_done_q && !rb_start_i &&
+      !rb_active_i && !rb_done_i && !fatal_i;
+  assign resync_pending = resync_q || resync_take;
+  assign resync_go = state_q == MC_IDLE && resync_pending && !rb_start_i && !fatal_i;
+
+  // The checker of split mode runs its own program and is restored from the main at the next
+  // entry, so a request that arrives there has nothing to repair.
+  assign resync_drop = resync_go && mode_q == MODE_SPLIT;
+
+  // A MODE write waits for a change or resynchronization under way. The latest write wins.
+  assign start_valid = cfg_i.mode_req_pulse || next_valid_q;
+  assign start_mode = cfg_i.mode_req_pulse ? cfg_i.mode_req : next_mode_q;
+
+  // An entry resets every half and the CAN controller copies: a lockstep entry from split and
+  // every entry into voting, whose third half has no state to keep.
+  assign entering = target_q != mode_q && (mode_q == MODE_SPLIT || target_q == MODE_VOTING);
+
+  // Only the commit of a checkpoint started for this controller closes its step. A checkpoint
+  // that was running when the request came commits first with the halves running.
+  assign own_commit = ckpt_commit_i && ckpt_held_i;
 
   // A stuck or busy bus must not hold the pair forever, so the wait is bounded. The guardian
   // places every channel that is not idle at the clear in its Held state.
@@ -82,10 +115,16 @@ module flm_mode_ctrl
     restore_req_d = 1'b0;
     clear_d = 1'b0;
     can_reset_d = 1'b0;
+    resync_done_d = 1'b0;
+    thd_run_d = thd_run_q;
 
     unique case (state_q)
       MC_IDLE: begin
-        if (start_valid && start_mode == mode_q) begin
+        if (resync_drop) begin
+          resync_done_d = 1'b1;
+        end else if (resync_go) begin
+          state_d = MC_CKPT;
+        end else if (start_valid && start_mode == mode_q) begin
           done_d = 1'b1;
         end else if (start_valid) begin
           state_d = rb_active_i ? MC_WAIT_RB : MC_CKPT;
@@ -98,30 +137,43 @@ module flm_mode_ctrl
 
       MC_CKPT: begin
         if (rb_active_i) begin
-          state_d = MC_WAIT_RB;
-        end else if (ckpt_commit_i && entering) begin
+          state_d = target_q == mode_q ? MC_IDLE : MC_WAIT_RB;
+        end else if (own_commit && entering) begin
           state_d = MC_BUS_IDLE;
-        end else if (ckpt_commit_i) begin
+        end else if (own_commit && resync_q && !rb_start_i) begin
+          // The halves are halted at the snapshot, so this checkpoint also serves the
+          // resynchronization. Leaving voting, the third half is not released again.
+          state_d = MC_RESTORE;
+          restore_req_d = 1'b1;
+          if (target_q != MODE_VOTING) thd_run_d = 1'b0;
+        end else if (own_commit) begin
           state_d = MC_IDLE;
           mode_d  = target_q;
-          done_d  = 1'b1;
+          done_d  = target_q != mode_q;
+          if (target_q != MODE_VOTING) thd_run_d = 1'b0;
         end
       end
 
       MC_BUS_IDLE: begin
-        if (bus_ready) begin
+        if (bus_ready && !rb_active_i && !rb_start_i) begin
           state_d = MC_RESTORE;
           restore_req_d = 1'b1;
           can_reset_d = 1'b1;
+          thd_run_d = target_q == MODE_VOTING;
         end
       end
 
       MC_RESTORE: begin
         if (restore_done_i) begin
           state_d = MC_IDLE;
-          mode_d  = target_q;
-          done_d  = 1'b1;
-          clear_d = 1'b1;
+          mode_d = target_q;
+          done_d = target_q != mode_q;
+          clear_d = entering;
+          resync_done_d = resync_q;
+        end else if (rb_done_i) begin
+          // A rollback that started in the cycle of the restore request took the halves
+          // instead, so the restore is asked for again.
+          restore_req_d = 1'b1;
         end
       end
 
@@ -136,6 +188,8 @@ module flm_mode_ctrl
       restore_req_d = 1'b0;
       clear_d = 1'b0;
       can_reset_d = 1'b0;
+      resync_done_d = 1'b0;
+      thd_run_d = thd_run_q;
     end
   end
 
@@ -152,7 +206,10 @@ module flm_mode_ctrl
       clear_q <= 1'b0;
       can_reset_q <= 1'b1;
       split_q <= 1'b0;
-      entry_armed_q <= 1'b0;
+      armed_q <= 1'b0;
+      thd_run_q <= 1'b0;
+      resync_q <= 1'b0;
+      resync_done_q <= 1'b0;
     end else begin
       state_q <= state_d;
       mode_q <= mode_d;
@@ -161,14 +218,31 @@ module flm_mode_ctrl
       clear_q <= clear_d;
       can_reset_q <= can_reset_d;
       split_q <= mode_d == MODE_SPLIT;
-      entry_armed_q <= state_d == MC_RESTORE && (entry_armed_q || cmp_rearm_i);
-      if (state_q == MC_IDLE && start_valid && !fatal_i) target_q <= start_mode;
-      if (state_q == MC_IDLE && !fatal_i) begin
+      armed_q <= state_d == MC_RESTORE && !restore_req_d && (armed_q || cmp_rearm_i);
+      thd_run_q <= thd_run_d;
+      resync_done_q <= resync_done_d;
+
+      // Target of the step started from MC_IDLE
+      if (resync_go && !resync_drop) begin
+        target_q <= mode_q;
+      end else if (state_q == MC_IDLE && start_valid && !fatal_i) begin
+        target_q <= start_mode;
+      end
+
+      // Queued mode request
+      if (state_q == MC_IDLE && !resync_go && !fatal_i) begin
         next_valid_q <= 1'b0;
-      end else if (request_valid && !fatal_i) begin
+      end else if (cfg_i.mode_req_pulse && !fatal_i) begin
         next_valid_q <= 1'b1;
         next_mode_q  <= cfg_i.mode_req;
       end
+
+      if (rb_start_i || resync_done_d) begin
+        resync_q <= 1'b0;
+      end else if (resync_take) begin
+        resync_q <= 1'b1;
+      end
+
       if (state_q != MC_BUS_IDLE) wait_q <= '0;
       else if (wait_q != '1) wait_q <= wait_q + 32'd1;
     end
@@ -177,7 +251,7 @@ module flm_mode_ctrl
   // OUTPUTS
   assign mode_o = mode_q;
   assign split_o = split_q;
-  assign mode_pending_o = state_q != MC_IDLE || next_valid_q;
+  assign mode_pending_o = (state_q != MC_IDLE && target_q != mode_q) || next_valid_q;
   assign mode_done_o = done_q;
   assign mode_ckpt_req_o = state_q == MC_CKPT;
   assign mode_ckpt_hold_o = state_q inside {MC_CKPT, MC_BUS_IDLE, MC_RESTORE};
@@ -185,10 +259,15 @@ module flm_mode_ctrl
   assign restore_req_o = restore_req_q;
   assign gd_clear_o = clear_q;
   assign mode_can_reset_o = {Cfg.can_channels{can_reset_q}};
-  // The comparator of a lockstep entry is armed, and its pipeline cleared, by the re-arm of the
-  // restore, once both halves have held reset long enough. Its checks then run up to and
+  assign resync_active_o = resync_q;
+  assign resync_done_o = resync_done_q;
+  assign thd_run_o = thd_run_q;
+
+  // Every restore clears the comparator from its request, because the halves enter reset
+  // together while the main side is compared Stagger cycles late. The re-arm of the restore
+  // arms it again once both halves have held reset long enough, and its checks run up to and
   // through the release, as after a rollback.
-  assign cmp_enable_o = mode_q != MODE_SPLIT || entry_armed_q;
+  assign cmp_enable_o = state_q == MC_RESTORE ? armed_q : mode_q != MODE_SPLIT;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -197,20 +276,20 @@ module flm_mode_ctrl
   default disable iff (!rst_ni); a_state_legal :
   assert property (state_q inside {MC_IDLE, MC_WAIT_RB, MC_CKPT, MC_BUS_IDLE, MC_RESTORE});
 
-  a_mode_legal :
-  assert property (mode_q inside {MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT});
-
   a_split_flag :
   assert property (split_o == (mode_q == MODE_SPLIT));
 
   a_mode_changes_when_held :
   assert property ($changed(mode_q) |-> $past(mode_ckpt_hold_o) && $past(!rb_active_i));
 
+  a_mode_changes_at_own_commit :
+  assert property ($changed(mode_q) |-> $past(own_commit || restore_done_i));
+
   a_frozen_by_fatal :
   assert property (fatal_i |=> $stable(state_q) && $stable(mode_q));
 
   a_next_served :
-  assert property (state_q == MC_IDLE && next_valid_q && !fatal_i |=> !next_valid_q);
+  assert property (state_q == MC_IDLE && next_valid_q && !resync_go && !fatal_i |=> !next_valid_q);
 
   a_entry_bounded :
   assert property (state_q == MC_BUS_IDLE && !fatal_i |-> wait_q <= cfg_i.entry_timeout);
@@ -218,13 +297,36 @@ module flm_mode_ctrl
   a_lockstep_entry_clears :
   assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i |=> gd_clear_o);
 
-  a_entry_armed_before_release :
-  assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i |-> entry_armed_q);
+  a_armed_before_release :
+  assert property (state_q == MC_RESTORE && restore_done_i |-> armed_q);
+
+  a_restore_clears_comparator :
+  assert property (state_q == MC_RESTORE && !armed_q |-> !cmp_enable_o);
+
+  a_third_runs_in_voting :
+  assert property (thd_run_o |-> mode_q == MODE_VOTING ||
+                   state_q == MC_RESTORE && target_q == MODE_VOTING);
+
+  a_third_runs_after_entry :
+  assert property (mode_q == MODE_VOTING && state_q == MC_IDLE |-> thd_run_o);
+
+  a_resync_done_at_release :
+  assert property (resync_done_o |-> $past(restore_done_i || resync_drop));
+
+  a_restore_while_held :
+  assert property (restore_req_o |-> mode_ckpt_hold_o);
+
+  a_mode_write_waits_for_resync :
+  assert property (resync_go && !resync_drop |=> state_q == MC_CKPT && target_q == mode_q);
 
   // COVER POINTS
   // Lockstep entry waits for bus idle
   c_entry_waits_for_bus :
-  cover property (state_q == MC_BUS_IDLE && !(&gd_bus_idle_i));
+  cover property (state_q == MC_BUS_IDLE && target_q != MODE_VOTING && !(&gd_bus_idle_i));
+
+  // Voting entry waits for bus idle
+  c_voting_entry_waits_for_bus :
+  cover property (state_q == MC_BUS_IDLE && target_q == MODE_VOTING && !(&gd_bus_idle_i));
 
   // Lockstep entry on the timeout
   c_entry_timeout :
@@ -236,7 +338,27 @@ module flm_mode_ctrl
 
   // Mode request during a change
   c_request_in_change :
-  cover property (state_q != MC_IDLE && request_valid);
+  cover property (state_q != MC_IDLE && cfg_i.mode_req_pulse);
+
+  // Resynchronization after a running checkpoint
+  c_resync_after_running_checkpoint :
+  cover property (state_q == MC_CKPT && resync_q && ckpt_commit_i && !ckpt_held_i);
+
+  // Resynchronization at once
+  c_resync_at_once :
+  cover property (resync_go && !resync_drop && !resync_q);
+
+  // Resynchronization cancelled by a rollback
+  c_resync_cancelled :
+  cover property (resync_q && rb_start_i);
+
+  // Mode write during a resynchronization
+  c_mode_write_in_resync :
+  cover property (resync_q && cfg_i.mode_req_pulse);
+
+  // Leaving voting with a resynchronization pending
+  c_exit_with_resync :
+  cover property (state_q == MC_CKPT && own_commit && resync_q && target_q != mode_q);
 `endif
 
 endmodule

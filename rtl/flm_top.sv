@@ -34,12 +34,15 @@ module flm_top
   output logic       [IRQ_W-1:0] chk_irq_o,
 
   // THIRD HALF
-  // It takes the checker's outputs at the system level and runs in voting mode only.
+  // It takes the checker's outputs at the system level and runs in voting mode only. Its
+  // outputs go to the comparator alone.
   output logic       thd_rst_no,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  axi_req_t   thd_axi_req_i,
   input  tcm_req_t   thd_tcm_req_i,
   input  retire_t    thd_retire_i,
   input  core_stat_t thd_stat_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CAN CONTROLLER COPIES
   input  logic         [CAN_CH-1:0] main_can_tx_i,
@@ -51,7 +54,9 @@ module flm_top
   output logic         [CAN_CH-1:0] chk_can_rx_o,
   output can_ctl_t                  chk_can_ctl_o,
   output can_reg_req_t              chk_can_reg_o,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic         [CAN_CH-1:0] thd_can_tx_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SYSTEM AXI4 MASTERS
   output axi_req_t axi_req_o,
@@ -153,6 +158,12 @@ module flm_top
   logic restore_req;
   logic restore_done;
   logic gd_clear;
+  logic resync_req;
+  logic resync_active;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic resync_done;  // for fault collection
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic thd_run;
 
   logic [CAN_CH-1:0] gd_inject;
   logic st_start;
@@ -288,6 +299,7 @@ module flm_top
     stat.cnt_torn = cnt_torn;
     stat.cnt_corrected = cnt_corrected;
     stat.cnt_commit = cnt_commit;
+    stat.resync_active = resync_active;
   end
 
   // CORE CONTROL
@@ -316,8 +328,9 @@ module flm_top
   assign main_tcm_rsp_o = main_tcm_rsp;
   assign main_can_rx_o = rxd_sync;
 
-  // THIRD HALF RESET
-  assign thd_rst_no = 1'b0;
+  // RESYNCHRONIZATION REQUEST
+  // Tied off until fault collection decides outvotes
+  assign resync_req = 1'b0;
 
   flm_lockstep_shell #(
     .Cfg      (Cfg),
@@ -330,8 +343,10 @@ module flm_top
     .half_rst_req_i    (half_rst_req),
     .fatal_i           (fatal),
     .irq_mask_i        (irq_mask),
+    .thd_run_i         (thd_run),
     .main_rst_no       (main_rst_no),
     .chk_rst_no        (chk_rst_no),
+    .thd_rst_no        (thd_rst_no),
     .main_axi_rsp_i    (main_axi_rsp),
     .main_tcm_rsp_i    (main_tcm_rsp),
     .main_ctrl_i       (main_ctrl),
@@ -479,11 +494,15 @@ module flm_top
     .rst_ni               (rst_n),
     .cfg_i                (cfg),
     .fatal_i              (fatal),
+    .rb_start_i           (rb_start),
     .rb_active_i          (rb_active),
+    .rb_done_i            (rb_done),
     .ckpt_commit_i        (ckpt_commit),
+    .ckpt_held_i          (ckpt_hold),
     .restore_done_i       (restore_done),
     .cmp_rearm_i          (cmp_rearm),
     .gd_bus_idle_i        (gd_bus_idle),
+    .resync_req_i         (resync_req),
     .mode_o               (mode),
     .split_o              (split),
     .mode_pending_o       (mode_pending),
@@ -494,7 +513,10 @@ module flm_top
     .restore_req_o        (restore_req),
     .gd_clear_o           (gd_clear),
     .mode_can_reset_o     (mode_can_reset),
-    .cmp_enable_o         (cmp_enable)
+    .cmp_enable_o         (cmp_enable),
+    .resync_active_o      (resync_active),
+    .resync_done_o        (resync_done),
+    .thd_run_o            (thd_run)
   );
 
   // TCM WRITE TAP AND UNDO LOG
