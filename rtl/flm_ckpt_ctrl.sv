@@ -27,7 +27,7 @@ module flm_ckpt_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   output logic       snap_req_o,
   output logic       ckpt_ready_o,
-  output logic       ckpt_hold_o,
+  output logic       ckpt_hold_o,      // a mode-change checkpoint holds the halves
   output logic       ckpt_hold_next_o, // ckpt_hold_o of the next cycle
 
   // LOG, SELF-TEST AND ROLLBACK
@@ -450,6 +450,10 @@ module flm_ckpt_ctrl
   assert property (ckpt_commit_o |-> !rb_active_i);
   a_no_checkpoint_in_split :
   assert property (start && !lockstep |-> mode_ckpt_main_only_i && mode_ckpt_req_i);
+  a_held_only_for_mode_request :
+  assert property (start |=> hold_q == $past(mode_start && mode_ckpt_hold_i));
+  a_held_through_commit :
+  assert property (ckpt_commit_o && hold_q |-> mode_ckpt_hold_i);
 
   // COVER POINTS
   // Trigger before the snap_ack
@@ -468,6 +472,10 @@ module flm_ckpt_ctrl
   // Snap_ack in the rollback start cycle
   c_snap_ack_at_rollback_start :
   cover property (snap_done && rb_start_i);
+
+  // Held checkpoint requested during another one, started after its commit
+  c_held_after_running :
+  cover property (start && mode_start && mode_ckpt_hold_i && $past(state_q == CkptSettle));
 `endif
 
 endmodule

@@ -368,6 +368,10 @@ module flm_rollback
   assert property (restore_valid_o && restore_last_o |-> scan_q != ScanBusy);
   a_release_after_good_slot :
   assert property (release_now |-> slot_good);
+  a_restore_keeps_writes :
+  assert property (restore_done_o |-> !rb_done_o && !replay_req_o);
+  a_restore_not_lost :
+  assert property (restore_req_i && !rb_start_i |-> phase_q == RbIdle);
   a_start_after_commit :
   assert property (start_rb || start_restore |-> committed_i);
   a_target_stable :
@@ -376,6 +380,15 @@ module flm_rollback
   ) && $stable(
       committed_mark_i
   ));
+
+  // COVER POINTS
+  // Restore of a mode entry or resynchronization released
+  c_restore_released :
+  cover property (restore_done_o);
+
+  // Restore asked for again after a rollback took its request cycle
+  c_restore_after_rollback :
+  cover property (restore_req_i && $past(rb_done_o));
 `endif
 
 endmodule
