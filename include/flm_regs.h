@@ -26,6 +26,8 @@
 #define FLM_REG_CNT_TORN          0x088u
 #define FLM_REG_CNT_CORRECTED     0x08Cu
 #define FLM_REG_CNT_COMMIT        0x090u
+#define FLM_REG_CNT_VOTED         0x094u
+#define FLM_REG_VOTE_STATUS       0x098u
 #define FLM_REG_CAN_DBT(c)        (0x0A0u + 4u * (c))
 
 #define FLM_SE_WINDOWS            4u
@@ -47,6 +49,7 @@
 #define FLM_MODE_FAIL_SILENT      0u
 #define FLM_MODE_ROLLBACK         1u
 #define FLM_MODE_SPLIT            2u
+#define FLM_MODE_VOTING           3u
 #define FLM_MODE_PENDING          (1u << 4)
 
 /* CKPT_REQ */
@@ -79,7 +82,8 @@
 #define FLM_IRQ_CAN               (1u << 7)
 #define FLM_IRQ_MODE_DONE         (1u << 8)
 #define FLM_IRQ_COMMIT            (1u << 9)
-#define FLM_IRQ_ALL               0x3FFu
+#define FLM_IRQ_VOTED             (1u << 10)
+#define FLM_IRQ_ALL               0x7FFu
 
 /* STATUS */
 #define FLM_STATUS_MODE_MASK      0x3u
@@ -93,6 +97,14 @@
 #define FLM_STATUS_CONFIG_LOCKED  (1u << 9)
 #define FLM_STATUS_CAN_ARMED_SHIFT 12u
 #define FLM_STATUS_CAN_ARMED_MASK 0x0000F000u
+
+/* VOTE_STATUS */
+#define FLM_VOTE_ODD_MASK         0x3u
+#define FLM_VOTE_ODD_NONE         0u
+#define FLM_VOTE_ODD_CHECKER      1u
+#define FLM_VOTE_ODD_THIRD        2u
+#define FLM_VOTE_RESYNC           (1u << 2)
+#define FLM_VOTE_ODD_OUT          (1u << 3)
 
 /* FAULT_CAUSE */
 #define FLM_CAUSE_MASK            0xFu

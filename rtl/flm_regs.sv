@@ -18,7 +18,7 @@ module flm_regs
 );
 
   localparam int unsigned CountW = 16;
-  localparam int unsigned NumCounters = 5;
+  localparam int unsigned NumCounters = 6;
   localparam int unsigned SeStride = 8;
   localparam int unsigned CanBtStride = 4;
   localparam int unsigned CanWinBaseW = 16;
@@ -28,7 +28,8 @@ module flm_regs
     CNT_ROLLBACK  = 3'd1,
     CNT_TORN      = 3'd2,
     CNT_CORRECTED = 3'd3,
-    CNT_COMMIT    = 3'd4
+    CNT_COMMIT    = 3'd4,
+    CNT_VOTED     = 3'd5
   } counter_e;
 
   if (Cfg.se_windows != SE_WIN || Cfg.can_channels != CAN_CH) begin : gen_bad_cfg
@@ -93,7 +94,6 @@ module flm_regs
   logic                                          read_only;
   logic                                          config_reg;
   logic        [ APB_DATA_W-1:0]                 rdata;
-  logic                                          mode_invalid;
   logic                                          key_refused;
   logic                                          config_refused;
   logic                                          error;
@@ -175,6 +175,11 @@ module flm_regs
       REG_CNT_TORN: rdata = {16'd0, count_q[CNT_TORN]};
       REG_CNT_CORRECTED: rdata = {16'd0, count_q[CNT_CORRECTED]};
       REG_CNT_COMMIT: rdata = {16'd0, count_q[CNT_COMMIT]};
+      REG_CNT_VOTED: rdata = {16'd0, count_q[CNT_VOTED]};
+      REG_VOTE_STATUS: begin
+        read_only = 1'b1;
+        rdata = {28'd0, stat_i.odd_out, stat_i.resync_active, stat_i.odd_half};
+      end
       default: mapped = 1'b0;
     endcase
 
@@ -219,14 +224,9 @@ module flm_regs
     end
   end
 
-  // A MODE write must carry one of the three modes.
-  assign mode_invalid = addr == REG_MODE && !(wdata_masked[1:0] inside {MODE_FAIL_SILENT,
-                                                                       MODE_ROLLBACK,
-                                                                       MODE_SPLIT});
   assign key_refused = addr == REG_KEY && locked_q;
   assign config_refused = config_reg && (!open_q || locked_q);
-  assign error = !mapped || (apb_req_i.pwrite && (read_only || config_refused || key_refused ||
-                                                   mode_invalid));
+  assign error = !mapped || (apb_req_i.pwrite && (read_only || config_refused || key_refused));
 
   // REGISTERED RESPONSE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,12 +401,14 @@ module flm_regs
   assign count_inc[CNT_TORN] = stat_i.cnt_torn;
   assign count_inc[CNT_CORRECTED] = stat_i.cnt_corrected;
   assign count_inc[CNT_COMMIT] = stat_i.cnt_commit;
+  assign count_inc[CNT_VOTED] = stat_i.cnt_voted;
 
   assign count_clear[CNT_MISMATCH] = write_ok && addr == REG_CNT_MISMATCH;
   assign count_clear[CNT_ROLLBACK] = write_ok && addr == REG_CNT_ROLLBACK;
   assign count_clear[CNT_TORN] = write_ok && addr == REG_CNT_TORN;
   assign count_clear[CNT_CORRECTED] = write_ok && addr == REG_CNT_CORRECTED;
   assign count_clear[CNT_COMMIT] = write_ok && addr == REG_CNT_COMMIT;
+  assign count_clear[CNT_VOTED] = write_ok && addr == REG_CNT_VOTED;
 
   for (genvar i = 0; i < NumCounters; i++) begin : gen_counter
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -63,8 +63,8 @@ module tb_regs;
   // HEADER CONSTANTS
   int unsigned h_id, h_key, h_mode, h_ckpt_timer, h_ckpt_req, h_ftti, h_rb_limit;
   int unsigned h_entry_timeout, h_se_en, h_can_win, h_irq_status, h_irq_enable, h_status;
-  int unsigned h_slot0, h_slot1, h_cause;
-  int unsigned h_cnt[5];
+  int unsigned h_slot0, h_slot1, h_cause, h_vote_status;
+  int unsigned h_cnt[6];
   int unsigned h_se_base[SE_WIN], h_se_mask[SE_WIN], h_can_bt[CAN_CH];
   int unsigned h_can_dbt[CAN_CH];
   int unsigned h_key_open, h_key_lock, h_irq_locked_wr, h_count_mask;
@@ -83,14 +83,14 @@ module tb_regs;
   bit config_addr[int unsigned];
   bit m_open, m_locked;
   int unsigned m_irq_status, m_irq_enable;
-  int unsigned m_count[5];
+  int unsigned m_count[6];
   bit m_irq, m_locked_wr, m_mode_pulse, m_ckpt_pulse;
   bit m_pready, m_pslverr, m_corrected_clear;
   int unsigned m_prdata;
   int unsigned m_mode_req;
 
   function automatic bit is_counter(input int unsigned addr, output int index);
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 6; i++) begin
       if (addr == h_cnt[i]) begin
         index = i;
         return 1'b1;
@@ -101,7 +101,7 @@ module tb_regs;
   endfunction
 
   function automatic bit is_read_only(input int unsigned addr);
-    return addr inside {h_id, h_status, h_slot0, h_slot1, h_cause};
+    return addr inside {h_id, h_status, h_slot0, h_slot1, h_cause, h_vote_status};
   endfunction
 
   function automatic bit is_mapped(input int unsigned addr);
@@ -151,6 +151,9 @@ module tb_regs;
       h_slot0: return stat.slot_valid[0] ? stat.slot0_seq : 0;
       h_slot1: return stat.slot_valid[1] ? stat.slot1_seq : 0;
       h_cause: return 32'(stat.cause);
+      h_vote_status:
+      return (32'(stat.odd_half) & hdr("VOTE_ODD_MASK")) |
+          (stat.resync_active ? hdr("VOTE_RESYNC") : 0) | (stat.odd_out ? hdr("VOTE_ODD_OUT") : 0);
       default: return 0;
     endcase
   endfunction
@@ -162,7 +165,6 @@ module tb_regs;
     if (is_read_only(addr)) return 1'b1;
     if (config_addr.exists(addr) && (!m_open || m_locked)) return 1'b1;
     if (addr == h_key && m_locked) return 1'b1;
-    if (addr == h_mode && (wdata_masked & hdr("MODE_MASK")) == 3) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -196,7 +198,7 @@ module tb_regs;
     bit error = model_error(addr, req.pwrite, wdata_masked);
     int unsigned clear = 0;
     int unsigned events;
-    bit inc[5];
+    bit inc[6];
     int index;
 
     m_pslverr = decide && error;
@@ -215,7 +217,8 @@ module tb_regs;
         stat.cnt_rollback,
         stat.cnt_torn,
         stat.cnt_corrected,
-        stat.cnt_commit
+        stat.cnt_commit,
+        stat.cnt_voted
     };
 
     if (write && !error) begin
@@ -243,7 +246,7 @@ module tb_regs;
 
     events = 32'(stat.irq_event) | (m_locked_wr ? h_irq_locked_wr : 0);
     m_irq_status = (m_irq_status & ~clear) | events;
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 6; i++) begin
       if (inc[i] && m_count[i] != h_count_mask) m_count[i]++;
     end
   endtask
@@ -354,10 +357,11 @@ module tb_regs;
     stat.cnt_torn = 0;
     stat.cnt_corrected = 0;
     stat.cnt_commit = 0;
+    stat.cnt_voted = 0;
   endtask
 
   task automatic randomize_status();
-    stat.mode = flm_mode_e'($urandom_range(2));
+    stat.mode = flm_mode_e'($urandom_range(3));
     stat.mode_pending = 1'($urandom);
     stat.rb_active = 1'($urandom);
     stat.fatal = 1'($urandom);
@@ -367,6 +371,9 @@ module tb_regs;
     stat.slot0_seq = $urandom;
     stat.slot1_seq = $urandom;
     stat.can_armed = 4'($urandom);
+    stat.odd_half = flm_odd_e'($urandom_range(2));
+    stat.resync_active = 1'($urandom);
+    stat.odd_out = 1'($urandom);
   endtask
 
   task automatic reset_dut(input int cycles);
@@ -387,12 +394,12 @@ module tb_regs;
           h_can_win == 32'(REG_CAN_WIN) && h_irq_status == 32'(REG_IRQ_STATUS) &&
           h_irq_enable == 32'(REG_IRQ_ENABLE) && h_status == 32'(REG_STATUS) &&
           h_slot0 == 32'(REG_SLOT0_SEQ) && h_slot1 == 32'(REG_SLOT1_SEQ) &&
-          h_cause == 32'(REG_FAULT_CAUSE),
+          h_cause == 32'(REG_FAULT_CAUSE) && h_vote_status == 32'(REG_VOTE_STATUS),
         "header offsets match the package");
     check(
         h_cnt[0] == 32'(REG_CNT_MISMATCH) && h_cnt[1] == 32'(REG_CNT_ROLLBACK) &&
           h_cnt[2] == 32'(REG_CNT_TORN) && h_cnt[3] == 32'(REG_CNT_CORRECTED) &&
-          h_cnt[4] == 32'(REG_CNT_COMMIT),
+          h_cnt[4] == 32'(REG_CNT_COMMIT) && h_cnt[5] == 32'(REG_CNT_VOTED),
         "header counter offsets match the package");
     for (int w = 0; w < SE_WIN; w++) begin
       check(h_se_base[w] == 32'(REG_SE_BASE0) + 8 * w && h_se_mask[w] == 32'(REG_SE_MASK0) + 8 * w,
@@ -407,13 +414,17 @@ module tb_regs;
           "header key values");
     check(hdr("ID_MAJOR") == 1 && hdr("ID_MINOR") == 1, "header release 1.1");
     check(hdr("MODE_FAIL_SILENT") == MODE_FAIL_SILENT && hdr("MODE_ROLLBACK"
-          ) == MODE_ROLLBACK && hdr("MODE_SPLIT") == MODE_SPLIT, "header mode values");
+          ) == MODE_ROLLBACK && hdr("MODE_SPLIT") == MODE_SPLIT && hdr("MODE_VOTING") == MODE_VOTING,
+          "header mode values");
     check(hdr("IRQ_RECOVERABLE") == 1 << IRQ_RECOVERABLE && hdr("IRQ_FATAL"
           ) == 1 << IRQ_FATAL && hdr("IRQ_RB_DONE") == 1 << IRQ_RB_DONE && hdr("IRQ_CORRECTED"
           ) == 1 << IRQ_CORRECTED && hdr("IRQ_TORN") == 1 << IRQ_TORN && hdr("IRQ_BUS_ERR"
           ) == 1 << IRQ_BUS_ERR && hdr("IRQ_LOCKED_WR") == 1 << IRQ_LOCKED_WR && hdr("IRQ_CAN"
           ) == 1 << IRQ_CAN && hdr("IRQ_MODE_DONE") == 1 << IRQ_MODE_DONE && hdr("IRQ_COMMIT"
-          ) == 1 << IRQ_COMMIT && hdr("IRQ_ALL") == (1 << NUM_IRQ) - 1, "header IRQ bits");
+          ) == 1 << IRQ_COMMIT && hdr("IRQ_VOTED") == 1 << IRQ_VOTED && hdr("IRQ_ALL"
+          ) == (1 << NUM_IRQ) - 1, "header IRQ bits");
+    check(hdr("VOTE_ODD_NONE") == ODD_NONE && hdr("VOTE_ODD_CHECKER") == ODD_CHECKER && hdr(
+          "VOTE_ODD_THIRD") == ODD_THIRD, "header odd half values");
     check(hdr("CAUSE_NONE") == CAUSE_NONE && hdr("CAUSE_MISMATCH") == CAUSE_MISMATCH && hdr(
           "CAUSE_RB_MISMATCH") == CAUSE_RB_MISMATCH && hdr("CAUSE_LOG_UE") == CAUSE_LOG_UE && hdr(
           "CAUSE_NO_SLOT") == CAUSE_NO_SLOT && hdr("CAUSE_FTTI") == CAUSE_FTTI && hdr(
@@ -447,7 +458,7 @@ module tb_regs;
     end
     expect_read(h_irq_status, 0, "IRQ_STATUS reset");
     expect_read(h_irq_enable, 0, "IRQ_ENABLE reset");
-    for (int i = 0; i < 5; i++) expect_read(h_cnt[i], 0, "counter reset");
+    for (int i = 0; i < 6; i++) expect_read(h_cnt[i], 0, "counter reset");
     expect_read(h_ckpt_req, 0, "CKPT_REQ reads zero");
     check(cfg.mode_req == MODE_FAIL_SILENT && !irq && !locked_wr, "outputs after reset");
   endtask
@@ -506,9 +517,9 @@ module tb_regs;
     check(cfg.mode_req_pulse && cfg.mode_req == MODE_ROLLBACK, "mode request pulse");
     @(negedge clk);
     check(!cfg.mode_req_pulse, "mode request pulse lasts one cycle");
-    wr(h_mode, 3);
-    check(last_err, "MODE value 3 refused");
-    check(cfg.mode_req == MODE_ROLLBACK, "refused MODE write keeps the request");
+    wr(h_mode, 32'(MODE_VOTING));
+    check(!last_err, "MODE write of voting accepted");
+    check(cfg.mode_req_pulse && cfg.mode_req == MODE_VOTING, "voting request pulse");
     wr(h_ckpt_req, hdr("CKPT_REQ_SW"));
     check(cfg.ckpt_sw_req, "software checkpoint pulse");
     wr(h_key, 32'h0);
@@ -516,10 +527,10 @@ module tb_regs;
   endtask
 
   task automatic test_read_only_and_unmapped();
-    int unsigned read_only[5];
+    int unsigned read_only[6];
     int unsigned unmapped [5];
-    read_only = '{h_id, h_status, h_slot0, h_slot1, h_cause};
-    unmapped  = '{32'h098, 32'h0FC, 32'hFFC, 32'h006, 32'h04C};
+    read_only = '{h_id, h_status, h_slot0, h_slot1, h_cause, h_vote_status};
+    unmapped  = '{32'h09C, 32'h0FC, 32'hFFC, 32'h006, 32'h04C};
     foreach (read_only[i]) begin
       int unsigned addr = read_only[i];
       wr(addr, $urandom);
@@ -712,7 +723,8 @@ module tb_regs;
         h_slot0,
         h_slot1,
         h_cause,
-        12'h098,
+        h_vote_status,
+        12'h09C,
         12'h002
     };
     foreach (h_cnt[i]) addresses.push_back(h_cnt[i]);
@@ -734,6 +746,7 @@ module tb_regs;
       stat.cnt_torn = 1'($urandom);
       stat.cnt_corrected = 1'($urandom);
       stat.cnt_commit = 1'($urandom);
+      stat.cnt_voted = 1'($urandom);
       if ($urandom_range(199) == 0) begin
         reset_dut($urandom_range(1, 3));
       end else begin
@@ -767,12 +780,14 @@ module tb_regs;
     h_slot0 = hdr("REG_SLOT0_SEQ");
     h_slot1 = hdr("REG_SLOT1_SEQ");
     h_cause = hdr("REG_FAULT_CAUSE");
+    h_vote_status = hdr("REG_VOTE_STATUS");
     h_cnt = '{
         hdr("REG_CNT_MISMATCH"),
         hdr("REG_CNT_ROLLBACK"),
         hdr("REG_CNT_TORN"),
         hdr("REG_CNT_CORRECTED"),
-        hdr("REG_CNT_COMMIT")
+        hdr("REG_CNT_COMMIT"),
+        hdr("REG_CNT_VOTED")
     };
     for (int w = 0; w < SE_WIN; w++) begin
       h_se_base[w] = flm_hdr_se_base(w);
