@@ -27,6 +27,13 @@ module flm_top
   output core_ctrl_t             chk_ctrl_o,
   output logic       [IRQ_W-1:0] chk_irq_o,
 
+  // THIRD HALF
+  output logic       thd_rst_no,
+  input  axi_req_t   thd_axi_req_i,
+  input  tcm_req_t   thd_tcm_req_i,
+  input  retire_t    thd_retire_i,
+  input  core_stat_t thd_stat_i,
+
   // CAN CONTROLLER COPIES
   input  logic         [CAN_CH-1:0] main_can_tx_i,
   output logic         [CAN_CH-1:0] main_can_rx_o,
@@ -37,6 +44,7 @@ module flm_top
   output logic         [CAN_CH-1:0] chk_can_rx_o,
   output can_ctl_t                  chk_can_ctl_o,
   output can_reg_req_t              chk_can_reg_o,
+  input  logic         [CAN_CH-1:0] thd_can_tx_i,
 
   // SYSTEM AXI4 MASTERS
   output axi_req_t axi_req_o,
@@ -88,6 +96,11 @@ module flm_top
     .chk_stat_i       (chk_stat_i),
     .chk_ctrl_o       (chk_ctrl_o),
     .chk_irq_o        (chk_irq_o),
+    .thd_rst_no       (thd_rst_no),
+    .thd_axi_req_i    (thd_axi_req_i),
+    .thd_tcm_req_i    (thd_tcm_req_i),
+    .thd_retire_i     (thd_retire_i),
+    .thd_stat_i       (thd_stat_i),
     .main_can_tx_i    (main_can_tx_i),
     .main_can_rx_o    (main_can_rx_o),
     .main_can_ctl_o   (main_can_ctl_o),
@@ -97,6 +110,7 @@ module flm_top
     .chk_can_rx_o     (chk_can_rx_o),
     .chk_can_ctl_o    (chk_can_ctl_o),
     .chk_can_reg_o    (chk_can_reg_o),
+    .thd_can_tx_i     (thd_can_tx_i),
     .axi_req_o        (axi_req_o),
     .axi_rsp_i        (axi_rsp_i),
     .chk_axi_req_o    (chk_axi_req_o),
