@@ -61,14 +61,15 @@ export ADDITIONAL_GDS = $(foreach macro,$(FLM_MACROS),$(FLM_SRAM)/gds/$(macro).g
 export CORNERS = slow fast
 
 # FLOORPLAN
-# The outline is set by the edges, not by a utilization. About 2,700 signal
-# pins three tracks apart take 3,900 um of edge, which the east and west
+# The outline is set by the edges, not by a utilization. About 3,200 signal
+# pins three tracks apart take 4,600 um of edge, which the east and west
 # edges and the ends of the north and south edges beside the macro rows of
-# macros.tcl give on a 2,400 um die. The cells and macros fill about a third
-# of the core. The core ring sits in the 20 um margin.
+# macros.tcl give on a die of 2,400 by 2,800 um. The third half's 500 pins
+# took the 400 um added to the height. The cells and macros fill about a
+# third of the core. The core ring sits in the 20 um margin.
 ifneq ($(PNR_SIZE),unit)
-export DIE_AREA = 0 0 2400 2400
-export CORE_AREA = 20 20 2380 2380
+export DIE_AREA = 0 0 2400 2800
+export CORE_AREA = 20 20 2380 2780
 export IO_CONSTRAINTS = $(FLM_ROOT)/syn/pnr/io.tcl
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 # At a density of 0.50 the cells crowded the south-east quarter up to 60 %

@@ -26,12 +26,13 @@ proc flm_block {region names} {
 }
 
 # PIN REGIONS
-# Regions are in microns along the edges of the 2,400 um die of config.mk.
-# The macro rows of macros.tcl take the north edge up to about x = 2,190 and
-# the south edge up to about x = 2,120, and stand against the west edge, so
-# the west pins keep between them and the east edge takes the most. The pins
-# are placed again after global placement, and the constraints are stored in
-# the database, so both placements keep them.
+# Regions are in microns along the edges of the 2,400 by 2,800 um die of
+# config.mk. The macro rows of macros.tcl take the north edge up to about
+# x = 2,190 and the south edge up to about x = 2,120, and stand against the
+# west edge, so the west pins keep between them (y = 100 to 2,650) and the
+# east edge takes the most. The pins are placed again after global
+# placement, and the constraints are stored in the database, so both
+# placements keep them.
 
 # Field offsets of the packed request structs, lowest field first
 set strb_w 8
@@ -74,6 +75,11 @@ foreach {region core_req core_rsp mem_req mem_rsp} {
   flm_block $region $block
 }
 
+# EAST EDGE: THIRD HALF TCM REQUESTS
+# Above the TCM ports of the main and the checker. They go to the comparator
+# alone.
+set_io_pin_constraint -region right:2315-2455 -pin_names [flm_ports thd_tcm_req_i]
+
 # EAST EDGE: MAIN AXI4 SLAVE AND SYSTEM MASTER
 # Below the TCM ports, beside the commit buffer at the east end of the beat
 # row, the slave port above the master port.
@@ -82,20 +88,21 @@ set_io_pin_constraint -region right:470-890 -pin_names [flm_ports axi_req_o axi_
 
 # EAST AND SOUTH EDGES: CAN
 # The CAN pins wrap the south-east corner. TXD is gated by the checker copy's
-# TX in the same cycle, so each pair sits side by side.
+# and the third copy's TX in the same cycle, so each channel's three pins
+# sit side by side.
 set_io_pin_constraint -region right:60-460 \
   -pin_names [flm_ports main_can_* chk_can_rx_o chk_can_ctl_o chk_can_reg_o can_rxd_i]
 set block {}
 for {set bit 0} {$bit < 4} {incr bit} {
-  lappend block "chk_can_tx_i\[$bit\]" "can_txd_o\[$bit\]"
+  lappend block "chk_can_tx_i\[$bit\]" "thd_can_tx_i\[$bit\]" "can_txd_o\[$bit\]"
 }
 flm_block right:30-50 $block
 
 # SOUTH EDGE: CLOCK, RESETS, APB AND SAFETY OUTPUTS
 # East of the 8-bit slot tile at the end of the beat row
 set_io_pin_constraint -region bottom:2150-2370 \
-  -pin_names [flm_ports clk_i rst_ni main_rst_no chk_rst_no main_irq_o chk_irq_o irq_i \
-    apb_req_i apb_rsp_o err_o irq_o rst_req_o]
+  -pin_names [flm_ports clk_i rst_ni main_rst_no chk_rst_no thd_rst_no main_irq_o chk_irq_o \
+    irq_i apb_req_i apb_rsp_o err_o irq_o rst_req_o]
 
 # WEST EDGE: CHECKER AXI4 SLAVE, TRACES AND CORE CONTROL
 # Between the macro rows. The checker's slave port and its split-mode
@@ -116,3 +123,9 @@ for {set bit 0} {$bit < 82} {incr bit} {
 flm_block left:1170-1410 $block
 set_io_pin_constraint -region left:190-1160 \
   -pin_names [flm_ports main_retire_i chk_retire_i main_stat_i chk_stat_i main_ctrl_o chk_ctrl_o]
+
+# WEST EDGE: THIRD HALF REQUESTS, TRACE AND STATUS
+# Above the checker's slave port, up to the slot tile at the west end of the
+# north row. They go to the comparator alone, as the checker's do.
+set_io_pin_constraint -region left:2010-2650 \
+  -pin_names [flm_ports thd_axi_req_i thd_retire_i thd_stat_i]
