@@ -12,7 +12,7 @@ module flm_lockstep_shell
   input logic half_rst_req_i,
   input logic fatal_i,
   input logic irq_mask_i,
-  input logic thd_run_i,       // registered, the third half may leave reset
+  input logic thd_run_i,       // the third half may leave reset from the next cycle
 
   // HALF RESETS
   output logic main_rst_no,

@@ -41,7 +41,8 @@ module flm_mode_ctrl
     MC_WAIT_RB  = 3'd1,  // a rollback is under way
     MC_CKPT     = 3'd2,  // mode-change or resynchronization checkpoint requested
     MC_BUS_IDLE = 3'd3,  // an entry waits for every CAN bus to go idle
-    MC_RESTORE  = 3'd4   // every half reset and restored from the committed slot
+    MC_RESTORE  = 3'd4,  // every half reset and restored from the committed slot
+    MC_RELEASE  = 3'd5   // the main's halt falls, and the mode changes in the next cycle
   } mode_state_e;
 
   mode_state_e state_q;
@@ -76,6 +77,8 @@ module flm_mode_ctrl
   logic resync_pending;
   logic resync_go;
   logic resync_drop;
+  logic resync_start;  // resynchronization checkpoint requested from MC_IDLE
+  logic resync_turn;  // a mode change gives way to a resynchronization
   logic resync_done_d;
   logic resync_done_q;
 
@@ -90,6 +93,15 @@ module flm_mode_ctrl
   // The checker of split mode runs its own program and is restored from the main at the next
   // entry, so a request that arrives there has nothing to repair.
   assign resync_drop = resync_go && mode_q == MODE_SPLIT;
+
+  // The checkpoint is asked for in the cycle of the request, so snap_req rises in the next.
+  assign resync_start = resync_go && !resync_drop;
+
+  // An outvote during a mode change turns it into a resynchronization and queues the change
+  // behind it. A mode-change checkpoint already started commits as an ordinary one, with the
+  // halves still halted, and the resynchronization takes the next checkpoint.
+  assign resync_turn = state_q == MC_CKPT && target_q != mode_q && resync_q && !rb_start_i &&
+      !rb_active_i && (!ckpt_held_i || own_commit) && !fatal_i;
 
   // A MODE write waits for a change or resynchronization under way. The latest write wins.
   assign start_valid = cfg_i.mode_req_pulse || next_valid_q;
@@ -122,7 +134,7 @@ module flm_mode_ctrl
       MC_IDLE: begin
         if (resync_drop) begin
           resync_done_d = 1'b1;
-        end else if (resync_go) begin
+        end else if (resync_start) begin
           state_d = MC_CKPT;
         end else if (start_valid && start_mode == mode_q) begin
           done_d = 1'b1;
@@ -138,19 +150,18 @@ module flm_mode_ctrl
       MC_CKPT: begin
         if (rb_active_i) begin
           state_d = target_q == mode_q ? MC_IDLE : MC_WAIT_RB;
+        end else if (resync_turn) begin
+          state_d = MC_CKPT;
         end else if (own_commit && entering) begin
           state_d = MC_BUS_IDLE;
-        end else if (own_commit && resync_q && !rb_start_i) begin
-          // The halves are halted at the snapshot, so this checkpoint also serves the
-          // resynchronization. Leaving voting, the third half is not released again.
-          state_d = MC_RESTORE;
-          restore_req_d = 1'b1;
-          if (target_q != MODE_VOTING) thd_run_d = 1'b0;
+        end else if (own_commit && target_q == mode_q) begin
+          state_d = rb_start_i ? MC_IDLE : MC_RESTORE;
+          restore_req_d = !rb_start_i;
         end else if (own_commit) begin
           state_d = MC_IDLE;
-          mode_d  = target_q;
-          done_d  = target_q != mode_q;
-          if (target_q != MODE_VOTING) thd_run_d = 1'b0;
+          mode_d = target_q;
+          done_d = 1'b1;
+          thd_run_d = target_q == MODE_VOTING;
         end
       end
 
@@ -165,16 +176,20 @@ module flm_mode_ctrl
 
       MC_RESTORE: begin
         if (restore_done_i) begin
-          state_d = MC_IDLE;
-          mode_d = target_q;
-          done_d = target_q != mode_q;
-          clear_d = entering;
+          state_d = MC_RELEASE;
           resync_done_d = resync_q;
         end else if (rb_done_i) begin
           // A rollback that started in the cycle of the restore request took the halves
           // instead, so the restore is asked for again.
           restore_req_d = 1'b1;
         end
+      end
+
+      MC_RELEASE: begin
+        state_d = MC_IDLE;
+        mode_d  = target_q;
+        done_d  = target_q != mode_q;
+        clear_d = entering;
       end
 
       default: state_d = MC_IDLE;
@@ -218,28 +233,33 @@ module flm_mode_ctrl
       clear_q <= clear_d;
       can_reset_q <= can_reset_d;
       split_q <= mode_d == MODE_SPLIT;
-      armed_q <= state_d == MC_RESTORE && !restore_req_d && (armed_q || cmp_rearm_i);
+      armed_q <= state_d inside {MC_RESTORE, MC_RELEASE} && !restore_req_d &&
+          (armed_q || cmp_rearm_i);
       thd_run_q <= thd_run_d;
       resync_done_q <= resync_done_d;
 
-      // Target of the step started from MC_IDLE
-      if (resync_go && !resync_drop) begin
+      // Target of the step, the mode itself for a resynchronization
+      if (resync_start || resync_turn) begin
         target_q <= mode_q;
       end else if (state_q == MC_IDLE && start_valid && !fatal_i) begin
         target_q <= start_mode;
       end
 
-      // Queued mode request
+      // Queued mode request, the newest first
       if (state_q == MC_IDLE && !resync_go && !fatal_i) begin
         next_valid_q <= 1'b0;
       end else if (cfg_i.mode_req_pulse && !fatal_i) begin
         next_valid_q <= 1'b1;
         next_mode_q  <= cfg_i.mode_req;
+      end else if (resync_turn && !next_valid_q) begin
+        next_valid_q <= 1'b1;
+        next_mode_q  <= target_q;
       end
 
-      if (rb_start_i || resync_done_d) begin
+      // Pending from the request to the cycle after the release
+      if (rb_start_i || resync_done_q) begin
         resync_q <= 1'b0;
-      end else if (resync_take) begin
+      end else if (resync_take && !resync_drop) begin
         resync_q <= 1'b1;
       end
 
@@ -253,37 +273,46 @@ module flm_mode_ctrl
   assign split_o = split_q;
   assign mode_pending_o = (state_q != MC_IDLE && target_q != mode_q) || next_valid_q;
   assign mode_done_o = done_q;
-  assign mode_ckpt_req_o = state_q == MC_CKPT;
-  assign mode_ckpt_hold_o = state_q inside {MC_CKPT, MC_BUS_IDLE, MC_RESTORE};
+  assign mode_ckpt_req_o = state_q == MC_CKPT || resync_start;
+  // The hold ends in the cycle the restore is done, so the main's halt falls in the next.
+  assign mode_ckpt_hold_o = state_q inside {MC_CKPT, MC_BUS_IDLE} || resync_start ||
+      state_q == MC_RESTORE && !restore_done_i;
   assign mode_ckpt_main_only_o = mode_ckpt_hold_o && mode_q == MODE_SPLIT;
   assign restore_req_o = restore_req_q;
   assign gd_clear_o = clear_q;
   assign mode_can_reset_o = {Cfg.can_channels{can_reset_q}};
-  assign resync_active_o = resync_q;
+  assign resync_active_o = resync_q || resync_take && !resync_drop;
   assign resync_done_o = resync_done_q;
-  assign thd_run_o = thd_run_q;
+  assign thd_run_o = thd_run_d;
 
   // Every restore clears the comparator from its request, because the halves enter reset
   // together while the main side is compared Stagger cycles late. The re-arm of the restore
   // arms it again once both halves have held reset long enough, and its checks run up to and
   // through the release, as after a rollback.
-  assign cmp_enable_o = state_q == MC_RESTORE ? armed_q : mode_q != MODE_SPLIT;
+  assign cmp_enable_o = state_q inside {MC_RESTORE, MC_RELEASE} ? armed_q : mode_q != MODE_SPLIT;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_state_legal :
-  assert property (state_q inside {MC_IDLE, MC_WAIT_RB, MC_CKPT, MC_BUS_IDLE, MC_RESTORE});
+  assert property (state_q inside {MC_IDLE, MC_WAIT_RB, MC_CKPT, MC_BUS_IDLE, MC_RESTORE,
+                                   MC_RELEASE});
 
   a_split_flag :
   assert property (split_o == (mode_q == MODE_SPLIT));
 
   a_mode_changes_when_held :
-  assert property ($changed(mode_q) |-> $past(mode_ckpt_hold_o) && $past(!rb_active_i));
+  assert property ($changed(
+      mode_q
+  ) |-> $past(
+      mode_ckpt_hold_o || state_q == MC_RELEASE
+  ) && $past(
+      !rb_active_i
+  ));
 
   a_mode_changes_at_own_commit :
-  assert property ($changed(mode_q) |-> $past(own_commit || restore_done_i));
+  assert property ($changed(mode_q) |-> $past(own_commit || state_q == MC_RELEASE));
 
   a_frozen_by_fatal :
   assert property (fatal_i |=> $stable(state_q) && $stable(mode_q));
@@ -304,20 +333,26 @@ module flm_mode_ctrl
   assert property (state_q == MC_RESTORE && !armed_q |-> !cmp_enable_o);
 
   a_third_runs_in_voting :
-  assert property (thd_run_o |-> mode_q == MODE_VOTING ||
-                   state_q == MC_RESTORE && target_q == MODE_VOTING);
+  assert property (thd_run_q |-> mode_q == MODE_VOTING ||
+                   state_q inside {MC_RESTORE, MC_RELEASE} && target_q == MODE_VOTING);
 
   a_third_runs_after_entry :
-  assert property (mode_q == MODE_VOTING && state_q == MC_IDLE |-> thd_run_o);
+  assert property (mode_q == MODE_VOTING && state_q == MC_IDLE |-> thd_run_q);
+
+  a_third_held_from_exit :
+  assert property (mode_q == MODE_VOTING && mode_d != MODE_VOTING |-> !thd_run_o);
 
   a_resync_done_at_release :
-  assert property (resync_done_o |-> $past(restore_done_i || resync_drop));
+  assert property (resync_done_o |-> $past(state_q == MC_RESTORE && restore_done_i || resync_drop));
+
+  a_resync_cleared_after_release :
+  assert property (resync_done_o && !resync_drop |=> !resync_q);
 
   a_restore_while_held :
   assert property (restore_req_o |-> mode_ckpt_hold_o);
 
   a_mode_write_waits_for_resync :
-  assert property (resync_go && !resync_drop |=> state_q == MC_CKPT && target_q == mode_q);
+  assert property (resync_start |=> state_q == MC_CKPT && target_q == mode_q);
 
   // COVER POINTS
   // Lockstep entry waits for bus idle
@@ -342,11 +377,12 @@ module flm_mode_ctrl
 
   // Resynchronization after a running checkpoint
   c_resync_after_running_checkpoint :
-  cover property (state_q == MC_CKPT && resync_q && ckpt_commit_i && !ckpt_held_i);
+  cover property (state_q == MC_CKPT && resync_q && target_q == mode_q && ckpt_commit_i &&
+                  !ckpt_held_i);
 
   // Resynchronization at once
   c_resync_at_once :
-  cover property (resync_go && !resync_drop && !resync_q);
+  cover property (resync_start && !resync_q);
 
   // Resynchronization cancelled by a rollback
   c_resync_cancelled :
@@ -356,9 +392,13 @@ module flm_mode_ctrl
   c_mode_write_in_resync :
   cover property (resync_q && cfg_i.mode_req_pulse);
 
-  // Leaving voting with a resynchronization pending
-  c_exit_with_resync :
-  cover property (state_q == MC_CKPT && own_commit && resync_q && target_q != mode_q);
+  // Mode-change checkpoint turned ordinary by an outvote
+  c_mode_checkpoint_ordinary :
+  cover property (resync_turn && own_commit);
+
+  // Mode change turned into a resynchronization before its checkpoint
+  c_mode_change_gives_way :
+  cover property (resync_turn && !ckpt_held_i);
 `endif
 
 endmodule

@@ -240,6 +240,7 @@ module flm_top
   logic restore_last;
 
   axi_rsp_t main_axi_rsp;
+  flm_mode_e cb_mode;
   logic cb_ckpt_req;
   logic cb_bus_err;
   logic cb_ce;
@@ -692,6 +693,9 @@ module flm_top
   );
 
   // OUTPUT COMMIT BUFFER
+  // Voting holds, releases and drops writes and side-effecting reads as rollback mode does.
+  assign cb_mode = mode == MODE_VOTING ? MODE_ROLLBACK : mode;
+
   flm_commit_buf #(
     .Cfg      (Cfg),
     .axi_req_t(axi_req_t),
@@ -699,7 +703,7 @@ module flm_top
   ) u_commit_buf (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
-    .mode_i           (mode),
+    .mode_i           (cb_mode),
     .cfg_i            (cfg),
     .snap_req_i       (main_ctrl_o.snap_req),
     .halt_i           (main_ctrl_o.halt),
