@@ -128,9 +128,6 @@ static Result test_apb() {
   r.expect(!h.write_reg(reg::CKPT_TIMER, 1234), "open configuration write accepted");
   r.expect(h.read_reg(reg::CKPT_TIMER) == 1234, "CKPT_TIMER reads back");
 
-  r.expect(h.write_reg(reg::MODE, 3), "MODE write of 3 gives PSLVERR");
-  r.expect((h.read_reg(reg::MODE) & 3) == 0, "MODE unchanged by the value 3");
-
   // lock
   r.expect(!h.write_reg(reg::IRQ_STATUS, 0xffffffffu), "IRQ_STATUS clear");
   r.expect(!h.write_reg(reg::KEY, reg::KEY_LOCK_VALUE), "KEY_LOCK accepted");

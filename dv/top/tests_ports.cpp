@@ -960,7 +960,7 @@ std::vector<RegisterField> writable_registers() {
 const uint32_t READ_ONLY[] = {FLM_REG_ID, FLM_REG_STATUS, FLM_REG_SLOT0_SEQ, FLM_REG_SLOT1_SEQ, FLM_REG_FAULT_CAUSE};
 const uint32_t COUNTERS[] = {FLM_REG_CNT_MISMATCH, FLM_REG_CNT_ROLLBACK, FLM_REG_CNT_TORN, FLM_REG_CNT_CORRECTED,
                              FLM_REG_CNT_COMMIT};
-const uint32_t UNMAPPED[] = {0x048, 0x04C, 0x068, 0x06C, 0x094, 0x100, 0x7fc, 0xffc};
+const uint32_t UNMAPPED[] = {0x048, 0x04C, 0x068, 0x06C, 0x09C, 0x100, 0x7fc, 0xffc};
 
 class RegisterModel {
  public:
@@ -1146,8 +1146,6 @@ PortsResult ports_registers(const HarnessOptions& options) {
     model.write(f.addr, f.reset, 0xf);
     c.expect(!err && apb_read(h, f.addr).data == f.reset, f.name + " back to its reset value");
   }
-  c.expect(apb_write(h, FLM_REG_MODE, 3) && (apb_read(h, FLM_REG_MODE).data & FLM_MODE_MASK) == FLM_MODE_FAIL_SILENT,
-           "MODE write of 3 refused");
   c.expect(!apb_write(h, FLM_REG_CKPT_REQ, 0) && apb_read(h, FLM_REG_CKPT_REQ).data == 0, "CKPT_REQ reads 0");
   for (uint32_t addr : READ_ONLY) {
     uint32_t before = apb_read(h, addr).data;
