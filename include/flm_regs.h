@@ -34,7 +34,7 @@
 #define FLM_CAN_CHANNELS          4u
 
 /* Values */
-#define FLM_ID_VALUE              0x464C4D11u
+#define FLM_ID_VALUE              0x464C4D12u
 #define FLM_ID_MAJOR(id)          (((id) >> 4) & 0xFu)
 #define FLM_ID_MINOR(id)          ((id) & 0xFu)
 #define FLM_KEY_OPEN              0xA5C35A3Cu

@@ -374,7 +374,7 @@ package flm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CAN_DBT0 = 12'h0A0;  // channel c at 0x0A0 + 4c
 
   // "FLM" and the release, major in bits 7:4 and minor in bits 3:0
-  localparam logic [APB_DATA_W-1:0] REG_ID_VALUE = 32'h464C_4D11;
+  localparam logic [APB_DATA_W-1:0] REG_ID_VALUE = 32'h464C_4D12;
   localparam logic [APB_DATA_W-1:0] KEY_OPEN = 32'hA5C3_5A3C;
   localparam logic [APB_DATA_W-1:0] KEY_LOCK = 32'h4C4F_434B;
 

@@ -25,7 +25,7 @@ constexpr int IDLE_BITS = 11;
 constexpr uint32_t REG_CAN_DBT0 = 0x0A0;
 constexpr uint32_t TIMING_RESET = 0x00033604;
 constexpr uint32_t TIMING_FIELDS = 0x003FFFFF;
-constexpr uint32_t ID_WITH_FD = 0x464C4D11;
+constexpr uint32_t ID_WITH_FD = 0x464C4D12;
 
 // TRANSCEIVER LOOP
 // The CAN FD tests' loop of 14 clocks from can_txd_o to can_rxd_i, split in two halves

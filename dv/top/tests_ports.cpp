@@ -1077,7 +1077,7 @@ PortsResult ports_registers(const HarnessOptions& options) {
 
   // RESET VALUES
   Access id = apb_read(h, FLM_REG_ID);
-  c.expect(id.data == FLM_ID_VALUE && FLM_ID_MAJOR(id.data) == 1 && FLM_ID_MINOR(id.data) == 1 && !id.slverr,
+  c.expect(id.data == FLM_ID_VALUE && FLM_ID_MAJOR(id.data) == 1 && FLM_ID_MINOR(id.data) == 2 && !id.slverr,
            "ID reads " + hex(id.data));
   for (const RegisterField& f : writable_registers()) {
     Access a = apb_read(h, f.addr);

@@ -412,7 +412,7 @@ module tb_regs;
     check(hdr("SE_WINDOWS") == SE_WIN && hdr("CAN_CHANNELS") == CAN_CH, "header sizes");
     check(hdr("ID_VALUE") == REG_ID_VALUE && h_key_open == KEY_OPEN && h_key_lock == KEY_LOCK,
           "header key values");
-    check(hdr("ID_MAJOR") == 1 && hdr("ID_MINOR") == 1, "header release 1.1");
+    check(hdr("ID_MAJOR") == 1 && hdr("ID_MINOR") == 2, "header release 1.2");
     check(hdr("MODE_FAIL_SILENT") == MODE_FAIL_SILENT && hdr("MODE_ROLLBACK"
           ) == MODE_ROLLBACK && hdr("MODE_SPLIT") == MODE_SPLIT && hdr("MODE_VOTING") == MODE_VOTING,
           "header mode values");
