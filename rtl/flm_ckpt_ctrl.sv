@@ -106,7 +106,11 @@ module flm_ckpt_ctrl
       timer_q >= cfg_i.ckpt_timer - 1'b1;
   assign snap_done = state_q == CkptSnap && main_stat_i.snap_ack;
   assign mode_start = mode_ckpt_req_i && (lockstep || mode_ckpt_main_only_i);
+  // While the mode controller holds the halves after its own commit (waiting for bus idle or
+  // for the main's reads before a restore), no other checkpoint starts, because it would
+  // release them. Its triggers stay pending until the release.
   assign start = state_q == CkptIdle && !rb_active_i && !rb_start_i && !fatal_i &&
+      !(mode_ckpt_hold_i && !mode_ckpt_req_i) &&
       (mode_start || lockstep && (pending_q || log_high_water_i || cb_ckpt_req_i));
 
   // The timer counts from the last commit, rollback release or mode change.
@@ -454,6 +458,8 @@ module flm_ckpt_ctrl
   assert property (start |=> hold_q == $past(mode_start && mode_ckpt_hold_i));
   a_held_through_commit :
   assert property (ckpt_commit_o && hold_q |-> mode_ckpt_hold_i);
+  a_no_start_while_held :
+  assert property (mode_ckpt_hold_i && !mode_ckpt_req_i |-> !start);
 
   // COVER POINTS
   // Trigger before the snap_ack

@@ -206,14 +206,15 @@ module flm_lockstep_shell
   logic hold_reset;
   logic main_rst_q;
   logic [Stagger-1:0] chk_rst_q;
-  logic [Stagger-1:0] chk_release;  // next value of each checker stage
+  logic chk_release;  // the last checker stage is 1 in the next cycle
   logic thd_rst_q;
 
   assign hold_reset = half_rst_req_i || fatal_i;
 
-  always_comb begin
-    chk_release[0] = main_rst_q && !hold_reset;
-    for (int i = 1; i < Stagger; i++) chk_release[i] = chk_rst_q[i-1] && !hold_reset;
+  if (Stagger == 1) begin : gen_release_after_main
+    assign chk_release = main_rst_q && !hold_reset;
+  end else begin : gen_release_in_line
+    assign chk_release = chk_rst_q[Stagger-2] && !hold_reset;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -222,9 +223,10 @@ module flm_lockstep_shell
       chk_rst_q  <= '0;
       thd_rst_q  <= 1'b0;
     end else begin
-      main_rst_q <= !hold_reset;
-      chk_rst_q  <= chk_release;
-      thd_rst_q  <= chk_release[Stagger-1] && (thd_rst_q || !chk_rst_q[Stagger-1]) && thd_run_i;
+      main_rst_q   <= !hold_reset;
+      chk_rst_q[0] <= main_rst_q && !hold_reset;
+      for (int i = 1; i < Stagger; i++) chk_rst_q[i] <= chk_rst_q[i-1] && !hold_reset;
+      thd_rst_q <= chk_release && (thd_rst_q || !chk_rst_q[Stagger-1]) && thd_run_i;
     end
   end
 

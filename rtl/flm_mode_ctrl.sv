@@ -14,11 +14,12 @@ module flm_mode_ctrl
   input  logic                               rb_start_i,
   input  logic                               rb_active_i,
   input  logic                               rb_done_i,
-  input  logic                               ckpt_commit_i,
-  input  logic                               ckpt_held_i,            // the checkpoint is ours
+  input  logic                               ckpt_commit_i,          // of a held checkpoint
+  input  logic                               ckpt_held_i,            // a held checkpoint runs
   input  logic                               restore_done_i,
   input  logic                               cmp_rearm_i,
   input  logic        [Cfg.can_channels-1:0] gd_bus_idle_i,
+  input  logic                               main_reads_open_i,      // a read of the main is open
   input  logic                               resync_req_i,
   output flm_mode_e                          mode_o,
   output logic                               split_o,                // mode_o is MODE_SPLIT
@@ -37,12 +38,12 @@ module flm_mode_ctrl
 );
 
   typedef enum logic [2:0] {
-    MC_IDLE     = 3'd0,
-    MC_WAIT_RB  = 3'd1,  // a rollback is under way
-    MC_CKPT     = 3'd2,  // mode-change or resynchronization checkpoint requested
-    MC_BUS_IDLE = 3'd3,  // an entry waits for every CAN bus to go idle
-    MC_RESTORE  = 3'd4,  // every half reset and restored from the committed slot
-    MC_RELEASE  = 3'd5   // the main's halt falls, and the mode changes in the next cycle
+    MC_IDLE    = 3'd0,
+    MC_WAIT_RB = 3'd1,  // a rollback is under way
+    MC_CKPT    = 3'd2,  // mode-change or resynchronization checkpoint requested
+    MC_QUIET   = 3'd3,  // held until the main's reads are answered and, for an entry, buses idle
+    MC_RESTORE = 3'd4,  // every half reset and restored from the committed slot
+    MC_RELEASE = 3'd5   // the main's halt falls, and the mode changes in the next cycle
   } mode_state_e;
 
   mode_state_e state_q;
@@ -51,13 +52,15 @@ module flm_mode_ctrl
   flm_mode_e mode_d;
   flm_mode_e target_q;
   logic [31:0] wait_q;
+  logic request_valid;  // mode request written, or queued again behind a resynchronization
+  flm_mode_e request_mode;
   logic start_valid;  // mode request to serve from MC_IDLE
   flm_mode_e start_mode;
   logic next_valid_q;  // request written while it cannot be served
   flm_mode_e next_mode_q;
   logic bus_ready;
+  logic quiet;
   logic entering;
-  logic own_commit;
   logic done_d;
   logic done_q;
   logic restore_req_d;
@@ -101,23 +104,26 @@ module flm_mode_ctrl
   // behind it. A mode-change checkpoint already started commits as an ordinary one, with the
   // halves still halted, and the resynchronization takes the next checkpoint.
   assign resync_turn = state_q == MC_CKPT && target_q != mode_q && resync_q && !rb_start_i &&
-      !rb_active_i && (!ckpt_held_i || own_commit) && !fatal_i;
+      !rb_active_i && (!ckpt_held_i || ckpt_commit_i) && !fatal_i;
 
-  // A MODE write waits for a change or resynchronization under way. The latest write wins.
-  assign start_valid = cfg_i.mode_req_pulse || next_valid_q;
-  assign start_mode = cfg_i.mode_req_pulse ? cfg_i.mode_req : next_mode_q;
+  // A MODE write waits for a change or resynchronization under way. The latest write wins, so
+  // a change that gives way is queued again only when no newer write waits.
+  assign request_valid = cfg_i.mode_req_pulse || resync_turn && !next_valid_q;
+  assign request_mode = cfg_i.mode_req_pulse ? cfg_i.mode_req : target_q;
+  assign start_valid = request_valid || next_valid_q;
+  assign start_mode = request_valid ? request_mode : next_mode_q;
 
   // An entry resets every half and the CAN controller copies: a lockstep entry from split and
   // every entry into voting, whose third half has no state to keep.
   assign entering = target_q != mode_q && (mode_q == MODE_SPLIT || target_q == MODE_VOTING);
 
-  // Only the commit of a checkpoint started for this controller closes its step. A checkpoint
-  // that was running when the request came commits first with the halves running.
-  assign own_commit = ckpt_commit_i && ckpt_held_i;
-
   // A stuck or busy bus must not hold the pair forever, so the wait is bounded. The guardian
   // places every channel that is not idle at the clear in its Held state.
   assign bus_ready = &gd_bus_idle_i || wait_q >= cfg_i.entry_timeout;
+
+  // A restore resets the main only once every read that it has had accepted is answered, so
+  // it leaves reset with no read open and no late R can reach it.
+  assign quiet = !main_reads_open_i && (bus_ready || !entering);
 
   // SEQUENCE
   always_comb begin
@@ -152,12 +158,16 @@ module flm_mode_ctrl
           state_d = target_q == mode_q ? MC_IDLE : MC_WAIT_RB;
         end else if (resync_turn) begin
           state_d = MC_CKPT;
-        end else if (own_commit && entering) begin
-          state_d = MC_BUS_IDLE;
-        end else if (own_commit && target_q == mode_q) begin
-          state_d = rb_start_i ? MC_IDLE : MC_RESTORE;
-          restore_req_d = !rb_start_i;
-        end else if (own_commit) begin
+        end else if (ckpt_commit_i && entering) begin
+          state_d = MC_QUIET;
+        end else if (ckpt_commit_i && target_q == mode_q && rb_start_i) begin
+          state_d = MC_IDLE;
+        end else if (ckpt_commit_i && target_q == mode_q && !main_reads_open_i) begin
+          state_d = MC_RESTORE;
+          restore_req_d = 1'b1;
+        end else if (ckpt_commit_i && target_q == mode_q) begin
+          state_d = MC_QUIET;
+        end else if (ckpt_commit_i) begin
           state_d = MC_IDLE;
           mode_d = target_q;
           done_d = 1'b1;
@@ -165,11 +175,11 @@ module flm_mode_ctrl
         end
       end
 
-      MC_BUS_IDLE: begin
-        if (bus_ready && !rb_active_i && !rb_start_i) begin
+      MC_QUIET: begin
+        if (quiet && !rb_active_i && !rb_start_i) begin
           state_d = MC_RESTORE;
           restore_req_d = 1'b1;
-          can_reset_d = 1'b1;
+          can_reset_d = entering;
           thd_run_d = target_q == MODE_VOTING;
         end
       end
@@ -248,12 +258,9 @@ module flm_mode_ctrl
       // Queued mode request, the newest first
       if (state_q == MC_IDLE && !resync_go && !fatal_i) begin
         next_valid_q <= 1'b0;
-      end else if (cfg_i.mode_req_pulse && !fatal_i) begin
+      end else if (request_valid && !fatal_i) begin
         next_valid_q <= 1'b1;
-        next_mode_q  <= cfg_i.mode_req;
-      end else if (resync_turn && !next_valid_q) begin
-        next_valid_q <= 1'b1;
-        next_mode_q  <= target_q;
+        next_mode_q  <= request_mode;
       end
 
       // Pending from the request to the cycle after the release
@@ -263,8 +270,8 @@ module flm_mode_ctrl
         resync_q <= 1'b1;
       end
 
-      if (state_q != MC_BUS_IDLE) wait_q <= '0;
-      else if (wait_q != '1) wait_q <= wait_q + 32'd1;
+      if (state_q != MC_QUIET) wait_q <= '0;
+      else if (wait_q < cfg_i.entry_timeout) wait_q <= wait_q + 32'd1;
     end
   end
 
@@ -275,7 +282,7 @@ module flm_mode_ctrl
   assign mode_done_o = done_q;
   assign mode_ckpt_req_o = state_q == MC_CKPT || resync_start;
   // The hold ends in the cycle the restore is done, so the main's halt falls in the next.
-  assign mode_ckpt_hold_o = state_q inside {MC_CKPT, MC_BUS_IDLE} || resync_start ||
+  assign mode_ckpt_hold_o = state_q inside {MC_CKPT, MC_QUIET} || resync_start ||
       state_q == MC_RESTORE && !restore_done_i;
   assign mode_ckpt_main_only_o = mode_ckpt_hold_o && mode_q == MODE_SPLIT;
   assign restore_req_o = restore_req_q;
@@ -296,8 +303,7 @@ module flm_mode_ctrl
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_state_legal :
-  assert property (state_q inside {MC_IDLE, MC_WAIT_RB, MC_CKPT, MC_BUS_IDLE, MC_RESTORE,
-                                   MC_RELEASE});
+  assert property (state_q inside {MC_IDLE, MC_WAIT_RB, MC_CKPT, MC_QUIET, MC_RESTORE, MC_RELEASE});
 
   a_split_flag :
   assert property (split_o == (mode_q == MODE_SPLIT));
@@ -311,8 +317,8 @@ module flm_mode_ctrl
       !rb_active_i
   ));
 
-  a_mode_changes_at_own_commit :
-  assert property ($changed(mode_q) |-> $past(own_commit || state_q == MC_RELEASE));
+  a_mode_changes_at_commit :
+  assert property ($changed(mode_q) |-> $past(ckpt_commit_i || state_q == MC_RELEASE));
 
   a_frozen_by_fatal :
   assert property (fatal_i |=> $stable(state_q) && $stable(mode_q));
@@ -321,7 +327,10 @@ module flm_mode_ctrl
   assert property (state_q == MC_IDLE && next_valid_q && !resync_go && !fatal_i |=> !next_valid_q);
 
   a_entry_bounded :
-  assert property (state_q == MC_BUS_IDLE && !fatal_i |-> wait_q <= cfg_i.entry_timeout);
+  assert property (state_q == MC_QUIET && !fatal_i |-> wait_q <= cfg_i.entry_timeout);
+
+  a_restore_without_reads :
+  assert property (restore_req_d && !(state_q == MC_RESTORE) |-> !main_reads_open_i);
 
   a_lockstep_entry_clears :
   assert property (mode_q == MODE_SPLIT && mode_d != MODE_SPLIT && !fatal_i |=> gd_clear_o);
@@ -357,15 +366,19 @@ module flm_mode_ctrl
   // COVER POINTS
   // Lockstep entry waits for bus idle
   c_entry_waits_for_bus :
-  cover property (state_q == MC_BUS_IDLE && target_q != MODE_VOTING && !(&gd_bus_idle_i));
+  cover property (state_q == MC_QUIET && entering && target_q != MODE_VOTING && !(&gd_bus_idle_i));
 
   // Voting entry waits for bus idle
   c_voting_entry_waits_for_bus :
-  cover property (state_q == MC_BUS_IDLE && target_q == MODE_VOTING && !(&gd_bus_idle_i));
+  cover property (state_q == MC_QUIET && entering && target_q == MODE_VOTING && !(&gd_bus_idle_i));
 
   // Lockstep entry on the timeout
   c_entry_timeout :
-  cover property (state_q == MC_BUS_IDLE && !(&gd_bus_idle_i) && bus_ready);
+  cover property (state_q == MC_QUIET && entering && !(&gd_bus_idle_i) && bus_ready);
+
+  // Restore waits for a read of the main
+  c_restore_waits_for_read :
+  cover property (state_q == MC_QUIET && main_reads_open_i);
 
   // Mode request during a rollback
   c_request_in_rollback :
@@ -374,11 +387,6 @@ module flm_mode_ctrl
   // Mode request during a change
   c_request_in_change :
   cover property (state_q != MC_IDLE && cfg_i.mode_req_pulse);
-
-  // Resynchronization after a running checkpoint
-  c_resync_after_running_checkpoint :
-  cover property (state_q == MC_CKPT && resync_q && target_q == mode_q && ckpt_commit_i &&
-                  !ckpt_held_i);
 
   // Resynchronization at once
   c_resync_at_once :
@@ -394,7 +402,7 @@ module flm_mode_ctrl
 
   // Mode-change checkpoint turned ordinary by an outvote
   c_mode_checkpoint_ordinary :
-  cover property (resync_turn && own_commit);
+  cover property (resync_turn && ckpt_commit_i);
 
   // Mode change turned into a resynchronization before its checkpoint
   c_mode_change_gives_way :

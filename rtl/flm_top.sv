@@ -159,6 +159,8 @@ module flm_top
   logic restore_done;
   logic gd_clear;
   logic resync_req;
+  logic main_reads_open;
+  logic mode_ckpt_commit;
   logic resync_active;
   /* verilator lint_off UNUSEDSIGNAL */
   logic resync_done;  // for fault collection
@@ -329,6 +331,29 @@ module flm_top
   assign main_tcm_rsp_o = main_tcm_rsp;
   assign main_can_rx_o = rxd_sync;
 
+  // MAIN READS OPEN
+  // AR handshakes of the main less its last R beats. A rollback discards the responses of
+  // the reads open at its start, so the count restarts with every half reset.
+  localparam int unsigned ReadCountW = 8;
+  logic [ReadCountW-1:0] main_reads_q;
+  logic main_ar_take;
+  logic main_r_last;
+
+  assign main_ar_take = main_axi_req_i.ar_valid && main_axi_rsp.ar_ready;
+  assign main_r_last  = main_axi_rsp.r_valid && main_axi_req_i.r_ready && main_axi_rsp.r.last;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      main_reads_q <= '0;
+    end else if (!main_rst_no) begin
+      main_reads_q <= '0;
+    end else begin
+      main_reads_q <= main_reads_q + ReadCountW'(main_ar_take) - ReadCountW'(main_r_last);
+    end
+  end
+
+  assign main_reads_open = main_reads_q != '0;
+
   // RESYNCHRONIZATION REQUEST
   // Tied off until fault collection decides outvotes
   assign resync_req = 1'b0;
@@ -488,6 +513,9 @@ module flm_top
   );
 
   // MODE CONTROLLER
+  // Only a held checkpoint's commit closes a mode change or resynchronization.
+  assign mode_ckpt_commit = ckpt_commit && ckpt_hold;
+
   flm_mode_ctrl #(
     .Cfg(Cfg)
   ) u_mode_ctrl (
@@ -498,11 +526,12 @@ module flm_top
     .rb_start_i           (rb_start),
     .rb_active_i          (rb_active),
     .rb_done_i            (rb_done),
-    .ckpt_commit_i        (ckpt_commit),
+    .ckpt_commit_i        (mode_ckpt_commit),
     .ckpt_held_i          (ckpt_hold),
     .restore_done_i       (restore_done),
     .cmp_rearm_i          (cmp_rearm),
     .gd_bus_idle_i        (gd_bus_idle),
+    .main_reads_open_i    (main_reads_open),
     .resync_req_i         (resync_req),
     .mode_o               (mode),
     .split_o              (split),
@@ -766,6 +795,12 @@ module flm_top
   default disable iff (!rst_n); a_halt_register :
   assert property (halt_q == (ckpt_hold | rb_halt | fatal));
 
+  a_main_reads_bounded :
+  assert property (main_ar_take && !main_r_last |-> main_reads_q != '1);
+
+  a_main_reads_answered :
+  assert property (main_r_last |-> main_reads_q != '0 || main_ar_take);
+
   // COVER POINTS
   // Commit and mismatch in one cycle
   c_commit_with_mismatch :
@@ -778,6 +813,10 @@ module flm_top
   // Rollback in the stream after the snap_ack
   c_rollback_after_snap_ack :
   cover property (rb_start && ckpt_ready);
+
+  // Resynchronization pending at the commit of a running checkpoint
+  c_resync_after_running_checkpoint :
+  cover property (ckpt_commit && !ckpt_hold && resync_active);
 
   // High-water snapshot with a store presented
   c_high_water_store :
