@@ -147,15 +147,11 @@ module flm_top
   logic cmp_enable;
   logic cmp_rearm;
 
-  // Voting outputs that no unit reads yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic outvote;
   flm_odd_e odd_half;
   logic odd_out;
-  logic resync_req;
   logic cnt_voted;
   logic [CAN_CH-1:0] gd_inject_thd;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic mismatch;
   logic fatal_seen;
@@ -176,9 +172,8 @@ module flm_top
   logic main_reads_open;
   logic mode_ckpt_commit;
   logic resync_active;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic resync_done;  // for fault collection
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic resync_done;
+  logic ckpt_busy;
   logic thd_run;
 
   logic [CAN_CH-1:0] gd_inject;
@@ -316,7 +311,10 @@ module flm_top
     stat.cnt_torn = cnt_torn;
     stat.cnt_corrected = cnt_corrected;
     stat.cnt_commit = cnt_commit;
-    stat.resync_active = resync_active;
+    stat.cnt_voted = cnt_voted;
+    stat.odd_half = odd_half;
+    stat.odd_out = odd_out;
+    stat.resync_active = resync_req | resync_active;
   end
 
   // CORE CONTROL
@@ -367,10 +365,6 @@ module flm_top
   end
 
   assign main_reads_open = main_reads_q != '0;
-
-  // RESYNCHRONIZATION REQUEST
-  // Tied off until fault collection decides outvotes
-  assign resync_req = 1'b0;
 
   flm_lockstep_shell #(
     .Cfg      (Cfg),
@@ -525,7 +519,7 @@ module flm_top
     .entry_done_i         (restore_done),
     .ckpt_commit_i        (ckpt_commit),
     .mode_done_i          (mode_done),
-    .resync_done_i        (1'b0),                           // no resynchronization yet
+    .resync_done_i        (resync_done),
     .cnt_corrected_clear_i(cnt_corrected_clear),
     .mismatch_o           (mismatch),
     .fatal_seen_o         (fatal_seen),
@@ -671,7 +665,7 @@ module flm_top
     .rb_start_i           (rb_start),
     .rb_active_i          (rb_active),
     .fatal_i              (fatal),
-    .ckpt_busy_o          (),
+    .ckpt_busy_o          (ckpt_busy),
     .ckpt_commit_o        (ckpt_commit),
     .ckpt_commit_seq_o    (ckpt_commit_seq),
     .ckpt_abort_o         (ckpt_abort),
@@ -854,6 +848,10 @@ module flm_top
   cover property (rb_start && ckpt_ready);
 
   // Resynchronization pending at the commit of a running checkpoint
+  // Outvote while a checkpoint runs
+  c_outvote_in_checkpoint :
+  cover property (outvote && ckpt_busy);
+
   c_resync_after_running_checkpoint :
   cover property (ckpt_commit && !ckpt_hold && resync_active);
 
