@@ -171,6 +171,7 @@ module tb_comparator;
   logic cmp_enable;
   logic [NUM_SLICES-1:0] inject_valid;
   logic [NUM_SLICES-1:0][InjectBitW-1:0] inject_bit;
+  flm_pair_e [NUM_SLICES-1:0] inject_pair;
   logic [NUM_SLICES-1:0] flag_raw;
   logic [NUM_SLICES-1:0] flag_masked;
   logic st_can;
@@ -205,6 +206,41 @@ module tb_comparator;
   logic st_miss;
   logic st_miss_repeat;
 
+  // THIRD HALF AND VOTING
+  axi_req_t thd_axi_req;
+  tcm_req_t thd_tcm_req;
+  retire_t thd_retire;
+  core_stat_t thd_stat;
+  logic [CAN_CH-1:0] thd_can_tx;
+  logic thd_rst_n;
+  logic thd_run;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] pair_raw;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] pair_masked;
+  logic [NUM_PAIRS-1:0] pair_enable;
+  logic outvote;
+  flm_odd_e odd_half;
+  logic odd_out;
+  logic resync_req;
+  logic resync_active;
+  logic resync_done;
+  logic cnt_voted;
+  logic [NUM_SLICES-1:0] st_inject_valid;
+  logic [NUM_SLICES-1:0][InjectBitW-1:0] st_inject_bit;
+  flm_pair_e [NUM_SLICES-1:0] st_inject_pair;
+  logic [CAN_CH-1:0] gd_inject_thd;
+
+  // The voting cases drive the comparator's injection inputs themselves, so that each tree
+  // can be hit in any cycle, and force single stage-2 flags to 0.
+  bit inject_direct;
+  logic [NUM_SLICES-1:0] tb_inject_valid;
+  logic [NUM_SLICES-1:0][InjectBitW-1:0] tb_inject_bit;
+  flm_pair_e [NUM_SLICES-1:0] tb_inject_pair;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] stuck;
+
+  assign inject_valid = inject_direct ? tb_inject_valid : st_inject_valid;
+  assign inject_bit = inject_direct ? tb_inject_bit : st_inject_bit;
+  assign inject_pair = inject_direct ? tb_inject_pair : st_inject_pair;
+
   assign gd_mask = gd_live ? guard_mask : tb_gd_mask;
   assign gd_disagree = gd_live ? guard_disagree : tb_gd_disagree;
   assign gd_repeat = gd_live ? guard_repeat : tb_gd_repeat;
@@ -234,8 +270,10 @@ module tb_comparator;
     .half_rst_req_i    (half_rst_req),
     .fatal_i           (fatal),
     .irq_mask_i        (irq_mask),
+    .thd_run_i         (thd_run),
     .main_rst_no       (main_rst_n),
     .chk_rst_no        (chk_rst_n),
+    .thd_rst_no        (thd_rst_n),
     .main_axi_rsp_i    (main_axi_rsp),
     .main_tcm_rsp_i    (main_tcm_rsp),
     .main_ctrl_i       (main_ctrl),
@@ -289,11 +327,20 @@ module tb_comparator;
     .chk_retire_i      (chk_retire),
     .chk_stat_i        (chk_stat),
     .chk_can_tx_i      (chk_can_tx),
+    .thd_axi_req_i     (thd_axi_req),
+    .thd_tcm_req_i     (thd_tcm_req),
+    .thd_retire_i      (thd_retire),
+    .thd_stat_i        (thd_stat),
+    .thd_can_tx_i      (thd_can_tx),
+    .pair_enable_i     (pair_enable),
     .gd_mask_i         (gd_mask),
     .cmp_inject_valid_i(inject_valid),
     .cmp_inject_bit_i  (inject_bit),
+    .cmp_inject_pair_i (inject_pair),
     .cmp_flag_raw_o    (flag_raw),
     .cmp_flag_masked_o (flag_masked),
+    .cmp_pair_raw_o    (pair_raw),
+    .cmp_pair_masked_o (pair_masked),
     .cmp_st_can_o      (st_can),
     .cmp_can_diff_o    (can_diff_ref)
   );
@@ -306,7 +353,7 @@ module tb_comparator;
     .mode_i           (mode),
     .cmp_enable_i     (cmp_enable),
     .cfg_i            (cfg),
-    .cmp_flag_masked_i(flag_masked),
+    .cmp_pair_masked_i(pair_masked),
     .gd_disagree_i    (gd_disagree),
     .gd_repeat_i      (gd_repeat),
     .log_ue_i         (log_ue),
@@ -328,6 +375,7 @@ module tb_comparator;
     .ckpt_commit_i    (ckpt_commit),
     .mode_done_i      (mode_done),
     .cnt_corrected_clear_i(corrected_clear),
+    .resync_done_i    (resync_done),
     .mismatch_o       (mismatch),
     .fatal_seen_o     (fatal_seen),
     .rb_start_o       (rb_start),
@@ -341,7 +389,13 @@ module tb_comparator;
     .cnt_rollback_o   (cnt_rollback),
     .cnt_torn_o       (cnt_torn),
     .cnt_corrected_o  (cnt_corrected),
-    .cnt_commit_o     (cnt_commit)
+    .cnt_commit_o     (cnt_commit),
+    .pair_enable_o    (pair_enable),
+    .outvote_o        (outvote),
+    .odd_half_o       (odd_half),
+    .odd_out_o        (odd_out),
+    .resync_req_o     (resync_req),
+    .cnt_voted_o      (cnt_voted)
   );
 
   flm_mode_ctrl #(
@@ -356,6 +410,7 @@ module tb_comparator;
     .restore_done_i       (restore_done),
     .cmp_rearm_i          (cmp_rearm),
     .gd_bus_idle_i        (gd_bus_idle),
+    .resync_req_i         (resync_req),
     .mode_o               (mode),
     .split_o              (split),
     .mode_pending_o       (mode_pending),
@@ -366,7 +421,10 @@ module tb_comparator;
     .restore_req_o        (restore_req),
     .gd_clear_o           (gd_clear),
     .mode_can_reset_o     (mode_can_reset),
-    .cmp_enable_o         (cmp_enable)
+    .cmp_enable_o         (cmp_enable),
+    .resync_active_o      (resync_active),
+    .resync_done_o        (resync_done),
+    .thd_run_o            (thd_run)
   );
 
   flm_selftest #(
@@ -381,15 +439,19 @@ module tb_comparator;
     .ckpt_abort_i      (rb_start || fatal),
     .cmp_rearm_i       (cmp_rearm),
     .cmp_flag_raw_i    (flag_raw),
+    .cmp_pair_raw_i    (pair_raw),
+    .pair_enable_i     (pair_enable),
     .cmp_st_can_i      (st_can),
     .cmp_can_diff_i    (can_diff_ref),
     .gd_st_disagree_i  (gd_st_disagree),
     .gd_st_compare_i   (gd_st_compare),
     .gd_armed_i        (gd_armed),
     .gd_mask_i         (gd_mask),
-    .cmp_inject_valid_o(inject_valid),
-    .cmp_inject_bit_o  (inject_bit),
+    .cmp_inject_valid_o(st_inject_valid),
+    .cmp_inject_bit_o  (st_inject_bit),
+    .cmp_inject_pair_o (st_inject_pair),
     .gd_inject_o       (gd_inject),
+    .gd_inject_thd_o   (gd_inject_thd),
     .st_done_o         (st_done),
     .st_pass_o         (st_pass),
     .st_miss_o         (st_miss),
@@ -410,6 +472,8 @@ module tb_comparator;
     .gd_inject_i     (gd_inject),
     .main_can_tx_i   (main_can_tx),
     .chk_can_tx_i    (chk_can_tx ^ gd_chk_flip),
+    .thd_can_tx_i    (thd_can_tx),
+    .gd_inject_thd_i (gd_inject_thd),
     .can_rxd_i       (guard_rxd),
     .can_txd_o       (guard_txd),
     .gd_disagree_o   (guard_disagree),
@@ -422,10 +486,26 @@ module tb_comparator;
     .gd_restart_o    (guard_restart)
   );
 
+  // STUCK STAGE-2 FLAGS
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_stuck_pair
+    for (genvar sl = 0; sl < NUM_SLICES; sl++) begin : g_stuck_slice
+      always @(stuck[p][sl]) begin
+        if (stuck[p][sl]) begin
+          force pair_raw[p][sl] = 1'b0;
+          force pair_masked[p][sl] = 1'b0;
+        end else begin
+          release pair_raw[p][sl];
+          release pair_masked[p][sl];
+        end
+      end
+    end
+  end
+
   // STIMULUS STATE
   bundle_t main_true[Hist];  // main outputs before any upset
   bundle_t main_drive[Hist];  // main outputs as driven
   bundle_t chk_drive[Hist];
+  bundle_t thd_drive[Hist];
   bit div_hist[Hist];  // divergence compared in that cycle, injected bit left out
   bit clear_hist[Hist];
   logic [CAN_CH-1:0] mask_hist[Hist];
@@ -439,6 +519,12 @@ module tb_comparator;
   can_reg_req_t can_reg_hist[Hist];
   bundle_t main_flip;  // upsets applied in the next cycle only
   bundle_t chk_flip;
+  bundle_t thd_flip;
+  bundle_t chk_hold;  // upsets held until the half is reset or rolled back
+  bundle_t thd_hold;
+  bit thd_junk;  // the third half drives random values while in reset
+  int half_rst_left;  // half reset of a voting restore, cycles left
+  bit halves_halted;  // halted for a voting restore, every output 0
   bit split_random;  // checker runs its own program
   bit can_quiet;  // CAN copies stay recessive apart from upsets
   int unsigned since_reset;
@@ -487,6 +573,58 @@ module tb_comparator;
   int m_ftti_left;
   int unsigned m_backlog;
 
+  // VOTING MODEL
+  // Expected tree flags are taken from the driven values of the three halves. The decision
+  // combines each pair over every slice but the CAN slice. A pulse whose cycle the decision
+  // may put one cycle late is checked in a window of two cycles, and the delay found first
+  // must then hold for the rest of the run.
+  typedef logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] tree_flags_t;
+
+  localparam logic [NUM_PAIRS-1:0] PairsAll = 3'b111;
+  localparam logic [NUM_PAIRS-1:0] PairsLockstep = 3'b001;
+  localparam logic [NUM_PAIRS-1:0] OddChecker = 3'b101;  // main-checker and checker-third
+  localparam logic [NUM_PAIRS-1:0] OddThird = 3'b110;  // main-third and checker-third
+  localparam int unsigned VoteSelftestBound = 60;  // start to done of a voting self-test
+  localparam int unsigned ResyncBound = 400;  // outvote to the end of its resynchronization
+
+  tree_flags_t raw_hist[Hist];
+  tree_flags_t masked_hist[Hist];
+  tree_flags_t dc_hist[Hist];  // injection into a masked CAN channel
+  logic [NUM_PAIRS-1:0] pen_hist[Hist];
+  bit vote_checks;  // voting ports and tree flags checked every cycle
+  logic [NUM_PAIRS-1:0] m_pairs;  // pairs that the decision takes
+  flm_odd_e m_odd;  // last odd half
+  bit m_odd_out;
+  bit m_resync;
+  int vote_free_until;  // enables, odd_out and resync_req not checked up to here
+  int odd_free_until;
+  int mismatch_free_until;
+  int mode_seen_at;
+  flm_mode_e mode_prev;
+  int rb_due;
+  int out_due;
+  int voted_due;
+  int irq_voted_due;
+  int vote_rb_delay = -1;  // decision to rb_start
+  int vote_out_delay = -1;  // decision to outvote_o
+  int voted_delay = -1;  // outvote_o to cnt_voted_o
+  int irq_voted_delay = -1;  // outvote_o to the IRQ_VOTED event
+  int unsigned outvotes;
+  int unsigned voted_counts;
+  int unsigned irq_voted_events;
+
+  // Voting self-test: every enabled tree of every slice and both guardian inputs once
+  bit vst_on;
+  int vst_x;
+  int vst_quiet_from;
+  bit vst_disturbed;
+  logic [NUM_PAIRS-1:0] vst_pairs;
+  flm_odd_e vst_odd;
+  int vst_tree[NUM_SLICES][NUM_PAIRS];
+  int vst_gd_chk[CAN_CH];
+  int vst_gd_thd[CAN_CH];
+  int unsigned vst_passes;
+
   // SELF-TEST MODEL
   // A run started in cycle X injects unit k in X+2+k and is checked in X+4+k. A rollback start
   // or fatal fault in cycle S ends it, and no check is made from S+1.
@@ -526,6 +664,21 @@ module tb_comparator;
     st_cancel_next = 1'b0;
     m_p = 0;
     m_repeat = '0;
+    m_pairs = PairsAll;
+    m_odd = ODD_NONE;
+    m_odd_out = 1'b0;
+    m_resync = 1'b0;
+    vote_free_until = 0;
+    odd_free_until = 0;
+    mismatch_free_until = 0;
+    rb_due = -1;
+    out_due = -1;
+    voted_due = -1;
+    irq_voted_due = -1;
+    vst_on = 1'b0;
+    vst_quiet_from = 0;
+    mode_prev = MODE_FAIL_SILENT;
+    mode_seen_at = 0;
   endfunction
 
   // Whether the check of unit u, injected in cycle t, misses. A slice misses when the
@@ -546,10 +699,11 @@ module tb_comparator;
   endfunction
 
   // Pin pattern, phases, FTTI and counters as the specification states them, evaluated for the
-  // cycle just driven. Returns the expected rb_start of this cycle.
+  // cycle just driven. Returns the expected rb_start of this cycle. In voting, odd names the
+  // half that the flags outvote, and outv is set when that outvote is taken.
   function automatic bit model_cycle(input bit cand_cmp, input bit cand_gd, input bit miss,
-                                     input bit miss_repeat, output bit any_fatal,
-                                     output bit new_fatal);
+                                     input bit miss_repeat, input flm_odd_e odd,
+                                     output bit any_fatal, output bit new_fatal, output bit outv);
     flm_cause_e c;
     bit start;
     bit ftti_exp;
@@ -570,7 +724,7 @@ module tb_comparator;
     };
 
     // Several fatal causes in one cycle report the first of the specification's priority list.
-    ftti_exp = m_ftti_run && !rb_done && m_ftti_left == 0;
+    ftti_exp = m_ftti_run && !rb_done && !resync_done && m_ftti_left == 0;
     causes = '0;
     causes[CAUSE_MISMATCH] = (m_mode == MODE_FAIL_SILENT && m_phase == M_IDLE && cand_cmp) ||
         (m_mode == MODE_SPLIT && cand_cmp);
@@ -589,9 +743,10 @@ module tb_comparator;
     end
 
     // The first miss of a unit is recoverable in rollback mode, like a mismatch.
-    recov = !m_fatal && m_mode == MODE_ROLLBACK && m_phase == M_IDLE &&
+    recov = !m_fatal && (m_mode == MODE_ROLLBACK || m_mode == MODE_VOTING) && m_phase == M_IDLE &&
         (cand_cmp || cand_gd || (miss && !miss_repeat));
-    start = recov && c == CAUSE_NONE;
+    start = recov && c == CAUSE_NONE && odd == ODD_NONE;
+    outv = recov && c == CAUSE_NONE && odd != ODD_NONE;
     any_fatal = c != CAUSE_NONE;
     new_fatal = any_fatal && !m_fatal;
 
@@ -619,11 +774,11 @@ module tb_comparator;
 
     // ftti
     if (m_fatal || c != CAUSE_NONE) m_ftti_run = 1'b0;
-    else if (start) begin
+    else if (start || outv) begin
       m_ftti_run  = 1'b1;
       m_ftti_left = cfg.ftti == 0 ? 0 : int'(cfg.ftti) - 1;
     end else if (m_ftti_run) begin
-      if (rb_done) m_ftti_run = 1'b0;
+      if (rb_done || resync_done) m_ftti_run = 1'b0;
       else m_ftti_left--;
     end
 
@@ -636,7 +791,7 @@ module tb_comparator;
       m_pin = !m_pin;
       m_tick = 0;
       fatal_events++;
-    end else if (start) begin
+    end else if (start || outv) begin
       m_pattern = P_RECOV;
       m_pin = !m_pin;
       m_tick = 0;
@@ -649,7 +804,7 @@ module tb_comparator;
     end else begin
       m_tick = (m_tick + 1) % 8;
       if (toggle) m_pin = !m_pin;
-      if (rb_done) m_recovered = 1'b1;
+      if (rb_done || resync_done) m_recovered = 1'b1;
       if (m_age < 16) m_age++;
     end
     return start;
@@ -661,7 +816,12 @@ module tb_comparator;
         main_true[i][sl]  = idle_slice(sl);
         main_drive[i][sl] = idle_slice(sl);
         chk_drive[i][sl]  = idle_slice(sl);
+        thd_drive[i][sl]  = idle_slice(sl);
       end
+      raw_hist[i] = '0;
+      masked_hist[i] = '0;
+      dc_hist[i] = '0;
+      pen_hist[i] = PairsLockstep;
       div_hist[i] = 1'b0;
       clear_hist[i] = 1'b1;
       mask_hist[i] = '0;
@@ -747,6 +907,338 @@ module tb_comparator;
     end
   endtask
 
+  // VOTING MODEL TASKS
+  // Flags of the three trees for the values compared in the cycle being closed
+  function automatic void tree_record(input int s);
+    for (int sl = 0; sl < NUM_SLICES; sl++) begin
+      slice_vec_t m;
+      slice_vec_t c;
+      slice_vec_t t;
+      m = main_drive[slot(cycle-Stagger)][sl];
+      c = chk_drive[s][sl];
+      t = thd_drive[s][sl];
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        slice_vec_t x;
+        slice_vec_t raw;
+        if (p == int'(PAIR_MAIN_CHK)) x = m ^ c;
+        else if (p == int'(PAIR_MAIN_THD)) x = m ^ t;
+        else x = c ^ t;
+        if (sl == int'(SLICE_CAN)) x[CAN_CH-1:0] &= ~gd_mask;
+        raw = x;
+        dc_hist[s][p][sl] = 1'b0;
+        if (inject_valid[sl] && int'(inject_pair[sl]) == p) begin
+          slice_vec_t channel;
+          raw[inject_bit[sl]] = ~raw[inject_bit[sl]];
+          x[inject_bit[sl]] = 1'b0;
+          // A masked CAN channel is checked ahead of the mask, which this model leaves out.
+          channel = slice_vec_t'(gd_mask) >> inject_bit[sl];
+          if (sl == int'(SLICE_CAN) && channel[0]) dc_hist[s][p][sl] = 1'b1;
+        end
+        raw_hist[s][p][sl] = rst_n && raw != '0;
+        masked_hist[s][p][sl] = rst_n && x != '0;
+      end
+    end
+    pen_hist[s] = pair_enable;
+  endfunction
+
+  // Stage-2 flags of the cycle being closed, from the compare two cycles earlier, before the
+  // pair enables are applied
+  function automatic tree_flags_t exp_flags(input bit masked);
+    tree_flags_t f;
+    int a;
+    int b;
+    a = slot(cycle - 2);
+    b = slot(cycle - 1);
+    f = masked ? masked_hist[a] : raw_hist[a];
+    if (clear_hist[a] || clear_hist[b]) f = '0;
+    return f & ~stuck;
+  endfunction
+
+  // Odd-half decision over the pairs that the model holds in the compare
+  task automatic vote_decide(output bit any, output flm_odd_e odd);
+    tree_flags_t f;
+    logic [NUM_PAIRS-1:0] pattern;
+    bit can_flag;
+    f = exp_flags(1'b1);
+    pattern = '0;
+    can_flag = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (!m_pairs[p]) continue;
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        if (!f[p][sl]) continue;
+        if (sl == int'(SLICE_CAN)) can_flag = 1'b1;
+        else pattern[p] = 1'b1;
+      end
+    end
+    any = pattern != '0 || can_flag;
+    odd = ODD_NONE;
+    if (m_pairs == PairsAll && !can_flag) begin
+      if (pattern == OddChecker) odd = ODD_CHECKER;
+      else if (pattern == OddThird) odd = ODD_THIRD;
+    end
+  endtask
+
+  // A pulse expected in cycle due + delay. An unknown delay is taken from the first pulse,
+  // which must come in due or due + 1.
+  task automatic pulse_check(input string name, input logic seen, inout int due, inout int delay,
+                             output bit hit);
+    int c;
+    c = int'(cycle);
+    hit = 1'b0;
+    if (due < 0) begin
+      if (seen === 1'b1) fail($sformatf("%s without a decision", name));
+    end else if (delay >= 0) begin
+      if (c == due + delay) begin
+        if (seen !== 1'b1) fail($sformatf("%s missing %0d cycles after its decision", name, delay));
+        hit = seen === 1'b1;
+        due = -1;
+      end else if (seen === 1'b1) begin
+        fail($sformatf("%s %0d cycles after its decision, expected %0d", name, c - due, delay));
+      end
+    end else if (seen === 1'b1) begin
+      delay = c - due;
+      hit = 1'b1;
+      due = -1;
+      $display("%s: %0d cycles after its decision (first seen in %s)", name, delay, case_name);
+    end else if (c > due) begin
+      fail($sformatf("%s missing in the decision cycle and the next", name));
+      due = -1;
+    end
+  endtask
+
+  // Rollback, outvote, counter and interrupt pulses of voting, and the model state they move
+  task automatic vote_outputs(input bit exp_start, input bit outv, input flm_odd_e odd);
+    bit hit;
+    int c;
+    c = int'(cycle);
+
+    // rollback start
+    if (exp_start) begin
+      rb_due = c;
+      m_resync = 1'b0;
+      vote_free_until = c + int'(RearmDelay) + 4;
+    end
+    pulse_check("rb_start", rb_start, rb_due, vote_rb_delay, hit);
+    mismatch_count_before = hit || (mismatch_count_before && !exp_start);
+    start_before = hit;
+
+    // outvote
+    if (outv) begin
+      out_due = c;
+      m_odd = odd;
+      m_odd_out = 1'b1;
+      m_pairs = odd == ODD_CHECKER ? 3'b010 : 3'b001;
+      m_resync = 1'b1;
+      vote_free_until = c + 3;
+      odd_free_until = c + 3;
+    end
+    pulse_check("outvote_o", outvote, out_due, vote_out_delay, hit);
+    if (hit) begin
+      outvotes++;
+      voted_due = c;
+      irq_voted_due = c;
+      mismatch_free_until = c + 2;
+    end
+    pulse_check("cnt_voted_o", cnt_voted, voted_due, voted_delay, hit);
+    if (hit) voted_counts++;
+    pulse_check("IRQ_VOTED event", irq_event[IRQ_VOTED], irq_voted_due, irq_voted_delay, hit);
+    if (hit) irq_voted_events++;
+
+    // re-arm and resynchronization
+    if (cmp_rearm && m_phase == M_ARMED) begin
+      m_pairs = PairsAll;
+      m_odd_out = 1'b0;
+    end else if (cmp_rearm && m_odd_out && vote_free_until < c + 40) begin
+      vote_free_until = c + 40;
+    end
+    if (resync_done) begin
+      if (!m_resync) fail("resync_done without a resynchronization");
+      m_pairs = PairsAll;
+      m_odd_out = 1'b0;
+      m_resync = 1'b0;
+      vote_free_until = c + 2;
+    end
+  endtask
+
+  // Voting ports every cycle: pair enables, the odd half, the third half's reset and the trees
+  task automatic vote_port_checks();
+    logic [NUM_PAIRS-1:0] exp_pen;
+    int c;
+    c = int'(cycle);
+    if (mode != mode_prev) begin
+      mode_prev = mode;
+      mode_seen_at = c;
+      if (mode == MODE_VOTING) m_pairs = PairsAll;
+    end
+    if (since_reset < 4 || m_fatal) return;
+
+    exp_pen = mode == MODE_VOTING ? m_pairs : PairsLockstep;
+    if (c > vote_free_until && c > mode_seen_at + 2) begin
+      if (pair_enable !== exp_pen) begin
+        fail($sformatf("pair_enable_o %b, expected %b", pair_enable, exp_pen));
+      end
+      if (odd_out !== m_odd_out) fail($sformatf("odd_out_o %b, expected %b", odd_out, m_odd_out));
+      if (resync_req !== m_resync) begin
+        fail($sformatf("resync_req_o %b, expected %b", resync_req, m_resync));
+      end
+    end
+    if (c > odd_free_until && odd_half !== m_odd) begin
+      fail($sformatf("odd_half_o %s, expected %s", odd_half.name(), m_odd.name()));
+    end
+    if (m_mode != MODE_VOTING) begin
+      if (outvote !== 1'b0 || cnt_voted !== 1'b0 || irq_event[IRQ_VOTED] !== 1'b0) begin
+        fail("outvote, voted count or IRQ_VOTED outside voting");
+      end
+    end
+
+    // third half reset
+    if (mode != MODE_VOTING && cfg.mode_req != MODE_VOTING && c > mode_seen_at + 2 &&
+        thd_rst_n !== 1'b0) begin
+      fail("third half out of reset outside voting");
+    end
+    if (m_mode == MODE_VOTING && mode == MODE_VOTING && c > mode_seen_at + 2 &&
+        thd_rst_n !== chk_rst_n) begin
+      fail($sformatf("third half reset %b, checker reset %b", thd_rst_n, chk_rst_n));
+    end
+
+    tree_checks();
+  endtask
+
+  // Each tree's stage-2 flags against the model while its enable has not changed
+  task automatic tree_checks();
+    tree_flags_t er;
+    tree_flags_t em;
+    int a;
+    int b;
+    bit all_stable;
+    a = slot(cycle - 2);
+    b = slot(cycle - 1);
+    er = exp_flags(1'b0);
+    em = exp_flags(1'b1);
+    all_stable = stuck == '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (pen_hist[a][p] !== pen_hist[b][p] || pen_hist[b][p] !== pair_enable[p]) begin
+        all_stable = 1'b0;
+        continue;
+      end
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        bit exp_raw;
+        bit exp_masked;
+        if (dc_hist[a][p][sl]) begin
+          all_stable = 1'b0;
+          continue;
+        end
+        exp_raw = er[p][sl] && pen_hist[a][p];
+        exp_masked = em[p][sl] && pen_hist[a][p];
+        if (pair_raw[p][sl] !== exp_raw || pair_masked[p][sl] !== exp_masked) begin
+          fail($sformatf("tree %s slice %0d raw %b masked %b, expected %b %b",
+                         flm_pair_e'(p), sl, pair_raw[p][sl], pair_masked[p][sl], exp_raw,
+                         exp_masked));
+        end
+      end
+    end
+    if (all_stable) begin
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        bit any_raw;
+        bit any_masked;
+        any_raw = 1'b0;
+        any_masked = 1'b0;
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          any_raw |= er[p][sl] && pen_hist[a][p];
+          any_masked |= em[p][sl] && pen_hist[a][p];
+        end
+        if (flag_raw[sl] !== any_raw || flag_masked[sl] !== any_masked) begin
+          fail($sformatf("slice %0d flags %b %b, not the OR of the trees", sl, flag_raw[sl],
+                         flag_masked[sl]));
+        end
+      end
+    end
+  endtask
+
+  // Voting self-test: one injection per cycle, each enabled tree and each guardian input once
+  task automatic vote_selftest_step();
+    int c;
+    int n;
+    c = int'(cycle);
+    if (!inject_direct) begin
+      n = $countones(st_inject_valid) + $countones(gd_inject) + $countones(gd_inject_thd);
+      if (n > 1) fail("more than one self-test injection in a cycle");
+      if (n != 0 && !vst_on && c >= vst_quiet_from) fail("self-test injection outside a run");
+      if (vst_on) begin
+        for (int sl = 0; sl < NUM_SLICES; sl++) begin
+          if (!st_inject_valid[sl]) continue;
+          if (int'(st_inject_bit[sl]) != int'(m_p % width_of(sl))) begin
+            fail($sformatf("slice %0d injects bit %0d, expected %0d", sl, st_inject_bit[sl],
+                           m_p % width_of(sl)));
+          end
+          if (!vst_pairs[st_inject_pair[sl]]) begin
+            fail($sformatf("injection into tree %s, out of the compare", st_inject_pair[sl].name()));
+          end
+          vst_tree[sl][st_inject_pair[sl]]++;
+        end
+        for (int ch = 0; ch < CAN_CH; ch++) begin
+          vst_gd_chk[ch] += int'(gd_inject[ch]);
+          vst_gd_thd[ch] += int'(gd_inject_thd[ch]);
+        end
+      end
+    end
+    // A run that meets a decision is not judged.
+    if (vst_on && (rb_start || outvote || fatal)) vst_disturbed = 1'b1;
+
+    // completion
+    if (st_done) begin
+      if (!vst_on) fail("self-test done without a run");
+      else if (!vst_disturbed) begin
+        if (!st_pass) fail("voting self-test did not pass");
+        else begin
+          vst_passes++;
+          st_passes++;
+        end
+        vote_selftest_cover();
+      end
+      vst_on = 1'b0;
+      vst_quiet_from = c + 3;
+    end else if (vst_on && c > vst_x + int'(VoteSelftestBound)) begin
+      if (!vst_disturbed) fail("voting self-test not done");
+      vst_on = 1'b0;
+      vst_quiet_from = c + 3;
+    end
+
+    // start
+    if (st_start && !vst_on && c >= vst_quiet_from && !cmp_rearm && !m_fatal && !rb_start) begin
+      vst_on = 1'b1;
+      vst_x = c;
+      vst_disturbed = 1'b0;
+      vst_pairs = m_pairs;
+      vst_odd = m_odd_out ? m_odd : ODD_NONE;
+      foreach (vst_tree[sl, p]) vst_tree[sl][p] = 0;
+      foreach (vst_gd_chk[ch]) begin
+        vst_gd_chk[ch] = 0;
+        vst_gd_thd[ch] = 0;
+      end
+    end
+  endtask
+
+  // The odd half's guardian input may be skipped while it is out of the compare.
+  task automatic vote_selftest_cover();
+    for (int sl = 0; sl < NUM_SLICES; sl++) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        if (vst_tree[sl][p] != int'(vst_pairs[p])) begin
+          fail($sformatf("slice %0d tree %s injected %0d times, expected %0d", sl,
+                         flm_pair_e'(p), vst_tree[sl][p], vst_pairs[p]));
+        end
+      end
+    end
+    for (int ch = 0; ch < CAN_CH; ch++) begin
+      if (vst_gd_chk[ch] != 1 && !(vst_odd == ODD_CHECKER && vst_gd_chk[ch] == 0)) begin
+        fail($sformatf("guardian %0d checker input injected %0d times", ch, vst_gd_chk[ch]));
+      end
+      if (vst_gd_thd[ch] != 1 && !(vst_odd == ODD_THIRD && vst_gd_thd[ch] == 0)) begin
+        fail($sformatf("guardian %0d third input injected %0d times", ch, vst_gd_thd[ch]));
+      end
+    end
+  endtask
+
   // A step first closes the current cycle, whose inputs are final by then: the combinational
   // outputs are checked, the model advances and the history is recorded. It then moves to the
   // falling edge of the next cycle, checks the registered outputs and drives the new inputs.
@@ -755,8 +1247,11 @@ module tb_comparator;
     bundle_t mv;
     bundle_t tv;
     bundle_t cv;
+    bundle_t hv;
     bit cand_cmp;
     bit cand_gd;
+    flm_odd_e odd;
+    bit outv;
     bit exp_start;
     bit exp_miss;
     bit exp_repeat;
@@ -780,6 +1275,7 @@ module tb_comparator;
       end
       div_hist[s] = d && rst_n;
     end
+    tree_record(s);
     clear_hist[s] = cmp_rearm || !cmp_enable;
     mask_hist[s] = gd_mask;
     gd_flip_hist[s] = gd_chk_flip;
@@ -801,7 +1297,9 @@ module tb_comparator;
       end
       if (irq_status_set[IRQ_FATAL] !== (m_fatal && !fatal_before)) fail("fatal event");
       if (irq_status_set[IRQ_MODE_DONE] !== mode_done_before) fail("mode change event");
-      if (cnt_mismatch !== mismatch_count_before) fail("mismatch count");
+      if (cnt_mismatch !== mismatch_count_before && int'(cycle) > mismatch_free_until) begin
+        fail("mismatch count");
+      end
       if (irq_status_set[IRQ_CAN] !== can_event_before) fail("CAN event");
       if (irq_status_set[IRQ_CORRECTED] !== corrected_before) fail("correction event");
       if (cnt_corrected !== corrected_count_before) fail("correction count");
@@ -815,21 +1313,35 @@ module tb_comparator;
     // combinational outputs and the model
     fatal_before = m_fatal && rst_n;
     if (rst_n) begin
-      cand_cmp = div_hist[slot(cycle-2)] && !clear_hist[slot(cycle-2)] &&
-          !clear_hist[slot(cycle-1)] && (m_mode != MODE_SPLIT || m_entry_armed);
       cand_gd = gd_seen && m_mode != MODE_SPLIT;
-      if (mismatch !== cand_cmp) fail($sformatf("mismatch %0b, model %0b", mismatch, cand_cmp));
-      selftest_model(exp_miss, exp_repeat, unit);
+      if (m_mode == MODE_VOTING) begin
+        // The voting self-test is checked apart, with halves that agree.
+        vote_decide(cand_cmp, odd);
+        if (cand_gd) odd = ODD_NONE;
+        exp_miss = 1'b0;
+        exp_repeat = 1'b0;
+        unit = -1;
+      end else begin
+        cand_cmp = div_hist[slot(cycle-2)] && !clear_hist[slot(cycle-2)] &&
+            !clear_hist[slot(cycle-1)] && (m_mode != MODE_SPLIT || m_entry_armed);
+        odd = ODD_NONE;
+        if (mismatch !== cand_cmp) fail($sformatf("mismatch %0b, model %0b", mismatch, cand_cmp));
+        selftest_model(exp_miss, exp_repeat, unit);
+      end
       // After a fatal fault a check has no effect at the ports, so it is not compared.
       if (!m_fatal && (st_miss !== exp_miss || st_miss_repeat !== exp_repeat)) begin
         fail($sformatf("st_miss %0b repeat %0b, model %0b %0b (unit %0d)", st_miss,
                        st_miss_repeat, exp_miss, exp_repeat, unit));
       end
       if (st_miss) st_misses++;
-      exp_start = model_cycle(cand_cmp, cand_gd, exp_miss, exp_repeat, any_fatal, new_fatal);
+      exp_start = model_cycle(cand_cmp, cand_gd, exp_miss, exp_repeat, odd, any_fatal, new_fatal,
+                              outv);
       start_before = exp_start;
       commit_before = ckpt_commit;
-      if (rb_start !== exp_start) fail($sformatf("rb_start %0b, model %0b", rb_start, exp_start));
+      if (m_mode == MODE_VOTING) vote_outputs(exp_start, outv, odd);
+      else if (rb_start !== exp_start) begin
+        fail($sformatf("rb_start %0b, model %0b", rb_start, exp_start));
+      end
       if (!fatal_before && fatal_seen !== any_fatal) fail("fatal fault seen");
       if (st_on && (exp_start || new_fatal)) begin
         // The run ends here. Injections already under way may show for a cycle or two.
@@ -843,7 +1355,8 @@ module tb_comparator;
       end
 
       // run completion and a new start
-      if (st_done) begin
+      if (m_mode == MODE_VOTING) vote_selftest_step();
+      else if (st_done) begin
         if (!st_wait_done) fail("self-test done without a run");
         else if (!st_pass) fail("self-test done without pass");
         else st_passes++;
@@ -855,8 +1368,9 @@ module tb_comparator;
       end
       // A start is not taken while an abort, a miss or a compare clear cancels the self-test,
       // nor in the cycle of a rollback start or a fatal fault.
-      if (st_start && !st_on && !st_wait_done && int'(cycle) >= st_idle_from && !st_cancel_next &&
-          !cmp_rearm && !m_fatal && !exp_start && !new_fatal) begin
+      if (m_mode != MODE_VOTING && st_start && !st_on && !st_wait_done &&
+          int'(cycle) >= st_idle_from && !st_cancel_next && !cmp_rearm && !m_fatal && !exp_start &&
+          !new_fatal) begin
         if (m_mode == MODE_SPLIT) begin
           st_wait_done = 1'b1;
           st_last = -1;
@@ -876,6 +1390,7 @@ module tb_comparator;
         rb_done_at = rb_done_delay > 0 ? int'(cycle) + rb_done_delay : -1;
       end
       check_shell();
+      if (vote_checks) vote_port_checks();
       since_reset++;
     end else begin
       // The reset clears both delay lines and the compare stages.
@@ -911,6 +1426,19 @@ module tb_comparator;
     st_commit = 1'b0;
     restore_done = 1'b0;
     gd_chk_flip = '0;
+    if (half_rst_left > 0) begin
+      half_rst_left--;
+      half_rst_req = half_rst_left > 0;
+    end
+    // A voting restore resets all three halves, which the environment asks for here.
+    if (restore_req && (mode == MODE_VOTING || cfg.mode_req == MODE_VOTING)) begin
+      half_rst_left = 2;
+      half_rst_req  = 1'b1;
+    end
+    if (rb_begin || half_rst_req) begin
+      chk_hold = '0;
+      thd_hold = '0;
+    end
     if (rb_begin) rb_active = 1'b1;
     rb_begin = 1'b0;
     if (int'(cycle) == rb_rearm_at) cmp_rearm = 1'b1;
@@ -926,6 +1454,10 @@ module tb_comparator;
       ckpt_commit = 1'b1;
       st_commit = commit_selftested;
     end
+    // The halves stay halted from a voting checkpoint's commit to their release. They drive 0
+    // there, so the reset of the restore does not differ from the values of the halted halves.
+    if (mode_done || resync_done || !rst_n) halves_halted = 1'b0;
+    if (ckpt_commit && (mode == MODE_VOTING || cfg.mode_req == MODE_VOTING)) halves_halted = 1'b1;
     if (!mode_ckpt_req) commit_armed = 1'b0;
     // The restore of a lockstep entry re-arms the comparator once both halves have been reset.
     if (restore_req) begin
@@ -938,20 +1470,25 @@ module tb_comparator;
 
     // compared outputs of both halves
     for (int sl = 0; sl < NUM_SLICES; sl++) begin
-      if (!main_rst_n) tv[sl] = idle_slice(sl);
+      if (!main_rst_n || halves_halted) tv[sl] = idle_slice(sl);
       else if (can_quiet && sl == int'(SLICE_CAN)) tv[sl] = width_mask(sl);
       else tv[sl] = random_slice(sl);
       mv[sl] = main_rst_n ? tv[sl] ^ main_flip[sl] : idle_slice(sl);
       if (!chk_rst_n) cv[sl] = idle_slice(sl);
       else if (split_random) cv[sl] = random_slice(sl);
-      else cv[sl] = main_true[slot(cycle-Stagger)][sl] ^ chk_flip[sl];
+      else cv[sl] = main_true[slot(cycle-Stagger)][sl] ^ chk_flip[sl] ^ chk_hold[sl];
+      if (thd_rst_n) hv[sl] = main_true[slot(cycle-Stagger)][sl] ^ thd_flip[sl] ^ thd_hold[sl];
+      else if (thd_junk) hv[sl] = random_slice(sl);
+      else hv[sl] = idle_slice(sl);
     end
     main_flip = '0;
     chk_flip = '0;
+    thd_flip = '0;
     main_true[s] = tv;
     main_drive[s] = mv;
     chk_drive[s] = cv;
-    drive_outputs(mv, cv);
+    thd_drive[s] = hv;
+    drive_outputs(mv, cv, hv);
 
     // inputs of the main half
     main_axi_rsp = axi_rsp_t'({$urandom, $urandom, $urandom, $urandom});
@@ -965,7 +1502,7 @@ module tb_comparator;
     chk_tcm_mem_rsp = tcm_mem_rsp_t'({$urandom, $urandom});
   endtask
 
-  task automatic drive_outputs(input bundle_t mv, input bundle_t cv);
+  task automatic drive_outputs(input bundle_t mv, input bundle_t cv, input bundle_t hv);
     main_axi_req.aw = axi_ax_t'(mv[SLICE_AW] >> 1);
     main_axi_req.aw_valid = mv[SLICE_AW][0];
     main_axi_req.ar = axi_ax_t'(mv[SLICE_AR] >> 1);
@@ -990,6 +1527,18 @@ module tb_comparator;
     chk_retire = retire_t'(cv[SLICE_RETIRE]);
     chk_can_tx = CAN_CH'(cv[SLICE_CAN]);
     chk_stat = core_stat_t'(cv[SLICE_CKPT]);
+    thd_axi_req.aw = axi_ax_t'(hv[SLICE_AW] >> 1);
+    thd_axi_req.aw_valid = hv[SLICE_AW][0];
+    thd_axi_req.ar = axi_ax_t'(hv[SLICE_AR] >> 1);
+    thd_axi_req.ar_valid = hv[SLICE_AR][0];
+    thd_axi_req.w = axi_w_t'(hv[SLICE_W] >> 1);
+    thd_axi_req.w_valid = hv[SLICE_W][0];
+    thd_axi_req.b_ready = hv[SLICE_READY][1];
+    thd_axi_req.r_ready = hv[SLICE_READY][0];
+    thd_tcm_req = tcm_req_t'(hv[SLICE_TCM]);
+    thd_retire = retire_t'(hv[SLICE_RETIRE]);
+    thd_can_tx = CAN_CH'(hv[SLICE_CAN]);
+    thd_stat = core_stat_t'(hv[SLICE_CKPT]);
   endtask
 
   // Delay-line alignment: every checker input equals the main input Stagger cycles earlier.
@@ -1054,6 +1603,22 @@ module tb_comparator;
     cfg.mode_req = MODE_FAIL_SILENT;
     gd_live = 1'b0;
     can_quiet = 1'b0;
+    vote_checks = 1'b0;
+    inject_direct = 1'b0;
+    tb_inject_valid = '0;
+    tb_inject_bit = '0;
+    tb_inject_pair = {NUM_SLICES{PAIR_MAIN_CHK}};
+    stuck = '0;
+    thd_flip = '0;
+    chk_hold = '0;
+    thd_hold = '0;
+    thd_junk = 1'b0;
+    half_rst_left = 0;
+    halves_halted = 1'b0;
+    outvotes = 0;
+    voted_counts = 0;
+    irq_voted_events = 0;
+    vst_passes = 0;
     tb_gd_mask = '0;
     tb_gd_disagree = '0;
     tb_gd_repeat = 1'b0;
@@ -1109,6 +1674,7 @@ module tb_comparator;
       n++;
     end
     m_mode = mode;
+    if (mode == MODE_VOTING) m_pairs = PairsAll;
     if (mode != target) fail($sformatf("mode %s after request for %s", mode.name(), target.name()));
     if (target == MODE_SPLIT) split_random = 1'b1;
     run(3);
@@ -2348,27 +2914,608 @@ module tb_comparator;
     end_case();
   endtask
 
+  // VOTING HELPERS
+  localparam int HalfMain = 0;
+  localparam int HalfChecker = 1;
+  localparam int HalfThird = 2;
+
+  function automatic string half_name(input int half);
+    case (half)
+      HalfMain:    return "main";
+      HalfChecker: return "checker";
+      default:     return "third";
+    endcase
+  endfunction
+
+  function automatic int unsigned random_voted_slice();
+    int unsigned sl;
+    do sl = $urandom_range(0, NUM_SLICES - 1); while (sl == int'(SLICE_CAN));
+    return sl;
+  endfunction
+
+  function automatic int unsigned random_bit(input int unsigned slice);
+    return $urandom_range(0, width_of(slice) - 1);
+  endfunction
+
+  task automatic enter_voting();
+    do_reset();
+    vote_checks = 1'b1;
+    set_mode(MODE_VOTING);
+  endtask
+
+  // Upset of one bit of a half, compared in cycle d
+  task automatic vote_upset(input int half, input int unsigned slice, input int unsigned bitpos,
+                            output int d);
+    case (half)
+      HalfMain:    main_flip[slice][bitpos] = 1'b1;
+      HalfChecker: chk_flip[slice][bitpos] = 1'b1;
+      default:     thd_flip[slice][bitpos] = 1'b1;
+    endcase
+    d = int'(cycle) + 1 + (half == HalfMain ? int'(Stagger) : 0);
+  endtask
+
+  // The trees of a slice in cycle d+2, for a difference of one half compared in d
+  task automatic expect_trees(input int d, input int half, input int unsigned slice);
+    logic [NUM_PAIRS-1:0] trees;
+    case (half)
+      HalfMain:    trees = 3'b011;
+      HalfChecker: trees = 3'b101;
+      default:     trees = 3'b110;
+    endcase
+    run_until(d + 2);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (pair_masked[p][slice] !== trees[p] || pair_raw[p][slice] !== trees[p]) begin
+        fail($sformatf("tree %s of slice %0d is %b in D+2, expected %b", flm_pair_e'(p), slice,
+                       pair_masked[p][slice], trees[p]));
+      end
+    end
+  endtask
+
+  // Wait out the event and its rollback or resynchronization, then check how it was decided.
+  task automatic vote_settle(input int unsigned exp_outvotes, input int unsigned exp_rollbacks,
+                             input flm_odd_e exp_odd);
+    int n;
+    run(30);
+    n = 0;
+    while ((rb_active || rb_begin || m_resync || resync_active) && n < int'(ResyncBound)) begin
+      step();
+      n++;
+    end
+    run(40);
+    if (outvotes != exp_outvotes || rb_starts != exp_rollbacks) begin
+      fail($sformatf("%0d outvotes and %0d rollbacks, expected %0d and %0d", outvotes, rb_starts,
+                     exp_outvotes, exp_rollbacks));
+    end
+    if (voted_counts != exp_outvotes || irq_voted_events != exp_outvotes) begin
+      fail($sformatf("%0d voted counts and %0d IRQ_VOTED events for %0d outvotes", voted_counts,
+                     irq_voted_events, exp_outvotes));
+    end
+    if (fatal) fail("fatal fault");
+    if (m_odd_out || m_resync) fail("resynchronization not finished");
+    if (odd_half !== exp_odd) fail($sformatf("odd half %s, expected %s", odd_half.name(),
+                                             exp_odd.name()));
+    if (pair_enable !== PairsAll) fail("not every pair back in the compare");
+    if (err !== 1'b0) fail("pin pattern did not end");
+  endtask
+
+  // A tree injection by the testbench in the cycle that the next step closes
+  task automatic inject_tree(input int unsigned slice, input flm_pair_e pair,
+                             input int unsigned bitpos);
+    tb_inject_valid = '0;
+    tb_inject_valid[slice] = 1'b1;
+    tb_inject_bit[slice] = InjectBitW'(bitpos);
+    tb_inject_pair[slice] = pair;
+    step();
+    tb_inject_valid = '0;
+  endtask
+
+  task automatic vote_selftest_run(input bit commit);
+    int x;
+    int n;
+    start_selftest(x);
+    n = 0;
+    while (!st_done && n < int'(VoteSelftestBound)) begin
+      step();
+      n++;
+    end
+    if (!st_done || !st_pass) fail("voting self-test did not pass");
+    step();
+    if (commit && st_pass) begin
+      st_commit = 1'b1;
+      step();
+    end
+  endtask
+
+  // VOTING TESTS
+  // A difference of one bit of each 16-bit group of each slice, in each half
+  task automatic test_vote_latency();
+    for (int half = 0; half < 3; half++) begin
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        for (int g = 0; g * int'(GROUP_W) < int'(width_of(sl)); g++) begin
+          int unsigned lo;
+          int unsigned hi;
+          int d;
+          begin_case($sformatf("vote latency %s s%0d g%0d", half_name(half), sl, g));
+          enter_voting();
+          run(3);
+          lo = g * GROUP_W;
+          hi = lo + GROUP_W - 1 < width_of(sl) ? lo + GROUP_W - 1 : width_of(sl) - 1;
+          vote_upset(half, sl, lo + $urandom_range(0, hi - lo), d);
+          expect_trees(d, half, sl);
+          expect_edge(d);
+          if (half == HalfMain || sl == int'(SLICE_CAN)) vote_settle(0, 1, ODD_NONE);
+          else vote_settle(1, 0, half == HalfChecker ? ODD_CHECKER : ODD_THIRD);
+          end_case();
+        end
+      end
+    end
+  endtask
+
+  // Every pattern of the three combined pair flags, and the CAN slice
+  task automatic test_vote_decision_table();
+    int d;
+    int d2;
+    int unsigned sl;
+    int unsigned sl2;
+    int unsigned b;
+
+    for (int later = 0; later < 2; later++) begin
+      begin_case($sformatf("vote checker odd, then a %s fault", later == 0 ? "main" : "third"));
+      enter_voting();
+      commit_delay = 120;
+      sl = random_voted_slice();
+      vote_upset(HalfChecker, sl, random_bit(sl), d);
+      expect_edge(d);
+      chk_hold[sl][random_bit(sl)] = 1'b1;
+      run(20);
+      if (outvotes != 1 || rb_starts != 0) fail("checker not outvoted");
+      if (pair_enable !== 3'b010) fail("checker trees still in the compare");
+      sl2 = random_voted_slice();
+      vote_upset(later == 0 ? HalfMain : HalfThird, sl2, random_bit(sl2), d2);
+      expect_edge(d2);
+      vote_settle(1, 1, ODD_CHECKER);
+      end_case();
+
+      begin_case($sformatf("vote third odd, then a %s fault", later == 0 ? "main" : "checker"));
+      enter_voting();
+      commit_delay = 120;
+      sl = random_voted_slice();
+      vote_upset(HalfThird, sl, random_bit(sl), d);
+      expect_edge(d);
+      thd_hold[sl][random_bit(sl)] = 1'b1;
+      run(20);
+      if (outvotes != 1 || rb_starts != 0) fail("third not outvoted");
+      if (pair_enable !== 3'b001) fail("third trees still in the compare");
+      sl2 = random_voted_slice();
+      vote_upset(later == 0 ? HalfMain : HalfChecker, sl2, random_bit(sl2), d2);
+      expect_edge(d2);
+      vote_settle(1, 1, ODD_THIRD);
+      end_case();
+    end
+
+    begin_case("vote main fault, both main pairs");
+    enter_voting();
+    sl = random_voted_slice();
+    vote_upset(HalfMain, sl, random_bit(sl), d);
+    expect_edge(d);
+    vote_settle(0, 1, ODD_NONE);
+    end_case();
+
+    begin_case("vote all three pairs in one slice");
+    enter_voting();
+    sl = random_voted_slice();
+    b = random_bit(sl);
+    vote_upset(HalfChecker, sl, b, d);
+    vote_upset(HalfThird, sl, (b + 1) % width_of(sl), d);
+    expect_edge(d);
+    vote_settle(0, 1, ODD_NONE);
+    end_case();
+
+    // Single pairs need a stuck tree, because a difference of one half always sets two pairs.
+    begin_case("vote main-checker pair alone");
+    enter_voting();
+    sl = random_voted_slice();
+    stuck[PAIR_MAIN_THD][sl] = 1'b1;
+    vote_upset(HalfMain, sl, random_bit(sl), d);
+    expect_edge(d);
+    vote_settle(0, 1, ODD_NONE);
+    end_case();
+
+    begin_case("vote main-third pair alone");
+    enter_voting();
+    sl = random_voted_slice();
+    stuck[PAIR_MAIN_CHK][sl] = 1'b1;
+    vote_upset(HalfMain, sl, random_bit(sl), d);
+    expect_edge(d);
+    vote_settle(0, 1, ODD_NONE);
+    end_case();
+
+    for (int half = HalfChecker; half <= HalfThird; half++) begin
+      begin_case($sformatf("vote checker-third pair alone, %s fault", half_name(half)));
+      enter_voting();
+      sl = random_voted_slice();
+      if (half == HalfChecker) stuck[PAIR_MAIN_CHK][sl] = 1'b1;
+      else stuck[PAIR_MAIN_THD][sl] = 1'b1;
+      vote_upset(half, sl, random_bit(sl), d);
+      expect_edge(d);
+      vote_settle(0, 1, ODD_NONE);
+      end_case();
+    end
+
+    // An odd pattern formed by two slices still names the odd half.
+    for (int half = HalfChecker; half <= HalfThird; half++) begin
+      begin_case($sformatf("vote %s odd over two slices", half_name(half)));
+      enter_voting();
+      sl = random_voted_slice();
+      do sl2 = random_voted_slice(); while (sl2 == sl);
+      if (half == HalfChecker) begin
+        stuck[PAIR_CHK_THD][sl] = 1'b1;
+        stuck[PAIR_MAIN_CHK][sl2] = 1'b1;
+      end else begin
+        stuck[PAIR_CHK_THD][sl] = 1'b1;
+        stuck[PAIR_MAIN_THD][sl2] = 1'b1;
+      end
+      vote_upset(half, sl, random_bit(sl), d);
+      vote_upset(half, sl2, random_bit(sl2), d);
+      expect_edge(d);
+      vote_settle(1, 0, half == HalfChecker ? ODD_CHECKER : ODD_THIRD);
+      end_case();
+    end
+
+    for (int half = HalfChecker; half <= HalfThird; half++) begin
+      begin_case($sformatf("vote CAN slice, %s fault", half_name(half)));
+      enter_voting();
+      vote_upset(half, int'(SLICE_CAN), $urandom_range(0, CAN_CH - 1), d);
+      expect_edge(d);
+      vote_settle(0, 1, ODD_NONE);
+      end_case();
+
+      begin_case($sformatf("vote CAN slice with an odd %s in another slice", half_name(half)));
+      enter_voting();
+      sl = random_voted_slice();
+      vote_upset(half, int'(SLICE_CAN), $urandom_range(0, CAN_CH - 1), d);
+      vote_upset(half, sl, random_bit(sl), d);
+      expect_edge(d);
+      vote_settle(0, 1, ODD_NONE);
+      end_case();
+    end
+
+    begin_case("vote guardian report with an odd checker in another slice");
+    enter_voting();
+    sl = random_voted_slice();
+    chk_flip[sl][random_bit(sl)] = 1'b1;
+    can_disagree(1, d);
+    expect_edge(d);
+    vote_settle(0, 1, ODD_NONE);
+    end_case();
+
+    begin_case("vote outvote, resynchronization and a second outvote");
+    enter_voting();
+    sl = random_voted_slice();
+    vote_upset(HalfChecker, sl, random_bit(sl), d);
+    expect_edge(d);
+    vote_settle(1, 0, ODD_CHECKER);
+    sl = random_voted_slice();
+    vote_upset(HalfThird, sl, random_bit(sl), d);
+    expect_edge(d);
+    vote_settle(2, 0, ODD_THIRD);
+    end_case();
+
+    begin_case("vote odd checker diverging until its reset");
+    enter_voting();
+    sl = random_voted_slice();
+    b = random_bit(sl);
+    chk_hold[sl][b] = 1'b1;
+    d = int'(cycle) + 1;
+    expect_edge(d);
+    vote_settle(1, 0, ODD_CHECKER);
+    end_case();
+
+    begin_case("vote two-cycle difference of the third");
+    enter_voting();
+    sl = random_voted_slice();
+    b = random_bit(sl);
+    vote_upset(HalfThird, sl, b, d);
+    step();
+    thd_flip[sl][b] = 1'b1;
+    expect_edge(d);
+    vote_settle(1, 0, ODD_THIRD);
+    end_case();
+
+    // The remaining pair differs in the compare right after the odd checker's.
+    begin_case("vote main fault in the compare after an odd checker");
+    enter_voting();
+    sl = random_voted_slice();
+    sl2 = random_voted_slice();
+    vote_upset(HalfMain, sl2, random_bit(sl2), d2);
+    step();
+    vote_upset(HalfChecker, sl, random_bit(sl), d);
+    if (d2 != d + 1) fail("upsets not in consecutive compares");
+    expect_edge(d);
+    expect_edge(d2);
+    vote_settle(1, 1, ODD_CHECKER);
+    end_case();
+  endtask
+
+  // One tree's stage-2 flag stuck at 0 and a fault of the main in that slice
+  task automatic test_vote_stuck_tree_main_fault();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        int d;
+        if (sl == int'(SLICE_CAN)) continue;
+        begin_case($sformatf("vote_stuck_tree_main_fault %s s%0d", flm_pair_e'(p), sl));
+        enter_voting();
+        stuck[p][sl] = 1'b1;
+        run(3);
+        vote_upset(HalfMain, sl, random_bit(sl), d);
+        expect_edge(d);
+        vote_settle(0, 1, ODD_NONE);
+        stuck = '0;
+        end_case();
+      end
+    end
+  endtask
+
+  // Faults of the checker and the third half in two slices in one cycle
+  task automatic test_vote_two_slices_unit();
+    for (int a = 0; a < NUM_SLICES; a++) begin
+      for (int b = 0; b < NUM_SLICES; b++) begin
+        int d;
+        int unsigned bit_a;
+        int unsigned bit_b;
+        if (a == int'(SLICE_CAN) || b == int'(SLICE_CAN)) continue;
+        begin_case($sformatf("vote_two_slices_unit checker s%0d third s%0d", a, b));
+        enter_voting();
+        run(3);
+        bit_a = random_bit(a);
+        bit_b = random_bit(b);
+        if (a == b && bit_a == bit_b) bit_b = (bit_a + 1) % width_of(b);
+        vote_upset(HalfChecker, a, bit_a, d);
+        vote_upset(HalfThird, b, bit_b, d);
+        expect_edge(d);
+        vote_settle(0, 1, ODD_NONE);
+        end_case();
+      end
+    end
+  endtask
+
+  // Injections into single trees, alone and together with a real difference
+  task automatic test_vote_inject_trees();
+    int d;
+    int unsigned sl;
+    int unsigned sl2;
+    int unsigned b;
+
+    begin_case("vote injection into every tree");
+    enter_voting();
+    inject_direct = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        int t;
+        t = int'(cycle);
+        inject_tree(s, flm_pair_e'(p), random_bit(s));
+        run_until(t + 2);
+        for (int q = 0; q < NUM_PAIRS; q++) begin
+          if (pair_raw[q][s] !== (q == p) || pair_masked[q][s] !== 1'b0) begin
+            fail($sformatf("injection into %s of slice %0d shows in %s", flm_pair_e'(p), s,
+                           flm_pair_e'(q)));
+          end
+        end
+        run(2);
+      end
+    end
+    run(20);
+    if (outvotes != 0 || rb_starts != 0 || err !== 1'b0) fail("injection reached the decision");
+    end_case();
+
+    begin_case("vote injection into main-checker, odd third in another slice");
+    enter_voting();
+    inject_direct = 1'b1;
+    sl = random_voted_slice();
+    do sl2 = random_voted_slice(); while (sl2 == sl);
+    vote_upset(HalfThird, sl2, random_bit(sl2), d);
+    step();
+    inject_tree(sl, PAIR_MAIN_CHK, random_bit(sl));
+    expect_edge(d);
+    vote_settle(1, 0, ODD_THIRD);
+    end_case();
+
+    begin_case("vote injection into main-third, odd checker in the same slice");
+    enter_voting();
+    inject_direct = 1'b1;
+    sl = random_voted_slice();
+    b = random_bit(sl);
+    vote_upset(HalfChecker, sl, (b + 1) % width_of(sl), d);
+    step();
+    inject_tree(sl, PAIR_MAIN_THD, b);
+    expect_edge(d);
+    vote_settle(1, 0, ODD_CHECKER);
+    end_case();
+
+    begin_case("vote injection into checker-third, main fault");
+    enter_voting();
+    inject_direct = 1'b1;
+    sl = random_voted_slice();
+    vote_upset(HalfMain, sl, random_bit(sl), d);
+    run_until(d);
+    inject_tree(sl, PAIR_CHK_THD, random_bit(sl));
+    expect_edge(d);
+    vote_settle(0, 1, ODD_NONE);
+    end_case();
+
+    // The injected bit is masked in its own tree only, so the other trees still see it.
+    begin_case("vote injection into main-checker, odd third on the injected bit");
+    enter_voting();
+    inject_direct = 1'b1;
+    sl = random_voted_slice();
+    b = random_bit(sl);
+    vote_upset(HalfThird, sl, b, d);
+    step();
+    inject_tree(sl, PAIR_MAIN_CHK, b);
+    expect_edge(d);
+    vote_settle(1, 0, ODD_THIRD);
+    end_case();
+
+    begin_case("vote injection into checker-third, odd checker on the injected bit");
+    enter_voting();
+    inject_direct = 1'b1;
+    sl = random_voted_slice();
+    b = random_bit(sl);
+    vote_upset(HalfChecker, sl, b, d);
+    step();
+    inject_tree(sl, PAIR_CHK_THD, b);
+    expect_edge(d);
+    vote_settle(0, 1, ODD_NONE);
+    end_case();
+  endtask
+
+  // The self-test in voting, with all three halves and with an odd half out of the compare
+  task automatic test_vote_selftest();
+    int d;
+    int unsigned sl;
+
+    begin_case("vote self-test of every tree");
+    enter_voting();
+    for (int r = 0; r < 4; r++) vote_selftest_run(r != 2);
+    run(10);
+    if (vst_passes != 4 || st_misses != 0 || err !== 1'b0 || rb_starts != 0 || outvotes != 0) begin
+      fail("voting self-test disturbed the decision");
+    end
+    end_case();
+
+    for (int half = HalfChecker; half <= HalfThird; half++) begin
+      begin_case($sformatf("vote self-test with the %s out", half_name(half)));
+      enter_voting();
+      commit_delay = 150;
+      sl = random_voted_slice();
+      vote_upset(half, sl, random_bit(sl), d);
+      expect_edge(d);
+      run(10);
+      vote_selftest_run(1'b0);
+      vote_settle(1, 0, half == HalfChecker ? ODD_CHECKER : ODD_THIRD);
+      vote_selftest_run(1'b1);
+      if (vst_passes != 2 || st_misses != 0) fail("self-test around the outvote");
+      end_case();
+    end
+  endtask
+
+  // The voting ports and the third half in the lockstep modes, and on leaving voting
+  task automatic test_vote_lockstep_ports();
+    for (int md = 0; md < 2; md++) begin
+      flm_mode_e target;
+      target = md == 0 ? MODE_FAIL_SILENT : MODE_ROLLBACK;
+      begin_case($sformatf("vote ports in %s with a third half in reset", target.name()));
+      enter(target);
+      vote_checks = 1'b1;
+      thd_junk = 1'b1;
+      rb_done_delay = 40;
+      for (int i = 0; i < 1500; i++) begin
+        if ($urandom_range(0, 149) == 0) begin
+          int unsigned sl;
+          sl = $urandom_range(0, NUM_SLICES - 1);
+          upset(sl, random_bit(sl), $urandom_range(0, 1) == 1);
+        end
+        step();
+        if (fatal) begin
+          enter(target);
+          vote_checks = 1'b1;
+          thd_junk = 1'b1;
+          rb_done_delay = 40;
+        end
+      end
+      end_case();
+    end
+
+    for (int md = 0; md < 2; md++) begin
+      flm_mode_e target;
+      int d;
+      target = md == 0 ? MODE_FAIL_SILENT : MODE_ROLLBACK;
+      begin_case($sformatf("vote left for %s", target.name()));
+      enter_voting();
+      set_mode(target);
+      run(10);
+      if (thd_rst_n !== 1'b0 || pair_enable !== PairsLockstep) fail("third half not out");
+      thd_junk = 1'b1;
+      run(10);
+      upset(int'(SLICE_RETIRE), random_bit(int'(SLICE_RETIRE)), 1'b0);
+      d = int'(cycle) + 1;
+      expect_edge(d);
+      run(80);
+      if (outvotes != 0) fail("outvote outside voting");
+      end_case();
+    end
+  endtask
+
+  // Random upsets of any half while voting is quiet, and now and then of two halves
+  task automatic test_vote_random();
+    int quiet_at;
+    begin_case("vote random upsets");
+    enter_voting();
+    rb_done_delay = 40;
+    quiet_at = 0;
+    for (int i = 0; i < 8000; i++) begin
+      bit quiet;
+      quiet = !rb_active && !rb_begin && !m_resync && !resync_active && !vst_on;
+      if (!quiet) quiet_at = int'(cycle) + 20;
+      if (quiet && int'(cycle) > quiet_at && $urandom_range(0, 59) == 0) begin
+        int d;
+        int unsigned sl;
+        sl = $urandom_range(0, NUM_SLICES - 1);
+        vote_upset($urandom_range(0, 2), sl, random_bit(sl), d);
+        if ($urandom_range(0, 3) == 0) begin
+          sl = $urandom_range(0, NUM_SLICES - 1);
+          vote_upset($urandom_range(0, 2), sl, random_bit(sl), d);
+        end
+      end else if (quiet && int'(cycle) > quiet_at && $urandom_range(0, 299) == 0) begin
+        st_start = 1'b1;
+      end
+      if (st_done && st_pass && $urandom_range(0, 1) == 1) st_commit = 1'b1;
+      step();
+      st_start = 1'b0;
+      if (fatal) begin
+        enter_voting();
+        rb_done_delay = 40;
+      end
+    end
+    $display("voting random: %0d outvotes, %0d rollbacks, %0d self-tests", outvotes, rb_starts,
+             vst_passes);
+    end_case();
+  endtask
+
   // MAIN
+  // +only= takes one test, or the group lockstep or voting.
+  function automatic bit selected(input string name, input bit voting);
+    return only == "" || only == name || only == (voting ? "voting" : "lockstep");
+  endfunction
+
   task automatic run_tests();
-    if (only == "" || only == "every_group") test_every_group();
-    if (only == "" || only == "multi_bit") test_multi_bit();
-    if (only == "" || only == "split_quiet") test_split_quiet();
-    if (only == "" || only == "inject_collision") test_inject_collision();
-    if (only == "" || only == "selftest_rotation") test_selftest_rotation();
-    if (only == "" || only == "masked_can_selftest") test_masked_can_selftest();
-    if (only == "" || only == "second_event") test_second_event();
-    if (only == "" || only == "fatal_sources") test_fatal_sources();
-    if (only == "" || only == "corrections") test_corrections();
-    if (only == "" || only == "selftest_misses") test_selftest_misses();
-    if (only == "" || only == "selftest_rollback_edges") test_selftest_rollback_edges();
-    if (only == "" || only == "guardian_armed") test_guardian_armed();
-    if (only == "" || only == "guardian_selftest") test_guardian_selftest();
-    if (only == "" || only == "reset_mid_pattern") test_reset_mid_pattern();
-    if (only == "" || only == "one_edge_reset") test_one_edge_reset();
-    if (only == "" || only == "half_reset") test_half_reset();
-    if (only == "" || only == "irq_mask") test_irq_mask();
-    if (only == "" || only == "entry_timeout") test_entry_timeout();
-    if (only == "" || only == "random") test_random();
+    if (selected("every_group", 1'b0)) test_every_group();
+    if (selected("multi_bit", 1'b0)) test_multi_bit();
+    if (selected("split_quiet", 1'b0)) test_split_quiet();
+    if (selected("inject_collision", 1'b0)) test_inject_collision();
+    if (selected("selftest_rotation", 1'b0)) test_selftest_rotation();
+    if (selected("masked_can_selftest", 1'b0)) test_masked_can_selftest();
+    if (selected("second_event", 1'b0)) test_second_event();
+    if (selected("fatal_sources", 1'b0)) test_fatal_sources();
+    if (selected("corrections", 1'b0)) test_corrections();
+    if (selected("selftest_misses", 1'b0)) test_selftest_misses();
+    if (selected("selftest_rollback_edges", 1'b0)) test_selftest_rollback_edges();
+    if (selected("guardian_armed", 1'b0)) test_guardian_armed();
+    if (selected("guardian_selftest", 1'b0)) test_guardian_selftest();
+    if (selected("reset_mid_pattern", 1'b0)) test_reset_mid_pattern();
+    if (selected("one_edge_reset", 1'b0)) test_one_edge_reset();
+    if (selected("half_reset", 1'b0)) test_half_reset();
+    if (selected("irq_mask", 1'b0)) test_irq_mask();
+    if (selected("entry_timeout", 1'b0)) test_entry_timeout();
+    if (selected("random", 1'b0)) test_random();
+    if (selected("vote_latency", 1'b1)) test_vote_latency();
+    if (selected("vote_decision_table", 1'b1)) test_vote_decision_table();
+    if (selected("vote_stuck_tree_main_fault", 1'b1)) test_vote_stuck_tree_main_fault();
+    if (selected("vote_two_slices_unit", 1'b1)) test_vote_two_slices_unit();
+    if (selected("vote_inject_trees", 1'b1)) test_vote_inject_trees();
+    if (selected("vote_selftest", 1'b1)) test_vote_selftest();
+    if (selected("vote_lockstep_ports", 1'b1)) test_vote_lockstep_ports();
+    if (selected("vote_random", 1'b1)) test_vote_random();
   endtask
 
   initial begin
@@ -2377,6 +3524,10 @@ module tb_comparator;
     void'($urandom(seed));
     main_flip = '0;
     chk_flip = '0;
+    thd_flip = '0;
+    chk_hold = '0;
+    thd_hold = '0;
+    stuck = '0;
     gd_chk_flip = '0;
     gd_live = 1'b0;
     gd_seen = 1'b0;
