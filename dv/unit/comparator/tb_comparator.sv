@@ -25,7 +25,9 @@ module tb_comparator;
   typedef enum int {
     M_IDLE,
     M_OPEN,
-    M_ARMED
+    M_ARMED,
+    M_RS_OPEN,  // resynchronization from its commit to the re-arm
+    M_RS_ARMED  // resynchronization from the re-arm to the release
   } model_phase_e;
 
   typedef enum int {
@@ -575,17 +577,16 @@ module tb_comparator;
 
   // VOTING MODEL
   // Expected tree flags are taken from the driven values of the three halves. The decision
-  // combines each pair over every slice but the CAN slice. A pulse whose cycle the decision
-  // may put one cycle late is checked in a window of two cycles, and the delay found first
-  // must then hold for the rest of the run.
+  // combines each pair over every slice but the CAN slice.
   typedef logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] tree_flags_t;
 
   localparam logic [NUM_PAIRS-1:0] PairsAll = 3'b111;
   localparam logic [NUM_PAIRS-1:0] PairsLockstep = 3'b001;
   localparam logic [NUM_PAIRS-1:0] OddChecker = 3'b101;  // main-checker and checker-third
   localparam logic [NUM_PAIRS-1:0] OddThird = 3'b110;  // main-third and checker-third
+  localparam int VoteUnits = 32;  // injections of a voting self-test
   localparam int unsigned VoteSelftestBound = 60;  // start to done of a voting self-test
-  localparam int unsigned ResyncBound = 400;  // outvote to the end of its resynchronization
+  localparam int unsigned ResyncBound = 400;  // outvote to the release of its resynchronization
 
   tree_flags_t raw_hist[Hist];
   tree_flags_t masked_hist[Hist];
@@ -596,33 +597,24 @@ module tb_comparator;
   flm_odd_e m_odd;  // last odd half
   bit m_odd_out;
   bit m_resync;
-  int vote_free_until;  // enables, odd_out and resync_req not checked up to here
+  bit outvote_before;
+  int status_free_until;  // odd_out_o and resync_req_o not checked up to here
+  int pen_free_until;  // pair_enable_o not checked up to here
   int odd_free_until;
-  int mismatch_free_until;
   int mode_seen_at;
   flm_mode_e mode_prev;
-  int rb_due;
-  int out_due;
-  int voted_due;
-  int irq_voted_due;
-  int vote_rb_delay = -1;  // decision to rb_start
-  int vote_out_delay = -1;  // decision to outvote_o
-  int voted_delay = -1;  // outvote_o to cnt_voted_o
-  int irq_voted_delay = -1;  // outvote_o to the IRQ_VOTED event
+  logic thd_rst_before;
+  logic chk_rst_before;
   int unsigned outvotes;
   int unsigned voted_counts;
   int unsigned irq_voted_events;
 
-  // Voting self-test: every enabled tree of every slice and both guardian inputs once
+  // Voting self-test
   bit vst_on;
   int vst_x;
   int vst_quiet_from;
   bit vst_disturbed;
   logic [NUM_PAIRS-1:0] vst_pairs;
-  flm_odd_e vst_odd;
-  int vst_tree[NUM_SLICES][NUM_PAIRS];
-  int vst_gd_chk[CAN_CH];
-  int vst_gd_thd[CAN_CH];
   int unsigned vst_passes;
 
   // SELF-TEST MODEL
@@ -668,14 +660,14 @@ module tb_comparator;
     m_odd = ODD_NONE;
     m_odd_out = 1'b0;
     m_resync = 1'b0;
-    vote_free_until = 0;
+    outvote_before = 1'b0;
+    status_free_until = 0;
+    pen_free_until = 0;
     odd_free_until = 0;
-    mismatch_free_until = 0;
-    rb_due = -1;
-    out_due = -1;
-    voted_due = -1;
-    irq_voted_due = -1;
+    thd_rst_before = 1'b0;
+    chk_rst_before = 1'b0;
     vst_on = 1'b0;
+    vst_disturbed = 1'b0;
     vst_quiet_from = 0;
     mode_prev = MODE_FAIL_SILENT;
     mode_seen_at = 0;
@@ -728,7 +720,7 @@ module tb_comparator;
     causes = '0;
     causes[CAUSE_MISMATCH] = (m_mode == MODE_FAIL_SILENT && m_phase == M_IDLE && cand_cmp) ||
         (m_mode == MODE_SPLIT && cand_cmp);
-    causes[CAUSE_RB_MISMATCH] = m_phase == M_ARMED && cand_cmp;
+    causes[CAUSE_RB_MISMATCH] = (m_phase == M_ARMED || m_phase == M_RS_ARMED) && cand_cmp;
     causes[CAUSE_LOG_UE] = log_ue;
     causes[CAUSE_NO_SLOT] = rb_no_slot;
     causes[CAUSE_FTTI] = ftti_exp;
@@ -751,7 +743,7 @@ module tb_comparator;
     new_fatal = any_fatal && !m_fatal;
 
     // counters of the next cycle
-    mismatch_count_before = (start && (cand_cmp || cand_gd)) ||
+    mismatch_count_before = (start && (cand_cmp || cand_gd)) || outv ||
         (new_fatal && c inside {CAUSE_MISMATCH, CAUSE_RB_MISMATCH, CAUSE_CAN_FAILSILENT});
     can_event_before = cand_gd;
     begin
@@ -769,6 +761,11 @@ module tb_comparator;
         if (rb_done) m_phase = M_IDLE;
         else if (cmp_rearm) m_phase = M_ARMED;
       end
+      M_RS_OPEN: begin
+        if (resync_done) m_phase = M_IDLE;
+        else if (cmp_rearm) m_phase = M_RS_ARMED;
+      end
+      M_RS_ARMED: if (resync_done) m_phase = M_IDLE;
       default: if (rb_done) m_phase = M_IDLE;
     endcase
 
@@ -978,91 +975,53 @@ module tb_comparator;
     end
   endtask
 
-  // A pulse expected in cycle due + delay. An unknown delay is taken from the first pulse,
-  // which must come in due or due + 1.
-  task automatic pulse_check(input string name, input logic seen, inout int due, inout int delay,
-                             output bit hit);
-    int c;
-    c = int'(cycle);
-    hit = 1'b0;
-    if (due < 0) begin
-      if (seen === 1'b1) fail($sformatf("%s without a decision", name));
-    end else if (delay >= 0) begin
-      if (c == due + delay) begin
-        if (seen !== 1'b1) fail($sformatf("%s missing %0d cycles after its decision", name, delay));
-        hit = seen === 1'b1;
-        due = -1;
-      end else if (seen === 1'b1) begin
-        fail($sformatf("%s %0d cycles after its decision, expected %0d", name, c - due, delay));
-      end
-    end else if (seen === 1'b1) begin
-      delay = c - due;
-      hit = 1'b1;
-      due = -1;
-      $display("%s: %0d cycles after its decision (first seen in %s)", name, delay, case_name);
-    end else if (c > due) begin
-      fail($sformatf("%s missing in the decision cycle and the next", name));
-      due = -1;
-    end
-  endtask
-
-  // Rollback, outvote, counter and interrupt pulses of voting, and the model state they move
+  // Rollback and outvote of the cycle, and the model state that they move. The decision is
+  // taken in E and acts from E+1.
   task automatic vote_outputs(input bit exp_start, input bit outv, input flm_odd_e odd);
-    bit hit;
     int c;
     c = int'(cycle);
-
-    // rollback start
-    if (exp_start) begin
-      rb_due = c;
-      m_resync = 1'b0;
-      vote_free_until = c + int'(RearmDelay) + 4;
+    if (rb_start !== exp_start) fail($sformatf("rb_start %0b, model %0b", rb_start, exp_start));
+    if (outvote !== outv) begin
+      fail($sformatf("outvote_o %0b, model %0b (%s)", outvote, outv, odd.name()));
     end
-    pulse_check("rb_start", rb_start, rb_due, vote_rb_delay, hit);
-    mismatch_count_before = hit || (mismatch_count_before && !exp_start);
-    start_before = hit;
+    if (outvote === 1'b1) outvotes++;
+    outvote_before = outv;
 
-    // outvote
     if (outv) begin
-      out_due = c;
       m_odd = odd;
       m_odd_out = 1'b1;
-      m_pairs = odd == ODD_CHECKER ? 3'b010 : 3'b001;
       m_resync = 1'b1;
-      vote_free_until = c + 3;
-      odd_free_until = c + 3;
+      m_pairs = odd == ODD_CHECKER ? 3'b010 : 3'b001;
+      status_free_until = c;
+      odd_free_until = c;
+      pen_free_until = c;
     end
-    pulse_check("outvote_o", outvote, out_due, vote_out_delay, hit);
-    if (hit) begin
-      outvotes++;
-      voted_due = c;
-      irq_voted_due = c;
-      mismatch_free_until = c + 2;
-    end
-    pulse_check("cnt_voted_o", cnt_voted, voted_due, voted_delay, hit);
-    if (hit) voted_counts++;
-    pulse_check("IRQ_VOTED event", irq_event[IRQ_VOTED], irq_voted_due, irq_voted_delay, hit);
-    if (hit) irq_voted_events++;
 
-    // re-arm and resynchronization
-    if (cmp_rearm && m_phase == M_ARMED) begin
-      m_pairs = PairsAll;
+    // A rollback clears the status from S+1 and brings the pairs back at its re-arm.
+    if (exp_start) begin
       m_odd_out = 1'b0;
-    end else if (cmp_rearm && m_odd_out && vote_free_until < c + 40) begin
-      vote_free_until = c + 40;
+      m_resync = 1'b0;
+      if (status_free_until < c) status_free_until = c;
     end
+    // From its commit the resynchronization owns every difference, up to its re-arm.
+    if (ckpt_commit && m_resync && m_phase == M_IDLE && !exp_start) m_phase = M_RS_OPEN;
+    if (cmp_rearm && (m_phase == M_ARMED || m_phase == M_RS_ARMED)) begin
+      m_pairs = PairsAll;
+      pen_free_until = c + 1;
+    end
+
     if (resync_done) begin
       if (!m_resync) fail("resync_done without a resynchronization");
       m_pairs = PairsAll;
       m_odd_out = 1'b0;
       m_resync = 1'b0;
-      vote_free_until = c + 2;
+      status_free_until = c + 1;
+      pen_free_until = c + 1;
     end
   endtask
 
-  // Voting ports every cycle: pair enables, the odd half, the third half's reset and the trees
+  // Voting ports every cycle: pair enables, status, the third half's reset and the trees
   task automatic vote_port_checks();
-    logic [NUM_PAIRS-1:0] exp_pen;
     int c;
     c = int'(cycle);
     if (mode != mode_prev) begin
@@ -1070,38 +1029,46 @@ module tb_comparator;
       mode_seen_at = c;
       if (mode == MODE_VOTING) m_pairs = PairsAll;
     end
-    if (since_reset < 4 || m_fatal) return;
 
-    exp_pen = mode == MODE_VOTING ? m_pairs : PairsLockstep;
-    if (c > vote_free_until && c > mode_seen_at + 2) begin
-      if (pair_enable !== exp_pen) begin
-        fail($sformatf("pair_enable_o %b, expected %b", pair_enable, exp_pen));
+    if (since_reset >= 4 && !m_fatal) begin
+      if (m_mode != MODE_VOTING && outvote !== 1'b0) fail("outvote outside voting");
+      if (c > status_free_until) begin
+        if (odd_out !== m_odd_out) fail($sformatf("odd_out_o %b, model %b", odd_out, m_odd_out));
+        if (resync_req !== m_resync) begin
+          fail($sformatf("resync_req_o %b, model %b", resync_req, m_resync));
+        end
       end
-      if (odd_out !== m_odd_out) fail($sformatf("odd_out_o %b, expected %b", odd_out, m_odd_out));
-      if (resync_req !== m_resync) begin
-        fail($sformatf("resync_req_o %b, expected %b", resync_req, m_resync));
+      if (c > odd_free_until && odd_half !== m_odd) begin
+        fail($sformatf("odd_half_o %s, model %s", odd_half.name(), m_odd.name()));
       end
-    end
-    if (c > odd_free_until && odd_half !== m_odd) begin
-      fail($sformatf("odd_half_o %s, expected %s", odd_half.name(), m_odd.name()));
-    end
-    if (m_mode != MODE_VOTING) begin
-      if (outvote !== 1'b0 || cnt_voted !== 1'b0 || irq_event[IRQ_VOTED] !== 1'b0) begin
-        fail("outvote, voted count or IRQ_VOTED outside voting");
-      end
-    end
 
-    // third half reset
-    if (mode != MODE_VOTING && cfg.mode_req != MODE_VOTING && c > mode_seen_at + 2 &&
-        thd_rst_n !== 1'b0) begin
-      fail("third half out of reset outside voting");
-    end
-    if (m_mode == MODE_VOTING && mode == MODE_VOTING && c > mode_seen_at + 2 &&
-        thd_rst_n !== chk_rst_n) begin
-      fail($sformatf("third half reset %b, checker reset %b", thd_rst_n, chk_rst_n));
-    end
+      // pair enables
+      if (mode == MODE_VOTING) begin
+        if (c > pen_free_until && c > mode_seen_at + 2 && pair_enable !== m_pairs) begin
+          fail($sformatf("pair_enable_o %b, model %b", pair_enable, m_pairs));
+        end
+      end else if (cfg.mode_req != MODE_VOTING && c > mode_seen_at + 2 &&
+                   pair_enable !== PairsLockstep) begin
+        fail($sformatf("pair_enable_o %b outside voting", pair_enable));
+      end
 
-    tree_checks();
+      // The third half leaves reset with the checker, and only for voting.
+      if (mode == MODE_VOTING) begin
+        if (thd_rst_n !== chk_rst_n) begin
+          fail($sformatf("third half reset %b, checker reset %b", thd_rst_n, chk_rst_n));
+        end
+      end else if (cfg.mode_req == MODE_VOTING) begin
+        if ((thd_rst_n && !chk_rst_n) || (thd_rst_n && !thd_rst_before && chk_rst_before)) begin
+          fail("third half leaves reset apart from the checker");
+        end
+      end else if (thd_rst_n !== 1'b0) begin
+        fail("third half out of reset outside voting");
+      end
+
+      tree_checks();
+    end
+    thd_rst_before = thd_rst_n;
+    chk_rst_before = chk_rst_n;
   endtask
 
   // Each tree's stage-2 flags against the model while its enable has not changed
@@ -1155,87 +1122,84 @@ module tb_comparator;
     end
   endtask
 
-  // Voting self-test: one injection per cycle, each enabled tree and each guardian input once
+  // Voting self-test in X+2+k: the main-checker trees, the guardians' checker inputs, the
+  // main-third trees, the checker-third trees and the guardians' third inputs. The trees of an
+  // odd half that is out stay empty.
   task automatic vote_selftest_step();
     int c;
-    int n;
+    int k;
+    int last;
+    logic [NUM_SLICES-1:0] exp_valid;
+    flm_pair_e exp_pair;
+    logic [CAN_CH-1:0] exp_gd;
+    logic [CAN_CH-1:0] exp_gd_thd;
     c = int'(cycle);
-    if (!inject_direct) begin
-      n = $countones(st_inject_valid) + $countones(gd_inject) + $countones(gd_inject_thd);
-      if (n > 1) fail("more than one self-test injection in a cycle");
-      if (n != 0 && !vst_on && c >= vst_quiet_from) fail("self-test injection outside a run");
-      if (vst_on) begin
-        for (int sl = 0; sl < NUM_SLICES; sl++) begin
-          if (!st_inject_valid[sl]) continue;
-          if (int'(st_inject_bit[sl]) != int'(m_p % width_of(sl))) begin
-            fail($sformatf("slice %0d injects bit %0d, expected %0d", sl, st_inject_bit[sl],
-                           m_p % width_of(sl)));
-          end
-          if (!vst_pairs[st_inject_pair[sl]]) begin
-            fail($sformatf("injection into tree %s, out of the compare", st_inject_pair[sl].name()));
-          end
-          vst_tree[sl][st_inject_pair[sl]]++;
+    last = vst_x + int'(InjectDelay + CheckDelay) + VoteUnits - 1;
+
+    // injections
+    exp_valid = '0;
+    exp_pair = PAIR_MAIN_CHK;
+    exp_gd = '0;
+    exp_gd_thd = '0;
+    if (vst_on) begin
+      k = c - vst_x - int'(InjectDelay);
+      if (k >= 0 && k < 8) exp_pair = PAIR_MAIN_CHK;
+      else if (k >= 12 && k < 20) exp_pair = PAIR_MAIN_THD;
+      else if (k >= 20 && k < 28) exp_pair = PAIR_CHK_THD;
+      if (k >= 0 && k < 8 && vst_pairs[exp_pair]) exp_valid[k] = 1'b1;
+      if (k >= 12 && k < 20 && vst_pairs[exp_pair]) exp_valid[k-12] = 1'b1;
+      if (k >= 20 && k < 28 && vst_pairs[exp_pair]) exp_valid[k-20] = 1'b1;
+      if (k >= 8 && k < 12) exp_gd[k-8] = 1'b1;
+      if (k >= 28 && k < 32) exp_gd_thd[k-28] = 1'b1;
+    end
+    // A run ended by a decision may still inject for two cycles, so it is not judged.
+    if (!inject_direct && !vst_disturbed && (vst_on || c >= vst_quiet_from)) begin
+      if (st_inject_valid !== exp_valid || gd_inject !== exp_gd || gd_inject_thd !== exp_gd_thd)
+      begin
+        fail($sformatf("voting injection %b/%b/%b, expected %b/%b/%b", st_inject_valid, gd_inject,
+                       gd_inject_thd, exp_valid, exp_gd, exp_gd_thd));
+      end
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        if (!exp_valid[sl]) continue;
+        if (st_inject_pair[sl] !== exp_pair) begin
+          fail($sformatf("slice %0d injected into %s, expected %s", sl, st_inject_pair[sl].name(),
+                         exp_pair.name()));
         end
-        for (int ch = 0; ch < CAN_CH; ch++) begin
-          vst_gd_chk[ch] += int'(gd_inject[ch]);
-          vst_gd_thd[ch] += int'(gd_inject_thd[ch]);
+        if (int'(st_inject_bit[sl]) != int'(m_p % width_of(sl))) begin
+          fail($sformatf("slice %0d injects bit %0d, expected %0d", sl, st_inject_bit[sl],
+                         m_p % width_of(sl)));
         end
       end
     end
-    // A run that meets a decision is not judged.
     if (vst_on && (rb_start || outvote || fatal)) vst_disturbed = 1'b1;
 
     // completion
     if (st_done) begin
       if (!vst_on) fail("self-test done without a run");
       else if (!vst_disturbed) begin
-        if (!st_pass) fail("voting self-test did not pass");
+        if (c < last) fail("voting self-test done before its last check");
+        else if (!st_pass) fail("voting self-test did not pass");
         else begin
           vst_passes++;
           st_passes++;
         end
-        vote_selftest_cover();
       end
       vst_on = 1'b0;
       vst_quiet_from = c + 3;
-    end else if (vst_on && c > vst_x + int'(VoteSelftestBound)) begin
-      if (!vst_disturbed) fail("voting self-test not done");
+    end else if (vst_on && c >= last + int'(DoneBound)) begin
+      if (!vst_disturbed) fail("voting self-test not done after its last check");
       vst_on = 1'b0;
       vst_quiet_from = c + 3;
     end
+    if (!vst_on && c >= vst_quiet_from) vst_disturbed = 1'b0;
 
     // start
-    if (st_start && !vst_on && c >= vst_quiet_from && !cmp_rearm && !m_fatal && !rb_start) begin
+    if (st_start && !vst_on && c >= vst_quiet_from && !cmp_rearm && !m_fatal && !rb_start &&
+        !outvote) begin
       vst_on = 1'b1;
       vst_x = c;
       vst_disturbed = 1'b0;
       vst_pairs = m_pairs;
-      vst_odd = m_odd_out ? m_odd : ODD_NONE;
-      foreach (vst_tree[sl, p]) vst_tree[sl][p] = 0;
-      foreach (vst_gd_chk[ch]) begin
-        vst_gd_chk[ch] = 0;
-        vst_gd_thd[ch] = 0;
-      end
-    end
-  endtask
-
-  // The odd half's guardian input may be skipped while it is out of the compare.
-  task automatic vote_selftest_cover();
-    for (int sl = 0; sl < NUM_SLICES; sl++) begin
-      for (int p = 0; p < NUM_PAIRS; p++) begin
-        if (vst_tree[sl][p] != int'(vst_pairs[p])) begin
-          fail($sformatf("slice %0d tree %s injected %0d times, expected %0d", sl,
-                         flm_pair_e'(p), vst_tree[sl][p], vst_pairs[p]));
-        end
-      end
-    end
-    for (int ch = 0; ch < CAN_CH; ch++) begin
-      if (vst_gd_chk[ch] != 1 && !(vst_odd == ODD_CHECKER && vst_gd_chk[ch] == 0)) begin
-        fail($sformatf("guardian %0d checker input injected %0d times", ch, vst_gd_chk[ch]));
-      end
-      if (vst_gd_thd[ch] != 1 && !(vst_odd == ODD_THIRD && vst_gd_thd[ch] == 0)) begin
-        fail($sformatf("guardian %0d third input injected %0d times", ch, vst_gd_thd[ch]));
-      end
     end
   endtask
 
@@ -1297,8 +1261,13 @@ module tb_comparator;
       end
       if (irq_status_set[IRQ_FATAL] !== (m_fatal && !fatal_before)) fail("fatal event");
       if (irq_status_set[IRQ_MODE_DONE] !== mode_done_before) fail("mode change event");
-      if (cnt_mismatch !== mismatch_count_before && int'(cycle) > mismatch_free_until) begin
-        fail("mismatch count");
+      if (cnt_mismatch !== mismatch_count_before) fail("mismatch count");
+      if (vote_checks) begin
+        if (irq_status_set[IRQ_VOTED] !== outvote_before || cnt_voted !== outvote_before) begin
+          fail("outvote event or count");
+        end
+        if (cnt_voted) voted_counts++;
+        if (irq_status_set[IRQ_VOTED]) irq_voted_events++;
       end
       if (irq_status_set[IRQ_CAN] !== can_event_before) fail("CAN event");
       if (irq_status_set[IRQ_CORRECTED] !== corrected_before) fail("correction event");
@@ -1339,8 +1308,9 @@ module tb_comparator;
       start_before = exp_start;
       commit_before = ckpt_commit;
       if (m_mode == MODE_VOTING) vote_outputs(exp_start, outv, odd);
-      else if (rb_start !== exp_start) begin
-        fail($sformatf("rb_start %0b, model %0b", rb_start, exp_start));
+      else begin
+        outvote_before = 1'b0;
+        if (rb_start !== exp_start) fail($sformatf("rb_start %0b, model %0b", rb_start, exp_start));
       end
       if (!fatal_before && fatal_seen !== any_fatal) fail("fatal fault seen");
       if (st_on && (exp_start || new_fatal)) begin
@@ -3446,6 +3416,38 @@ module tb_comparator;
     end
   endtask
 
+  // The FTTI timer from an outvote to the release of its resynchronization
+  task automatic test_vote_ftti();
+    int d;
+    int unsigned sl;
+
+    begin_case("vote resynchronization past FTTI");
+    enter_voting();
+    cfg.ftti = 32'd400;
+    commit_delay = 600;
+    sl = random_voted_slice();
+    vote_upset(HalfChecker, sl, random_bit(sl), d);
+    expect_edge(d);
+    run(420);
+    if (cause != CAUSE_FTTI || rb_starts != 0 || outvotes != 1) fail("overrun not fatal");
+    end_case();
+
+    begin_case("vote rollback during an outvote restarts FTTI");
+    enter_voting();
+    cfg.ftti = 32'd400;
+    commit_delay = 600;
+    rb_done_delay = 300;
+    sl = random_voted_slice();
+    vote_upset(HalfChecker, sl, random_bit(sl), d);
+    expect_edge(d);
+    run(200);
+    sl = random_voted_slice();
+    vote_upset(HalfMain, sl, random_bit(sl), d);
+    expect_edge(d);
+    vote_settle(1, 1, ODD_CHECKER);
+    end_case();
+  endtask
+
   // Random upsets of any half while voting is quiet, and now and then of two halves
   task automatic test_vote_random();
     int quiet_at;
@@ -3515,6 +3517,7 @@ module tb_comparator;
     if (selected("vote_inject_trees", 1'b1)) test_vote_inject_trees();
     if (selected("vote_selftest", 1'b1)) test_vote_selftest();
     if (selected("vote_lockstep_ports", 1'b1)) test_vote_lockstep_ports();
+    if (selected("vote_ftti", 1'b1)) test_vote_ftti();
     if (selected("vote_random", 1'b1)) test_vote_random();
   endtask
 
