@@ -2982,15 +2982,17 @@ module tb_comparator;
   task automatic vote_selftest_run(input bit commit);
     int x;
     int n;
+    bit pass;
     start_selftest(x);
     n = 0;
     while (!st_done && n < int'(VoteSelftestBound)) begin
       step();
       n++;
     end
-    if (!st_done || !st_pass) fail("voting self-test did not pass");
+    pass = st_done && st_pass;
+    if (!pass) fail("voting self-test did not pass");
     step();
-    if (commit && st_pass) begin
+    if (commit && pass) begin
       st_commit = 1'b1;
       step();
     end
