@@ -615,6 +615,7 @@ module tb_comparator;
   int vst_quiet_from;
   bit vst_disturbed;
   logic [NUM_PAIRS-1:0] vst_pairs;
+  bit [VoteUnits-1:0] m_vrepeat;  // repeat flags of the targets from k = 12 on
   int unsigned vst_passes;
 
   // SELF-TEST MODEL
@@ -668,6 +669,7 @@ module tb_comparator;
     chk_rst_before = 1'b0;
     vst_on = 1'b0;
     vst_disturbed = 1'b0;
+    m_vrepeat = '0;
     vst_quiet_from = 0;
     mode_prev = MODE_FAIL_SILENT;
     mode_seen_at = 0;
@@ -1122,6 +1124,39 @@ module tb_comparator;
     end
   endtask
 
+  // The check of voting injection k that fault collection sees in the cycle being closed. A
+  // slice misses when its own tree's raw flag is missing, a guardian checker input when the
+  // checker TX was upset at that guardian. The first twelve targets share the repeat flags of
+  // the lockstep modes.
+  task automatic vote_selftest_check(output bit miss, output bit miss_repeat);
+    int t;
+    int k;
+    int sl;
+    flm_pair_e p;
+    miss = 1'b0;
+    miss_repeat = 1'b0;
+    if (!vst_on || vst_disturbed) return;
+    t = int'(cycle) - int'(CheckDelay);
+    k = t - vst_x - int'(InjectDelay);
+    if (k < 0 || k >= VoteUnits) return;
+    if (k >= 28) return;
+    if (k >= 8 && k < 12) begin
+      miss = gd_flip_hist[slot(t)][k-8];
+    end else begin
+      sl = k < 8 ? k : (k < 20 ? k - 12 : k - 20);
+      p = k < 8 ? PAIR_MAIN_CHK : (k < 20 ? PAIR_MAIN_THD : PAIR_CHK_THD);
+      if (!vst_pairs[p] || dc_hist[slot(t)][p][sl]) return;
+      miss = !raw_hist[slot(t)][p][sl];
+    end
+    if (k < int'(Units)) begin
+      miss_repeat = miss && m_repeat[k];
+      m_repeat[k] = miss;
+    end else begin
+      miss_repeat = miss && m_vrepeat[k];
+      m_vrepeat[k] = miss;
+    end
+  endtask
+
   // Voting self-test in X+2+k: the main-checker trees, the guardians' checker inputs, the
   // main-third trees, the checker-third trees and the guardians' third inputs. The trees of an
   // odd half that is out stay empty.
@@ -1286,9 +1321,8 @@ module tb_comparator;
       if (m_mode == MODE_VOTING) begin
         // The voting self-test is checked apart, with halves that agree.
         vote_decide(cand_cmp, odd);
-        if (cand_gd) odd = ODD_NONE;
-        exp_miss = 1'b0;
-        exp_repeat = 1'b0;
+        vote_selftest_check(exp_miss, exp_repeat);
+        if (cand_gd || exp_miss) odd = ODD_NONE;
         unit = -1;
       end else begin
         cand_cmp = div_hist[slot(cycle-2)] && !clear_hist[slot(cycle-2)] &&
@@ -3344,6 +3378,8 @@ module tb_comparator;
   // The self-test in voting, with all three halves and with an odd half out of the compare
   task automatic test_vote_selftest();
     int d;
+    int x;
+    int t;
     int unsigned sl;
 
     begin_case("vote self-test of every tree");
@@ -3353,6 +3389,34 @@ module tb_comparator;
     if (vst_passes != 4 || st_misses != 0 || err !== 1'b0 || rb_starts != 0 || outvotes != 0) begin
       fail("voting self-test disturbed the decision");
     end
+    end_case();
+
+    // The third half diverges on the injected bit of its main-third tree, which cancels the
+    // injection. The checker-third pair alone is set, and the miss rolls back.
+    begin_case("vote self-test miss on a cancelled injection");
+    enter_voting();
+    start_selftest(x);
+    sl = random_voted_slice();
+    t = x + int'(InjectDelay) + 12 + int'(sl);
+    run_until(t - 1);
+    vote_upset(HalfThird, sl, m_p % width_of(sl), d);
+    if (d != t) fail("upset not in the injection cycle");
+    expect_edge(t);
+    vote_settle(0, 1, ODD_NONE);
+    if (st_misses != 1) fail($sformatf("%0d misses", st_misses));
+    end_case();
+
+    // An outvote on another bit in an injection cycle is decided on the masked flags.
+    begin_case("vote outvote in a self-test injection cycle");
+    enter_voting();
+    start_selftest(x);
+    sl = random_voted_slice();
+    t = x + int'(InjectDelay) + int'(sl);
+    run_until(t - 1);
+    vote_upset(HalfChecker, sl, (m_p + 1) % width_of(sl), d);
+    expect_edge(t);
+    vote_settle(1, 0, ODD_CHECKER);
+    if (st_misses != 0) fail("miss on an outvote of another bit");
     end_case();
 
     for (int half = HalfChecker; half <= HalfThird; half++) begin
