@@ -178,6 +178,7 @@ module tb_comparator;
   logic [NUM_SLICES-1:0] flag_masked;
   logic st_can;
   logic [CAN_CH-1:0] can_diff_ref;
+  logic [CAN_CH-1:0] can_diff_thd_ref;
   logic mismatch;
   logic fatal_seen;
   logic rb_start;
@@ -344,7 +345,8 @@ module tb_comparator;
     .cmp_pair_raw_o    (pair_raw),
     .cmp_pair_masked_o (pair_masked),
     .cmp_st_can_o      (st_can),
-    .cmp_can_diff_o    (can_diff_ref)
+    .cmp_can_diff_o    (can_diff_ref),
+    .cmp_can_diff_thd_o(can_diff_thd_ref)
   );
 
   flm_fault #(
@@ -445,8 +447,10 @@ module tb_comparator;
     .pair_enable_i     (pair_enable),
     .cmp_st_can_i      (st_can),
     .cmp_can_diff_i    (can_diff_ref),
+    .cmp_can_diff_thd_i(can_diff_thd_ref),
     .gd_st_disagree_i  (gd_st_disagree),
     .gd_st_compare_i   (gd_st_compare),
+    .gd_st_compare_thd_i(gd_st_compare),
     .gd_armed_i        (gd_armed),
     .gd_mask_i         (gd_mask),
     .cmp_inject_valid_o(st_inject_valid),
