@@ -493,6 +493,13 @@ module tb_comparator;
   );
 
   // STUCK STAGE-2 FLAGS
+  // The comparator's own assertions flag a stuck flag, which is the fault under test here, so
+  // they are off while any flag is forced.
+  always @(stuck) begin
+    if (stuck != '0) $assertoff(0, u_comparator);
+    else $asserton(0, u_comparator);
+  end
+
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_stuck_pair
     for (genvar sl = 0; sl < NUM_SLICES; sl++) begin : g_stuck_slice
       always @(stuck[p][sl]) begin
@@ -1003,11 +1010,13 @@ module tb_comparator;
       pen_free_until = c;
     end
 
-    // A rollback clears the status from S+1 and brings the pairs back at its re-arm.
+    // A rollback clears the status from S+1 and compares all three pairs again from its
+    // re-arm. Before the re-arm every flag belongs to the rollback, so the enables are free.
     if (exp_start) begin
       m_odd_out = 1'b0;
       m_resync = 1'b0;
       if (status_free_until < c) status_free_until = c;
+      pen_free_until = c + int'(ResyncBound);
     end
     // From its commit the resynchronization owns every difference, up to its re-arm.
     if (ckpt_commit && m_resync && m_phase == M_IDLE && !exp_start) m_phase = M_RS_OPEN;
@@ -1224,7 +1233,7 @@ module tb_comparator;
         end
       end
       vst_on = 1'b0;
-      vst_quiet_from = c + 3;
+      vst_quiet_from = c;
     end else if (vst_on && c >= last + int'(DoneBound)) begin
       if (!vst_disturbed) fail("voting self-test not done after its last check");
       vst_on = 1'b0;
