@@ -34,12 +34,15 @@ module flm_top
   output logic       [IRQ_W-1:0] chk_irq_o,
 
   // THIRD HALF
-  // It takes the checker's outputs at the system level and runs in voting mode only.
+  // It takes the checker's outputs at the system level and runs in voting mode only. Its
+  // outputs go to the comparator alone.
   output logic       thd_rst_no,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  axi_req_t   thd_axi_req_i,
   input  tcm_req_t   thd_tcm_req_i,
   input  retire_t    thd_retire_i,
   input  core_stat_t thd_stat_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CAN CONTROLLER COPIES
   input  logic         [CAN_CH-1:0] main_can_tx_i,
@@ -51,7 +54,9 @@ module flm_top
   output logic         [CAN_CH-1:0] chk_can_rx_o,
   output can_ctl_t                  chk_can_ctl_o,
   output can_reg_req_t              chk_can_reg_o,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic         [CAN_CH-1:0] thd_can_tx_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SYSTEM AXI4 MASTERS
   output axi_req_t axi_req_o,
@@ -167,6 +172,14 @@ module flm_top
   logic restore_req;
   logic restore_done;
   logic gd_clear;
+  logic resync_req;
+  logic main_reads_open;
+  logic mode_ckpt_commit;
+  logic resync_active;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic resync_done;  // for fault collection
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic thd_run;
 
   logic [CAN_CH-1:0] gd_inject;
   logic st_start;
@@ -243,6 +256,7 @@ module flm_top
   logic restore_last;
 
   axi_rsp_t main_axi_rsp;
+  flm_mode_e cb_mode;
   logic cb_ckpt_req;
   logic cb_bus_err;
   logic cb_ce;
@@ -302,6 +316,7 @@ module flm_top
     stat.cnt_torn = cnt_torn;
     stat.cnt_corrected = cnt_corrected;
     stat.cnt_commit = cnt_commit;
+    stat.resync_active = resync_active;
   end
 
   // CORE CONTROL
@@ -330,8 +345,32 @@ module flm_top
   assign main_tcm_rsp_o = main_tcm_rsp;
   assign main_can_rx_o = rxd_sync;
 
-  // THIRD HALF RESET
-  assign thd_rst_no = 1'b0;
+  // MAIN READS OPEN
+  // AR handshakes of the main less its last R beats. A rollback discards the responses of
+  // the reads open at its start, so the count restarts with every half reset.
+  localparam int unsigned ReadCountW = 8;
+  logic [ReadCountW-1:0] main_reads_q;
+  logic main_ar_take;
+  logic main_r_last;
+
+  assign main_ar_take = main_axi_req_i.ar_valid && main_axi_rsp.ar_ready;
+  assign main_r_last  = main_axi_rsp.r_valid && main_axi_req_i.r_ready && main_axi_rsp.r.last;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      main_reads_q <= '0;
+    end else if (!main_rst_no) begin
+      main_reads_q <= '0;
+    end else begin
+      main_reads_q <= main_reads_q + ReadCountW'(main_ar_take) - ReadCountW'(main_r_last);
+    end
+  end
+
+  assign main_reads_open = main_reads_q != '0;
+
+  // RESYNCHRONIZATION REQUEST
+  // Tied off until fault collection decides outvotes
+  assign resync_req = 1'b0;
 
   flm_lockstep_shell #(
     .Cfg      (Cfg),
@@ -344,8 +383,10 @@ module flm_top
     .half_rst_req_i    (half_rst_req),
     .fatal_i           (fatal),
     .irq_mask_i        (irq_mask),
+    .thd_run_i         (thd_run),
     .main_rst_no       (main_rst_no),
     .chk_rst_no        (chk_rst_no),
+    .thd_rst_no        (thd_rst_no),
     .main_axi_rsp_i    (main_axi_rsp),
     .main_tcm_rsp_i    (main_tcm_rsp),
     .main_ctrl_i       (main_ctrl),
@@ -509,6 +550,9 @@ module flm_top
   );
 
   // MODE CONTROLLER
+  // Only a held checkpoint's commit closes a mode change or resynchronization.
+  assign mode_ckpt_commit = ckpt_commit && ckpt_hold;
+
   flm_mode_ctrl #(
     .Cfg(Cfg)
   ) u_mode_ctrl (
@@ -516,11 +560,16 @@ module flm_top
     .rst_ni               (rst_n),
     .cfg_i                (cfg),
     .fatal_i              (fatal),
+    .rb_start_i           (rb_start),
     .rb_active_i          (rb_active),
-    .ckpt_commit_i        (ckpt_commit),
+    .rb_done_i            (rb_done),
+    .ckpt_commit_i        (mode_ckpt_commit),
+    .ckpt_held_i          (ckpt_hold),
     .restore_done_i       (restore_done),
     .cmp_rearm_i          (cmp_rearm),
     .gd_bus_idle_i        (gd_bus_idle),
+    .main_reads_open_i    (main_reads_open),
+    .resync_req_i         (resync_req),
     .mode_o               (mode),
     .split_o              (split),
     .mode_pending_o       (mode_pending),
@@ -531,7 +580,10 @@ module flm_top
     .restore_req_o        (restore_req),
     .gd_clear_o           (gd_clear),
     .mode_can_reset_o     (mode_can_reset),
-    .cmp_enable_o         (cmp_enable)
+    .cmp_enable_o         (cmp_enable),
+    .resync_active_o      (resync_active),
+    .resync_done_o        (resync_done),
+    .thd_run_o            (thd_run)
   );
 
   // TCM WRITE TAP AND UNDO LOG
@@ -707,6 +759,9 @@ module flm_top
   );
 
   // OUTPUT COMMIT BUFFER
+  // Voting holds, releases and drops writes and side-effecting reads as rollback mode does.
+  assign cb_mode = mode == MODE_VOTING ? MODE_ROLLBACK : mode;
+
   flm_commit_buf #(
     .Cfg      (Cfg),
     .axi_req_t(axi_req_t),
@@ -714,7 +769,7 @@ module flm_top
   ) u_commit_buf (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
-    .mode_i           (mode),
+    .mode_i           (cb_mode),
     .cfg_i            (cfg),
     .snap_req_i       (main_ctrl_o.snap_req),
     .halt_i           (main_ctrl_o.halt),
@@ -779,6 +834,12 @@ module flm_top
   default disable iff (!rst_n); a_halt_register :
   assert property (halt_q == (ckpt_hold | rb_halt | fatal));
 
+  a_main_reads_bounded :
+  assert property (main_ar_take && !main_r_last |-> main_reads_q != '1);
+
+  a_main_reads_answered :
+  assert property (main_r_last |-> main_reads_q != '0 || main_ar_take);
+
   // COVER POINTS
   // Commit and mismatch in one cycle
   c_commit_with_mismatch :
@@ -791,6 +852,10 @@ module flm_top
   // Rollback in the stream after the snap_ack
   c_rollback_after_snap_ack :
   cover property (rb_start && ckpt_ready);
+
+  // Resynchronization pending at the commit of a running checkpoint
+  c_resync_after_running_checkpoint :
+  cover property (ckpt_commit && !ckpt_hold && resync_active);
 
   // High-water snapshot with a store presented
   c_high_water_store :
