@@ -338,6 +338,19 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
   return ev;
 }
 
+void CoreHalf::follow_settings(const CoreHalf& other) {
+  stream_delay_ = other.stream_delay_;
+  stream_gaps_ = other.stream_gaps_;
+  se_windows_ = other.se_windows_;
+  read_ahead_ = other.read_ahead_;
+  burst_max_ = other.burst_max_;
+  bursts_ = other.bursts_;
+  b_low_percent_ = other.b_low_percent_;
+  r_low_percent_ = other.r_low_percent_;
+  hold_b_ready_ = other.hold_b_ready_;
+  hold_r_ready_ = other.hold_r_ready_;
+}
+
 const BurstOverride* CoreHalf::burst_at(size_t index) const {
   if (!bursts_) return nullptr;
   auto it = bursts_->find(index);

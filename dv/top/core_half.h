@@ -88,6 +88,10 @@ class CoreHalf {
   uint64_t snapshots() const { return snapshots_; }
   int stream_pos() const { return streaming_ && stream_hold_ == 0 ? stream_pos_ : -1; }
   void set_stream_delay(int cycles) { stream_delay_ = cycles; }
+  // the stream that waits for its delay starts in the next cycle
+  void end_stream_delay() {
+    if (streaming_ && stream_pos_ == 0) stream_hold_ = 0;
+  }
   // ckpt_valid held at 0 for this many cycles before the given words of every
   // stream, word 0 included (after the stream delay)
   void set_stream_gaps(const std::map<int, int>& gaps) { stream_gaps_ = gaps; }
@@ -143,6 +147,10 @@ class CoreHalf {
   // instruction at the B, and a read at its last R beat, with one read
   // outstanding at a time. The table must outlive the half.
   void set_bursts(const std::map<size_t, BurstOverride>* table) { bursts_ = table; }
+
+  // Every setting above of another half, taken over each cycle by a half that
+  // sees the same inputs (the third half follows the checker's)
+  void follow_settings(const CoreHalf& other);
 
  private:
   // TCM_LOST: a load got no rvalid, and the half waits for its reset

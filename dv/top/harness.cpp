@@ -13,6 +13,7 @@
 
 const char* const SLICE_NAMES[NUM_FAULT_SLICES] = {"aw",  "ar",     "w",   "ready", "tcm",
                                                    "retire", "can", "ckpt", "state"};
+const char* const HALF_NAMES[NUM_HALVES] = {"main", "checker", "third"};
 
 // clock edges before power-up, past the two-flop reset synchronizer
 static constexpr int POWER_UP_CLOCKS = 4;
@@ -48,6 +49,7 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   main = std::make_unique<CoreHalf>("main", main_log, 7);
   // The checker starts on the main's program, because the block starts in lockstep.
   chk = std::make_unique<CoreHalf>("checker", main_log, 7);
+  thd = std::make_unique<CoreHalf>("third", main_log, 7);
   tcm.load_image(image);
   chk_tcm.load_image(chk_image.empty() ? image : chk_image);
   device = std::make_unique<AxiPeripheral>("device", options.seed * 3 + 1);
@@ -57,6 +59,7 @@ Harness::Harness(const HarnessOptions& options) : options_(options), rng_(option
   for (int c = 0; c < CAN_CHANNELS; c++) {
     main_can.emplace_back(options.can_bit_clocks);
     chk_can.emplace_back(options.can_bit_clocks);
+    thd_can.emplace_back(options.can_bit_clocks);
     can_node.emplace_back(options.can_bit_clocks);
     can_bit_clocks_[c] = options.can_bit_clocks;
   }
@@ -147,11 +150,12 @@ bool Harness::read_slot_word(int slot, int word, uint64_t& data) const {
 }
 
 // FAULT INJECTION
-void Harness::apply_faults(BitVec& bits, bool is_main, Slice slice, bool active, int lo, int hi,
+void Harness::apply_faults(BitVec& bits, Half half, Slice slice, bool active, int lo, int hi,
                            int valid_bit) {
+  const bool is_main = half == HALF_MAIN;
   for (size_t i = 0; i < plans_.size(); i++) {
     FaultPlan& plan = plans_[i];
-    if (plan.main != is_main || plan.slice != slice || cycle_ < plan.earliest) continue;
+    if (plan.half() != half || plan.slice != slice || cycle_ < plan.earliest) continue;
     if (!active) continue;
     std::uniform_int_distribution<int> pick(lo, hi);
     int bit = valid_bit >= 0 && (rng_() & 3) == 0 ? valid_bit : pick(rng_);
@@ -172,21 +176,23 @@ void Harness::drive() {
   BlockIn& in = in_;
   in = BlockIn{};
   in.rst_n = rst_n_;
-  CoreHalf* halves[2] = {main.get(), chk.get()};
-  for (int h = 0; h < 2; h++) {
-    bool is_main = h == 0;
+  CoreHalf* halves[NUM_HALVES] = {main.get(), chk.get(), thd.get()};
+  for (int h = 0; h < NUM_HALVES; h++) {
+    const Half half = Half(h);
+    const bool is_main = half == HALF_MAIN;
     // A half drives 0 on every output from the first cycle of its reset. The
     // replay model sees the reset one edge late, so its outputs are replaced
     // while the reset pin is low. The pin comes from a flop, so its value in
     // this cycle is known before the inputs are applied.
     static const HalfOutputs reset_outputs{};
-    bool held = !options_.loopback && !(is_main ? dut_->main_rst_no : dut_->chk_rst_no);
+    const bool pin = half == HALF_MAIN ? dut_->main_rst_no : half == HALF_CHECKER ? dut_->chk_rst_no : dut_->thd_rst_no;
+    bool held = half == HALF_THIRD ? options_.loopback || !pin : !options_.loopback && !pin;
     const HalfOutputs& o = held ? reset_outputs : halves[h]->outputs();
 
     // architectural state corruption, seen only by a later checkpoint
     for (size_t i = 0; i < plans_.size(); i++) {
       FaultPlan& plan = plans_[i];
-      if (plan.main == is_main && plan.slice == S_STATE && cycle_ >= plan.earliest &&
+      if (plan.half() == half && plan.slice == S_STATE && cycle_ >= plan.earliest &&
           halves[h]->running()) {
         int word = STATE_INSTRET + 1 + int(rng_() % (STATE_WORDS - STATE_INSTRET - 1));
         int bit = int(rng_() % 64);
@@ -205,7 +211,7 @@ void Harness::drive() {
 
     // divergence cycle of a state fault: the corrupted word is streamed
     for (FaultRecord& record : faults) {
-      if (record.plan.slice != S_STATE || record.plan.main != is_main || record.diverge_cycle) continue;
+      if (record.plan.slice != S_STATE || record.plan.half() != half || record.diverge_cycle) continue;
       if (halves[h]->snapshots() > record.snapshots && halves[h]->stream_pos() == record.bit / 64)
         record.diverge_cycle = is_main ? cycle_ + STAGGER : cycle_;
     }
@@ -214,29 +220,30 @@ void Harness::drive() {
     // while their channel is idle, so that the flip never breaks the rule that a
     // presented request holds still, which assertions in the block may check.
     BitVec axi = pack(o.axi);
-    apply_faults(axi, is_main, S_AW, !o.axi.aw_valid, 139, 199, -1);
-    apply_faults(axi, is_main, S_AR, !o.axi.ar_valid, 2, 62, -1);
-    apply_faults(axi, is_main, S_W, !o.axi.w_valid, 65, 137, -1);
-    apply_faults(axi, is_main, S_READY, true, 0, 0, 63);
+    apply_faults(axi, half, S_AW, !o.axi.aw_valid, 139, 199, -1);
+    apply_faults(axi, half, S_AR, !o.axi.ar_valid, 2, 62, -1);
+    apply_faults(axi, half, S_W, !o.axi.w_valid, 65, 137, -1);
+    apply_faults(axi, half, S_READY, true, 0, 0, 63);
     BitVec tcm_bits = pack(o.tcm);
-    apply_faults(tcm_bits, is_main, S_TCM, true, 0, 87, 88);
+    apply_faults(tcm_bits, half, S_TCM, true, 0, 87, 88);
     BitVec retire = pack(o.retire);
-    if (!is_main && stuck_retire_bit >= 0 && retire.get(stuck_retire_bit, 1)) {
+    if (half == HALF_CHECKER && stuck_retire_bit >= 0 && retire.get(stuck_retire_bit, 1)) {
       retire.set(stuck_retire_bit, 1, 0);
       stuck_changes.push_back(cycle_);
     }
-    apply_faults(retire, is_main, S_RETIRE, true, 0, 133, 134);
+    apply_faults(retire, half, S_RETIRE, true, 0, 133, 134);
     BitVec stat = pack(o.stat);
-    if (is_main) apply_faults(stat, is_main, S_CKPT, true, 1, 64, -1);
-    else apply_faults(stat, is_main, S_CKPT, true, 0, 68, -1);
+    if (is_main) apply_faults(stat, half, S_CKPT, true, 1, 64, -1);
+    else apply_faults(stat, half, S_CKPT, true, 0, 68, -1);
 
+    const std::vector<CanCopy>& copies = is_main ? main_can : half == HALF_CHECKER ? chk_can : thd_can;
     uint32_t can_tx = 0;
-    for (int c = 0; c < CAN_CHANNELS; c++)
-      can_tx |= uint32_t(is_main ? main_can[c].tx() : chk_can[c].tx()) << c;
+    for (int c = 0; c < CAN_CHANNELS; c++) can_tx |= uint32_t(copies[c].tx()) << c;
     BitVec can_bits;
     can_bits.w[0] = can_tx;
-    apply_faults(can_bits, is_main, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
-    if (port_hook) port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
+    apply_faults(can_bits, half, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
+    if (port_hook && half != HALF_THIRD) port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
+    if (half_hook) half_hook(half, axi, tcm_bits, retire, stat, can_bits);
 
     if (is_main) {
       in.main_axi = unpack_axi_req(axi);
@@ -248,6 +255,17 @@ void Harness::drive() {
       to_port(dut_->main_retire_i, retire);
       to_port(dut_->main_stat_i, stat);
       dut_->main_can_tx_i = in.main_can_tx;
+    } else if (half == HALF_THIRD) {
+      thd_in_.axi = unpack_axi_req(axi);
+      thd_in_.tcm = unpack_tcm_req(tcm_bits);
+      thd_in_.retire = unpack_retire(retire);
+      thd_in_.stat = unpack_core_stat(stat);
+      thd_in_.can_tx = can_bits.w[0] & 0xf;
+      to_port(dut_->thd_axi_req_i, axi);
+      to_port(dut_->thd_tcm_req_i, tcm_bits);
+      to_port(dut_->thd_retire_i, retire);
+      to_port(dut_->thd_stat_i, stat);
+      dut_->thd_can_tx_i = thd_in_.can_tx;
     } else {
       in.chk_axi = unpack_axi_req(axi);
       in.chk_tcm = unpack_tcm_req(tcm_bits);
@@ -350,6 +368,11 @@ void Harness::sample() {
   if (o.chk_rst_n && !chk_rst_n_) chk_rst_rise = cycle_;
   main_rst_n_ = o.main_rst_n;
   chk_rst_n_ = o.chk_rst_n;
+  const bool thd_pin = !options_.loopback && dut_->thd_rst_no;
+  if (thd_pin && !thd_rst_n_) thd_rst_rise = cycle_;
+  if (!thd_pin && thd_rst_n_) thd_rst_falls.push_back(cycle_);
+  thd_rst_n_ = thd_pin;
+  thd_run_cycles += thd_pin;
   err_ = o.err;
   rst_req_ = o.rst_req;
   irq_ = o.irq;
@@ -392,7 +415,7 @@ void Harness::sample() {
     auto need = [&](bool ok, const char* what) {
       if (!ok) off += std::string(off.empty() ? "" : ", ") + what;
     };
-    need(!r.main_rst_n && !r.chk_rst_n, "half resets");
+    need(!r.main_rst_n && !r.chk_rst_n && !thd_rst_n_, "half resets");
     need(!r.err && !r.irq && !r.rst_req, "err_o, irq_o, rst_req_o");
     need(!r.apb.pready && !r.apb.pslverr && r.apb.prdata == 0, "apb_rsp_o");
     need(!r.main_tcm.ready && !r.main_tcm.rvalid && !r.chk_tcm.ready && !r.chk_tcm.rvalid, "tcm_rsp");
@@ -443,8 +466,14 @@ void Harness::sample() {
   if (mo.axi.ar_valid && main_in.axi.ar_ready) main_ar_count++;
   if (mo.axi.r_ready && main_in.axi.r_valid) main_r_count++;
   if (chk->outputs().axi.r_ready && chk_in.axi.r_valid) chk_r_count++;
-  main->set_se_windows(mode == MODE_ROLLBACK);
-  chk->set_se_windows(mode == MODE_ROLLBACK);
+  main->set_se_windows(rollback_like());
+  chk->set_se_windows(rollback_like());
+  if (thd_follows_checker) thd->follow_settings(*chk);
+  HalfInputs thd_in;
+  thd_in.rst_n = thd_rst_n_;
+  thd_in.ctrl = o.chk_ctrl;
+  thd_in.tcm = o.chk_tcm;
+  thd_in.axi = o.chk_axi;
 
   if (main->outputs().tcm.valid && main->outputs().tcm.write) {
     main_tcm_stores++;
@@ -452,8 +481,10 @@ void Harness::sample() {
   }
   HalfEvents main_ev = main->clock(main_in);
   HalfEvents chk_ev = chk->clock(chk_in);
+  HalfEvents thd_ev = thd->clock(thd_in);
   if (!main_ev.protocol_error.empty() && !fault_window) fail(main_ev.protocol_error);
   if (!chk_ev.protocol_error.empty() && !fault_window) fail(chk_ev.protocol_error);
+  if (!thd_ev.protocol_error.empty() && !fault_window) fail(thd_ev.protocol_error);
 
   // unanswered loads, allowed only for a handshake in a fault's S = D+2
   auto after_start = [this](uint64_t delay) {
@@ -464,6 +495,23 @@ void Harness::sample() {
   if (main_ev.tcm_unanswered && !fault_window && !after_start(0)) fail("main: no rvalid the cycle after a load");
   if (chk_ev.tcm_unanswered && !fault_window && !after_start(STAGGER))
     fail("checker: no rvalid the cycle after a load");
+  if (thd_ev.tcm_unanswered && !fault_window && !after_start(STAGGER))
+    fail("third: no rvalid the cycle after a load");
+
+  // THIRD HALF
+  // It restores from the same slot as the main, so it must hold the same state.
+  if (thd_ev.retired) thd_retired++;
+  if (thd_ev.started) thd_restart_cycles.push_back(cycle_);
+  if (thd_ev.restored) {
+    thd_restore_cycles.push_back(cycle_);
+    thd_restored.push_back(thd->state());
+    if (!commits.empty()) {
+      std::string e = model->check_restore(thd->state(), commits.back().index);
+      if (!e.empty()) fail("third restore: " + e);
+    } else {
+      fail("third half restored with no committed checkpoint observed");
+    }
+  }
 
   if (main_ev.retired) {
     main_retired++;
@@ -534,7 +582,7 @@ void Harness::sample() {
     device->protocol_error.clear();
   }
   if (check_program_writes && device->writes.size() != writes_before && mode != MODE_SPLIT) {
-    bool known = mode == MODE_ROLLBACK && slots_attached();
+    bool known = rollback_like() && slots_attached();
     std::string e = model->check_device_writes(device->writes, commits.empty() ? 0 : commits.back().index,
                                                known);
     if (!e.empty()) fail(e);
@@ -583,7 +631,7 @@ void Harness::watch_slots() {
     if (!record.crc_ok) fail("slot " + std::to_string(s) + " committed with a CRC that zlib does not reproduce");
     if (!record.matches_stream) fail("slot " + std::to_string(s) + " holds words the main never streamed");
     // every write of the interval before the last one has left by now
-    if (mode == MODE_ROLLBACK && commits.size() >= 2 && check_release_lag) {
+    if (rollback_like() && commits.size() >= 2 && check_release_lag) {
       size_t due = model->write_count_before(commits[commits.size() - 2].index);
       if (device->writes.size() < due)
         fail("commit " + std::to_string(seq) + ": only " + std::to_string(device->writes.size()) +
@@ -599,7 +647,7 @@ void Harness::flip_slot_bit(int slot, int word, int bit) {
 
 // CAN PINS AND GUARDIAN
 void Harness::watch_can() {
-  std::array<int, CAN_CHANNELS> txd{}, rxd{}, main_tx{}, chk_tx{};
+  std::array<int, CAN_CHANNELS> txd{}, rxd{}, main_tx{}, chk_tx{}, thd_tx{};
   const CanCtl& main_ctl = out_.main_can_ctl;
   const CanCtl& chk_ctl = out_.chk_can_ctl;
   for (int c = 0; c < CAN_CHANNELS; c++) {
@@ -607,6 +655,7 @@ void Harness::watch_can() {
     rxd[c] = rxd_line_.front()[c];
     main_tx[c] = (in_.main_can_tx >> c) & 1;
     chk_tx[c] = (in_.chk_can_tx >> c) & 1;
+    thd_tx[c] = mode == MODE_VOTING ? (thd_in_.can_tx >> c) & 1 : chk_tx[c];
   }
   vcd_.sample(cycle_, txd.data(), rxd.data());
 
@@ -622,7 +671,10 @@ void Harness::watch_can() {
     }
     std::string channel = "channel " + std::to_string(c);
     uint64_t bit = can_bit_clocks_[c];
-    int gated = main_dly[c] | chk_tx[c];
+    // In voting TXD is dominant only while all three copies are, and a third copy
+    // that differs is a disagreement like the checker's.
+    int gated = main_dly[c] | chk_tx[c] | thd_tx[c];
+    bool differ = main_dly[c] != chk_tx[c] || main_dly[c] != thd_tx[c];
     bool main_restart = (main_ctl.restart >> c) & 1;
     bool chk_restart = (chk_ctl.restart >> c) & 1;
     GuardState& g = guard_[c];
@@ -654,7 +706,7 @@ void Harness::watch_can() {
       const bool may_arm = cycle_ + slack >= run + 10 * g.shortest_bit + 1;
       const bool must_arm = cycle_ >= run + 11 * g.longest_bit + slack;
       if (main_restart) fail(channel + ": copies restarted while Held after reset");
-      if (must_arm || (may_arm && ((!txd[c] && !gated) || main_dly[c] != chk_tx[c]))) {
+      if (must_arm || (may_arm && ((!txd[c] && !gated) || differ))) {
         g.state = GuardState::ARMED;
       } else {
         if (!txd[c] && ++txd_violations < 5) fail(channel + ": TXD dominant while Held after reset");
@@ -662,7 +714,7 @@ void Harness::watch_can() {
       }
     }
 
-    if (g.state == GuardState::ARMED && main_dly[c] != chk_tx[c]) {
+    if (g.state == GuardState::ARMED && differ) {
       g.state = GuardState::BLOCKED;
       disagree_cycles[c].push_back(cycle_);
       const CanCopy& copy = main_can[c];
@@ -729,6 +781,7 @@ void Harness::watch_can() {
     int chk_rx = (out_.chk_can_rx >> c) & 1;
     main_can[c].clock(cycle_, main_rx, ((main_ctl.restart | main_ctl.reset) >> c) & 1);
     chk_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
+    thd_can[c].clock(cycle_, chk_rx, !thd_rst_n_ || (((chk_ctl.restart | chk_ctl.reset) >> c) & 1));
   }
 }
 
@@ -736,6 +789,7 @@ void Harness::set_can_bit_clocks(int channel, int clocks) {
   can_bit_clocks_[channel] = clocks;
   main_can[channel].set_bit_clocks(clocks);
   chk_can[channel].set_bit_clocks(clocks);
+  thd_can[channel].set_bit_clocks(clocks);
   can_node[channel].set_bit_clocks(clocks);
 }
 

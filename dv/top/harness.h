@@ -29,12 +29,17 @@ constexpr int CAN_RESET_BIT_CLOCKS = 80;  // CAN_BTc reset value, 1 Mbit/s
 enum Slice { S_AW, S_AR, S_W, S_READY, S_TCM, S_RETIRE, S_CAN, S_CKPT, S_STATE, NUM_FAULT_SLICES };
 extern const char* const SLICE_NAMES[NUM_FAULT_SLICES];
 
-enum Mode { MODE_FAIL_SILENT = 0, MODE_ROLLBACK = 1, MODE_SPLIT = 2 };
+enum Mode { MODE_FAIL_SILENT = 0, MODE_ROLLBACK = 1, MODE_SPLIT = 2, MODE_VOTING = 3 };
+
+enum Half { HALF_MAIN, HALF_CHECKER, HALF_THIRD, NUM_HALVES };
+extern const char* const HALF_NAMES[NUM_HALVES];
 
 struct FaultPlan {
   uint64_t earliest = 0;
   bool main = false;  // which half is corrupted
   Slice slice = S_RETIRE;
+  bool third = false;  // the third half instead, whatever main says
+  Half half() const { return third ? HALF_THIRD : main ? HALF_MAIN : HALF_CHECKER; }
 };
 
 struct FaultRecord {
@@ -108,6 +113,9 @@ class Harness {
   // after the planned faults and before the block sees them
   std::function<void(bool main, BitVec& axi, BitVec& tcm, BitVec& retire, BitVec& stat, BitVec& can)>
       port_hook;
+  // The same for all three halves, after port_hook
+  std::function<void(Half half, BitVec& axi, BitVec& tcm, BitVec& retire, BitVec& stat, BitVec& can)>
+      half_hook;
   // Called at the end of every cycle with the values at the block's ports in it
   std::function<void(uint64_t cycle, const BlockIn& in, const BlockOut& out)> cycle_hook;
   // Replaces can_rxd_i, given the harness's own bus, for a bench with a bus model of its own
@@ -123,7 +131,7 @@ class Harness {
   }
   std::vector<uint64_t> irq_rises;
   uint64_t rst_req_rise = 0;
-  uint64_t main_rst_rise = 0, chk_rst_rise = 0;
+  uint64_t main_rst_rise = 0, chk_rst_rise = 0, thd_rst_rise = 0;
   uint64_t apb_waits = 0;
   uint64_t release_cycle = 0;  // first cycle with rst_ni at 1
   int reset_value_errors = 0;
@@ -134,6 +142,12 @@ class Harness {
   std::vector<uint64_t> main_restart_cycles;  // first instruction after a release
   std::vector<uint64_t> restore_cycles, chk_restore_cycles;
   std::vector<ArchState> main_restored, chk_restored;
+  std::vector<uint64_t> thd_restore_cycles, thd_restart_cycles, thd_rst_falls;
+  std::vector<ArchState> thd_restored;
+  uint64_t thd_retired = 0, thd_run_cycles = 0;  // cycles with thd_rst_no high
+  // The third half takes the checker's settings (stream delay, read-ahead,
+  // backpressure) every cycle, off for a test that gives it its own
+  bool thd_follows_checker = true;
   uint64_t chk_switch_cycle = 0;  // the checker started its own program
   size_t chk_writes_at_switch = 0;
   std::vector<std::string> errors;  // scoreboard failures
@@ -198,10 +212,10 @@ class Harness {
   // MODELS
   SpikeLog main_log, chk_log;
   std::vector<uint8_t> image, chk_image;
-  std::unique_ptr<CoreHalf> main, chk;
+  std::unique_ptr<CoreHalf> main, chk, thd;
   TcmMacro tcm, chk_tcm;
   std::unique_ptr<AxiPeripheral> device, chk_device;
-  std::vector<CanCopy> main_can, chk_can;
+  std::vector<CanCopy> main_can, chk_can, thd_can;
   std::vector<CanNode> can_node;
   std::unique_ptr<RefModel> model;
   std::unique_ptr<RefModel> chk_model;  // the checker's own program
@@ -210,6 +224,18 @@ class Harness {
   bool rst_req() const { return rst_req_; }
   bool irq() const { return irq_; }
   bool main_in_reset() const { return !main_rst_n_; }
+  bool thd_in_reset() const { return !thd_rst_n_; }
+  // writes are held to their commit and the pair rolls back
+  bool rollback_like() const { return mode == MODE_ROLLBACK || mode == MODE_VOTING; }
+  // what the third half drove in the cycle just run, after any flips
+  struct ThirdPorts {
+    AxiReq axi;
+    TcmReq tcm;
+    Retire retire;
+    CoreStat stat;
+    uint32_t can_tx = 0xf;
+  };
+  const ThirdPorts& thd_ports() const { return thd_in_; }
   // The main's halt in the cycle being driven, for a port_hook. halt comes from
   // a flop, so it is known before the inputs of the cycle are applied.
   bool main_halt_now() const;
@@ -231,7 +257,7 @@ class Harness {
   void drive();
   void read_outputs();
   void sample();
-  void apply_faults(BitVec& bits, bool main, Slice slice, bool active, int lo, int hi,
+  void apply_faults(BitVec& bits, Half half, Slice slice, bool active, int lo, int hi,
                     int valid_bit);
   void watch_slots();
   void watch_can();
@@ -245,7 +271,8 @@ class Harness {
   bool rst_n_ = false;
 
   // values sampled this cycle
-  bool main_rst_n_ = false, chk_rst_n_ = false;
+  bool main_rst_n_ = false, chk_rst_n_ = false, thd_rst_n_ = false;
+  ThirdPorts thd_in_;
   bool err_ = false, rst_req_ = false, irq_ = false, last_err_ = false, last_irq_ = false;
   ApbReq apb_req_;
   ApbRsp apb_rsp_;
