@@ -492,3 +492,50 @@ uint64_t window_beat_addr(const AxiAx& ax, int beat) {
   for (int k = 0; k < beat; k++) addr = ((addr & ~(bytes - 1)) + bytes) & 0xfff;
   return addr;
 }
+
+// VOTING
+const char* const VOTE_OUTCOME_NAMES[4] = {"none", "outvote", "rollback", "fatal"};
+
+uint32_t VoteModel::flags(const uint32_t slices[3]) const {
+  static const int halves[NUM_PAIRS][2] = {{0, 1}, {0, 2}, {1, 2}};
+  uint32_t set = 0;
+  for (int p = 0; p < NUM_PAIRS; p++) {
+    int a = halves[p][0], b = halves[p][1];
+    bool out = (odd_out_ == ODD_CHECKER && (a == 1 || b == 1)) || (odd_out_ == ODD_THIRD && (a == 2 || b == 2));
+    if (!out && (slices[a] | slices[b])) set |= 1u << p;
+  }
+  return set;
+}
+
+VoteOutcome VoteModel::decide(const uint32_t slices[3], OddHalf* odd) const {
+  if (odd) *odd = ODD_NONE;
+  uint32_t set = flags(slices);
+  if (!set) return VoteOutcome::NONE;
+  if (in_rollback_) return VoteOutcome::FATAL;
+  // The CAN slice takes no part in the decision, so a CAN difference is a mismatch.
+  const uint32_t can = 1u << CAN_SLICE;
+  bool can_only_diff = ((slices[0] | slices[1] | slices[2]) & can) != 0;
+  if (odd_out_ != ODD_NONE || can_only_diff) return VoteOutcome::ROLLBACK;
+  const uint32_t mc = 1u << PAIR_MAIN_CHK, mt = 1u << PAIR_MAIN_THD, ct = 1u << PAIR_CHK_THD;
+  if (set == (mc | ct)) {
+    if (odd) *odd = ODD_CHECKER;
+    return VoteOutcome::OUTVOTE;
+  }
+  if (set == (mt | ct)) {
+    if (odd) *odd = ODD_THIRD;
+    return VoteOutcome::OUTVOTE;
+  }
+  return VoteOutcome::ROLLBACK;
+}
+
+std::vector<VoteInjection> vote_selftest_order(OddHalf odd_out) {
+  std::vector<VoteInjection> order;
+  for (int k = ST_AW; k <= ST_CKPT; k++)
+    for (int p = 0; p < NUM_PAIRS; p++) {
+      bool skip = (odd_out == ODD_CHECKER && p != PAIR_MAIN_THD) || (odd_out == ODD_THIRD && p != PAIR_MAIN_CHK);
+      if (!skip) order.push_back({k, VotePair(p)});
+    }
+  for (int ch = 0; ch < 4; ch++) order.push_back({ST_GUARD0 + ch, PAIR_MAIN_CHK});
+  for (int ch = 0; ch < 4; ch++) order.push_back({ST_GUARD0 + ch, PAIR_MAIN_THD});
+  return order;
+}

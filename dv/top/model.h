@@ -301,3 +301,75 @@ class HeldCommandModel {
   std::map<size_t, Flips> commands_;
   std::map<std::pair<size_t, int>, Flips> beats_;
 };
+
+// VOTING
+// Compare pairs of voting mode, in the order of flm_pair_e, and the odd half
+// as VOTE_STATUS reports it (flm_odd_e)
+enum VotePair { PAIR_MAIN_CHK, PAIR_MAIN_THD, PAIR_CHK_THD, NUM_PAIRS };
+enum OddHalf { ODD_NONE = 0, ODD_CHECKER = 1, ODD_THIRD = 2 };
+
+enum class VoteOutcome { NONE, OUTVOTE, ROLLBACK, FATAL };
+extern const char* const VOTE_OUTCOME_NAMES[4];
+
+// Decision of one event and the state it leaves. A fault is given as the
+// compared slices in which each half drives a value that differs from the
+// fault-free one in cycle D (bit k for slice k of the Slice order, the main's
+// value as the comparator sees it, two cycles late). Two halves that both
+// differ in one slice are taken to differ from each other.
+class VoteModel {
+ public:
+  static constexpr int CAN_SLICE = 6;  // S_CAN, kept out of the odd-half decision
+
+  // the pairs whose stage-2 flags are set, as a mask of VotePair bits
+  uint32_t flags(const uint32_t slices[3]) const;
+  VoteOutcome decide(const uint32_t slices[3], OddHalf* odd = nullptr) const;
+
+  // STATE
+  void reset() { *this = VoteModel{}; }
+  void outvote(OddHalf odd) {
+    odd_out_ = odd;
+    last_odd_ = odd;
+    resync_ = true;
+    voted_++;
+  }
+  // the resynchronization released the halves with all three pairs re-armed
+  void resync_done() {
+    odd_out_ = ODD_NONE;
+    resync_ = false;
+  }
+  // A rollback restores all three halves and cancels a pending resynchronization.
+  // From its re-arm to its release every mismatch is fatal.
+  void rollback_start() {
+    odd_out_ = ODD_NONE;
+    resync_ = false;
+    in_rollback_ = true;
+    rollbacks_++;
+  }
+  void rollback_released() { in_rollback_ = false; }
+
+  bool resync_pending() const { return resync_; }
+  OddHalf odd_out() const { return odd_out_; }
+  uint32_t cnt_voted() const { return voted_; }
+  uint32_t cnt_rollback() const { return rollbacks_; }
+  // VOTE_STATUS: [1:0] last odd half, [2] resynchronization pending or under way,
+  // [3] an odd half is out of the compare
+  uint32_t vote_status() const {
+    return uint32_t(last_odd_) | (resync_ ? 4u : 0u) | (odd_out_ != ODD_NONE ? 8u : 0u);
+  }
+
+ private:
+  OddHalf odd_out_ = ODD_NONE, last_odd_ = ODD_NONE;
+  bool resync_ = false, in_rollback_ = false;
+  uint32_t voted_ = 0, rollbacks_ = 0;
+};
+
+// Self-test of voting mode: one injection into each of the three trees of every
+// slice, skipping the trees of an odd half out of the compare, then the checker
+// and third inputs of every guardian, one per cycle from A+3. The order within
+// the slices (slice by slice, trees in flm_pair_e order) is the harness's
+// reading, to be held against the specification.
+struct VoteInjection {
+  int target;  // SelftestTarget
+  VotePair pair;  // for a guardian, PAIR_MAIN_CHK is the checker input and PAIR_MAIN_THD the third
+};
+std::vector<VoteInjection> vote_selftest_order(OddHalf odd_out);
