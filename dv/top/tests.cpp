@@ -24,6 +24,7 @@
 #include "tests_se.h"
 #include "tests_slot.h"
 #include "tests_selftest.h"
+#include "tests_vote.h"
 
 // COMMAND LINE
 struct Args {
@@ -2513,6 +2514,21 @@ int main(int argc, char** argv) {
       {"reset_in_rollback", [] { auto s = reset_in_rollback(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"window_read_meets_write", [] { auto s = window_read_meets_write(options_for("idle")); return Result{s.failures, s.detail}; }},
       {"mode_write_in_mode_change", [] { auto s = mode_write_in_mode_change(options_for("idle")); return Result{s.failures, s.detail}; }},
+      {"vote_faults_each_half", [] { auto s = vote_faults_each_half(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_faults_random", [] { auto s = vote_faults_random(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_resync_bound_full", [] { auto s = vote_resync_bound_full(options_for("fill")); return Result{s.failures, s.detail}; }},
+      {"vote_resync_in_ckpt", [] { auto s = vote_resync_in_ckpt(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_main_fault_rollback", [] { auto s = vote_main_fault_rollback(options_for("fill")); return Result{s.failures, s.detail}; }},
+      {"vote_remaining_mismatch", [] { auto s = vote_remaining_mismatch(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_mismatch_in_rollback", [] { auto s = vote_mismatch_in_rollback(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_two_slices_one_cycle", [] { auto s = vote_two_slices_one_cycle(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_se_read_outvote", [] { auto s = vote_se_read_outvote(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_selftest", [] { auto s = vote_selftest(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_selftest_miss", [] { auto s = vote_selftest_miss(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_mode_changes", [] { auto s = vote_mode_changes(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_reset_in_resync", [] { auto s = vote_reset_in_resync(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_ftti_resync", [] { auto s = vote_ftti_resync(options_for("slowreads")); return Result{s.failures, s.detail}; }},
+      {"vote_stall", [] { auto s = vote_stall(options_for("stores30")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

@@ -58,7 +58,8 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   canfd_1m_8m_third_intermission \
   canfd_fields canfd_other_flag canfd_arbitration_loss canfd_third_intermission canfd_split \
   canfd_selftest_inject canfd_reset_data_phase canfd_dbt_write canfd_rollback canfd_failsilent \
-  ckpt_req_cycle
+  ckpt_req_cycle \
+  vote_faults_each_half vote_faults_random vote_resync_bound_full vote_resync_in_ckpt vote_main_fault_rollback vote_remaining_mismatch vote_mismatch_in_rollback vote_two_slices_one_cycle vote_se_read_outvote vote_selftest vote_selftest_miss vote_mode_changes vote_reset_in_resync vote_ftti_resync vote_stall
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
