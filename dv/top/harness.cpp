@@ -158,7 +158,7 @@ void Harness::apply_faults(BitVec& bits, Half half, Slice slice, bool active, in
     if (plan.half() != half || plan.slice != slice || cycle_ < plan.earliest) continue;
     if (!active) continue;
     std::uniform_int_distribution<int> pick(lo, hi);
-    int bit = valid_bit >= 0 && (rng_() & 3) == 0 ? valid_bit : pick(rng_);
+    int bit = plan.bit >= 0 ? plan.bit : valid_bit >= 0 && (rng_() & 3) == 0 ? valid_bit : pick(rng_);
     bits.flip(bit);
     FaultRecord record;
     record.plan = plan;
@@ -194,8 +194,8 @@ void Harness::drive() {
       FaultPlan& plan = plans_[i];
       if (plan.half() == half && plan.slice == S_STATE && cycle_ >= plan.earliest &&
           halves[h]->running()) {
-        int word = STATE_INSTRET + 1 + int(rng_() % (STATE_WORDS - STATE_INSTRET - 1));
-        int bit = int(rng_() % 64);
+        int word = plan.bit >= 0 ? plan.bit / 64 : STATE_INSTRET + 1 + int(rng_() % (STATE_WORDS - STATE_INSTRET - 1));
+        int bit = plan.bit >= 0 ? plan.bit % 64 : int(rng_() % 64);
         halves[h]->flip_state_bit(word, bit);
         FaultRecord record;
         record.plan = plan;
@@ -781,7 +781,8 @@ void Harness::watch_can() {
     int chk_rx = (out_.chk_can_rx >> c) & 1;
     main_can[c].clock(cycle_, main_rx, ((main_ctl.restart | main_ctl.reset) >> c) & 1);
     chk_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
-    thd_can[c].clock(cycle_, chk_rx, !thd_rst_n_ || (((chk_ctl.restart | chk_ctl.reset) >> c) & 1));
+    // The third copies run as exact copies of the checker's, so thd_rst_no does not reset them.
+    thd_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
   }
 }
 

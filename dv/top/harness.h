@@ -39,6 +39,7 @@ struct FaultPlan {
   bool main = false;  // which half is corrupted
   Slice slice = S_RETIRE;
   bool third = false;  // the third half instead, whatever main says
+  int bit = -1;  // a chosen bit of the slice's packed port value, else a random one
   Half half() const { return third ? HALF_THIRD : main ? HALF_MAIN : HALF_CHECKER; }
 };
 
