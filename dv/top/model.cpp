@@ -529,13 +529,16 @@ VoteOutcome VoteModel::decide(const uint32_t slices[3], OddHalf* odd) const {
 }
 
 std::vector<VoteInjection> vote_selftest_order(OddHalf odd_out) {
+  auto made = [odd_out](VotePair p) {
+    if (odd_out == ODD_CHECKER) return p == PAIR_MAIN_THD;
+    if (odd_out == ODD_THIRD) return p == PAIR_MAIN_CHK;
+    return true;
+  };
   std::vector<VoteInjection> order;
-  for (int k = ST_AW; k <= ST_CKPT; k++)
-    for (int p = 0; p < NUM_PAIRS; p++) {
-      bool skip = (odd_out == ODD_CHECKER && p != PAIR_MAIN_THD) || (odd_out == ODD_THIRD && p != PAIR_MAIN_CHK);
-      if (!skip) order.push_back({k, VotePair(p)});
-    }
-  for (int ch = 0; ch < 4; ch++) order.push_back({ST_GUARD0 + ch, PAIR_MAIN_CHK});
-  for (int ch = 0; ch < 4; ch++) order.push_back({ST_GUARD0 + ch, PAIR_MAIN_THD});
+  for (int k = ST_AW; k <= ST_CKPT; k++) order.push_back({k, PAIR_MAIN_CHK, made(PAIR_MAIN_CHK)});
+  for (int ch = 0; ch < 4; ch++) order.push_back({ST_GUARD0 + ch, PAIR_MAIN_CHK, true});
+  for (int k = ST_AW; k <= ST_CKPT; k++) order.push_back({k, PAIR_MAIN_THD, made(PAIR_MAIN_THD)});
+  for (int k = ST_AW; k <= ST_CKPT; k++) order.push_back({k, PAIR_CHK_THD, made(PAIR_CHK_THD)});
+  for (int ch = 0; ch < 4; ch++) order.push_back({ST_GUARD0 + ch, PAIR_MAIN_THD, true});
   return order;
 }

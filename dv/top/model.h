@@ -327,6 +327,7 @@ class VoteModel {
   // STATE
   void reset() { *this = VoteModel{}; }
   void outvote(OddHalf odd) {
+    mismatches_++;
     odd_out_ = odd;
     last_odd_ = odd;
     resync_ = true;
@@ -338,8 +339,10 @@ class VoteModel {
     resync_ = false;
   }
   // A rollback restores all three halves and cancels a pending resynchronization.
-  // From its re-arm to its release every mismatch is fatal.
-  void rollback_start() {
+  // From its re-arm to its release every mismatch is fatal. A self-test miss is
+  // no comparator mismatch and is not counted as one.
+  void rollback_start(bool mismatch = true) {
+    mismatches_ += mismatch;
     odd_out_ = ODD_NONE;
     resync_ = false;
     in_rollback_ = true;
@@ -351,6 +354,7 @@ class VoteModel {
   OddHalf odd_out() const { return odd_out_; }
   uint32_t cnt_voted() const { return voted_; }
   uint32_t cnt_rollback() const { return rollbacks_; }
+  uint32_t cnt_mismatch() const { return mismatches_; }
   // VOTE_STATUS: [1:0] last odd half, [2] resynchronization pending or under way,
   // [3] an odd half is out of the compare
   uint32_t vote_status() const {
@@ -360,16 +364,19 @@ class VoteModel {
  private:
   OddHalf odd_out_ = ODD_NONE, last_odd_ = ODD_NONE;
   bool resync_ = false, in_rollback_ = false;
-  uint32_t voted_ = 0, rollbacks_ = 0;
+  uint32_t voted_ = 0, rollbacks_ = 0, mismatches_ = 0;
 };
 
-// Self-test of voting mode: one injection into each of the three trees of every
-// slice, skipping the trees of an odd half out of the compare, then the checker
-// and third inputs of every guardian, one per cycle from A+3. The order within
-// the slices (slice by slice, trees in flm_pair_e order) is the harness's
-// reading, to be held against the specification.
+// Self-test of voting mode: 32 injections, one per cycle in T = A+3+k. The first
+// twelve are those of the lockstep modes (the main-checker tree of every slice,
+// then the guardians' checker inputs), then every slice in the main-third tree,
+// every slice in the checker-third tree and the guardians' third inputs. The
+// injections into the two trees of an odd half out of the compare are not made,
+// and their cycles stay empty.
+constexpr int VOTE_INJECTIONS = 32;
 struct VoteInjection {
-  int target;  // SelftestTarget
+  int target;     // SelftestTarget
   VotePair pair;  // for a guardian, PAIR_MAIN_CHK is the checker input and PAIR_MAIN_THD the third
+  bool made;
 };
 std::vector<VoteInjection> vote_selftest_order(OddHalf odd_out);

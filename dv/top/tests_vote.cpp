@@ -25,6 +25,7 @@ constexpr uint32_t REG_VOTE_STATUS = 0x098;
 #endif
 constexpr uint32_t IRQ_RECOVERABLE = 1u << 0;
 constexpr uint32_t IRQ_FATAL = 1u << 1;
+constexpr uint32_t IRQ_RB_DONE = 1u << 2;
 constexpr uint32_t IRQ_VOTED = 1u << 10;
 constexpr uint32_t IRQ_EVERY = 0x7ffu;
 constexpr uint32_t CAUSE_RB_MISMATCH = 2;
@@ -32,9 +33,7 @@ constexpr uint32_t CAUSE_FTTI = 5;
 constexpr uint32_t CAUSE_SELFTEST = 6;
 
 constexpr uint64_t ROLLBACK_LIMIT = 1300;  // err_o edge to the main's release
-// Resynchronization from the outvote to the main's release, one running
-// checkpoint included. Held at 400 until the specification gives its bound.
-constexpr uint64_t RESYNC_BOUND = 400;
+constexpr uint64_t RESYNC_BOUND = 400;     // outvote E to the main's release, 96 words
 constexpr uint64_t ENTRY_LIMIT = 20000;  // cycles for a mode change to take effect
 constexpr uint32_t CKPT_CYCLES = 700;
 
@@ -197,7 +196,7 @@ struct Event {
 };
 
 struct Counters {
-  uint32_t voted = 0, rollback = 0;
+  uint32_t voted = 0, rollback = 0, mismatch = 0;
 };
 
 class VoteRun {
@@ -214,7 +213,12 @@ class VoteRun {
     e.want = model.decide(slices, &e.odd);
     const size_t restores = h_.restore_cycles.size(), chk_restores = h_.chk_restore_cycles.size();
     const size_t thd_restores = h_.thd_restore_cycles.size(), commits = h_.commits.size();
-    const size_t resets = bench_.rst_falls.size();
+    const size_t resets = bench_.rst_falls.size(), halts = bench_.halt_rises.size();
+    // With no checkpoint since the last commit, a resynchronization starts its own in E+2.
+    const uint64_t last_snap = bench_.snap_acks.empty() ? 0 : bench_.snap_acks.back();
+    const uint64_t last_halt = bench_.halt_rises.empty() ? 0 : bench_.halt_rises.back();
+    const uint64_t last_commit = h_.commits.empty() ? 0 : h_.commits.back().cycle - 1;
+    const bool idle = last_commit > last_snap && last_commit > last_halt && last_commit + 2 < d;
     // An outvote re-executes nothing, and a rollback goes back to the last commit
     // before the fault, or to one in its first cycles, which stands.
     const size_t reached = h_.main_max_index;
@@ -259,16 +263,24 @@ class VoteRun {
                               num(h_.thd_restore_cycles.size() - thd_restores) + ")");
       if (!done) return e;
       e.release = h_.main_restart_cycles.back();
-      e.cycles = e.release - pin;
+      e.cycles = e.release - (d + 2);
       e.recovered = true;
+      if (idle) {
+        uint64_t rise = bench_.halt_rises.size() > halts ? bench_.halt_rises[halts] : 0;
+        check_.expect(rise == d + 4, name + ": halt rises in " + num(rise) + " for the resynchronization, expected E+2 = " +
+                                         num(d + 4));
+      }
       // The resynchronization commits its checkpoint first, and no half is reset before that commit.
       bool committed = h_.commits.size() > commits && h_.commits.back().cycle < h_.restore_cycles.back();
       check_.expect(committed, name + ": the halves were restored without a commit after the outvote");
+      // A commit record is made in the cycle after the commit C, and the half resets fall in C+2 to C+4.
       uint64_t first_reset = bench_.rst_falls.size() > resets ? bench_.rst_falls[resets] : 0;
-      check_.expect(!first_reset || (committed && first_reset > h_.commits.back().cycle),
-                    name + ": main_rst_no fell in " + num(first_reset) + " before the resynchronization commit");
+      uint64_t commit = committed ? h_.commits.back().cycle - 1 : 0;
+      check_.expect(committed && first_reset >= commit + 2 && first_reset <= commit + 4,
+                    name + ": main_rst_no fell in " + num(first_reset) + ", the resynchronization committed in " +
+                        num(commit) + " (C+2 to C+4 expected)");
       check_.expect(e.cycles <= RESYNC_BOUND, name + ": resynchronization took " + num(e.cycles) +
-                                                  " cycles from the err_o edge, bound " + num(RESYNC_BOUND));
+                                                  " cycles from the outvote, bound " + num(RESYNC_BOUND));
       size_t restored = h_.main_restored.back()[STATE_INDEX];
       check_.expect(restored >= reached && restored == h_.commits.back().index,
                     name + ": restored at index " + num(restored) + ", the main had reached " + num(reached) +
@@ -307,6 +319,9 @@ class VoteRun {
 
   void check_counters(const std::string& name) {
     uint32_t voted = counter(h_, REG_CNT_VOTED), rollback = counter(h_, reg::CNT_ROLLBACK);
+    uint32_t mismatch = counter(h_, reg::CNT_MISMATCH);
+    check_.expect(mismatch == base.mismatch + model.cnt_mismatch(),
+                  name + ": CNT_MISMATCH " + num(mismatch) + ", expected " + num(base.mismatch + model.cnt_mismatch()));
     check_.expect(voted == base.voted + model.cnt_voted(),
                   name + ": CNT_VOTED " + num(voted) + ", expected " + num(base.voted + model.cnt_voted()));
     check_.expect(rollback == base.rollback + model.cnt_rollback(),
@@ -315,11 +330,17 @@ class VoteRun {
     check_.expect(status == model.vote_status(),
                   name + ": VOTE_STATUS " + hex(status) + ", expected " + hex(model.vote_status()));
     uint32_t irq = h_.read_reg(reg::IRQ_STATUS);
-    bool voted_now = voted != last_voted_;
+    // An outvote sets IRQ_VOTED and a rollback IRQ_RECOVERABLE, and each release raises IRQ_RB_DONE.
+    bool voted_now = voted != last_voted_, rolled_now = rollback != last_rollback_;
     check_.expect(bool(irq & IRQ_VOTED) == voted_now,
                   name + ": IRQ_VOTED " + (irq & IRQ_VOTED ? "set" : "clear") + " after " +
                       (voted_now ? "an outvote" : "no outvote"));
+    check_.expect(bool(irq & IRQ_RECOVERABLE) == rolled_now,
+                  name + ": IRQ_RECOVERABLE " + (irq & IRQ_RECOVERABLE ? "set" : "clear") + " after " +
+                      (rolled_now ? "a rollback" : "no rollback"));
+    check_.expect(!(voted_now || rolled_now) || (irq & IRQ_RB_DONE), name + ": IRQ_RB_DONE not set by the release");
     last_voted_ = voted;
+    last_rollback_ = rollback;
     h_.write_reg(reg::IRQ_STATUS, 0xffffffffu);
   }
 
@@ -327,7 +348,9 @@ class VoteRun {
   void start() {
     base.voted = counter(h_, REG_CNT_VOTED);
     base.rollback = counter(h_, reg::CNT_ROLLBACK);
+    base.mismatch = counter(h_, reg::CNT_MISMATCH);
     last_voted_ = base.voted;
+    last_rollback_ = base.rollback;
     h_.write_reg(reg::IRQ_STATUS, 0xffffffffu);
   }
   Counters base;
@@ -336,7 +359,7 @@ class VoteRun {
   Check& check_;
   Harness& h_;
   Bench& bench_;
-  uint32_t last_voted_ = 0;
+  uint32_t last_voted_ = 0, last_rollback_ = 0;
 };
 
 uint32_t slice_bit(Slice s) { return s == S_STATE ? 1u << S_CKPT : 1u << s; }
@@ -801,7 +824,8 @@ VoteResult vote_se_read_outvote(const HarnessOptions& options) {
   VoteRun run(check, h, bench);
   run.start();
   SeedDraw draw(options.seed, 47);
-  const uint64_t after = draw.value(1, 0, 3);
+  // outvote seen in t+3 or t+4 of the read accepted in t
+  const uint64_t after = draw.value(1, 0, 1);
   // the main's port accepts a side-effecting read, which waits for its compare
   uint64_t accepted = 0;
   bench.on_cycle = [&](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
@@ -840,9 +864,12 @@ VoteResult vote_se_read_outvote(const HarnessOptions& options) {
 }
 
 // SELF-TEST
-// From the ports a self-test shows only through its outcome: checkpoints that
-// commit without a fault. An outvote leaves the odd half's trees disabled, so a
-// self-test that injected into them would miss and roll back.
+// From the ports a self-test shows through its outcome. Checkpoints in voting
+// commit without a fault, and a fault of the checker or the third half on
+// another bit of a slice, in the cycle of that slice's injection into one of
+// its trees, is outvoted at D+3 as in any other cycle. The checkpoint then
+// finishes without the odd half, so an injection into one of its trees after
+// the outvote would miss and roll back.
 VoteResult vote_selftest(const HarnessOptions& options) {
   VoteResult result;
   Check check{result, ""};
@@ -859,28 +886,43 @@ VoteResult vote_selftest(const HarnessOptions& options) {
   check.expect(clean >= 4, "only " + num(clean) + " checkpoints committed in voting");
   check.expect(h.err_edges.size() == edges, "err_o moved with no fault");
 
-  // outvotes of each half inside a running checkpoint, whose self-test must skip its trees
-  const Half halves[] = {HALF_CHECKER, HALF_THIRD};
-  for (Half half : halves) {
-    size_t acks = bench.snap_acks.size();
-    h.run_until(4000, [&] { return bench.snap_acks.size() > acks; });
-    Flip flip;
-    flip.half = half;
-    flip.port = P_RETIRE;
-    flip.bit = 70 + 9;
-    flip.at = h.cycle() + 1;
-    uint64_t d = bench.wait(bench.add(flip), 10);
-    uint32_t diff[3] = {0, 0, 0};
-    diff[half] = 1u << S_RETIRE;
-    Event e = run.follow(half_name(half) + " outvoted in the self-test of a checkpoint", d, diff);
-    if (!e.recovered) break;
-    size_t after = h.commits.size();
-    h.run(3 * CKPT_CYCLES);
-    check.expect(h.commits.size() >= after + 2, half_name(half) + ": checkpoints after the resynchronization: " +
-                                                    num(h.commits.size() - after));
-  }
+  std::vector<VoteInjection> order = vote_selftest_order(ODD_NONE);
+  const int targets[] = {ST_READY, ST_TCM, ST_RETIRE, ST_CKPT};
+  const VotePair pairs[] = {PAIR_MAIN_CHK, PAIR_MAIN_THD, PAIR_CHK_THD};
+  int events = 0;
+  for (VotePair pair : pairs)
+    for (int target : targets) {
+      int k = -1;
+      for (size_t i = 0; i < order.size(); i++)
+        if (order[i].target == target && order[i].pair == pair) k = int(i);
+      // the main-checker tree injects into the checker, the other two into the third half
+      Half half = pair == PAIR_MAIN_CHK ? HALF_CHECKER : HALF_THIRD;
+      size_t acks = bench.snap_acks.size();
+      if (!check.expect(h.run_until(4000, [&] { return bench.snap_acks.size() > acks; }), "no checkpoint")) break;
+      uint64_t snap = bench.snap_acks.back();
+      uint64_t passed = h.commits.size();
+      int width = SelftestModel::width(target);
+      int injected = int(passed % uint64_t(width));
+      int other = (injected + width / 2) % width;
+      Flip flip;
+      flip.half = half;
+      flip.port = target == ST_TCM ? P_TCM : target == ST_RETIRE ? P_RETIRE : target == ST_CKPT ? P_STAT : P_AXI;
+      flip.bit = SelftestModel::port_bit(target, other);
+      flip.at = snap + 3 + uint64_t(k);
+      uint64_t d = bench.wait(bench.add(flip), 60);
+      std::string name = half_name(half) + " " + SELFTEST_TARGET_NAMES[target] + " bit " + num(other) +
+                         " in injection " + num(k) + " (bit " + num(injected) + ")";
+      if (!check.expect(d == flip.at, name + ": the flip missed its cycle")) break;
+      uint32_t diff[3] = {0, 0, 0};
+      diff[half] = 1u << (target == ST_READY ? S_READY : target == ST_TCM ? S_TCM : target == ST_RETIRE ? S_RETIRE : S_CKPT);
+      Event e = run.follow(name, d, diff);
+      std::printf("  %s: latency %d, %s, %" PRIu64 " cycles\n", name.c_str(), e.latency, VOTE_OUTCOME_NAMES[int(e.want)],
+                  e.cycles);
+      events++;
+      if (!e.recovered) break;
+    }
   check.expect(counter(h, reg::CNT_ROLLBACK) == run.base.rollback, "a self-test rolled back");
-  result.detail = num(h.commits.size() - commits) + " commits";
+  result.detail = num(h.commits.size() - commits) + " commits, " + num(events) + " outvotes in injection cycles";
   return done(result, h);
 }
 
@@ -902,6 +944,8 @@ VoteResult vote_selftest_miss(const HarnessOptions& options) {
   int position = -1;
   for (size_t k = 0; k < order.size(); k++)
     if (order[k].target == ST_RETIRE && order[k].pair == PAIR_CHK_THD) position = int(k);
+  if (!check.expect(position >= 0 && order[size_t(position)].made, "no injection into the checker-third tree"))
+    return done(result, h);
   for (int round = 0; round < 2; round++) {
     size_t acks = bench.snap_acks.size();
     if (!check.expect(h.run_until(4000, [&] { return bench.snap_acks.size() > acks; }), "no checkpoint"))
@@ -1068,12 +1112,11 @@ VoteResult vote_ftti_resync(const HarnessOptions& options) {
   uint64_t d = bench.wait(bench.add(flip), 10);
   h.device->set_read_latency(0, 0);
   h.run_until(ftti + 200, [&] { return h.rst_req_seen; });
-  // Like a rollback's, the timer starts where the fault is seen, so the fatal
-  // edge is in D+3+FTTI. The odd-half decision may take one cycle more.
+  // The timer starts in the outvote's E, so the overrun is seen in E+FTTI and rst_req_o rises a cycle later.
   uint64_t want = d + PIN_LATENCY + ftti;
-  check.expect(h.rst_req_seen && (h.rst_req_rise == want || h.rst_req_rise == want + 1),
+  check.expect(h.rst_req_seen && h.rst_req_rise == want,
                "rst_req_o rises in " + (h.rst_req_seen ? num(h.rst_req_rise) : std::string("no cycle")) + ", expected " +
-                   num(want) + " (D+3+FTTI) or one cycle later");
+                   num(want) + " (D+3+FTTI)");
   uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
   check.expect(cause == CAUSE_FTTI, "FAULT_CAUSE " + num(cause) + ", expected CAUSE_FTTI (5)");
   check.expect(counter(h, REG_CNT_VOTED) == run.base.voted + 1, "CNT_VOTED does not count the outvote");
