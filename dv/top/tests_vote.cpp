@@ -213,6 +213,7 @@ class VoteRun {
     e.want = model.decide(slices, &e.odd);
     const size_t restores = h_.restore_cycles.size(), chk_restores = h_.chk_restore_cycles.size();
     const size_t thd_restores = h_.thd_restore_cycles.size(), commits = h_.commits.size();
+    const size_t thd_falls = h_.thd_rst_falls.size();
     const size_t resets = bench_.rst_falls.size(), halts = bench_.halt_rises.size();
     // With no checkpoint since the last commit, a resynchronization starts its own in E+2.
     const uint64_t last_snap = bench_.snap_acks.empty() ? 0 : bench_.snap_acks.back();
@@ -279,6 +280,7 @@ class VoteRun {
       check_.expect(committed && first_reset >= commit + 2 && first_reset <= commit + 4,
                     name + ": main_rst_no fell in " + num(first_reset) + ", the resynchronization committed in " +
                         num(commit) + " (C+2 to C+4 expected)");
+      check_third_reset(name, first_reset, thd_falls);
       check_.expect(e.cycles <= RESYNC_BOUND, name + ": resynchronization took " + num(e.cycles) +
                                                   " cycles from the outvote, bound " + num(RESYNC_BOUND));
       size_t restored = h_.main_restored.back()[STATE_INDEX];
@@ -299,6 +301,11 @@ class VoteRun {
       e.recovered = true;
       check_.expect(e.cycles <= ROLLBACK_LIMIT,
                     name + ": rollback took " + num(e.cycles) + " cycles, limit " + num(ROLLBACK_LIMIT));
+      // the half resets in S+8, S = E = D+2
+      uint64_t first_reset = bench_.rst_falls.size() > resets ? bench_.rst_falls[resets] : 0;
+      check_.expect(first_reset == d + 10, name + ": main_rst_no fell in " + num(first_reset) + ", expected S+8 = " +
+                                               num(d + 10));
+      check_third_reset(name, first_reset, thd_falls);
       check_.expect(h_.thd_restore_cycles.size() > thd_restores, name + ": the rollback did not restore the third half");
       size_t restored = h_.main_restored.back()[STATE_INDEX];
       check_.expect(restored == committed, name + ": restored at index " + num(restored) +
@@ -315,6 +322,14 @@ class VoteRun {
     check_counters(name);
     check_.expect(h_.run_until(200, [&] { return !h_.err(); }), name + ": err_o not back to static");
     return e;
+  }
+
+  // thd_rst_no falls with main_rst_no and rises with chk_rst_no
+  void check_third_reset(const std::string& name, uint64_t main_fall, size_t thd_falls) {
+    uint64_t fall = h_.thd_rst_falls.size() > thd_falls ? h_.thd_rst_falls[thd_falls] : 0;
+    check_.expect(fall == main_fall, name + ": thd_rst_no fell in " + num(fall) + ", main_rst_no in " + num(main_fall));
+    check_.expect(h_.thd_rst_rise > fall && h_.thd_rst_rise == h_.chk_rst_rise,
+                  name + ": thd_rst_no rose in " + num(h_.thd_rst_rise) + ", chk_rst_no in " + num(h_.chk_rst_rise));
   }
 
   void check_counters(const std::string& name) {
@@ -1048,8 +1063,11 @@ VoteResult vote_reset_in_resync(const HarnessOptions& options) {
   flip.bit = 70 + 8;
   flip.at = h.cycle();
   uint64_t d = bench.wait(bench.add(flip), 10);
+  size_t commits = h.commits.size(), acks = bench.snap_acks.size();
   h.run_until(delay + 10, [&] { return h.cycle() >= d + delay; });
   check.expect(h.restore_cycles.empty() || h.restore_cycles.back() < d, "the resynchronization ended before the reset (stimulus)");
+  // a reset between the resynchronization's snap_ack and its commit tears the slot it was writing
+  const bool torn = bench.snap_acks.size() > acks && h.commits.size() == commits;
   h.fault_window = true;
   h.set_reset(true);
   h.run(4);
@@ -1065,6 +1083,10 @@ VoteResult vote_reset_in_resync(const HarnessOptions& options) {
   check.expect(counter(h, REG_CNT_VOTED) == 0, "CNT_VOTED not cleared by reset");
   uint32_t mode = h.read_reg(reg::MODE) & 3;
   check.expect(mode == MODE_FAIL_SILENT, "MODE " + num(mode) + " after reset");
+  h.run(400);  // past the slot check
+  uint32_t torn_count = counter(h, reg::CNT_TORN);
+  check.expect(torn_count == (torn ? 1u : 0u), "CNT_TORN " + num(torn_count) + " after a reset " +
+                                                  (torn ? "inside the resynchronization's stream" : "before its snap_ack"));
   h.mode = MODE_FAIL_SILENT;
   uint64_t thd_run = h.thd_run_cycles;
   check.expect(wait_running(h), "the main does not run after reset");
