@@ -307,6 +307,9 @@ checks.
 
 ## Known issues
 
+- The 15 top-level tests of the voting mode (`top/vote_*`) fail, because the RTL does not
+  have the voting mode yet: a MODE write of 3 does not take effect. They are listed in
+  `dv/known_failures.txt` until it lands.
 - The layout is not signed off, after two attempts. The sign-off runs of the floorplan, the
   reduced top and the commit buffer alone at full size, ran on the release 1.0 RTL
   (20d7726) from one configuration and one SDC, with the antenna repair on the global route
