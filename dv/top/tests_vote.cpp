@@ -117,6 +117,8 @@ class Bench {
       if (in.main_stat.snap_ack) snap_acks.push_back(cycle);
       if (out.main_ctrl.halt && !last_halt_) halt_rises.push_back(cycle);
       last_halt_ = out.main_ctrl.halt;
+      if (out.main_ctrl.snap_req && !last_snap_req_) snap_req_rises.push_back(cycle);
+      last_snap_req_ = out.main_ctrl.snap_req;
       if (on_cycle) on_cycle(cycle, in, out);
     };
   }
@@ -136,7 +138,7 @@ class Bench {
   }
 
   std::vector<Flip> flips;
-  std::vector<uint64_t> rst_falls, snap_acks, halt_rises;
+  std::vector<uint64_t> rst_falls, snap_acks, halt_rises, snap_req_rises;
   std::function<void(uint64_t, const BlockIn&, const BlockOut&)> on_cycle;
 
  private:
@@ -160,7 +162,7 @@ class Bench {
   }
 
   Harness& h_;
-  bool last_rst_n_ = false, last_halt_ = false;
+  bool last_rst_n_ = false, last_halt_ = false, last_snap_req_ = false;
 };
 
 // BRING-UP
@@ -215,11 +217,12 @@ class VoteRun {
     const size_t thd_restores = h_.thd_restore_cycles.size(), commits = h_.commits.size();
     const size_t thd_falls = h_.thd_rst_falls.size();
     const size_t resets = bench_.rst_falls.size(), halts = bench_.halt_rises.size();
-    // With no checkpoint since the last commit, a resynchronization starts its own in E+2.
-    const uint64_t last_snap = bench_.snap_acks.empty() ? 0 : bench_.snap_acks.back();
-    const uint64_t last_halt = bench_.halt_rises.empty() ? 0 : bench_.halt_rises.back();
+    const size_t snap_reqs = bench_.snap_req_rises.size();
+    // With no checkpoint since the last commit C, and C before E-2, a resynchronization starts its own in E+2.
+    const uint64_t last_snap = bench_.snap_req_rises.empty() ? 0 : bench_.snap_req_rises.back();
     const uint64_t last_commit = h_.commits.empty() ? 0 : h_.commits.back().cycle - 1;
-    const bool idle = last_commit > last_snap && last_commit > last_halt && last_commit + 2 < d;
+    const bool idle = last_commit > last_snap && last_commit < d;
+    const bool running = last_snap > last_commit;  // a checkpoint that finishes first
     // An outvote re-executes nothing, and a rollback goes back to the last commit
     // before the fault, or to one in its first cycles, which stands.
     const size_t reached = h_.main_max_index;
@@ -267,9 +270,19 @@ class VoteRun {
       e.cycles = e.release - (d + 2);
       e.recovered = true;
       if (idle) {
-        uint64_t rise = bench_.halt_rises.size() > halts ? bench_.halt_rises[halts] : 0;
-        check_.expect(rise == d + 4, name + ": halt rises in " + num(rise) + " for the resynchronization, expected E+2 = " +
-                                         num(d + 4));
+        uint64_t halt = bench_.halt_rises.size() > halts ? bench_.halt_rises[halts] : 0;
+        uint64_t snap = bench_.snap_req_rises.size() > snap_reqs ? bench_.snap_req_rises[snap_reqs] : 0;
+        check_.expect(halt == d + 4 && snap == d + 4, name + ": halt rises in " + num(halt) + " and snap_req in " +
+                                                          num(snap) + " for the resynchronization, expected E+2 = " +
+                                                          num(d + 4));
+      }
+      // After a running checkpoint the resynchronization's snap_req rises in the fifth cycle after its commit.
+      if (running && h_.commits.size() > commits) {
+        uint64_t first = h_.commits[commits].cycle - 1, snap = 0;
+        for (uint64_t c : bench_.snap_req_rises)
+          if (c > first && !snap) snap = c;
+        check_.expect(snap == first + 5, name + ": snap_req of the resynchronization rises in " + num(snap) +
+                                             ", the running checkpoint committed in " + num(first));
       }
       // The resynchronization commits its checkpoint first, and no half is reset before that commit.
       bool committed = h_.commits.size() > commits && h_.commits.back().cycle < h_.restore_cycles.back();
