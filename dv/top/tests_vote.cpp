@@ -118,6 +118,7 @@ class Bench {
       if (out.main_ctrl.halt && !last_halt_) halt_rises.push_back(cycle);
       last_halt_ = out.main_ctrl.halt;
       if (out.main_ctrl.snap_req && !last_snap_req_) snap_req_rises.push_back(cycle);
+      if (in.main_stat.ckpt_valid && in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready) last_words.push_back(cycle);
       last_snap_req_ = out.main_ctrl.snap_req;
       if (on_cycle) on_cycle(cycle, in, out);
     };
@@ -138,7 +139,16 @@ class Bench {
   }
 
   std::vector<Flip> flips;
-  std::vector<uint64_t> rst_falls, snap_acks, halt_rises, snap_req_rises;
+  std::vector<uint64_t> rst_falls, snap_acks, halt_rises, snap_req_rises, last_words;
+
+  // The commit C of the checkpoint that a commit record shows, L+8 of its last word.
+  // The record is made once the header is in the RAM, a few cycles after C.
+  uint64_t commit_cycle(const CommitRecord& record) const {
+    uint64_t last = 0;
+    for (uint64_t l : last_words)
+      if (l < record.cycle) last = l;
+    return last ? last + 8 : 0;
+  }
   std::function<void(uint64_t, const BlockIn&, const BlockOut&)> on_cycle;
 
  private:
@@ -220,7 +230,7 @@ class VoteRun {
     const size_t snap_reqs = bench_.snap_req_rises.size();
     // With no checkpoint since the last commit C, and C before E-2, a resynchronization starts its own in E+2.
     const uint64_t last_snap = bench_.snap_req_rises.empty() ? 0 : bench_.snap_req_rises.back();
-    const uint64_t last_commit = h_.commits.empty() ? 0 : h_.commits.back().cycle - 1;
+    const uint64_t last_commit = h_.commits.empty() ? 0 : bench_.commit_cycle(h_.commits.back());
     const bool idle = last_commit > last_snap && last_commit < d;
     const bool running = last_snap > last_commit;  // a checkpoint that finishes first
     // An outvote re-executes nothing, and a rollback goes back to the last commit
@@ -229,7 +239,7 @@ class VoteRun {
     size_t committed = h_.commits.empty() ? 0 : h_.commits.back().index;
     h_.run_until(20, [&] { return h_.cycle() > d + PIN_LATENCY + 1; });
     for (const CommitRecord& c : h_.commits)
-      if (c.cycle <= d + PIN_LATENCY) committed = c.index;
+      if (bench_.commit_cycle(c) <= d + 2) committed = c.index;
     for (uint64_t edge : h_.err_edges)
       if (edge > d) {
         e.latency = int(edge - d);
@@ -278,7 +288,7 @@ class VoteRun {
       }
       // After a running checkpoint the resynchronization's snap_req rises in the fifth cycle after its commit.
       if (running && h_.commits.size() > commits) {
-        uint64_t first = h_.commits[commits].cycle - 1, snap = 0;
+        uint64_t first = bench_.commit_cycle(h_.commits[commits]), snap = 0;
         for (uint64_t c : bench_.snap_req_rises)
           if (c > first && !snap) snap = c;
         check_.expect(snap == first + 5, name + ": snap_req of the resynchronization rises in " + num(snap) +
@@ -287,9 +297,9 @@ class VoteRun {
       // The resynchronization commits its checkpoint first, and no half is reset before that commit.
       bool committed = h_.commits.size() > commits && h_.commits.back().cycle < h_.restore_cycles.back();
       check_.expect(committed, name + ": the halves were restored without a commit after the outvote");
-      // A commit record is made in the cycle after the commit C, and the half resets fall in C+2 to C+4.
+      // the half resets fall in C+2 to C+4
       uint64_t first_reset = bench_.rst_falls.size() > resets ? bench_.rst_falls[resets] : 0;
-      uint64_t commit = committed ? h_.commits.back().cycle - 1 : 0;
+      uint64_t commit = committed ? bench_.commit_cycle(h_.commits.back()) : 0;
       check_.expect(committed && first_reset >= commit + 2 && first_reset <= commit + 4,
                     name + ": main_rst_no fell in " + num(first_reset) + ", the resynchronization committed in " +
                         num(commit) + " (C+2 to C+4 expected)");
