@@ -106,7 +106,7 @@ before the CAN FD tests were added, and has not been timed since.
 Synthesis defines `SYNTHESIS` and `FLM_SRAM_MACROS`, which map the RAM wrappers onto the
 sg13g2_sram macros. Simulation and lint use the behavioral model inside each wrapper. The
 programs in `dv/tests/cases/` are built and run on Spike by the test target, and their commit
-logs drive the two core-half models of the top-level harness.
+logs drive the three core-half models of the top-level harness (the third only in voting).
 
 ## Release 1.1
 
