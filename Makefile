@@ -244,7 +244,7 @@ coverage-report:
 
 # MUTANTS
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)
 
 # CI
 # The proofs start first and run beside the other stages. The other stages run at a

@@ -1,20 +1,18 @@
-# Run from this folder with eqy -f mutant_m076.eqy. Both copies start from the same register
-# values and take reset at any cycle, and the slot RAM is a black box whose read data are free.
+# Run by scripts/mutants.py (prove M076, or make mutants), which applies row M076 of the
+# mutant table to the gate copy. Both copies start from the same register values and take
+# reset at any cycle, and the slot RAM is a black box whose read data are free.
 [options]
 splitnets off
 
 [gold]
-read_slang --empty-blackboxes -D SYNTHESIS --top flm_slot_store ../rtl/flm_pkg.sv ../rtl/flm_secded_enc.sv ../rtl/flm_secded_dec.sv flm_formal_ram_box.sv ../rtl/flm_crc32_64.sv ../rtl/flm_slot_store.sv
+read_slang --empty-blackboxes -D SYNTHESIS --top flm_slot_store gold/rtl/flm_pkg.sv gold/rtl/flm_secded_enc.sv gold/rtl/flm_secded_dec.sv formal/flm_formal_ram_box.sv gold/rtl/flm_crc32_64.sv gold/rtl/flm_slot_store.sv
 prep -top flm_slot_store
 memory_map
 opt_clean
 setundef -zero -init
 
 [gate]
-# Mutant M076 of the mutant table, applied to a copy in the work folder
-exec -expect-return 0 -- sed "s/if (issue_tag.kind == TagHdr0) begin/if (!(issue_tag.kind == TagHdr0)) begin/" ../rtl/flm_slot_store.sv > mutant_m076/gate_slot_store.sv
-exec -expect-return 0 -- grep -q "if (!(issue_tag.kind == TagHdr0)) begin" mutant_m076/gate_slot_store.sv
-read_slang --empty-blackboxes -D SYNTHESIS --top flm_slot_store ../rtl/flm_pkg.sv ../rtl/flm_secded_enc.sv ../rtl/flm_secded_dec.sv flm_formal_ram_box.sv ../rtl/flm_crc32_64.sv mutant_m076/gate_slot_store.sv
+read_slang --empty-blackboxes -D SYNTHESIS --top flm_slot_store gate/rtl/flm_pkg.sv gate/rtl/flm_secded_enc.sv gate/rtl/flm_secded_dec.sv formal/flm_formal_ram_box.sv gate/rtl/flm_crc32_64.sv gate/rtl/flm_slot_store.sv
 prep -top flm_slot_store
 memory_map
 opt_clean

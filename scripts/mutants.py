@@ -4,6 +4,7 @@ import argparse
 import csv
 import hashlib
 import os
+import resource
 import re
 import shutil
 import subprocess
@@ -15,11 +16,13 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-BASE = os.path.join(ROOT, "build", "mutants", "base")
 COLUMNS = ["id", "file", "line", "old", "new", "test", "waiver"]
 SHARED = {"flm_pkg.sv", "flm_ram_1p.sv", "flm_ram_1r1w.sv", "flm_sync.sv", "flm_rst_sync.sv"}
-TREE = ["Makefile", "rtl", "dv", "include", "scripts"]
+TREE = ["Makefile", "rtl", "dv", "include", "scripts", "formal"]
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1200"))
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "1800"))
+# The requirements allow two survivors waived with a written reason and no proof.
+WAIVED_LIMIT = 2
 # Shares of the 30 mutants in proportion to each unit's lines of logic at the first draw
 # (non-blank, non-comment lines outside the simulation-only sections).
 SHARES = {"tcm_log": 3, "rollback": 7, "can_guardian": 3, "regs": 2, "commit_buf": 9,
@@ -28,8 +31,14 @@ SHARES = {"tcm_log": 3, "rollback": 7, "can_guardian": 3, "regs": 2, "commit_buf
 OWNER = {"rtl/flm_secded_enc.sv": "tcm_log", "rtl/flm_secded_dec.sv": "tcm_log"}
 # Every mutant starts from the objects of its unit's base build and compiles again only
 # the generated files that its change alters. The base build in turn starts from the
-# test target's build of the same testbench when there is one.
+# test target's build of the same testbench when there is one. Both are set from the
+# build folder in main().
+MUTANTS = os.path.join(ROOT, "build", "mutants")
+BASE = os.path.join(MUTANTS, "base")
 TESTED = os.path.join(ROOT, "build", "unit")
+# A copy builds in the same folder below its root as the tree does, so that the relative
+# paths in the generated makefiles match those of the test build.
+TREE_BUILD = "build"
 
 SKIP = re.compile(
     r"^\s*($|`|\.|\)|end\s*(:\s*\w+)?$|end\s+else\s+begin|else\s+begin|end(case|module|function)|"
@@ -221,24 +230,33 @@ def apply(row, tree):
     return number + 1
 
 
+# The shell's times after the test gives the processor time of everything it ran.
+TIMES = re.compile(r"^(\d+)m([\d.]+)s (\d+)m([\d.]+)s$", re.M)
+
+
 def test(tree, kind, name, limit, reuse=""):
-    """Runs one test in tree and returns its exit status (3 is a time-out) and output."""
+    """Runs one test in tree and returns its exit status (3 is a time-out), its output and
+    the processor time it took in seconds (None after a time-out)."""
     if kind == "unit":
-        command = ["scripts/unit_test.sh", name, "1", "build/unit"]
+        command = ["scripts/unit_test.sh", name, "1", f"{TREE_BUILD}/unit"]
     else:
         command = ["make", "--no-print-directory", "top-test", f"TOP_TESTS={name}"]
+    command = ["bash", "-c", '"$@"; status=$?; times; exit $status', "bash"] + command
     env = dict(os.environ, UNIT_TIMEOUT=str(limit), UNIT_REUSE=reuse)
     env.pop("MAKEFLAGS", None)
     try:
         result = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
                                 timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
-        return 3, "wall-clock time-out"
-    output = result.stdout + result.stderr
+        return 3, "wall-clock time-out", None
+    times = TIMES.findall(result.stdout)
+    output = TIMES.sub("", result.stdout).strip() + result.stderr
+    cpu = sum(60 * int(m) + float(s) for m, s in zip(times[-1][::2], times[-1][1::2])) \
+        if times else None
     if result.returncode == 2 or "build error" in output or (
             kind == "top" and f"top/{name}:" not in output):
-        return 2, output
-    return result.returncode, output
+        return 2, output, cpu
+    return result.returncode, output, cpu
 
 
 def run_base(unit):
@@ -246,17 +264,55 @@ def run_base(unit):
     start = time.time()
     tested = os.path.join(TESTED, unit)
     reuse = tested if os.access(os.path.join(tested, f"tb_{unit}"), os.X_OK) else ""
-    status, output = test(BASE, "unit", unit, TIMEOUT, reuse=reuse)
+    status, output, _ = test(BASE, "unit", unit, TIMEOUT, reuse=reuse)
     seconds = time.time() - start
     # The limit is for the run alone. A base on reused objects builds almost nothing, so
     # its margin is wider than that of a base built anew.
-    setting = (max(300, int(10 * seconds)), os.path.join(BASE, "build", "unit", unit))
+    setting = (max(300, int(10 * seconds)), os.path.join(BASE, TREE_BUILD, "unit", unit))
     return unit, status == 0, setting, seconds, output.strip(), bool(reuse)
+
+
+def proof_of(row):
+    """The equivalence proof of one row, or None when it has none."""
+    path = os.path.join("formal", f"mutant_{row['id'].lower()}.eqy")
+    return path if os.path.exists(os.path.join(ROOT, path)) else None
+
+
+def prove(row, source):
+    """Runs the eqy proof of one row on gold and gate copies of the RTL in source.
+
+    Returns True only for a proof that eqy finished with every partition proved, and the
+    lines of its log that say so or say why not."""
+    proof = proof_of(row)
+    work = os.path.join(MUTANTS, f"proof_{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    for side in ("gold", "gate"):
+        shutil.copytree(os.path.join(source, "rtl"), os.path.join(work, side, "rtl"))
+    shutil.copytree(os.path.join(source, "formal"), os.path.join(work, "formal"))
+    if apply(row, os.path.join(work, "gate")) is None:
+        return False, ["line gone"]
+    command = ["eqy", "-f", "-j", "1", "-d", "eqy", proof]
+    env = dict(os.environ, TMPDIR="/tmp")
+    env.pop("MAKEFLAGS", None)
+    try:
+        result = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True,
+                                timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False, [f"eqy wall-clock time-out after {PROOF_TIMEOUT} s"]
+    except OSError as error:
+        return False, [f"eqy did not start: {error}"]
+    output = result.stdout + result.stderr
+    verdict = re.compile(r"(Successfully proved designs|Failed to prove|Could not prove|"
+                         r"ERROR|DONE \()")
+    lines = [line.strip() for line in output.splitlines() if verdict.search(line)]
+    proved = (result.returncode == 0 and "DONE (PASS, rc=0)" in output
+              and "Successfully proved designs equivalent" in output)
+    return proved, lines or [f"no verdict from eqy, exit status {result.returncode}"]
 
 
 def run_one(row, settings):
     start = time.time()
-    tree = os.path.join(ROOT, "build", "mutants", row["id"])
+    tree = os.path.join(MUTANTS, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(BASE, tree, ignore=shutil.ignore_patterns("build"))
     line = apply(row, tree)
@@ -265,11 +321,12 @@ def run_one(row, settings):
     kind, name = row["test"].split("/", 1)
     if kind == "unit":
         limit, objects = settings[name]
-        status, _ = test(tree, kind, name, limit, reuse=objects)
+        status, _, cpu = test(tree, kind, name, limit, reuse=objects)
     else:
-        status, _ = test(tree, kind, name, TIMEOUT)
+        status, _, cpu = test(tree, kind, name, TIMEOUT)
     notes = [f"at line {line}"] if line != int(row["line"]) else []
-    notes.append(f"{time.time() - start:.0f} s")
+    notes.append(f"{time.time() - start:.0f} s" +
+                 (f", {cpu:.0f} s of CPU" if cpu is not None else ""))
     outcome = "killed"
     if status == 2:
         outcome = "removed"
@@ -282,6 +339,14 @@ def run_one(row, settings):
         notes.insert(0, "test passed")
     else:
         shutil.rmtree(tree, ignore_errors=True)
+    # A survivor with a proof is equivalent only where eqy proves it. An undecided or
+    # failed proof leaves it a survivor without a waiver.
+    if outcome == "survived" and proof_of(row):
+        proof_start = time.time()
+        proved, lines = prove(row, BASE)
+        outcome = "proved" if proved else "unproved"
+        notes.append(f"{proof_of(row)} {'passed' if proved else 'FAILED'} in "
+                     f"{time.time() - proof_start:.0f} s: " + "; ".join(lines))
     return row, outcome, ", ".join(notes)
 
 
@@ -308,7 +373,7 @@ def run(args):
                 print(f"mutants: the unmutated unit/{unit} does not pass, no mutant was run")
                 return 1
             settings[unit] = setting
-        killed = survived = unwaived = 0
+        killed = survived = unwaived = proved = waived = 0
         removed = []
         # The mutants of the slowest units start first, and the lines come out in table order.
         slowest = sorted(rows, key=lambda row: -seconds_of.get(row["test"][5:], 0))
@@ -322,18 +387,49 @@ def run(args):
             elif outcome == "removed":
                 removed.append(row["id"])
                 outcome = "removed from the table"
+            elif outcome == "proved":
+                survived += 1
+                proved += 1
+                outcome = "survived, proved equivalent"
+            elif outcome == "unproved":
+                survived += 1
+                unwaived += 1
+                outcome = "survived, equivalence not proved"
             else:
                 survived += 1
                 if row.get("waiver"):
+                    waived += 1
                     note += f", waived: {row['waiver']}"
                 else:
                     unwaived += 1
             print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}{note}")
     if removed:
         write_table([row for row in read_table() if row["id"] not in removed])
-    print(f"mutants: {killed} killed, {survived} survived, {len(removed)} removed "
-          f"in {time.time() - start:.0f} s")
-    return 1 if unwaived or not rows else 0
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {killed} killed, {survived} survived ({proved} proved equivalent, "
+          f"{waived} waived without a proof, {unwaived} neither), {len(removed)} removed "
+          f"in {time.time() - start:.0f} s, {usage.ru_utime + usage.ru_stime:.0f} s of CPU")
+    if waived > WAIVED_LIMIT:
+        print(f"mutants: {waived} survivors waived without a proof, more than the "
+              f"{WAIVED_LIMIT} allowed")
+    return 1 if unwaived or waived > WAIVED_LIMIT or not rows else 0
+
+
+def prove_rows(args):
+    """Runs the proofs of the named rows on the working tree, without their tests."""
+    rows = [row for row in read_table() if row["id"] in args.id]
+    status = 0 if rows else 1
+    for row in rows:
+        if not proof_of(row):
+            print(f"{row['id']}: no proof in formal/")
+            status = 1
+            continue
+        proved, lines = prove(row, ROOT)
+        for line in lines:
+            print(f"{row['id']}: {line}")
+        print(f"{row['id']}: {proof_of(row)} {'PASS' if proved else 'FAIL'}")
+        status |= 0 if proved else 1
+    return status
 
 
 def main():
@@ -350,11 +446,24 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--id", nargs="+")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    prove_parser = commands.add_parser("prove")
+    prove_parser.add_argument("id", nargs="+")
+    for sub in (run_parser, prove_parser):
+        sub.add_argument("--build", default="build", help="build folder of the tree")
     args = parser.parse_args()
     os.chdir(ROOT)
     if args.command == "draw":
         draw(args)
         return 0
+    global MUTANTS, BASE, TESTED, TREE_BUILD
+    build = os.path.abspath(args.build)
+    MUTANTS = os.path.join(build, "mutants")
+    BASE = os.path.join(MUTANTS, "base")
+    TESTED = os.path.join(build, "unit")
+    inside = os.path.relpath(build, ROOT)
+    TREE_BUILD = inside if not inside.startswith("..") else "build"
+    if args.command == "prove":
+        return prove_rows(args)
     return run(args)
 
 
