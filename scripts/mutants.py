@@ -234,15 +234,17 @@ def apply(row, tree):
 TIMES = re.compile(r"^(\d+)m([\d.]+)s (\d+)m([\d.]+)s$", re.M)
 
 
-def test(tree, kind, name, limit, reuse=""):
+def test(tree, kind, name, limit, reuse="", stop_at_fail=False):
     """Runs one test in tree and returns its exit status (3 is a time-out), its output and
-    the processor time it took in seconds (None after a time-out)."""
+    the processor time it took in seconds (None after a time-out). A unit test run with
+    stop_at_fail ends at its first failed check."""
     if kind == "unit":
         command = ["scripts/unit_test.sh", name, "1", f"{TREE_BUILD}/unit"]
     else:
         command = ["make", "--no-print-directory", "top-test", f"TOP_TESTS={name}"]
     command = ["bash", "-c", '"$@"; status=$?; times; exit $status', "bash"] + command
-    env = dict(os.environ, UNIT_TIMEOUT=str(limit), UNIT_REUSE=reuse)
+    env = dict(os.environ, UNIT_TIMEOUT=str(limit), UNIT_REUSE=reuse, UNIT_SAME_RUN="1",
+               UNIT_STOP_AT_FAIL="1" if stop_at_fail else "")
     env.pop("MAKEFLAGS", None)
     try:
         result = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
@@ -266,9 +268,16 @@ def run_base(unit):
     reuse = tested if os.access(os.path.join(tested, f"tb_{unit}"), os.X_OK) else ""
     status, output, _ = test(BASE, "unit", unit, TIMEOUT, reuse=reuse)
     seconds = time.time() - start
+    objects = os.path.join(BASE, TREE_BUILD, "unit", unit)
     # The limit is for the run alone. A base on reused objects builds almost nothing, so
-    # its margin is wider than that of a base built anew.
-    setting = (max(300, int(10 * seconds)), os.path.join(BASE, TREE_BUILD, "unit", unit))
+    # its margin is wider than that of a base built anew. A base whose binary is that of
+    # the test build is not run again, and takes the time of that run.
+    try:
+        with open(os.path.join(objects, "result.txt")) as handle:
+            run_seconds = int(handle.read().split("\n")[1].split()[1])
+    except (OSError, IndexError, ValueError):
+        run_seconds = seconds
+    setting = (max(300, int(10 * max(seconds, run_seconds))), objects)
     return unit, status == 0, setting, seconds, output.strip(), bool(reuse)
 
 
@@ -321,10 +330,13 @@ def run_one(row, settings):
     kind, name = row["test"].split("/", 1)
     if kind == "unit":
         limit, objects = settings[name]
-        status, _, cpu = test(tree, kind, name, limit, reuse=objects)
+        status, output, cpu = test(tree, kind, name, limit, reuse=objects, stop_at_fail=True)
     else:
-        status, _, cpu = test(tree, kind, name, TIMEOUT)
+        status, output, cpu = test(tree, kind, name, TIMEOUT)
+    results = [text for text in output.splitlines() if text.startswith(f"{row['test']}:")]
     notes = [f"at line {line}"] if line != int(row["line"]) else []
+    if results and status in (0, 1):
+        notes.append(results[-1][len(row["test"]) + 2:][:160])
     notes.append(f"{time.time() - start:.0f} s" +
                  (f", {cpu:.0f} s of CPU" if cpu is not None else ""))
     outcome = "killed"

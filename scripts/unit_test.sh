@@ -14,6 +14,11 @@ build=${3:-build/unit}
 coverage=${4:-}
 limit=${UNIT_TIMEOUT:-900}
 reuse=${UNIT_REUSE:-}
+# A mutant run only has to fail, so it stops at the first FAIL line.
+stop_at_fail=${UNIT_STOP_AT_FAIL:-}
+# With UNIT_SAME_RUN set, a binary that is the same as the passed one in UNIT_REUSE at the
+# same seed is not run again, and that run's result stands.
+same_run=${UNIT_SAME_RUN:-}
 if [ "$unit" != "$name" ]; then
   seed=${name##*_seed}
   [ -z "$reuse" ] && [ -x "$build/$unit/tb_$unit" ] && reuse=$build/$unit
@@ -32,8 +37,23 @@ rm -f "$coverage"
 # again only the files that its change alters.
 # The model is optimised lightly, with -O1 and -O0 for the code that runs once. It
 # compiles faster than at the default -Os and runs no slower on these testbenches.
+# UNIT SETTINGS
+# They apply to every build of a testbench, so that its test, coverage and mutant builds
+# keep sharing objects.
+verilator_options=()
+optimize=(OPT_FAST=-O1 OPT_SLOW=-O0)
+case $unit in
+  commit_buf)
+    # Verilator's gate pass took nine tenths of this testbench's 50 s of verilation, and
+    # without it most mutants change only one to four generated files instead of the
+    # class header. The run takes seconds, so the model is compiled without optimisation.
+    verilator_options=(-fno-gate)
+    optimize=(OPT_FAST=-O0 OPT_SLOW=-O0)
+    ;;
+esac
+
 build() {
-  verilator --cc --exe --main --timing --assert -Wall -Wno-fatal \
+  verilator --cc --exe --main --timing --assert -Wall -Wno-fatal "${verilator_options[@]}" \
     --coverage-line --coverage-user scripts/coverage_hook.cpp \
     -LDFLAGS "-Wl,--wrap=_ZN16VerilatedContext11commandArgsEiPPKc" --output-groups 0 \
     -CFLAGS "-I$(realpath --relative-to="$dir" include)" --Mdir "$dir" -o "tb_$unit" \
@@ -44,7 +64,6 @@ build() {
     done
   fi
   # a parallel make's job slots, or two
-  local optimize=(OPT_FAST=-O1 OPT_SLOW=-O0)
   if [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
     make -C "$dir" -f "Vtb_$unit.mk" "${optimize[@]}"
   else
@@ -56,13 +75,35 @@ if [ -n "$reuse" ] && ! cp -a "$reuse/." "$dir/"; then
   echo "unit/$name: FAIL (no build to reuse in $reuse)"
   exit 2
 fi
+rm -f "$dir/result.txt"
 if ! build > "$dir/build.log" 2>&1; then
   echo "unit/$name: FAIL (build error, $dir/build.log)"
   exit 2
 fi
 
-timeout "$limit" "$dir/tb_$unit" +seed="$seed" "+verilator+coverage+file+$coverage" > "$dir/run.log" 2>&1
-status=$?
+if [ -n "$same_run" ] && [ -n "$reuse" ] && cmp -s "$dir/tb_$unit" "$reuse/tb_$unit" &&
+    [ "$(sed -n 1p "$reuse/result.txt" 2> /dev/null)" = "seed $seed" ] &&
+    grep -q "^unit/$name: PASS" "$reuse/result.txt"; then
+  cp "$reuse/result.txt" "$dir/result.txt"
+  echo "$(sed -n 3p "$dir/result.txt"), the run of the same binary in $reuse"
+  exit 0
+fi
+
+start=$SECONDS
+if [ -n "$stop_at_fail" ]; then
+  # The model dies on a broken pipe once awk has left at the first FAIL line.
+  timeout "$limit" "$dir/tb_$unit" +seed="$seed" "+verilator+coverage+file+$coverage" 2>&1 |
+    awk -v file="$dir/run.log" '{ print > file } /^([a-z_]+: )?FAIL/ { exit 1 }'
+  statuses=("${PIPESTATUS[@]}")
+  status=${statuses[0]}
+  if [ "${statuses[1]}" -eq 1 ]; then
+    echo "unit/$name: FAIL (first failure: $(grep -m1 -E '^([a-z_]+: )?FAIL' "$dir/run.log"))"
+    exit 1
+  fi
+else
+  timeout "$limit" "$dir/tb_$unit" +seed="$seed" "+verilator+coverage+file+$coverage" > "$dir/run.log" 2>&1
+  status=$?
+fi
 if [ $status -eq 124 ]; then
   echo "unit/$name: FAIL (wall-clock time-out after $limit s)"
   exit 3
@@ -70,8 +111,12 @@ fi
 
 line=$(grep -E "^$unit: [0-9]+ passed, [0-9]+ failed" "$dir/run.log" | tail -1)
 if [ $status -eq 0 ] && [[ "$line" == *", 0 failed" ]]; then
-  echo "unit/$name: PASS ($line)"
-  exit 0
+  result="unit/$name: PASS ($line)"
+  status=0
+else
+  result="unit/$name: FAIL (${line:-no result line}, exit status $status, $dir/run.log)"
+  status=1
 fi
-echo "unit/$name: FAIL (${line:-no result line}, exit status $status, $dir/run.log)"
-exit 1
+printf 'seed %s\nseconds %s\n%s\n' "$seed" "$((SECONDS - start))" "$result" > "$dir/result.txt"
+echo "$result"
+exit $status
