@@ -44,6 +44,12 @@ gate-nomatch issue_addr
 gold-nomatch pipe_empty
 gate-nomatch pipe_empty
 
+# Most partitions are combinational, and the SAT strategy proves them in one Yosys run
+# each. The rest go to PDR.
+[strategy sat]
+use sat
+depth 1
+
 [strategy pdr]
 use sby
 engine abc pdr

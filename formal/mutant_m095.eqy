@@ -33,6 +33,12 @@ gate-nomatch in_frame_q
 # as a free input, and the previous bit would be compared outside a frame.
 sticky in_frame_o
 
+# Most partitions are combinational, and the SAT strategy proves them in one Yosys run
+# each. The rest go to PDR.
+[strategy sat]
+use sat
+depth 1
+
 [strategy pdr]
 use sby
 engine abc pdr

@@ -311,8 +311,7 @@ def prove(row, source):
     except OSError as error:
         return False, [f"eqy did not start: {error}"]
     output = result.stdout + result.stderr
-    verdict = re.compile(r"(Successfully proved designs|Failed to prove|Could not prove|"
-                         r"ERROR|DONE \()")
+    verdict = re.compile(r"(Successfully proved designs|Failed to prove|ERROR|DONE \()")
     lines = [line.strip() for line in output.splitlines() if verdict.search(line)]
     proved = (result.returncode == 0 and "DONE (PASS, rc=0)" in output
               and "Successfully proved designs equivalent" in output)
