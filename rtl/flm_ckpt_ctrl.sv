@@ -27,7 +27,7 @@ module flm_ckpt_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   output logic       snap_req_o,
   output logic       ckpt_ready_o,
-  output logic       ckpt_hold_o,
+  output logic       ckpt_hold_o,      // a mode-change checkpoint holds the halves
   output logic       ckpt_hold_next_o, // ckpt_hold_o of the next cycle
 
   // LOG, SELF-TEST AND ROLLBACK
@@ -106,7 +106,11 @@ module flm_ckpt_ctrl
       timer_q >= cfg_i.ckpt_timer - 1'b1;
   assign snap_done = state_q == CkptSnap && main_stat_i.snap_ack;
   assign mode_start = mode_ckpt_req_i && (lockstep || mode_ckpt_main_only_i);
+  // While the mode controller holds the halves after its own commit (waiting for bus idle or
+  // for the main's reads before a restore), no other checkpoint starts, because it would
+  // release them. Its triggers stay pending until the release.
   assign start = state_q == CkptIdle && !rb_active_i && !rb_start_i && !fatal_i &&
+      !(mode_ckpt_hold_i && !mode_ckpt_req_i) &&
       (mode_start || lockstep && (pending_q || log_high_water_i || cb_ckpt_req_i));
 
   // The timer counts from the last commit, rollback release or mode change.
@@ -450,6 +454,12 @@ module flm_ckpt_ctrl
   assert property (ckpt_commit_o |-> !rb_active_i);
   a_no_checkpoint_in_split :
   assert property (start && !lockstep |-> mode_ckpt_main_only_i && mode_ckpt_req_i);
+  a_held_only_for_mode_request :
+  assert property (start |=> hold_q == $past(mode_start && mode_ckpt_hold_i));
+  a_held_through_commit :
+  assert property (ckpt_commit_o && hold_q |-> mode_ckpt_hold_i);
+  a_no_start_while_held :
+  assert property (mode_ckpt_hold_i && !mode_ckpt_req_i |-> !start);
 
   // COVER POINTS
   // Trigger before the snap_ack
@@ -468,6 +478,10 @@ module flm_ckpt_ctrl
   // Snap_ack in the rollback start cycle
   c_snap_ack_at_rollback_start :
   cover property (snap_done && rb_start_i);
+
+  // Held checkpoint requested during another one, started after its commit
+  c_held_after_running :
+  cover property (start && mode_start && mode_ckpt_hold_i && $past(state_q == CkptSettle));
 `endif
 
 endmodule

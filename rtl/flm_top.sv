@@ -34,12 +34,15 @@ module flm_top
   output logic       [IRQ_W-1:0] chk_irq_o,
 
   // THIRD HALF
-  // It takes the checker's outputs at the system level and runs in voting mode only.
+  // It takes the checker's outputs at the system level and runs in voting mode only. Its
+  // outputs go to the comparator alone.
   output logic       thd_rst_no,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  axi_req_t   thd_axi_req_i,
   input  tcm_req_t   thd_tcm_req_i,
   input  retire_t    thd_retire_i,
   input  core_stat_t thd_stat_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CAN CONTROLLER COPIES
   input  logic         [CAN_CH-1:0] main_can_tx_i,
@@ -51,7 +54,9 @@ module flm_top
   output logic         [CAN_CH-1:0] chk_can_rx_o,
   output can_ctl_t                  chk_can_ctl_o,
   output can_reg_req_t              chk_can_reg_o,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic         [CAN_CH-1:0] thd_can_tx_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SYSTEM AXI4 MASTERS
   output axi_req_t axi_req_o,
@@ -130,13 +135,23 @@ module flm_top
   logic [CAN_CH-1:0] mode_can_reset;
 
   logic [NUM_SLICES-1:0] cmp_flag_raw;
-  logic [NUM_SLICES-1:0] cmp_flag_masked;
   logic cmp_st_can;
   logic [CAN_CH-1:0] cmp_can_diff;
+  logic [CAN_CH-1:0] cmp_can_diff_thd;
   logic [NUM_SLICES-1:0] cmp_inject_valid;
   logic [NUM_SLICES-1:0][7:0] cmp_inject_bit;
+  flm_pair_e [NUM_SLICES-1:0] cmp_inject_pair;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] cmp_pair_raw;
+  logic [NUM_PAIRS-1:0][NUM_SLICES-1:0] cmp_pair_masked;
+  logic [NUM_PAIRS-1:0] pair_enable;
   logic cmp_enable;
   logic cmp_rearm;
+
+  logic outvote;
+  flm_odd_e odd_half;
+  logic odd_out;
+  logic cnt_voted;
+  logic [CAN_CH-1:0] gd_inject_thd;
 
   logic mismatch;
   logic fatal_seen;
@@ -153,6 +168,13 @@ module flm_top
   logic restore_req;
   logic restore_done;
   logic gd_clear;
+  logic resync_req;
+  logic main_reads_open;
+  logic mode_ckpt_commit;
+  logic resync_active;
+  logic resync_done;
+  logic ckpt_busy;
+  logic thd_run;
 
   logic [CAN_CH-1:0] gd_inject;
   logic st_start;
@@ -229,6 +251,7 @@ module flm_top
   logic restore_last;
 
   axi_rsp_t main_axi_rsp;
+  flm_mode_e cb_mode;
   logic cb_ckpt_req;
   logic cb_bus_err;
   logic cb_ce;
@@ -288,6 +311,10 @@ module flm_top
     stat.cnt_torn = cnt_torn;
     stat.cnt_corrected = cnt_corrected;
     stat.cnt_commit = cnt_commit;
+    stat.cnt_voted = cnt_voted;
+    stat.odd_half = odd_half;
+    stat.odd_out = odd_out;
+    stat.resync_active = resync_req | resync_active;
   end
 
   // CORE CONTROL
@@ -316,8 +343,28 @@ module flm_top
   assign main_tcm_rsp_o = main_tcm_rsp;
   assign main_can_rx_o = rxd_sync;
 
-  // THIRD HALF RESET
-  assign thd_rst_no = 1'b0;
+  // MAIN READS OPEN
+  // AR handshakes of the main less its last R beats. A rollback discards the responses of
+  // the reads open at its start, so the count restarts with every half reset.
+  localparam int unsigned ReadCountW = 8;
+  logic [ReadCountW-1:0] main_reads_q;
+  logic main_ar_take;
+  logic main_r_last;
+
+  assign main_ar_take = main_axi_req_i.ar_valid && main_axi_rsp.ar_ready;
+  assign main_r_last  = main_axi_rsp.r_valid && main_axi_req_i.r_ready && main_axi_rsp.r.last;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      main_reads_q <= '0;
+    end else if (!main_rst_no) begin
+      main_reads_q <= '0;
+    end else begin
+      main_reads_q <= main_reads_q + ReadCountW'(main_ar_take) - ReadCountW'(main_r_last);
+    end
+  end
+
+  assign main_reads_open = main_reads_q != '0;
 
   flm_lockstep_shell #(
     .Cfg      (Cfg),
@@ -330,8 +377,10 @@ module flm_top
     .half_rst_req_i    (half_rst_req),
     .fatal_i           (fatal),
     .irq_mask_i        (irq_mask),
+    .thd_run_i         (thd_run),
     .main_rst_no       (main_rst_no),
     .chk_rst_no        (chk_rst_no),
+    .thd_rst_no        (thd_rst_no),
     .main_axi_rsp_i    (main_axi_rsp),
     .main_tcm_rsp_i    (main_tcm_rsp),
     .main_ctrl_i       (main_ctrl),
@@ -386,13 +435,23 @@ module flm_top
     .chk_retire_i      (chk_retire_i),
     .chk_stat_i        (chk_stat_i),
     .chk_can_tx_i      (chk_can_tx_i),
+    .thd_axi_req_i     (thd_axi_req_i),
+    .thd_tcm_req_i     (thd_tcm_req_i),
+    .thd_retire_i      (thd_retire_i),
+    .thd_stat_i        (thd_stat_i),
+    .thd_can_tx_i      (thd_can_tx_i),
+    .pair_enable_i     (pair_enable),
     .gd_mask_i         (gd_mask),
     .cmp_inject_valid_i(cmp_inject_valid),
     .cmp_inject_bit_i  (cmp_inject_bit),
+    .cmp_inject_pair_i (cmp_inject_pair),
+    .cmp_pair_raw_o    (cmp_pair_raw),
+    .cmp_pair_masked_o (cmp_pair_masked),
     .cmp_flag_raw_o    (cmp_flag_raw),
-    .cmp_flag_masked_o (cmp_flag_masked),
+    .cmp_flag_masked_o (),
     .cmp_st_can_o      (cmp_st_can),
-    .cmp_can_diff_o    (cmp_can_diff)
+    .cmp_can_diff_o    (cmp_can_diff),
+    .cmp_can_diff_thd_o(cmp_can_diff_thd)
   );
 
   // SELF-TEST
@@ -400,27 +459,33 @@ module flm_top
     .Cfg      (Cfg),
     .axi_req_t(axi_req_t)
   ) u_selftest (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .mode_i            (mode),
-    .st_start_i        (st_start),
-    .st_commit_i       (st_commit),
-    .ckpt_abort_i      (ckpt_abort),
-    .cmp_rearm_i       (cmp_rearm),
-    .cmp_flag_raw_i    (cmp_flag_raw),
-    .cmp_st_can_i      (cmp_st_can),
-    .cmp_can_diff_i    (cmp_can_diff),
-    .gd_st_disagree_i  (gd_st_disagree),
-    .gd_st_compare_i   (gd_st_compare),
-    .gd_armed_i        (gd_armed),
-    .gd_mask_i         (gd_mask),
-    .cmp_inject_valid_o(cmp_inject_valid),
-    .cmp_inject_bit_o  (cmp_inject_bit),
-    .gd_inject_o       (gd_inject),
-    .st_done_o         (st_done),
-    .st_pass_o         (st_pass),
-    .st_miss_o         (st_miss),
-    .st_miss_repeat_o  (st_miss_repeat)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .mode_i             (mode),
+    .st_start_i         (st_start),
+    .st_commit_i        (st_commit),
+    .ckpt_abort_i       (ckpt_abort),
+    .cmp_rearm_i        (cmp_rearm),
+    .cmp_flag_raw_i     (cmp_flag_raw),
+    .cmp_pair_raw_i     (cmp_pair_raw),
+    .pair_enable_i      (pair_enable),
+    .cmp_st_can_i       (cmp_st_can),
+    .cmp_can_diff_i     (cmp_can_diff),
+    .cmp_can_diff_thd_i (cmp_can_diff_thd),
+    .gd_st_disagree_i   (gd_st_disagree),
+    .gd_st_compare_i    (gd_st_compare),
+    .gd_st_compare_thd_i('0),                // no third compare from the guardians yet
+    .gd_armed_i         (gd_armed),
+    .gd_mask_i          (gd_mask),
+    .cmp_inject_valid_o (cmp_inject_valid),
+    .cmp_inject_bit_o   (cmp_inject_bit),
+    .cmp_inject_pair_o  (cmp_inject_pair),
+    .gd_inject_o        (gd_inject),
+    .gd_inject_thd_o    (gd_inject_thd),
+    .st_done_o          (st_done),
+    .st_pass_o          (st_pass),
+    .st_miss_o          (st_miss),
+    .st_miss_repeat_o   (st_miss_repeat)
   );
 
   // FAULT COLLECTION
@@ -432,7 +497,7 @@ module flm_top
     .mode_i               (mode),
     .cmp_enable_i         (cmp_enable),
     .cfg_i                (cfg),
-    .cmp_flag_masked_i    (cmp_flag_masked),
+    .cmp_pair_masked_i    (cmp_pair_masked),
     .gd_disagree_i        (gd_disagree),
     .gd_repeat_i          (gd_repeat),
     .log_ue_i             (log_ue),
@@ -454,6 +519,7 @@ module flm_top
     .entry_done_i         (restore_done),
     .ckpt_commit_i        (ckpt_commit),
     .mode_done_i          (mode_done),
+    .resync_done_i        (resync_done),
     .cnt_corrected_clear_i(cnt_corrected_clear),
     .mismatch_o           (mismatch),
     .fatal_seen_o         (fatal_seen),
@@ -468,10 +534,19 @@ module flm_top
     .cnt_rollback_o       (cnt_rollback),
     .cnt_torn_o           (cnt_torn),
     .cnt_corrected_o      (cnt_corrected),
-    .cnt_commit_o         (cnt_commit)
+    .cnt_commit_o         (cnt_commit),
+    .pair_enable_o        (pair_enable),
+    .outvote_o            (outvote),
+    .odd_half_o           (odd_half),
+    .odd_out_o            (odd_out),
+    .resync_req_o         (resync_req),
+    .cnt_voted_o          (cnt_voted)
   );
 
   // MODE CONTROLLER
+  // Only a held checkpoint's commit closes a mode change or resynchronization.
+  assign mode_ckpt_commit = ckpt_commit && ckpt_hold;
+
   flm_mode_ctrl #(
     .Cfg(Cfg)
   ) u_mode_ctrl (
@@ -479,11 +554,16 @@ module flm_top
     .rst_ni               (rst_n),
     .cfg_i                (cfg),
     .fatal_i              (fatal),
+    .rb_start_i           (rb_start),
     .rb_active_i          (rb_active),
-    .ckpt_commit_i        (ckpt_commit),
+    .rb_done_i            (rb_done),
+    .ckpt_commit_i        (mode_ckpt_commit),
+    .ckpt_held_i          (ckpt_hold),
     .restore_done_i       (restore_done),
     .cmp_rearm_i          (cmp_rearm),
     .gd_bus_idle_i        (gd_bus_idle),
+    .main_reads_open_i    (main_reads_open),
+    .resync_req_i         (resync_req),
     .mode_o               (mode),
     .split_o              (split),
     .mode_pending_o       (mode_pending),
@@ -494,7 +574,10 @@ module flm_top
     .restore_req_o        (restore_req),
     .gd_clear_o           (gd_clear),
     .mode_can_reset_o     (mode_can_reset),
-    .cmp_enable_o         (cmp_enable)
+    .cmp_enable_o         (cmp_enable),
+    .resync_active_o      (resync_active),
+    .resync_done_o        (resync_done),
+    .thd_run_o            (thd_run)
   );
 
   // TCM WRITE TAP AND UNDO LOG
@@ -582,7 +665,7 @@ module flm_top
     .rb_start_i           (rb_start),
     .rb_active_i          (rb_active),
     .fatal_i              (fatal),
-    .ckpt_busy_o          (),
+    .ckpt_busy_o          (ckpt_busy),
     .ckpt_commit_o        (ckpt_commit),
     .ckpt_commit_seq_o    (ckpt_commit_seq),
     .ckpt_abort_o         (ckpt_abort),
@@ -670,6 +753,9 @@ module flm_top
   );
 
   // OUTPUT COMMIT BUFFER
+  // Voting holds, releases and drops writes and side-effecting reads as rollback mode does.
+  assign cb_mode = mode == MODE_VOTING ? MODE_ROLLBACK : mode;
+
   flm_commit_buf #(
     .Cfg      (Cfg),
     .axi_req_t(axi_req_t),
@@ -677,7 +763,7 @@ module flm_top
   ) u_commit_buf (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
-    .mode_i           (mode),
+    .mode_i           (cb_mode),
     .cfg_i            (cfg),
     .snap_req_i       (main_ctrl_o.snap_req),
     .halt_i           (main_ctrl_o.halt),
@@ -719,8 +805,10 @@ module flm_top
     .can_data_timing_i(cfg.can_data_timing),
     .ftti_i           (cfg.ftti),
     .gd_inject_i      (gd_inject),
+    .gd_inject_thd_i  (gd_inject_thd),
     .main_can_tx_i    (main_can_tx_i),
     .chk_can_tx_i     (chk_can_tx_i),
+    .thd_can_tx_i     (thd_can_tx_i),
     .can_rxd_i        (rxd_sync),
     .can_txd_o        (can_txd_o),
     .gd_disagree_o    (gd_disagree),
@@ -740,6 +828,12 @@ module flm_top
   default disable iff (!rst_n); a_halt_register :
   assert property (halt_q == (ckpt_hold | rb_halt | fatal));
 
+  a_main_reads_bounded :
+  assert property (main_ar_take && !main_r_last |-> main_reads_q != '1);
+
+  a_main_reads_answered :
+  assert property (main_r_last |-> main_reads_q != '0 || main_ar_take);
+
   // COVER POINTS
   // Commit and mismatch in one cycle
   c_commit_with_mismatch :
@@ -752,6 +846,14 @@ module flm_top
   // Rollback in the stream after the snap_ack
   c_rollback_after_snap_ack :
   cover property (rb_start && ckpt_ready);
+
+  // Resynchronization pending at the commit of a running checkpoint
+  // Outvote while a checkpoint runs
+  c_outvote_in_checkpoint :
+  cover property (outvote && ckpt_busy);
+
+  c_resync_after_running_checkpoint :
+  cover property (ckpt_commit && !ckpt_hold && resync_active);
 
   // High-water snapshot with a store presented
   c_high_water_store :

@@ -25,6 +25,7 @@
 #include "tests_se.h"
 #include "tests_slot.h"
 #include "tests_selftest.h"
+#include "tests_vote.h"
 
 // COMMAND LINE
 struct Args {
@@ -128,9 +129,6 @@ static Result test_apb() {
   r.expect(h.read_reg(reg::KEY) == 1, "KEY reads open");
   r.expect(!h.write_reg(reg::CKPT_TIMER, 1234), "open configuration write accepted");
   r.expect(h.read_reg(reg::CKPT_TIMER) == 1234, "CKPT_TIMER reads back");
-
-  r.expect(h.write_reg(reg::MODE, 3), "MODE write of 3 gives PSLVERR");
-  r.expect((h.read_reg(reg::MODE) & 3) == 0, "MODE unchanged by the value 3");
 
   // lock
   r.expect(!h.write_reg(reg::IRQ_STATUS, 0xffffffffu), "IRQ_STATUS clear");
@@ -2523,6 +2521,21 @@ int main(int argc, char** argv) {
       {"vote_can_upsets_1m", [] { auto s = vote_can_upsets(options_for("idle"), 1000, 0, args.out + "/vote_can_upsets_1m.vcd"); return Result{s.failures, s.detail}; }},
       {"vote_can_upsets_1m_8m", [] { auto s = vote_can_upsets(options_for("idle"), 1000, 8000, args.out + "/vote_can_upsets_1m_8m.vcd"); return Result{s.failures, s.detail}; }},
       {"vote_entry_exit_frames", [] { auto s = vote_entry_exit_frames(options_for("idle"), args.out + "/vote_entry_exit_frames.vcd"); return Result{s.failures, s.detail}; }},
+      {"vote_faults_each_half", [] { auto s = vote_faults_each_half(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_faults_random", [] { auto s = vote_faults_random(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_resync_bound_full", [] { auto s = vote_resync_bound_full(options_for("fill")); return Result{s.failures, s.detail}; }},
+      {"vote_resync_in_ckpt", [] { auto s = vote_resync_in_ckpt(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_main_fault_rollback", [] { auto s = vote_main_fault_rollback(options_for("fill")); return Result{s.failures, s.detail}; }},
+      {"vote_remaining_mismatch", [] { auto s = vote_remaining_mismatch(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_mismatch_in_rollback", [] { auto s = vote_mismatch_in_rollback(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_two_slices_one_cycle", [] { auto s = vote_two_slices_one_cycle(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_se_read_outvote", [] { auto s = vote_se_read_outvote(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_selftest", [] { auto s = vote_selftest(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_selftest_miss", [] { auto s = vote_selftest_miss(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_mode_changes", [] { auto s = vote_mode_changes(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_reset_in_resync", [] { auto s = vote_reset_in_resync(options_for("basic")); return Result{s.failures, s.detail}; }},
+      {"vote_ftti_resync", [] { auto s = vote_ftti_resync(options_for("slowreads")); return Result{s.failures, s.detail}; }},
+      {"vote_stall", [] { auto s = vote_stall(options_for("stores30")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {
