@@ -12,14 +12,14 @@ namespace {
 
 using Check = ResultCheck<CanResult&>;
 
-// Voting mode and its registers, which the register header of this release lacks
-const Mode MODE_VOTING = Mode(3);
+// Voting registers
 constexpr uint32_t REG_CNT_VOTED = 0x094;
 constexpr uint32_t REG_VOTE_STATUS = 0x098;
 constexpr uint32_t VOTE_ODD_OUT = 1u << 3;
 constexpr uint32_t CAN_DBT0 = 0x0A0;
 constexpr uint64_t FTTI_CYCLES = 6000;
 constexpr int LOOP_DELAY = 14;
+constexpr int IDLE_BITS = 11;
 
 FdRates rates_for(int kbit, int data_kbit) {
   if (data_kbit == 8000) return rates_1m_8m();
@@ -101,6 +101,8 @@ CanResult vote_can_upsets(const HarnessOptions& options, int kbit, int data_kbit
   setup(h, bench, c);
   c.expect(h.set_mode(MODE_VOTING, 400000), "voting mode entered");
   c.expect((h.read_reg(reg::MODE) & FLM_MODE_MASK) == 3, "MODE reads voting");
+  // the entry reset every copy, which take part in frames once they have integrated
+  h.run((IDLE_BITS + 1) * nominal);
 
   // An upset in the receive path makes a copy drop the frame, so it sends no ACK and
   // flags after the ACK delimiter, where the other copies acknowledge. An upset in the

@@ -458,6 +458,7 @@ module tb_can_fd;
       .inject_i          (inject[c]),
       .main_tx_i         (main_tx[c]),
       .chk_tx_i          (chk_tx[c]),
+      .thd_tx_i          (chk_tx[c]),
       .rxd_i             (rxd_sync[c]),
       .txd_o             (ref_txd),
       .disagree_o        (ref_disagree),

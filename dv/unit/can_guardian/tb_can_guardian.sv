@@ -42,6 +42,8 @@ module tb_can_guardian;
   logic [NumCh-1:0] inject;
   logic [NumCh-1:0] main_tx;
   logic [NumCh-1:0] chk_tx;
+  logic [NumCh-1:0] thd_tx;
+  logic [NumCh-1:0] inject_thd;
   logic [NumCh-1:0] rxd_sync;
   logic [NumCh-1:0] txd;
   logic [NumCh-1:0] disagree;
@@ -65,10 +67,10 @@ module tb_can_guardian;
     .can_data_timing_i(data_timing),
     .ftti_i           (ftti),
     .gd_inject_i      (inject),
-    .gd_inject_thd_i  ('0),
+    .gd_inject_thd_i  (inject_thd),
     .main_can_tx_i    (main_tx),
     .chk_can_tx_i     (chk_tx),
-    .thd_can_tx_i     ('1),
+    .thd_can_tx_i     (thd_tx),
     .can_rxd_i        (rxd_sync),
     .can_txd_o        (txd),
     .gd_disagree_o    (disagree),
@@ -86,6 +88,7 @@ module tb_can_guardian;
   logic [NumCh-1:0] send_other;
   logic [NumCh-1:0] flip_main;
   logic [NumCh-1:0] flip_chk;
+  logic [NumCh-1:0] flip_thd;
   int flip_bit[NumCh];
   logic [10:0] frame_id[NumCh];
   logic [3:0] frame_dlc[NumCh];
@@ -127,6 +130,8 @@ module tb_can_guardian;
   longint ack_offset_min[NumCh] = '{default: 1 << 30};
   longint ack_offset_max[NumCh] = '{default: -(1 << 30)};
   int reset_tx_bad[NumCh];  // a copy's TX dominant while it is held in reset
+  int vote_gate_bad[NumCh];  // TXD dominant in voting while a copy is recessive, outside a flag
+  int vote_dominant[NumCh];  // cycles of TXD dominant in voting outside a flag
   longint flag_delay[NumCh];  // last flag, clocks from the disagreement to its start
   longint fatal_cycle;
   longint silent_boundary[NumCh] = '{default: -1};
@@ -194,6 +199,8 @@ module tb_can_guardian;
     logic [Stagger-1:0] restart_line;
     logic [Stagger-1:0] send_line;
     logic [Stagger-1:0] flip_line;
+    logic [Stagger-1:0] flip_thd_line;
+    logic thd_node_tx;
     logic [10:0] id_line[Stagger];
     logic [3:0] dlc_line[Stagger];
     logic [63:0] data_line[Stagger];
@@ -213,6 +220,7 @@ module tb_can_guardian;
       restart_line <= {restart_line[Stagger-2:0], restart[c]};
       send_line <= {send_line[Stagger-2:0], send_main[c]};
       flip_line <= {flip_line[Stagger-2:0], flip_chk[c]};
+      flip_thd_line <= {flip_thd_line[Stagger-2:0], flip_thd[c]};
       id_line[0] <= frame_id[c];
       dlc_line[0] <= frame_dlc[c];
       data_line[0] <= frame_data[c];
@@ -267,6 +275,31 @@ module tb_can_guardian;
       .last_data_o()
     );
 
+    // the third half's copy takes exactly the checker's inputs
+    tb_can_node u_thd (
+      .clk_i      (clk),
+      .rst_ni     (rst_line[Stagger-1]),
+      .restart_i  (restart_line[Stagger-1]),
+      .timing_i   (timing[c]),
+      .rx_i       (rx_line_chk[Stagger-1]),
+      .send_i     (send_line[Stagger-1]),
+      .id_i       (id_line[Stagger-1]),
+      .dlc_i      (dlc_line[Stagger-1]),
+      .data_i     (data_line[Stagger-1]),
+      .flip_i     (flip_thd_line[Stagger-1]),
+      .flip_bit_i (flip_bit[c]),
+      .ack_shift_i(0),
+      .tx_o       (thd_node_tx),
+      .idle_o     (),
+      .sent_o     (),
+      .received_o (),
+      .errors_o   (),
+      .last_id_o  (),
+      .last_data_o()
+    );
+
+    assign thd_tx[c] = thd_node_tx;
+
     // split mode lets the checker copy run its own program
     assign chk_tx[c] = (chk_node_tx ^ (noise_on[c] & noise)) & ~chk_dominant[c];
 
@@ -316,6 +349,7 @@ module tb_can_guardian;
       .inject_i          (inject[c]),
       .main_tx_i         (main_tx[c]),
       .chk_tx_i          (chk_tx[c]),
+      .thd_tx_i          (thd_tx[c]),
       .rxd_i             (rxd_sync[c]),
       .txd_o             (ref_txd),
       .disagree_o        (ref_disagree),
@@ -369,9 +403,10 @@ module tb_can_guardian;
 
     always @(negedge clk) begin
       if (rst_n) begin
+        // the self-test compares are left out in voting, which injects into no channel here
         if (txd[c] !== ref_txd || disagree[c] !== ref_disagree || mask[c] !== ref_mask ||
             bus_idle[c] !== ref_bus_idle || armed[c] !== ref_armed ||
-            st_disagree[c] !== ref_st_disagree || st_compare[c] !== ref_st_compare ||
+            (mode != MODE_VOTING && (st_disagree[c] !== ref_st_disagree || st_compare[c] !== ref_st_compare)) ||
             restart[c] !== ref_restart) begin
           mismatches[c]++;
           if (reports < MaxReports) begin
@@ -387,7 +422,8 @@ module tb_can_guardian;
         end
 
         // exactly two clocks of transmit delay on every driven bit
-        if (ref_state[c] == 0 || (ref_state[c] == 1 && main_delayed == chk_tx[c])) begin
+        if (ref_state[c] == 0 || (ref_state[c] == 1 && main_delayed == chk_tx[c] &&
+                                  (mode != MODE_VOTING || main_delayed == thd_tx[c]))) begin
           if (txd[c] !== main_delayed) delay_bad[c]++;
           else if (!txd[c] && main_history[2]) delay_edges[c]++;
         end
@@ -395,6 +431,12 @@ module tb_can_guardian;
         // no disagreeing bit on TXD outside an error flag
         if (ref_state[c] != 0 && ref_state[c] != 3 && main_delayed != chk_tx[c] && !txd[c]) begin
           invariant_bad[c]++;
+        end
+
+        // in voting TXD is dominant only while all three copies are, outside a flag
+        if (mode == MODE_VOTING && ref_state[c] != 3 && !txd[c]) begin
+          vote_dominant[c]++;
+          if (main_delayed || chk_tx[c] || thd_tx[c]) vote_gate_bad[c]++;
         end
 
         // Self-test check one cycle after the injection. An Armed channel shows it in the
@@ -469,6 +511,7 @@ module tb_can_guardian;
     always @(negedge clk) begin
       if (!main_rst_n && main_tx[c] !== 1'b1) reset_tx_bad[c]++;
       if (!rst_line[Stagger-1] && chk_node_tx !== 1'b1) reset_tx_bad[c]++;
+      if (!rst_line[Stagger-1] && thd_node_tx !== 1'b1) reset_tx_bad[c]++;
     end
 
     // FLAG MEASUREMENT
@@ -629,6 +672,24 @@ module tb_can_guardian;
     send_main[c] <= 1'b0;
     flip_main[c] <= 1'b0;
     flip_chk[c]  <= 1'b0;
+  endtask
+
+  // a frame from every copy, with one bit inverted in copy 0 (main), 1 (checker) or 2 (third)
+  task automatic send_upset(input int c, input logic [10:0] id, input int copy, input int bit_index);
+    @(posedge clk);
+    frame_id[c]   <= id;
+    frame_dlc[c]  <= 4'(1 + (int'(id) % 8));
+    frame_data[c] <= {id, 53'h1D_2C3B_4A59_6877} ^ {16'(c), 48'h0};
+    send_main[c]  <= 1'b1;
+    flip_main[c]  <= copy == 0;
+    flip_chk[c]   <= copy == 1;
+    flip_thd[c]   <= copy == 2;
+    flip_bit[c]   <= bit_index;
+    @(posedge clk);
+    send_main[c] <= 1'b0;
+    flip_main[c] <= 1'b0;
+    flip_chk[c]  <= 1'b0;
+    flip_thd[c]  <= 1'b0;
   endtask
 
   task automatic send_from_other(input int c);
@@ -807,6 +868,8 @@ module tb_can_guardian;
     inject_force = '0;
     ack_cases = '0;
     for (int c = 0; c < NumCh; c++) ack_shift[c] = 0;
+    flip_thd = '0;
+    inject_thd = '0;
     tick(5);
     rst_n <= 1'b1;
 
@@ -1006,6 +1069,49 @@ module tb_can_guardian;
             c, ack_flags[c], ack_flag_bad[c]));
     end
     clean_traffic(all, "traffic after the ACK cases");
+
+    // VOTING
+    // The entry resets every copy at bus idle and clears the channels, which then
+    // compare three copies. An upset in the transmit path of each copy in turn is a
+    // disagreement with its flag at the next bit boundary, and the exit leaves two.
+    random_inject = 1'b0;
+    begin
+      longint start;
+      int flags_before[NumCh];
+      start = cycle;
+      while (bus_idle != all && cycle - start < 20_000) @(posedge clk);
+      check(bus_idle == all, "bus idle before the entry into voting");
+      @(posedge clk);
+      mode <= MODE_VOTING;
+      gd_clear <= 1'b1;
+      copy_rst_n <= '0;
+      @(posedge clk);
+      gd_clear   <= 1'b0;
+      copy_rst_n <= '1;
+      @(negedge clk);
+      check(armed == all, "every channel armed at the entry into voting");
+      clean_traffic(all, "voting");
+      for (int copy = 0; copy < 3; copy++) begin
+        flags_before = flags_measured;
+        for (int c = 0; c < 3; c++) send_upset(c, 11'(12'h500 + 12'(16 * copy) + 12'(c)), copy, 12 + 3 * copy);
+        wait_recovered(3'b111, $sformatf("voting, upset of copy %0d", copy));
+        for (int c = 0; c < 3; c++)
+          check(flags_measured[c] == flags_before[c] + 1, $sformatf(
+                "voting: one flag for the upset of copy %0d on ch%0d", copy, c));
+      end
+      clean_traffic(all, "voting after the upsets");
+      @(posedge clk);
+      mode <= MODE_ROLLBACK;
+      tick(10);
+      clean_traffic(all, "rollback after voting");
+      for (int c = 0; c < NumCh; c++) begin
+        $display("ch%0d voting: %0d cycles of TXD dominant outside a flag, %0d with a recessive copy", c,
+                 vote_dominant[c], vote_gate_bad[c]);
+        check(vote_gate_bad[c] == 0 && vote_dominant[c] > 0, $sformatf(
+              "TXD dominant in voting only while all three copies are on ch%0d", c));
+      end
+    end
+    random_inject = 1'b1;
 
     // SUMMARY
     for (int c = 0; c < NumCh; c++) begin

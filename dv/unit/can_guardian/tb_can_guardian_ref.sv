@@ -18,6 +18,7 @@ module tb_can_guardian_ref
   input logic inject_i,
   input logic main_tx_i,
   input logic chk_tx_i,
+  input logic thd_tx_i,  // compared and gated in voting only
   input logic rxd_i,
   output logic txd_o,
   output logic disagree_o,
@@ -66,6 +67,7 @@ module tb_can_guardian_ref
   bit txd_prev;
   bit main_prev;
   bit chk_prev;
+  bit thd_prev;
   bit boundary;
   bit own_frame;
   bit rx_frame;  // the tracker follows a frame started on the delayed RX
@@ -82,20 +84,27 @@ module tb_can_guardian_ref
   bit [Stagger-1:0] main_line;
   bit [Stagger-1:0] rx_line;
 
-  function automatic bit predicted_txd(int st, bit main_delayed, bit chk);
+  // thd is the checker TX outside voting
+  function automatic bit predicted_txd(int st, bit main_delayed, bit chk, bit thd);
     if (st == Split) return main_delayed;
-    if (st == Armed) return main_delayed || chk;
+    if (st == Armed) return main_delayed || chk || thd;
     if (st == Flag) return 1'b0;
     return 1'b1;
   endfunction
 
   // An agreed edge of the copies in an own frame is the first clock of a bit in its own
   // cycle, and in Blocked the flag starts with it.
+  logic voting;
+  logic thd_seen;
   logic edge_now;
+  assign voting = mode_i == MODE_VOTING;
+  assign thd_seen = voting ? thd_tx_i : chk_tx_i;
   assign edge_now = own_frame && main_line[Stagger-1] != main_prev &&
-      (state == Split || (chk_tx_i != chk_prev && chk_tx_i == main_line[Stagger-1])) &&
+      (state == Split || (chk_tx_i != chk_prev && chk_tx_i == main_line[Stagger-1] &&
+                          (!voting || (thd_tx_i != thd_prev && thd_tx_i == main_line[Stagger-1])))) &&
       (state == Split || state == Armed || state == Blocked);
-  assign txd_o = (state == Blocked && edge_now) ? 1'b0 : predicted_txd(state, main_line[Stagger-1], chk_tx_i);
+  assign txd_o = (state == Blocked && edge_now) ? 1'b0 :
+      predicted_txd(state, main_line[Stagger-1], chk_tx_i, thd_seen);
   assign state_o = state;
   assign bus_idle_o = idle;
   assign armed_o = state == Armed;
@@ -175,6 +184,7 @@ module tb_can_guardian_ref
       window = 0;
       main_line = '1;
       rx_line = '1;
+      thd_prev = 1;
       disagree_o <= 0;
       repeat_o <= 0;
       restart_o <= 0;
@@ -182,9 +192,9 @@ module tb_can_guardian_ref
       st_compare_o <= 0;
     end else begin
       main_delayed = main_line[Stagger-1];
-      txd_now = (state == Blocked && edge_now) ? 1'b0 : predicted_txd(state, main_delayed, chk_tx_i);
+      txd_now = (state == Blocked && edge_now) ? 1'b0 : predicted_txd(state, main_delayed, chk_tx_i, thd_seen);
       lockstep = mode_i != MODE_SPLIT;
-      disagree_now = state == Armed && lockstep && (main_delayed != chk_tx_i);
+      disagree_now = state == Armed && lockstep && (main_delayed != chk_tx_i || main_delayed != thd_seen);
 
       // BIT TIMING
       set_timing = data_set ? data_timing_i : timing_i;
@@ -196,7 +206,8 @@ module tb_can_guardian_ref
 
       // an agreed edge of the copies makes this cycle the first clock of a bit
       copies_edge = main_delayed != main_prev &&
-          (state == Split || (chk_tx_i != chk_prev && chk_tx_i == main_delayed));
+          (state == Split || (chk_tx_i != chk_prev && chk_tx_i == main_delayed &&
+                              (!voting || (thd_tx_i != thd_prev && thd_tx_i == main_delayed))));
       // only a channel that passes the copies' TX lets them join a frame on the bus
       join_now = copies_edge && !own_frame && rx_frame && tracker.in_arbitration_field() &&
           (state == Split || state == Armed);
@@ -282,7 +293,7 @@ module tb_can_guardian_ref
 
       // GUARDIAN
       lockstep = mode_i != MODE_SPLIT;
-      disagree_now = state == Armed && lockstep && (main_delayed != chk_tx_i);
+      disagree_now = state == Armed && lockstep && (main_delayed != chk_tx_i || main_delayed != thd_seen);
       disagree_o <= disagree_now;
       repeat_o <= disagree_now && window > 0;
       // the self-test injection reaches only the compare registers
@@ -409,6 +420,7 @@ module tb_can_guardian_ref
       txd_prev  = txd_now;
       main_prev = main_delayed;
       chk_prev  = chk_tx_i;
+      thd_prev  = thd_tx_i;
       main_line = {main_line[Stagger-2:0], main_tx_i};
       rx_line   = {rx_line[Stagger-2:0], rxd_i};
     end
