@@ -352,12 +352,12 @@ checks.
   split flag, and are not detected.
 - No self-test can find the guardian's TXD gate register stuck at 0 without touching TXD, so
   that latent fault is not covered.
-- During an own frame a guardian times its bits from the edges on which both copies agree.
-  A copy that resynchronizes while it sends recessive (on the ACK of other nodes) moves its
-  bit starts without an edge on its TX, and the channel keeps its count until the next
-  agreed edge. The flag decision is taken a clock ahead from the count, so an agreed edge
-  between two counted boundaries in Blocked moves the flag to the next counted boundary,
-  up to one bit late. Neither case arises with the controller models of the tests.
+- An agreed edge of the copies in Blocked exactly one clock before the channel's counted
+  bit boundary starts the flag one clock late, on the counted boundary, where the
+  specification has it start on the edge. An edge the jump width early is flagged on its
+  cycle. `top/can_ack_125k`, `top/can_ack_500k` and `top/can_ack_1m` fail on that case
+  alone, in which the copies end their last intermission bit early as after a
+  resynchronization that the channel did not see, and stay in the known failures.
 - After a lockstep entry in the middle of a data phase the own frame goes on until the bus
   is between frames, so a Held channel neither resynchronizes on the bus nor follows the
   copies until then.
@@ -414,9 +414,10 @@ checks.
   commit, and its burst run has no window writes or error bursts.
 - The harness cannot see the phase of a guardian's bit timing after `rst_ni`, so it takes
   the first bus idle to fall 10 to 11 bit times into the recessive run, and takes a
-  disagreement of the copies in that range as one of an Armed channel. The specification
-  does not say that the controller copies must keep TX recessive while they are held in
-  reset, although the comparator's CAN slice compares them from the release of `rst_ni`.
+  disagreement of the copies in that range as one of an Armed channel. The harness fails a
+  test whose controller copy drives TX dominant while it is held in reset, or within ten
+  bit times of recessive RX after its reset or restart, which is shorter than the eleven
+  bits of bus integration because the harness cannot see the copy's sample phase.
 - The undo log RAM still takes its address from logic fed by reset flops. A reset in the
   cycle of an append can write another entry, which no restore reads after a reset.
 - Mutant M075 (the slot check's done pulse also at the end of a rollback's slot read) does
