@@ -377,6 +377,7 @@ module tb_comparator;
     .cmp_rearm_i      (cmp_rearm),
     .rb_done_i        (rb_done),
     .ckpt_commit_i    (ckpt_commit),
+    .entry_done_i     (mode_done),
     .mode_done_i      (mode_done),
     .cnt_corrected_clear_i(corrected_clear),
     .resync_done_i    (resync_done),
@@ -414,6 +415,10 @@ module tb_comparator;
     .restore_done_i       (restore_done),
     .cmp_rearm_i          (cmp_rearm),
     .gd_bus_idle_i        (gd_bus_idle),
+    .rb_start_i           (rb_start),
+    .rb_done_i            (rb_done),
+    .ckpt_held_i          (1'b0),
+    .main_reads_open_i    (1'b0),
     .resync_req_i         (resync_req),
     .mode_o               (mode),
     .split_o              (split),
@@ -494,7 +499,8 @@ module tb_comparator;
 
   // STUCK STAGE-2 FLAGS
   // The comparator's own assertions flag a stuck flag, which is the fault under test here, so
-  // they are off while any flag is forced.
+  // they are off while any flag is forced. Verilator ignores the scope and turns every
+  // assertion off, the bound detection properties included.
   always @(stuck) begin
     if (stuck != '0) $assertoff(0, u_comparator);
     else $asserton(0, u_comparator);
@@ -1172,7 +1178,7 @@ module tb_comparator;
 
   // Voting self-test in X+2+k: the main-checker trees, the guardians' checker inputs, the
   // main-third trees, the checker-third trees and the guardians' third inputs. The trees of an
-  // odd half that is out stay empty.
+  // odd half that is out stay empty. The run goes on through an outvote.
   task automatic vote_selftest_step();
     int c;
     int k;
@@ -1219,7 +1225,7 @@ module tb_comparator;
         end
       end
     end
-    if (vst_on && (rb_start || outvote || fatal)) vst_disturbed = 1'b1;
+    if (vst_on && (rb_start || fatal)) vst_disturbed = 1'b1;
 
     // completion
     if (st_done) begin
@@ -1240,6 +1246,9 @@ module tb_comparator;
       vst_quiet_from = c + 3;
     end
     if (!vst_on && c >= vst_quiet_from) vst_disturbed = 1'b0;
+
+    // An outvote in the run leaves the odd half's trees out from E+1, injections and checks.
+    if (vst_on) vst_pairs = m_pairs;
 
     // start
     if (st_start && !vst_on && c >= vst_quiet_from && !cmp_rearm && !m_fatal && !rb_start &&
@@ -3419,9 +3428,11 @@ module tb_comparator;
     if (st_misses != 1) fail($sformatf("%0d misses", st_misses));
     end_case();
 
-    // An outvote on another bit in an injection cycle is decided on the masked flags.
+    // An outvote on another bit in an injection cycle is decided on the masked flags, and the
+    // self-test finishes without the odd half's trees. The resynchronization waits for it.
     begin_case("vote outvote in a self-test injection cycle");
     enter_voting();
+    commit_delay = 60;
     start_selftest(x);
     sl = random_voted_slice();
     t = x + int'(InjectDelay) + int'(sl);
@@ -3429,7 +3440,7 @@ module tb_comparator;
     vote_upset(HalfChecker, sl, (m_p + 1) % width_of(sl), d);
     expect_edge(t);
     vote_settle(1, 0, ODD_CHECKER);
-    if (st_misses != 0) fail("miss on an outvote of another bit");
+    if (st_misses != 0 || vst_passes != 1) fail("self-test did not pass through the outvote");
     end_case();
 
     for (int half = HalfChecker; half <= HalfThird; half++) begin
