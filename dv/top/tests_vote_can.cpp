@@ -12,8 +12,7 @@ namespace {
 
 using Check = ResultCheck<CanResult&>;
 
-// Voting mode and its registers, which the register header of this release lacks
-const Mode MODE_VOTING = Mode(3);
+// Voting registers
 constexpr uint32_t REG_CNT_VOTED = 0x094;
 constexpr uint32_t REG_VOTE_STATUS = 0x098;
 constexpr uint32_t VOTE_ODD_OUT = 1u << 3;
