@@ -518,8 +518,10 @@ module flm_fault
   a_no_flag_in_split :
   assert property (mode_i == MODE_SPLIT && !cmp_enable_i |-> !mismatch_o && !rb_start_o);
 
-  a_compare_in_lockstep :
-  assert property (mode_i inside {MODE_FAIL_SILENT, MODE_ROLLBACK} |-> cmp_enable_i);
+  // The mode controller turns the compare off in a lockstep mode only while the
+  // halves of a mode change are reset and restored.
+  a_compare_off_quiet :
+  assert property (mode_i inside {MODE_FAIL_SILENT, MODE_ROLLBACK} && !cmp_enable_i |-> !mismatch_o);
 
   a_phase_legal :
   assert property (rb_phase_q inside {RB_IDLE, RB_OPEN, RB_ARMED});

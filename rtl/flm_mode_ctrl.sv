@@ -341,6 +341,10 @@ module flm_mode_ctrl
   a_restore_clears_comparator :
   assert property (state_q == MC_RESTORE && !armed_q |-> !cmp_enable_o);
 
+  a_compare_in_lockstep :
+  assert property (mode_q inside {MODE_FAIL_SILENT, MODE_ROLLBACK} &&
+                   !(state_q inside {MC_RESTORE, MC_RELEASE}) |-> cmp_enable_o);
+
   a_third_runs_in_voting :
   assert property (thd_run_q |-> mode_q == MODE_VOTING ||
                    state_q inside {MC_RESTORE, MC_RELEASE} && target_q == MODE_VOTING);

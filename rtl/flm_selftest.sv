@@ -125,13 +125,16 @@ module flm_selftest
   assign cancel = abort_q || miss_q || cmp_rearm_i;
 
   // INJECTION OUTPUTS
+  // A tree that an outvote takes out in the cycle after its injection was chosen gets none.
+  logic [Units-1:0] unit_enabled;
+
   always_comb begin
     cmp_inject_valid_o = '0;
     cmp_inject_pair_o = {NUM_SLICES{PAIR_MAIN_CHK}};
     gd_inject_o = '0;
     gd_inject_thd_o = '0;
     for (int unsigned u = 0; u < Units; u++) begin
-      if (inject_q[u]) begin
+      if (inject_q[u] && unit_enabled[u]) begin
         if (unit_is_slice(u)) begin
           cmp_inject_valid_o[unit_slice(u)] = 1'b1;
           cmp_inject_pair_o[unit_slice(u)]  = flm_pair_e'(unit_pair(u));
@@ -186,7 +189,6 @@ module flm_selftest
 
   // OUTCOME
   // A tree that an outvote took out after its injection is not checked.
-  logic [Units-1:0] unit_enabled;
   logic [Units-1:0] unit_fail;
   logic [Units-1:0] checked;
   logic [Units-1:0] unit_miss;
