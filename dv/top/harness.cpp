@@ -237,13 +237,22 @@ void Harness::drive() {
     else apply_faults(stat, half, S_CKPT, true, 0, 68, -1);
 
     const std::vector<CanCopy>& copies = is_main ? main_can : half == HALF_CHECKER ? chk_can : thd_can;
-    uint32_t can_tx = 0;
+    uint32_t can_tx = half == HALF_THIRD ? can_held_thd() : can_held(is_main);
     for (int c = 0; c < CAN_CHANNELS; c++) can_tx |= uint32_t(copies[c].tx()) << c;
     BitVec can_bits;
     can_bits.w[0] = can_tx;
     apply_faults(can_bits, half, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
-    if (port_hook && half != HALF_THIRD) port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
-    if (half_hook) half_hook(half, axi, tcm_bits, retire, stat, can_bits);
+    can_upset[half] = uint32_t(can_bits.w[0] ^ can_tx);
+    uint64_t before_hook = can_bits.w[0];
+    if (port_hook && half != HALF_THIRD) {
+      port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
+      can_hooked_[is_main ? 0 : 1] = uint32_t(can_bits.w[0] ^ before_hook);
+      before_hook = can_bits.w[0];
+    }
+    if (half_hook) {
+      half_hook(half, axi, tcm_bits, retire, stat, can_bits);
+      can_upset[half] |= uint32_t(can_bits.w[0] ^ before_hook);
+    }
 
     if (is_main) {
       in.main_axi = unpack_axi_req(axi);
@@ -260,12 +269,15 @@ void Harness::drive() {
       thd_in_.tcm = unpack_tcm_req(tcm_bits);
       thd_in_.retire = unpack_retire(retire);
       thd_in_.stat = unpack_core_stat(stat);
-      thd_in_.can_tx = can_bits.w[0] & 0xf;
+      uint32_t thd_tx = uint32_t(can_bits.w[0]);
+      if (thd_can_hook) thd_can_hook(thd_tx);
+      thd_can_tx = thd_tx & ((1u << CAN_CHANNELS) - 1);
+      thd_in_.can_tx = thd_can_tx;
       to_port(dut_->thd_axi_req_i, axi);
       to_port(dut_->thd_tcm_req_i, tcm_bits);
       to_port(dut_->thd_retire_i, retire);
       to_port(dut_->thd_stat_i, stat);
-      dut_->thd_can_tx_i = thd_in_.can_tx;
+      dut_->thd_can_tx_i = thd_can_tx;
     } else {
       in.chk_axi = unpack_axi_req(axi);
       in.chk_tcm = unpack_tcm_req(tcm_bits);
@@ -298,6 +310,53 @@ void Harness::drive() {
   if (irq_toggle) irq_lines = 1u | ((uint32_t((cycle_ / 5) * 2654435761u) >> 11) & 0xe);
   dut_->irq_i = irq_lines & 0xf;
   to_port(dut_->apb_req_i, pack(in.apb));
+}
+
+uint32_t Harness::can_held(bool main) const {
+  if (!rst_n_) return (1u << CAN_CHANNELS) - 1;
+  if (options_.loopback) return 0;
+  const CanCtl ctl = unpack_can_ctl(from_port(uint32_t(main ? dut_->main_can_ctl_o : dut_->chk_can_ctl_o)));
+  return uint32_t(ctl.reset) & ((1u << CAN_CHANNELS) - 1);
+}
+
+// COPIES IN RESET
+// A copy keeps TX recessive while its reset is 1, and after its reset or a restart
+// until it has seen eleven recessive bits, which can end a bit early at an unknown
+// sample phase, so ten bit times are taken.
+void Harness::watch_can_reset() {
+  static const char* const names[] = {"main", "checker", "third"};
+  for (int side = 0; side < 3; side++) {
+    const bool is_main = side == 0;
+    const CanCtl& ctl = is_main ? out_.main_can_ctl : out_.chk_can_ctl;
+    const uint32_t tx = side == 0 ? in_.main_can_tx : side == 1 ? in_.chk_can_tx : thd_can_tx;
+    const uint32_t rx = is_main ? out_.main_can_rx : out_.chk_can_rx;
+    for (int c = 0; c < CAN_CHANNELS; c++) {
+      const bool reset = !rst_n_ || ((ctl.reset >> c) & 1);
+      const bool dominant = !((tx >> c) & 1);
+      // A port_hook that changes one half's CAN TX alone injects a fault, as an upset does.
+      const uint32_t hooked = side < 2 ? can_hooked_[side] & ~can_hooked_[1 - side] : 0;
+      const bool upset = ((can_upset[side] | hooked) >> c) & 1;
+      if (dominant && !upset && (reset || can_integrating_[side][c]) && ++can_reset_violations <= 4)
+        fail(std::string(names[side]) + " copy of channel " + std::to_string(c) + ": TX dominant in cycle " +
+             std::to_string(cycle_) + " " +
+             (reset ? "while held in reset"
+                    : "after its reset or restart, before bus integration (" + std::to_string(can_quiet_[side][c]) +
+                          " recessive RX clocks)"));
+      // the shortest bit time since the reset, as the copy may have integrated at any of them
+      uint64_t& shortest = can_integrate_bit_[side][c];
+      if (reset || ((ctl.restart >> c) & 1)) {
+        can_integrating_[side][c] = true;
+        can_quiet_[side][c] = 0;
+        // a reset clears the copy's configuration, a restart keeps it
+        shortest = uint64_t(can_bit_clocks_[c]);
+        if (reset) shortest = std::min<uint64_t>(shortest, CAN_RESET_BIT_CLOCKS);
+      } else if (can_integrating_[side][c]) {
+        shortest = std::min<uint64_t>(shortest, uint64_t(can_bit_clocks_[c]));
+        can_quiet_[side][c] = ((rx >> c) & 1) ? can_quiet_[side][c] + 1 : 0;
+        if (can_quiet_[side][c] >= 10 * shortest) can_integrating_[side][c] = false;
+      }
+    }
+  }
 }
 
 bool Harness::main_halt_now() const {
@@ -647,7 +706,8 @@ void Harness::flip_slot_bit(int slot, int word, int bit) {
 
 // CAN PINS AND GUARDIAN
 void Harness::watch_can() {
-  std::array<int, CAN_CHANNELS> txd{}, rxd{}, main_tx{}, chk_tx{}, thd_tx{};
+  watch_can_reset();
+  std::array<int, CAN_CHANNELS> txd{}, rxd{}, main_tx{}, chk_tx{};
   const CanCtl& main_ctl = out_.main_can_ctl;
   const CanCtl& chk_ctl = out_.chk_can_ctl;
   for (int c = 0; c < CAN_CHANNELS; c++) {
@@ -655,7 +715,6 @@ void Harness::watch_can() {
     rxd[c] = rxd_line_.front()[c];
     main_tx[c] = (in_.main_can_tx >> c) & 1;
     chk_tx[c] = (in_.chk_can_tx >> c) & 1;
-    thd_tx[c] = mode == MODE_VOTING ? (thd_in_.can_tx >> c) & 1 : chk_tx[c];
   }
   vcd_.sample(cycle_, txd.data(), rxd.data());
 
@@ -673,8 +732,9 @@ void Harness::watch_can() {
     uint64_t bit = can_bit_clocks_[c];
     // In voting TXD is dominant only while all three copies are, and a third copy
     // that differs is a disagreement like the checker's.
-    int gated = main_dly[c] | chk_tx[c] | thd_tx[c];
-    bool differ = main_dly[c] != chk_tx[c] || main_dly[c] != thd_tx[c];
+    const int thd_tx = mode == MODE_VOTING ? int((thd_can_tx >> c) & 1) : chk_tx[c];
+    int gated = main_dly[c] | chk_tx[c] | thd_tx;
+    bool differ = main_dly[c] != chk_tx[c] || main_dly[c] != thd_tx;
     bool main_restart = (main_ctl.restart >> c) & 1;
     bool chk_restart = (chk_ctl.restart >> c) & 1;
     GuardState& g = guard_[c];
@@ -781,7 +841,6 @@ void Harness::watch_can() {
     int chk_rx = (out_.chk_can_rx >> c) & 1;
     main_can[c].clock(cycle_, main_rx, ((main_ctl.restart | main_ctl.reset) >> c) & 1);
     chk_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
-    // The third copies run as exact copies of the checker's, so thd_rst_no does not reset them.
     thd_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
   }
 }
