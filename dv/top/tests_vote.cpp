@@ -183,7 +183,7 @@ bool enter_voting(Check& check, Harness& h, uint32_t timer = CKPT_CYCLES) {
   h.configure_windows();
   h.write_reg(reg::CKPT_TIMER, timer);
   h.write_reg(reg::IRQ_ENABLE, IRQ_EVERY);
-  if (!check.expect(h.set_mode(MODE_VOTING, ENTRY_LIMIT), "voting not entered within " + num(ENTRY_LIMIT) + " cycles"))
+  if (!check.expect(h.set_mode(MODE_VOTE, ENTRY_LIMIT), "voting not entered within " + num(ENTRY_LIMIT) + " cycles"))
     return false;
   uint64_t retired = h.thd_retired;
   bool running = h.run_until(3000, [&] { return h.thd_retired > retired + 10 && h.main_retired > 10; });
@@ -602,7 +602,7 @@ VoteResult vote_resync_bound_full(const HarnessOptions& options) {
   Event e = run.follow("checker retire.pc[5] with a full log", d, diff);
   if (e.recovered) {
     std::printf("resynchronization with a full log and 96 words: %" PRIu64
-                " cycles from the err_o edge to the main's release (bound %" PRIu64 ")\n",
+                " cycles from the outvote to the main's release (bound %" PRIu64 ")\n",
                 e.cycles, RESYNC_BOUND);
     result.detail = num(e.cycles) + " cycles";
   }
@@ -984,13 +984,17 @@ VoteResult vote_selftest_miss(const HarnessOptions& options) {
     if (order[k].target == ST_RETIRE && order[k].pair == PAIR_CHK_THD) position = int(k);
   if (!check.expect(position >= 0 && order[size_t(position)].made, "no injection into the checker-third tree"))
     return done(result, h);
+  // The second miss comes in the first checkpoint after the rollback, before any commit moves P.
+  size_t acks = bench.snap_acks.size(), commits = 0;
   for (int round = 0; round < 2; round++) {
-    size_t acks = bench.snap_acks.size();
     if (!check.expect(h.run_until(4000, [&] { return bench.snap_acks.size() > acks; }), "no checkpoint"))
       break;
-    uint64_t snap = bench.snap_acks.back();
+    uint64_t snap = bench.snap_acks[acks];
+    if (round == 1 && !check.expect(h.commits.size() == commits, "a checkpoint committed between the misses (stimulus)"))
+      break;
     // P counts the self-tested checkpoints committed since reset
     uint64_t passed = h.commits.size();
+    commits = h.commits.size();
     int bit = int(passed % uint64_t(SelftestModel::width(ST_RETIRE)));
     Flip flip;
     flip.half = HALF_THIRD;
@@ -1009,10 +1013,9 @@ VoteResult vote_selftest_miss(const HarnessOptions& options) {
       check.expect(latency == PIN_LATENCY, name + ": pin latency " + std::to_string(latency));
       size_t restores = h.restore_cycles.size();
       check.expect(h.run_until(3000, [&] { return h.restore_cycles.size() > restores; }), name + ": no rollback");
+      check.expect(h.commits.size() == commits, name + ": the checkpoint committed");
       run.model.rollback_released();
-      h.run(200);
-      check.expect(!h.rst_req(), name + ": fatal on the first miss");
-      check.expect(counter(h, REG_CNT_VOTED) == run.base.voted, name + ": counted as an outvote");
+      acks = bench.snap_acks.size();
     } else {
       h.run(20);
       check.expect(h.rst_req_seen && h.rst_req_rise == d + PIN_LATENCY,
@@ -1020,6 +1023,8 @@ VoteResult vote_selftest_miss(const HarnessOptions& options) {
                        ", expected " + num(d + PIN_LATENCY));
       uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
       check.expect(cause == CAUSE_SELFTEST, name + ": FAULT_CAUSE " + num(cause) + ", expected CAUSE_SELFTEST (6)");
+      check.expect(counter(h, REG_CNT_VOTED) == run.base.voted, "a miss counted as an outvote");
+      check.expect(counter(h, reg::CNT_ROLLBACK) == run.base.rollback + 1, "CNT_ROLLBACK does not count the first miss once");
     }
   }
   return done(result, h);
@@ -1036,7 +1041,7 @@ VoteResult vote_mode_changes(const HarnessOptions& options) {
   h.configure_windows();
   h.write_reg(reg::CKPT_TIMER, CKPT_CYCLES);
   wait_running(h);
-  const Mode sequence[] = {MODE_VOTING, MODE_ROLLBACK, MODE_VOTING, MODE_SPLIT, MODE_VOTING,
+  const Mode sequence[] = {MODE_VOTE, MODE_ROLLBACK, MODE_VOTE, MODE_SPLIT, MODE_VOTE,
                            MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT, MODE_ROLLBACK};
   const char* names[] = {"fail-silent", "rollback", "split", "voting"};
   Mode from = MODE_FAIL_SILENT;
@@ -1044,13 +1049,16 @@ VoteResult vote_mode_changes(const HarnessOptions& options) {
   for (Mode to : sequence) {
     std::string name = std::string(names[from]) + " to " + names[to];
     size_t edges = h.err_edges.size();
+    // Fail-silent and split release writes before any commit from the change on,
+    // and the harness reads the new mode only once it has taken effect.
+    if (to == MODE_FAIL_SILENT || to == MODE_SPLIT) h.mode = to;
     if (!check.expect(h.set_mode(to, ENTRY_LIMIT), name + ": not taken")) break;
     changes++;
     // A return from split restarts the checker on the main's program.
     uint64_t thd_run = h.thd_run_cycles, thd_retired = h.thd_retired, retired = h.main_retired;
     h.run(2000);
     check.expect(h.main_retired > retired + 100, name + ": the main does not run");
-    if (to == MODE_VOTING) {
+    if (to == MODE_VOTE) {
       check.expect(h.thd_run_cycles >= thd_run + 2000 && h.thd_retired > thd_retired + 100,
                    name + ": the third half does not run (" + num(h.thd_retired - thd_retired) + " retired)");
     } else {
@@ -1092,6 +1100,7 @@ VoteResult vote_reset_in_resync(const HarnessOptions& options) {
   // a reset between the resynchronization's snap_ack and its commit tears the slot it was writing
   const bool torn = bench.snap_acks.size() > acks && h.commits.size() == commits;
   h.fault_window = true;
+  h.mode = MODE_FAIL_SILENT;  // the reset mode, from rst_ni on
   h.set_reset(true);
   h.run(4);
   h.set_reset(false);
@@ -1110,14 +1119,13 @@ VoteResult vote_reset_in_resync(const HarnessOptions& options) {
   uint32_t torn_count = counter(h, reg::CNT_TORN);
   check.expect(torn_count == (torn ? 1u : 0u), "CNT_TORN " + num(torn_count) + " after a reset " +
                                                   (torn ? "inside the resynchronization's stream" : "before its snap_ack"));
-  h.mode = MODE_FAIL_SILENT;
   uint64_t thd_run = h.thd_run_cycles;
   check.expect(wait_running(h), "the main does not run after reset");
   h.run(500);
   check.expect(h.thd_run_cycles == thd_run, "thd_rst_no high after reset in fail-silent mode");
   // voting again
   h.configure_windows();
-  check.expect(h.set_mode(MODE_VOTING, ENTRY_LIMIT), "voting not entered after the reset");
+  check.expect(h.set_mode(MODE_VOTE, ENTRY_LIMIT), "voting not entered after the reset");
   uint64_t retired = h.thd_retired;
   h.run(3000);
   check.expect(h.thd_retired > retired + 100, "the third half does not run after voting is entered again");
@@ -1195,8 +1203,8 @@ VoteResult vote_stall(const HarnessOptions& options) {
               100.0 * double(stores) / double(split.main_log.insns.size()));
   uint64_t base = retire_from_start(split, MODE_SPLIT, count);
   uint64_t third = voting.thd_retired;
-  uint64_t logged = retire_from_start(voting, MODE_VOTING, count);
-  check.expect(voting.mode == MODE_VOTING, "voting not entered");
+  uint64_t logged = retire_from_start(voting, MODE_VOTE, count);
+  check.expect(voting.mode == MODE_VOTE, "voting not entered");
   check.expect(voting.thd_retired > third + count / 2, "the third half did not run beside the main");
   if (!base || !logged) {
     std::printf("undo-logging stall in voting: not measured, the %s run did not retire %" PRIu64 " instructions\n",
