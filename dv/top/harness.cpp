@@ -237,22 +237,22 @@ void Harness::drive() {
     else apply_faults(stat, half, S_CKPT, true, 0, 68, -1);
 
     const std::vector<CanCopy>& copies = is_main ? main_can : half == HALF_CHECKER ? chk_can : thd_can;
-    const int side = is_main ? 0 : half == HALF_CHECKER ? 1 : 2;
-    uint32_t can_tx = can_held(is_main);
+    uint32_t can_tx = half == HALF_THIRD ? can_held_thd() : can_held(is_main);
     for (int c = 0; c < CAN_CHANNELS; c++) can_tx |= uint32_t(copies[c].tx()) << c;
     BitVec can_bits;
     can_bits.w[0] = can_tx;
     apply_faults(can_bits, half, S_CAN, true, 0, CAN_CHANNELS - 1, -1);
-    can_upset[side] = uint32_t(can_bits.w[0] ^ can_tx);
-    const uint64_t before_hook = can_bits.w[0];
-    if (port_hook && half != HALF_THIRD) port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
-    if (half_hook) half_hook(half, axi, tcm_bits, retire, stat, can_bits);
-    if (half == HALF_THIRD && thd_can_hook) {
-      uint32_t hooked = uint32_t(can_bits.w[0]);
-      thd_can_hook(hooked);
-      can_bits.w[0] = hooked;
+    can_upset[half] = uint32_t(can_bits.w[0] ^ can_tx);
+    uint64_t before_hook = can_bits.w[0];
+    if (port_hook && half != HALF_THIRD) {
+      port_hook(is_main, axi, tcm_bits, retire, stat, can_bits);
+      can_hooked_[is_main ? 0 : 1] = uint32_t(can_bits.w[0] ^ before_hook);
+      before_hook = can_bits.w[0];
     }
-    if (side < 2) can_hooked_[side] = uint32_t(can_bits.w[0] ^ before_hook);
+    if (half_hook) {
+      half_hook(half, axi, tcm_bits, retire, stat, can_bits);
+      can_upset[half] |= uint32_t(can_bits.w[0] ^ before_hook);
+    }
 
     if (is_main) {
       in.main_axi = unpack_axi_req(axi);
@@ -269,13 +269,15 @@ void Harness::drive() {
       thd_in_.tcm = unpack_tcm_req(tcm_bits);
       thd_in_.retire = unpack_retire(retire);
       thd_in_.stat = unpack_core_stat(stat);
-      thd_in_.can_tx = can_bits.w[0] & 0xf;
-      thd_can_tx = thd_in_.can_tx;
+      uint32_t thd_tx = uint32_t(can_bits.w[0]);
+      if (thd_can_hook) thd_can_hook(thd_tx);
+      thd_can_tx = thd_tx & ((1u << CAN_CHANNELS) - 1);
+      thd_in_.can_tx = thd_can_tx;
       to_port(dut_->thd_axi_req_i, axi);
       to_port(dut_->thd_tcm_req_i, tcm_bits);
       to_port(dut_->thd_retire_i, retire);
       to_port(dut_->thd_stat_i, stat);
-      dut_->thd_can_tx_i = thd_in_.can_tx;
+      dut_->thd_can_tx_i = thd_can_tx;
     } else {
       in.chk_axi = unpack_axi_req(axi);
       in.chk_tcm = unpack_tcm_req(tcm_bits);
@@ -705,7 +707,7 @@ void Harness::flip_slot_bit(int slot, int word, int bit) {
 // CAN PINS AND GUARDIAN
 void Harness::watch_can() {
   watch_can_reset();
-  std::array<int, CAN_CHANNELS> txd{}, rxd{}, main_tx{}, chk_tx{}, thd_tx{};
+  std::array<int, CAN_CHANNELS> txd{}, rxd{}, main_tx{}, chk_tx{};
   const CanCtl& main_ctl = out_.main_can_ctl;
   const CanCtl& chk_ctl = out_.chk_can_ctl;
   for (int c = 0; c < CAN_CHANNELS; c++) {
@@ -713,7 +715,6 @@ void Harness::watch_can() {
     rxd[c] = rxd_line_.front()[c];
     main_tx[c] = (in_.main_can_tx >> c) & 1;
     chk_tx[c] = (in_.chk_can_tx >> c) & 1;
-    thd_tx[c] = mode == MODE_VOTING ? (thd_in_.can_tx >> c) & 1 : chk_tx[c];
   }
   vcd_.sample(cycle_, txd.data(), rxd.data());
 
@@ -731,8 +732,9 @@ void Harness::watch_can() {
     uint64_t bit = can_bit_clocks_[c];
     // In voting TXD is dominant only while all three copies are, and a third copy
     // that differs is a disagreement like the checker's.
-    int gated = main_dly[c] | chk_tx[c] | thd_tx[c];
-    bool differ = main_dly[c] != chk_tx[c] || main_dly[c] != thd_tx[c];
+    const int thd_tx = mode == MODE_VOTE ? int((thd_can_tx >> c) & 1) : chk_tx[c];
+    int gated = main_dly[c] | chk_tx[c] | thd_tx;
+    bool differ = main_dly[c] != chk_tx[c] || main_dly[c] != thd_tx;
     bool main_restart = (main_ctl.restart >> c) & 1;
     bool chk_restart = (chk_ctl.restart >> c) & 1;
     GuardState& g = guard_[c];
@@ -839,7 +841,6 @@ void Harness::watch_can() {
     int chk_rx = (out_.chk_can_rx >> c) & 1;
     main_can[c].clock(cycle_, main_rx, ((main_ctl.restart | main_ctl.reset) >> c) & 1);
     chk_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
-    // The third copies run as exact copies of the checker's, so thd_rst_no does not reset them.
     thd_can[c].clock(cycle_, chk_rx, ((chk_ctl.restart | chk_ctl.reset) >> c) & 1);
   }
 }
