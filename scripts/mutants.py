@@ -374,10 +374,8 @@ def run(args):
             shutil.copy(source, BASE)
     units = sorted({row["test"][5:] for row in rows if row["test"].startswith("unit/")})
     settings = {}
-    seconds_of = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for unit, passed, setting, seconds, line, reused in pool.map(run_base, units):
-            seconds_of[unit] = seconds
             origin = "on the objects of the test build" if reused else "built anew"
             print(f"base {line} in {seconds:.0f} s, {origin}")
             if not passed:
@@ -387,7 +385,7 @@ def run(args):
         killed = survived = unwaived = proved = waived = 0
         removed = []
         # The mutants of the slowest units start first, and the lines come out in table order.
-        slowest = sorted(rows, key=lambda row: -seconds_of.get(row["test"][5:], 0))
+        slowest = sorted(rows, key=lambda row: -settings.get(row["test"][5:], (0,))[0])
         done = {row["id"]: result for row, *result in
                 pool.map(lambda row: run_one(row, settings), slowest)}
         for row in rows:
