@@ -1,4 +1,4 @@
-// Proof harness of one CAN guardian in a lockstep mode at short bit times of both sets.
+// Proof harness of one CAN guardian in a lockstep or voting mode at short bit times of both sets.
 module flm_formal_can_guardian
   import flm_pkg::*;
 (
@@ -10,8 +10,10 @@ module flm_formal_can_guardian
   input can_timing_t        data_timing_i,
   input logic        [31:0] ftti_i,
   input logic               inject_i,
+  input logic               inject_thd_i,
   input logic               main_tx_i,
   input logic               chk_tx_i,
+  input logic               thd_tx_i,
   input logic               rxd_i
 );
 
@@ -43,8 +45,10 @@ module flm_formal_can_guardian
     .data_timing_i(data_timing_i),
     .ftti_i       (ftti_i),
     .inject_i     (inject_i),
+    .inject_thd_i (inject_thd_i),
     .main_tx_i    (main_tx_i),
     .chk_tx_i     (chk_tx_i),
+    .thd_tx_i     (thd_tx_i),
     .rxd_i        (rxd_i),
     .txd_o        (txd),
     .disagree_o   (disagree),
@@ -59,18 +63,21 @@ module flm_formal_can_guardian
 
   // OBSERVED STATE
   // The flag state and the bit boundaries are read inside the guardian, because the flag is
-  // defined in its own bit timing.
+  // defined in its own bit timing. A bit starts at a counted boundary or at an agreed edge of
+  // the copies, and a flag that waits in Blocked can start at either.
   logic in_flag;
+  logic flag_state;
   logic in_armed;
   logic in_silent;
   logic bit_start;
   logic detect;
   logic data_set;
 
-  assign in_flag = u_dut.state_q == 3'd3;
+  assign flag_state = u_dut.state_q == 3'd3;
+  assign in_flag = flag_state || u_dut.flag_edge;
   assign in_armed = u_dut.state_q == 3'd1;
   assign in_silent = u_dut.state_q == 3'd7;
-  assign bit_start = u_dut.bit_start;
+  assign bit_start = u_dut.bit_start || u_dut.agreed_edge;
   assign detect = u_dut.disagree;
   assign data_set = u_dut.data_set;
 
@@ -82,6 +89,7 @@ module flm_formal_can_guardian
   logic [Stagger-1:0] main_dly_q;
   logic main_dly;
   logic flag_q;
+  logic flag_state_q;
   logic [CountW-1:0] flag_bits_q;
   logic wait_flag_q;  // disagreement seen, no bit boundary yet
   logic silent_q;
@@ -101,12 +109,14 @@ module flm_formal_can_guardian
     if (!rst_ni) begin
       main_dly_q <= '1;
       flag_q <= 1'b0;
+      flag_state_q <= 1'b0;
       flag_bits_q <= '0;
       wait_flag_q <= 1'b0;
       silent_q <= 1'b0;
     end else begin
       main_dly_q <= {main_dly_q[Stagger-2:0], main_tx_i};
       flag_q <= in_flag;
+      flag_state_q <= flag_state;
       silent_q <= in_silent;
       if (in_flag && !flag_q) begin
         flag_bits_q <= CountW'(1);
@@ -122,13 +132,16 @@ module flm_formal_can_guardian
   end
 
   // ENVIRONMENT
-  // The mode stays in lockstep and both bit timings are constant and short, so a whole flag
-  // and delimiter fit in the proof. The RX and both TX inputs are free, so the frame tracker
-  // sees every bit sequence and either set can be in use at a disagreement.
+  // The mode stays in a lockstep mode or in voting and both bit timings are constant and
+  // short, so a whole flag and delimiter fit in the proof. The RX and every TX input are free,
+  // so the frame tracker sees every bit sequence and either set can be in use at a
+  // disagreement.
   logic env_ok;
+  logic voting;
 
+  assign voting = mode_i == MODE_VOTING;
   assign env_ok = (init_q ? !rst_ni : rst_ni)
-      && (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK)
+      && (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK || voting)
       && (init_q || (mode_i == mode_q && timing_i == timing_q && data_timing_i == data_timing_q
           && ftti_i == ftti_q))
       && timing_i.brp <= 8'd1
@@ -143,6 +156,8 @@ module flm_formal_can_guardian
   // PROPERTIES
 `ifdef FORMAL
   logic p_no_disagreeing_bit;
+  logic p_no_disagreeing_third;
+  logic p_every_copy_dominant;
   logic p_armed_gate;
   logic p_flag_dominant;
   logic p_flag_start;
@@ -153,13 +168,16 @@ module flm_formal_can_guardian
   logic p_silent_kept;
 
   assign p_no_disagreeing_bit = txd || main_dly == chk_tx_i || in_flag;
-  assign p_armed_gate = !in_armed || txd == (main_dly | chk_tx_i);
+  assign p_no_disagreeing_third = txd || !voting || main_dly == thd_tx_i || in_flag;
+  assign p_every_copy_dominant = txd || in_flag ||
+      (!main_dly && !chk_tx_i && (!voting || !thd_tx_i));
+  assign p_armed_gate = !in_armed || txd == (main_dly | chk_tx_i | (voting & thd_tx_i));
   assign p_flag_dominant = !in_flag || !txd;
   assign p_flag_start = !(wait_flag_q && bit_start) || in_flag;
   assign p_flag_on_boundary = !(in_flag && !flag_q) || bit_start;
   assign p_flag_length = !(flag_q && !in_flag) || (flag_bits_q == CountW'(FlagBits) && bit_start);
   assign p_flag_bits_bound = !in_flag || flag_bits_q <= CountW'(FlagBits);
-  assign p_flag_nominal = !(in_flag && !flag_q) || !data_set;
+  assign p_flag_nominal = !(flag_state && !flag_state_q) || !data_set;
   assign p_silent_kept = !silent_q || (in_silent && txd);
 
   always @(posedge clk_i) begin
@@ -171,6 +189,8 @@ module flm_formal_can_guardian
 `endif
     if (!init_q && rst_ni) begin
       assert (p_no_disagreeing_bit);
+      assert (p_no_disagreeing_third);
+      assert (p_every_copy_dominant);
       assert (p_armed_gate);
       assert (p_flag_dominant);
       assert (p_flag_start);
@@ -181,6 +201,7 @@ module flm_formal_can_guardian
       assert (p_silent_kept);
       cover (detect);
       cover (flag_q && !in_flag);
+      cover (detect && voting && main_dly == chk_tx_i);
     end
   end
 `else
@@ -192,8 +213,14 @@ module flm_formal_can_guardian
   a_no_disagreeing_bit :
   assert property (!txd && main_dly != chk_tx_i |-> in_flag);
 
+  a_no_disagreeing_third :
+  assert property (!txd && voting && main_dly != thd_tx_i |-> in_flag);
+
+  a_every_copy_dominant :
+  assert property (!txd && !in_flag |-> !main_dly && !chk_tx_i && (!voting || !thd_tx_i));
+
   a_armed_gate :
-  assert property (in_armed |-> txd == (main_dly | chk_tx_i));
+  assert property (in_armed |-> txd == (main_dly | chk_tx_i | (voting & thd_tx_i)));
 
   a_flag_dominant :
   assert property (in_flag |-> !txd);
@@ -211,7 +238,7 @@ module flm_formal_can_guardian
   assert property (in_flag |-> flag_bits_q <= CountW'(FlagBits));
 
   a_flag_nominal :
-  assert property (in_flag && !flag_q |-> !data_set);
+  assert property (flag_state && !flag_state_q |-> !data_set);
 
   a_silent_kept :
   assert property (silent_q |-> in_silent && txd);

@@ -131,7 +131,8 @@ package flm_pkg;
   localparam int unsigned IRQ_CAN = 7;
   localparam int unsigned IRQ_MODE_DONE = 8;
   localparam int unsigned IRQ_COMMIT = 9;
-  localparam int unsigned NUM_IRQ = 10;
+  localparam int unsigned IRQ_VOTED = 10;
+  localparam int unsigned NUM_IRQ = 11;
 
   // AXI4
   typedef struct packed {
@@ -373,7 +374,7 @@ package flm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CAN_DBT0 = 12'h0A0;  // channel c at 0x0A0 + 4c
 
   // "FLM" and the release, major in bits 7:4 and minor in bits 3:0
-  localparam logic [APB_DATA_W-1:0] REG_ID_VALUE = 32'h464C_4D11;
+  localparam logic [APB_DATA_W-1:0] REG_ID_VALUE = 32'h464C_4D12;
   localparam logic [APB_DATA_W-1:0] KEY_OPEN = 32'hA5C3_5A3C;
   localparam logic [APB_DATA_W-1:0] KEY_LOCK = 32'h4C4F_434B;
 
@@ -426,6 +427,10 @@ package flm_pkg;
     logic                  cnt_torn;
     logic                  cnt_corrected;
     logic                  cnt_commit;
+    logic                  cnt_voted;
+    flm_odd_e              odd_half;       // last outvoted half
+    logic                  resync_active;  // resynchronization pending or under way
+    logic                  odd_out;        // an odd half is out of the compare
   } flm_regstat_t;
 
 endpackage

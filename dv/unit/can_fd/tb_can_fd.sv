@@ -87,8 +87,10 @@ module tb_can_fd;
     .can_data_timing_i(data_timing),
     .ftti_i           (ftti),
     .gd_inject_i      (inject),
+    .gd_inject_thd_i  ('0),
     .main_can_tx_i    (main_tx),
     .chk_can_tx_i     (chk_tx),
+    .thd_can_tx_i     ('1),
     .can_rxd_i        (rxd_sync),
     .can_txd_o        (txd),
     .gd_disagree_o    (disagree),
@@ -758,12 +760,15 @@ module tb_can_fd;
                                     CAN_FIELD_FIXED_STUFF, CAN_FIELD_STUFF_COUNT, CAN_FIELD_CRC})
         expected[c] = set_bit(d);
       else expected[c] = nominal_bit(c);
+      // In the ACK slot the copy that did not invert its bit starts the slot again or
+      // lengthens it on the late ACK, and only the reference timing gives the boundary.
+      if (tail == BIT_ACK_SLOT) expected[c] = -1;
       base[c] = flags_measured[c];
       send(c, r, 0, index[c], in_checker);
     end
     wait_recovered(3'b111, what);
     for (int c = 0; c < 3; c++) begin
-      check(flags_measured[c] == base[c] + 1 && flag_delay[c] == expected[c], $sformatf(
+      check(flags_measured[c] == base[c] + 1 && (expected[c] < 0 || flag_delay[c] == expected[c]), $sformatf(
             "%s: flag %0d clocks after the disagreement on ch%0d, %0d expected",
             what,
             flag_delay[c],
@@ -772,6 +777,38 @@ module tb_can_fd;
             ));
     end
     cover_field[what]++;
+  endtask
+
+  // A disagreement after bit "after" of the ACK delimiter (0 the delimiter, 1 to 7 the
+  // EOF bits, 8 to 10 the intermission bits) of an FD frame without BRS, on channels 0
+  // to 2. The other node's ACK reaches the copies a loop delay into their ACK slot,
+  // beyond the jump width, so the copies' bits move by the jump width from there.
+  int after_ack_cases = 0;
+
+  task automatic after_ack_case(input string what, input int after, input bit in_checker);
+    request_t r;
+    frame_bits_t b;
+    int index[NumCh];
+    int base[NumCh];
+    for (int c = 0; c < 3; c++) begin
+      r = make_request(29'(11'h140 + c), 1'b1, 1'b0, 4'd10, passed + c);
+      b = build(to_frame(r));
+      index[c] = find_bit(b, CAN_FIELD_TAIL, BIT_ACK_DELIMITER, 0) + after;
+      base[c] = flags_measured[c];
+      if (after <= 7) send(c, r, 0, index[c], in_checker);
+      else send(c, r, 2, after - 8, in_checker);
+    end
+    wait_recovered(3'b111, what);
+    for (int c = 0; c < 3; c++) begin
+      check(flags_measured[c] == base[c] + 1 && flag_delay[c] == nominal_bit(c), $sformatf(
+            "%s: flag %0d clocks after the disagreement on ch%0d, %0d expected",
+            what,
+            flag_delay[c],
+            c,
+            nominal_bit(c)
+            ));
+    end
+    after_ack_cases++;
   endtask
 
   // clean frames both ways on every channel
@@ -1075,6 +1112,13 @@ module tb_can_fd;
     own_case("last EOF bit", CAN_FIELD_TAIL, BIT_EOF, 1, 4'd12, 1'b1, 1'b0);
     own_case("data bit without BRS", CAN_FIELD_DATA, BIT_FRAME, 1, 4'd8, 1'b0, 1'b1);
     check(ref_to_nominal_flag.sum() > 0, "nominal set taken back at the start of a flag");
+
+    // DISAGREEMENTS AFTER THE ACK
+    after_ack_case("ACK delimiter after the ACK", 0, 1'b0);
+    for (int i = 0; i < 7; i++) after_ack_case($sformatf("EOF bit %0d after the ACK", i), 1 + i, i % 2 == 0);
+    for (int i = 0; i < 3; i++)
+      after_ack_case($sformatf("intermission bit %0d after the ACK", i), 8 + i, i % 2 == 1);
+    check(after_ack_cases == 11, "every bit after the ACK slot taken");
 
     // A FLIPPED BIT IN BUS IDLE
     begin
