@@ -32,33 +32,35 @@ module flm_formal_can_guardian
   logic armed;
   logic st_disagree;
   logic st_compare;
+  logic st_compare_thd;
   logic restart;
   // verilator lint_on UNUSEDSIGNAL
 
   flm_can_guardian u_dut (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .mode_i       (mode_i),
-    .clear_i      (1'b0),
-    .fatal_i      (1'b0),
-    .timing_i     (timing_i),
-    .data_timing_i(data_timing_i),
-    .ftti_i       (ftti_i),
-    .inject_i     (inject_i),
-    .inject_thd_i (inject_thd_i),
-    .main_tx_i    (main_tx_i),
-    .chk_tx_i     (chk_tx_i),
-    .thd_tx_i     (thd_tx_i),
-    .rxd_i        (rxd_i),
-    .txd_o        (txd),
-    .disagree_o   (disagree),
-    .repeat_o     (repeat_fault),
-    .mask_o       (mask),
-    .bus_idle_o   (bus_idle),
-    .armed_o      (armed),
-    .st_disagree_o(st_disagree),
-    .st_compare_o (st_compare),
-    .restart_o    (restart)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .mode_i          (mode_i),
+    .clear_i         (1'b0),
+    .fatal_i         (1'b0),
+    .timing_i        (timing_i),
+    .data_timing_i   (data_timing_i),
+    .ftti_i          (ftti_i),
+    .inject_i        (inject_i),
+    .inject_thd_i    (inject_thd_i),
+    .main_tx_i       (main_tx_i),
+    .chk_tx_i        (chk_tx_i),
+    .thd_tx_i        (thd_tx_i),
+    .rxd_i           (rxd_i),
+    .txd_o           (txd),
+    .disagree_o      (disagree),
+    .repeat_o        (repeat_fault),
+    .mask_o          (mask),
+    .bus_idle_o      (bus_idle),
+    .armed_o         (armed),
+    .st_disagree_o   (st_disagree),
+    .st_compare_o    (st_compare),
+    .st_compare_thd_o(st_compare_thd),
+    .restart_o       (restart)
   );
 
   // OBSERVED STATE

@@ -7,17 +7,17 @@ module flm_can_guardian
   input  logic               clk_i,
   input  logic               rst_ni,
   input  flm_mode_e          mode_i,
-  input  logic               clear_i,        // lockstep entry
+  input  logic               clear_i,           // lockstep entry
   input  logic               fatal_i,
   input  can_timing_t        timing_i,
   input  can_timing_t        data_timing_i,
   input  logic        [31:0] ftti_i,
-  input  logic               inject_i,       // self-test, inverts the checker TX at its compare
-  input  logic               inject_thd_i,   // self-test, inverts the third TX at its compare
+  input  logic               inject_i,          // self-test, inverts the checker TX at its compare
+  input  logic               inject_thd_i,      // self-test, inverts the third TX at its compare
   input  logic               main_tx_i,
   input  logic               chk_tx_i,
-  input  logic               thd_tx_i,       // compared in voting only
-  input  logic               rxd_i,          // synchronized RXD
+  input  logic               thd_tx_i,          // compared in voting only
+  input  logic               rxd_i,             // synchronized RXD
   output logic               txd_o,
   output logic               disagree_o,
   output logic               repeat_o,
@@ -25,8 +25,9 @@ module flm_can_guardian
   output logic               bus_idle_o,
   output logic               armed_o,
   output logic               st_disagree_o,
-  output logic               st_compare_o,
-  output logic               restart_o       // protocol restart of the main copy
+  output logic               st_compare_o,      // injected input, else main and checker
+  output logic               st_compare_thd_o,
+  output logic               restart_o          // protocol restart of the main copy
 );
 
   localparam int unsigned Stagger = Cfg.stagger;
@@ -69,7 +70,8 @@ module flm_can_guardian
   logic disagree_thd_q;  // main and third compare while Armed, self-test injection included
   logic inject_armed_q;  // injections into an Armed compare
   logic inject_thd_armed_q;
-  logic compare_q;  // compare ahead of the state gating
+  logic compare_q;  // compare of the injected input ahead of the state gating
+  logic compare_thd_q;  // main and third compare ahead of the state gating
   logic repeat_q;
   logic restart_q;
   logic chk_last_q;
@@ -108,7 +110,7 @@ module flm_can_guardian
   logic inject_thd;
   logic differ_chk;
   logic differ_thd;
-  logic differ;  // the injected compare, or both
+  logic differ;  // compare of the injected input
   logic lockstep;
   logic armed;
   logic detect_chk;
@@ -133,15 +135,7 @@ module flm_can_guardian
   assign inject_thd_armed = armed & inject_thd;
   assign disagree = (detect_chk ^ inject_armed) | (detect_thd ^ inject_thd_armed);
 
-  always_comb begin
-    if (inject_thd) begin
-      differ = differ_thd;
-    end else if (inject_i) begin
-      differ = differ_chk;
-    end else begin
-      differ = differ_chk | differ_thd;
-    end
-  end
+  assign differ = inject_thd ? differ_thd : differ_chk;
 
   // BIT TIMING
   // The bit timing is that of the transmitting copies as seen at TXD. It receives RXD late by
@@ -382,6 +376,7 @@ module flm_can_guardian
       inject_armed_q <= 1'b0;
       inject_thd_armed_q <= 1'b0;
       compare_q <= 1'b0;
+      compare_thd_q <= 1'b0;
       repeat_q <= 1'b0;
       restart_q <= 1'b0;
     end else begin
@@ -400,6 +395,7 @@ module flm_can_guardian
       inject_armed_q <= inject_armed;
       inject_thd_armed_q <= inject_thd_armed;
       compare_q <= differ;
+      compare_thd_q <= differ_thd;
       // The window holds FTTI+1-k in cycle D+k, so a value above one means k < FTTI.
       repeat_q <= disagree && window_q[31:1] != '0;
       restart_q <= state_q == ST_HELD && state_d == ST_RESTART;
@@ -436,9 +432,9 @@ module flm_can_guardian
   assign mask_o = recover_q;
   assign bus_idle_o = bus_idle;
   assign armed_o = gate_q;
-  assign st_disagree_o = inject_thd_armed_q ? disagree_thd_q :
-      inject_armed_q ? disagree_q : disagree_q | disagree_thd_q;
+  assign st_disagree_o = inject_thd_armed_q ? disagree_thd_q : disagree_q;
   assign st_compare_o = compare_q;
+  assign st_compare_thd_o = compare_thd_q;
   assign restart_o = restart_q;
 
   // ASSERTIONS
@@ -508,6 +504,15 @@ module flm_can_guardian
 
   a_compare_registered :
   assert property ($past(rst_ni) |-> compare_q == $past(differ));
+
+  a_third_compare_registered :
+  assert property ($past(rst_ni) |-> compare_thd_q == $past(differ_thd));
+
+  a_injected_compare :
+  assert property ($past(rst_ni) && $past(inject_thd_armed) |-> st_disagree_o == $past(differ_thd));
+
+  a_one_injection :
+  assert property (!(inject_i && inject_thd));
 
   a_disagree_register_armed :
   assert property (disagree_q || disagree_thd_q |-> $past(armed));

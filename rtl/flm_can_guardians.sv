@@ -17,7 +17,7 @@ module flm_can_guardians
   input  logic        [Cfg.can_channels-1:0] main_can_tx_i,
   input  logic        [Cfg.can_channels-1:0] chk_can_tx_i,
   input  logic        [Cfg.can_channels-1:0] thd_can_tx_i,
-  input  logic        [Cfg.can_channels-1:0] can_rxd_i,          // synchronized
+  input  logic        [Cfg.can_channels-1:0] can_rxd_i,            // synchronized
   output logic        [Cfg.can_channels-1:0] can_txd_o,
   output logic        [Cfg.can_channels-1:0] gd_disagree_o,
   output logic                               gd_repeat_o,
@@ -26,7 +26,8 @@ module flm_can_guardians
   output logic        [Cfg.can_channels-1:0] gd_armed_o,
   output logic        [Cfg.can_channels-1:0] gd_st_disagree_o,
   output logic        [Cfg.can_channels-1:0] gd_st_compare_o,
-  output logic        [Cfg.can_channels-1:0] gd_restart_o        // main copy, can_ctl_t restart
+  output logic        [Cfg.can_channels-1:0] gd_st_compare_thd_o,
+  output logic        [Cfg.can_channels-1:0] gd_restart_o          // main copy, can_ctl_t restart
 );
 
   localparam int unsigned NumChannels = Cfg.can_channels;
@@ -37,29 +38,30 @@ module flm_can_guardians
     flm_can_guardian #(
       .Cfg(Cfg)
     ) u_guardian (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .mode_i       (mode_i),
-      .clear_i      (gd_clear_i),
-      .fatal_i      (fatal_i),
-      .timing_i     (can_timing_i[c]),
-      .data_timing_i(can_data_timing_i[c]),
-      .ftti_i       (ftti_i),
-      .inject_i     (gd_inject_i[c]),
-      .inject_thd_i (gd_inject_thd_i[c]),
-      .main_tx_i    (main_can_tx_i[c]),
-      .chk_tx_i     (chk_can_tx_i[c]),
-      .thd_tx_i     (thd_can_tx_i[c]),
-      .rxd_i        (can_rxd_i[c]),
-      .txd_o        (can_txd_o[c]),
-      .disagree_o   (gd_disagree_o[c]),
-      .repeat_o     (repeat_ch[c]),
-      .mask_o       (gd_mask_o[c]),
-      .bus_idle_o   (gd_bus_idle_o[c]),
-      .armed_o      (gd_armed_o[c]),
-      .st_disagree_o(gd_st_disagree_o[c]),
-      .st_compare_o (gd_st_compare_o[c]),
-      .restart_o    (gd_restart_o[c])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .mode_i          (mode_i),
+      .clear_i         (gd_clear_i),
+      .fatal_i         (fatal_i),
+      .timing_i        (can_timing_i[c]),
+      .data_timing_i   (can_data_timing_i[c]),
+      .ftti_i          (ftti_i),
+      .inject_i        (gd_inject_i[c]),
+      .inject_thd_i    (gd_inject_thd_i[c]),
+      .main_tx_i       (main_can_tx_i[c]),
+      .chk_tx_i        (chk_can_tx_i[c]),
+      .thd_tx_i        (thd_can_tx_i[c]),
+      .rxd_i           (can_rxd_i[c]),
+      .txd_o           (can_txd_o[c]),
+      .disagree_o      (gd_disagree_o[c]),
+      .repeat_o        (repeat_ch[c]),
+      .mask_o          (gd_mask_o[c]),
+      .bus_idle_o      (gd_bus_idle_o[c]),
+      .armed_o         (gd_armed_o[c]),
+      .st_disagree_o   (gd_st_disagree_o[c]),
+      .st_compare_o    (gd_st_compare_o[c]),
+      .st_compare_thd_o(gd_st_compare_thd_o[c]),
+      .restart_o       (gd_restart_o[c])
     );
   end
 

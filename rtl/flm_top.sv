@@ -258,6 +258,7 @@ module flm_top
   logic [CAN_CH-1:0] gd_armed;
   logic [CAN_CH-1:0] gd_st_disagree;
   logic [CAN_CH-1:0] gd_st_compare;
+  logic [CAN_CH-1:0] gd_st_compare_thd;
   logic [CAN_CH-1:0] gd_restart;
 
   logic [NUM_IRQ-1:0] irq_event;
@@ -439,7 +440,7 @@ module flm_top
     .cmp_can_diff_thd_i (cmp_can_diff_thd),
     .gd_st_disagree_i   (gd_st_disagree),
     .gd_st_compare_i    (gd_st_compare),
-    .gd_st_compare_thd_i('0),                // no third compare from the guardians yet
+    .gd_st_compare_thd_i(gd_st_compare_thd),
     .gd_armed_i         (gd_armed),
     .gd_mask_i          (gd_mask),
     .cmp_inject_valid_o (cmp_inject_valid),
@@ -747,29 +748,30 @@ module flm_top
   flm_can_guardians #(
     .Cfg(Cfg)
   ) u_guardians (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .mode_i           (mode),
-    .fatal_i          (fatal),
-    .gd_clear_i       (gd_clear),
-    .can_timing_i     (cfg.can_timing),
-    .can_data_timing_i(cfg.can_data_timing),
-    .ftti_i           (cfg.ftti),
-    .gd_inject_i      (gd_inject),
-    .gd_inject_thd_i  (gd_inject_thd),
-    .main_can_tx_i    (main_can_tx_i),
-    .chk_can_tx_i     (chk_can_tx_i),
-    .thd_can_tx_i     (thd_can_tx_i),
-    .can_rxd_i        (rxd_sync),
-    .can_txd_o        (can_txd_o),
-    .gd_disagree_o    (gd_disagree),
-    .gd_repeat_o      (gd_repeat),
-    .gd_mask_o        (gd_mask),
-    .gd_bus_idle_o    (gd_bus_idle),
-    .gd_armed_o       (gd_armed),
-    .gd_st_disagree_o (gd_st_disagree),
-    .gd_st_compare_o  (gd_st_compare),
-    .gd_restart_o     (gd_restart)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .mode_i             (mode),
+    .fatal_i            (fatal),
+    .gd_clear_i         (gd_clear),
+    .can_timing_i       (cfg.can_timing),
+    .can_data_timing_i  (cfg.can_data_timing),
+    .ftti_i             (cfg.ftti),
+    .gd_inject_i        (gd_inject),
+    .gd_inject_thd_i    (gd_inject_thd),
+    .main_can_tx_i      (main_can_tx_i),
+    .chk_can_tx_i       (chk_can_tx_i),
+    .thd_can_tx_i       (thd_can_tx_i),
+    .can_rxd_i          (rxd_sync),
+    .can_txd_o          (can_txd_o),
+    .gd_disagree_o      (gd_disagree),
+    .gd_repeat_o        (gd_repeat),
+    .gd_mask_o          (gd_mask),
+    .gd_bus_idle_o      (gd_bus_idle),
+    .gd_armed_o         (gd_armed),
+    .gd_st_disagree_o   (gd_st_disagree),
+    .gd_st_compare_o    (gd_st_compare),
+    .gd_st_compare_thd_o(gd_st_compare_thd),
+    .gd_restart_o       (gd_restart)
   );
 
   // ASSERTIONS
