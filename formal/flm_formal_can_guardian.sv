@@ -134,18 +134,17 @@ module flm_formal_can_guardian
   end
 
   // ENVIRONMENT
-  // The mode stays in a lockstep mode or in voting and both bit timings are constant and
-  // short, so a whole flag and delimiter fit in the proof. The RX and every TX input are free,
-  // so the frame tracker sees every bit sequence and either set can be in use at a
-  // disagreement.
+  // The mode moves freely between the lockstep modes and voting, so the third copy is taken up
+  // and dropped in any state. Both bit timings are constant and short, so a whole flag and
+  // delimiter fit in the proof. The RX and every TX input are free, so the frame tracker sees
+  // every bit sequence and either set can be in use at a disagreement.
   logic env_ok;
   logic voting;
 
   assign voting = mode_i == MODE_VOTING;
   assign env_ok = (init_q ? !rst_ni : rst_ni)
       && (mode_i == MODE_FAIL_SILENT || mode_i == MODE_ROLLBACK || voting)
-      && (init_q || (mode_i == mode_q && timing_i == timing_q && data_timing_i == data_timing_q
-          && ftti_i == ftti_q))
+      && (init_q || (timing_i == timing_q && data_timing_i == data_timing_q && ftti_i == ftti_q))
       && timing_i.brp <= 8'd1
       && timing_i.prop <= 4'd1
       && timing_i.phase1 <= 4'd1
@@ -204,6 +203,7 @@ module flm_formal_can_guardian
       cover (detect);
       cover (flag_q && !in_flag);
       cover (detect && voting && main_dly == chk_tx_i);
+      cover (mode_q == MODE_VOTING && !voting && in_armed && main_dly != thd_tx_i && !txd);
     end
   end
 `else
@@ -244,6 +244,9 @@ module flm_formal_can_guardian
 
   a_silent_kept :
   assert property (silent_q |-> in_silent && txd);
+
+  c_exit_third_dropped :
+  cover property (mode_q == MODE_VOTING && !voting && in_armed && main_dly != thd_tx_i && !txd);
 `endif
 
 endmodule

@@ -62,10 +62,11 @@ module flm_can_guardian
   logic [Stagger-1:0] rx_dly_q;  // RXD as the checker copy sees it
   logic pass_q;  // TXD follows the main copy
   logic gate_q;  // TXD also needs the checker copy
-  logic [3:0] txd_table_q;  // next TXD for each {third, checker} TX
-  logic [3:0] txd_table_d;
+  logic [1:0] pair_table_q;  // next TXD for each checker TX, outside voting
+  logic [1:0] pair_table_d;
+  logic [3:0] vote_table_q;  // next TXD for each {third, checker} TX, in voting
+  logic [3:0] vote_table_d;
   logic txd_q;
-  logic voting_q;  // voting in the previous clock
   logic disagree_q;  // main and checker compare while Armed, self-test injection included
   logic disagree_thd_q;  // main and third compare while Armed, self-test injection included
   logic inject_armed_q;  // injections into an Armed compare
@@ -105,8 +106,7 @@ module flm_can_guardian
   // TX. A self-test injection inverts its input at its own compare and goes through that
   // compare's disagreement register. The state machine, the repeat check and the report take
   // it out again with a known value, so they follow the copies alone.
-  logic mode_voting;
-  logic voting;  // third copy compared
+  logic voting;  // third copy compared, gated and in the agreed edges
   logic inject_thd;
   logic differ_chk;
   logic differ_thd;
@@ -119,11 +119,7 @@ module flm_can_guardian
   logic inject_thd_armed;
   logic disagree;  // copies disagree while Armed
 
-  // The third copy is compared from the second clock of voting and dropped in the first clock
-  // after it, so the TXD gate, which is prepared a clock ahead, always takes every copy that
-  // the compare takes.
-  assign mode_voting = mode_i == MODE_VOTING;
-  assign voting = voting_q & mode_voting;
+  assign voting = mode_i == MODE_VOTING;
   assign inject_thd = inject_thd_i & voting;
   assign differ_chk = main_dly ^ (chk_tx_i ^ inject_i);
   assign differ_thd = voting & (main_dly ^ (thd_tx_i ^ inject_thd));
@@ -178,7 +174,7 @@ module flm_can_guardian
   assign chk_edge = (chk_tx_i ^ chk_last_q) & (main_dly == chk_tx_i);
   assign thd_edge = (thd_tx_i ^ thd_last_q) & (main_dly == thd_tx_i);
   assign tx_edge = (main_dly ^ main_last) &
-      ((state_q == ST_SPLIT) | (chk_edge & (thd_edge | ~voting_q))) & follow;
+      ((state_q == ST_SPLIT) | (chk_edge & (thd_edge | ~voting))) & follow;
 
   flm_can_bittiming u_bittiming (
     .clk_i           (clk_i),
@@ -368,9 +364,9 @@ module flm_can_guardian
       window_q <= '0;
       pass_q <= 1'b0;
       gate_q <= 1'b0;
-      txd_table_q <= '1;
+      pair_table_q <= '1;
+      vote_table_q <= '1;
       txd_q <= 1'b1;
-      voting_q <= 1'b0;
       disagree_q <= 1'b0;
       disagree_thd_q <= 1'b0;
       inject_armed_q <= 1'b0;
@@ -387,9 +383,9 @@ module flm_can_guardian
       window_q <= window_d;
       pass_q <= state_d == ST_SPLIT || state_d == ST_ARMED;
       gate_q <= state_d == ST_ARMED;
-      txd_table_q <= txd_table_d;
+      pair_table_q <= pair_table_d;
+      vote_table_q <= vote_table_d;
       txd_q <= txd_o;
-      voting_q <= mode_voting;
       disagree_q <= detect_chk;
       disagree_thd_q <= detect_thd;
       inject_armed_q <= inject_armed;
@@ -403,29 +399,47 @@ module flm_can_guardian
   end
 
   // TXD GATE
-  // TXD is prepared a clock ahead for each value of the checker and third TX, which then reach
-  // the pin through a 4:1 mux. A flag that waits in Blocked starts at an agreed edge of the
-  // next clock, which the delayed main TX announces and the other copies complete.
-  logic edge_next;
+  // TXD is prepared a clock ahead for each value of the copies' TX, once for two copies and once
+  // for three. The mode of the clock itself picks the table, because the mode can change at
+  // the edge after the tables were loaded. The choice is made on flops ahead of the 4:1 mux, so
+  // the checker and third TX still pass a single mux to the pin. A flag that waits in Blocked
+  // starts at an agreed edge of the next clock, which the delayed main TX announces and the
+  // other copies complete.
+  logic edge_next_pair;
+  logic edge_next_vote;
+  logic [3:0] txd_table;  // table of the mode in this clock
 
-  assign edge_next = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) &
-      ((thd_tx_i == main_dly) | ~mode_voting) & own_frame_next;
+  assign edge_next_pair = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) & own_frame_next;
+  assign edge_next_vote = edge_next_pair & (thd_tx_i == main_dly);
 
   always_comb begin
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < 2; index++) begin
       unique case (state_d)
-        ST_SPLIT: txd_table_d[index] = main_dly_next;
-        ST_ARMED: txd_table_d[index] = main_dly_next | index[0] | (index[1] & mode_voting);
-        ST_BLOCKED:
-        txd_table_d[index] = ~edge_next | (index[0] != main_dly_next) |
-            (mode_voting & (index[1] != main_dly_next));
-        ST_FLAG: txd_table_d[index] = 1'b0;
-        default: txd_table_d[index] = 1'b1;
+        ST_SPLIT: pair_table_d[index] = main_dly_next;
+        ST_ARMED: pair_table_d[index] = main_dly_next | index[0];
+        ST_BLOCKED: pair_table_d[index] = ~edge_next_pair | (index[0] != main_dly_next);
+        ST_FLAG: pair_table_d[index] = 1'b0;
+        default: pair_table_d[index] = 1'b1;
       endcase
     end
   end
 
-  assign txd_o = txd_table_q[{thd_tx_i, chk_tx_i}];
+  always_comb begin
+    for (int index = 0; index < 4; index++) begin
+      unique case (state_d)
+        ST_SPLIT: vote_table_d[index] = main_dly_next;
+        ST_ARMED: vote_table_d[index] = main_dly_next | index[0] | index[1];
+        ST_BLOCKED:
+        vote_table_d[index] = ~edge_next_vote | (index[0] != main_dly_next) |
+            (index[1] != main_dly_next);
+        ST_FLAG: vote_table_d[index] = 1'b0;
+        default: vote_table_d[index] = 1'b1;
+      endcase
+    end
+  end
+
+  assign txd_table = voting ? vote_table_q : {2{pair_table_q}};
+  assign txd_o = txd_table[{thd_tx_i, chk_tx_i}];
 
   assign disagree_o = (disagree_q ^ inject_armed_q) | (disagree_thd_q ^ inject_thd_armed_q);
   assign repeat_o = repeat_q;
@@ -452,7 +466,7 @@ module flm_can_guardian
 
   a_every_copy_dominant :
   assert property (!txd_o && state_q != ST_SPLIT && state_q != ST_FLAG && !flag_edge |->
-      !main_dly && !chk_tx_i && (!voting_q || !thd_tx_i));
+      !main_dly && !chk_tx_i && (!voting || !thd_tx_i));
 
   a_third_ignored :
   assert property (!voting |-> !differ_thd && !detect_thd && !inject_thd_armed);
@@ -470,7 +484,7 @@ module flm_can_guardian
   a_txd_gate :
   assert property (txd_o == ((state_q == ST_FLAG || flag_edge) ? 1'b0 :
       (state_q == ST_SPLIT) ? main_dly :
-      (state_q == ST_ARMED) ? main_dly | chk_tx_i | (voting_q & thd_tx_i) : 1'b1));
+      (state_q == ST_ARMED) ? main_dly | chk_tx_i | (voting & thd_tx_i) : 1'b1));
 
   a_disagree_pulse :
   assert property (disagree_o |=> !disagree_o);
@@ -572,6 +586,13 @@ module flm_can_guardian
 
   c_voting_flag_at_edge :
   cover property (flag_edge && voting);
+
+  // Third copy dropped and taken up with a frame on the bus
+  c_voting_exit_third_differs :
+  cover property ($past(voting) && !voting && armed && thd_tx_i != main_dly);
+
+  c_voting_entry_armed :
+  cover property (!$past(voting) && voting && armed && !txd_o);
 
   // Disagreement in each field of a frame
   for (genvar f = int'(CAN_FIELD_SOF); f <= int'(CAN_FIELD_TAIL); f++) begin : g_field_cover
