@@ -686,13 +686,10 @@ synthesized netlist against this table.
      - Cells
      - Logic
    * - ``can_txd_o``
-     - ``chk_can_tx_i``
+     - ``chk_can_tx_i``, ``thd_can_tx_i``
      - 3
-     - Guardian TXD gate, which keeps the transmit delay exactly 2 clocks.
-   * - ``can_txd_o``
-     - ``thd_can_tx_i``
-     - 3
-     - The same gate in voting.
+     - Guardian TXD gate, which keeps the transmit delay exactly 2 clocks. The third copy's
+       TX takes part only in voting.
    * - ``tcm_mem_req_o.re``, ``tcm_mem_req_o.raddr``
      - ``main_tcm_req_i.valid``, ``main_tcm_req_i.addr``
      - 1

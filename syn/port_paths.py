@@ -182,6 +182,7 @@ def main():
         entries = read_table(args.spec)
         types = Types(args.ast)
         lines = []
+        listed = {}
         for outputs, inputs, cells in entries:
             sources = []
             for name in inputs:
@@ -189,6 +190,12 @@ def main():
                 sources.append(f"{port} {msb} {lsb} {width}")
             for name in outputs:
                 port, msb, lsb, width = types.bits(name, "Out")
+                # The check takes one row per output bit, so every input of a bit
+                # must stand in that row.
+                for other_msb, other_lsb in listed.get(port, []):
+                    if lsb <= other_msb and msb >= other_lsb:
+                        raise CheckError(f"{name} shares output bits with another row")
+                listed.setdefault(port, []).append((msb, lsb))
                 lines.append(f"{port} {msb} {lsb} {width} {cells} {' '.join(sources)}")
     except (CheckError, OSError, ValueError) as error:
         print(f"port paths: FAIL ({error})")

@@ -55,19 +55,24 @@ proc port_bit {name} {
 }
 
 # Cell limit and inputs of the table row that holds an output bit, or empty.
+# A bit in two rows would lose the inputs of one of them.
 proc allowed_row {name} {
   global allowed
   lassign [port_bit $name] port bit
   if {![info exists allowed($port)]} {
     return {}
   }
+  set found {}
   foreach row $allowed($port) {
     lassign $row msb lsb
     if {$bit <= $msb && $bit >= $lsb} {
-      return [lrange $row 3 end]
+      if {$found ne {}} {
+        fail "$name is in two rows of the allowed paths"
+      }
+      set found [lrange $row 3 end]
     }
   }
-  return {}
+  return $found
 }
 
 proc input_allowed {row name} {
