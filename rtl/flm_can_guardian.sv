@@ -62,10 +62,10 @@ module flm_can_guardian
   logic [Stagger-1:0] rx_dly_q;  // RXD as the checker copy sees it
   logic pass_q;  // TXD follows the main copy
   logic gate_q;  // TXD also needs the checker copy
-  logic [1:0] pair_table_q;  // next TXD for each checker TX, outside voting
-  logic [1:0] pair_table_d;
-  logic [3:0] vote_table_q;  // next TXD for each {third, checker} TX, in voting
-  logic [3:0] vote_table_d;
+  logic [1:0] chk_table_q;  // next TXD for each checker TX
+  logic [1:0] chk_table_d;
+  logic [1:0] thd_table_q;  // next recessive TXD for each third TX, in voting
+  logic [1:0] thd_table_d;
   logic txd_q;
   logic disagree_q;  // main and checker compare while Armed, self-test injection included
   logic disagree_thd_q;  // main and third compare while Armed, self-test injection included
@@ -364,8 +364,8 @@ module flm_can_guardian
       window_q <= '0;
       pass_q <= 1'b0;
       gate_q <= 1'b0;
-      pair_table_q <= '1;
-      vote_table_q <= '1;
+      chk_table_q <= '1;
+      thd_table_q <= '0;
       txd_q <= 1'b1;
       disagree_q <= 1'b0;
       disagree_thd_q <= 1'b0;
@@ -383,8 +383,8 @@ module flm_can_guardian
       window_q <= window_d;
       pass_q <= state_d == ST_SPLIT || state_d == ST_ARMED;
       gate_q <= state_d == ST_ARMED;
-      pair_table_q <= pair_table_d;
-      vote_table_q <= vote_table_d;
+      chk_table_q <= chk_table_d;
+      thd_table_q <= thd_table_d;
       txd_q <= txd_o;
       disagree_q <= detect_chk;
       disagree_thd_q <= detect_thd;
@@ -399,47 +399,48 @@ module flm_can_guardian
   end
 
   // TXD GATE
-  // TXD is prepared a clock ahead for each value of the copies' TX, once for two copies and once
-  // for three. The mode of the clock itself picks the table, because the mode can change at
-  // the edge after the tables were loaded. The choice is made on flops ahead of the 4:1 mux, so
-  // the checker and third TX still pass a single mux to the pin. A flag that waits in Blocked
-  // starts at an agreed edge of the next clock, which the delayed main TX announces and the
-  // other copies complete.
-  logic edge_next_pair;
-  logic edge_next_vote;
-  logic [3:0] txd_table;  // table of the mode in this clock
+  // TXD is prepared a clock ahead for each value of the checker TX, and what the third copy
+  // adds for each of its values. The third copy's part is enabled by the mode of the clock
+  // itself, because the mode can change at the edge after the tables were loaded. TXD is then
+  // recessive where either table says so, which keeps the checker and third TX two cells from
+  // the pin. A flag that waits in Blocked starts at an agreed edge of the next clock, which the
+  // delayed main TX announces and the other copies complete.
+  logic edge_next;
+  logic thd_agrees;  // third TX equal to the delayed main TX, ahead of an agreed edge
+  logic thd_recessive;
 
-  assign edge_next_pair = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) & own_frame_next;
-  assign edge_next_vote = edge_next_pair & (thd_tx_i == main_dly);
+  assign edge_next  = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) & own_frame_next;
+  assign thd_agrees = thd_tx_i == main_dly;
 
   always_comb begin
     for (int index = 0; index < 2; index++) begin
       unique case (state_d)
-        ST_SPLIT: pair_table_d[index] = main_dly_next;
-        ST_ARMED: pair_table_d[index] = main_dly_next | index[0];
-        ST_BLOCKED: pair_table_d[index] = ~edge_next_pair | (index[0] != main_dly_next);
-        ST_FLAG: pair_table_d[index] = 1'b0;
-        default: pair_table_d[index] = 1'b1;
+        ST_SPLIT: begin
+          chk_table_d[index] = main_dly_next;
+          thd_table_d[index] = 1'b0;
+        end
+        ST_ARMED: begin
+          chk_table_d[index] = main_dly_next | index[0];
+          thd_table_d[index] = index[0];
+        end
+        ST_BLOCKED: begin
+          chk_table_d[index] = ~edge_next | (index[0] != main_dly_next);
+          thd_table_d[index] = ~thd_agrees | (index[0] != main_dly_next);
+        end
+        ST_FLAG: begin
+          chk_table_d[index] = 1'b0;
+          thd_table_d[index] = 1'b0;
+        end
+        default: begin
+          chk_table_d[index] = 1'b1;
+          thd_table_d[index] = 1'b0;
+        end
       endcase
     end
   end
 
-  always_comb begin
-    for (int index = 0; index < 4; index++) begin
-      unique case (state_d)
-        ST_SPLIT: vote_table_d[index] = main_dly_next;
-        ST_ARMED: vote_table_d[index] = main_dly_next | index[0] | index[1];
-        ST_BLOCKED:
-        vote_table_d[index] = ~edge_next_vote | (index[0] != main_dly_next) |
-            (index[1] != main_dly_next);
-        ST_FLAG: vote_table_d[index] = 1'b0;
-        default: vote_table_d[index] = 1'b1;
-      endcase
-    end
-  end
-
-  assign txd_table = voting ? vote_table_q : {2{pair_table_q}};
-  assign txd_o = txd_table[{thd_tx_i, chk_tx_i}];
+  assign thd_recessive = voting & thd_table_q[thd_tx_i];
+  assign txd_o = chk_table_q[chk_tx_i] | thd_recessive;
 
   assign disagree_o = (disagree_q ^ inject_armed_q) | (disagree_thd_q ^ inject_thd_armed_q);
   assign repeat_o = repeat_q;
