@@ -399,12 +399,12 @@ module flm_can_guardian
   end
 
   // TXD GATE
-  // TXD is prepared a clock ahead for each value of the checker TX, and what the third copy
-  // adds for each of its values. The third copy's part is enabled by the mode of the clock
-  // itself, because the mode can change at the edge after the tables were loaded. TXD is then
-  // recessive where either table says so, which keeps the checker and third TX two cells from
-  // the pin. A flag that waits in Blocked starts at an agreed edge of the next clock, which the
-  // delayed main TX announces and the other copies complete.
+  // TXD is prepared a clock ahead for each value of the checker TX, and the third copy's part
+  // for each of its values. That part is enabled by the mode of the clock itself, because the
+  // mode can change at the edge after the tables were loaded. TXD is recessive where either
+  // table says so, so the checker and third TX each pass a 2:1 mux and the OR to the pin. A
+  // flag that waits in Blocked starts at an agreed edge of the next clock, which the delayed
+  // main TX announces and the other copies complete.
   logic edge_next;
   logic thd_agrees;  // third TX equal to the delayed main TX, ahead of an agreed edge
   logic thd_recessive;
