@@ -99,7 +99,7 @@ CanResult vote_can_upsets(const HarnessOptions& options, int kbit, int data_kbit
   const uint64_t nominal = uint64_t(rates.nominal.clocks());
 
   setup(h, bench, c);
-  c.expect(h.set_mode(MODE_VOTING, 400000), "voting mode entered");
+  c.expect(h.set_mode(MODE_VOTE, 400000), "voting mode entered");
   c.expect((h.read_reg(reg::MODE) & FLM_MODE_MASK) == 3, "MODE reads voting");
   // the entry reset every copy, which take part in frames once they have integrated
   h.run((IDLE_BITS + 1) * nominal);
@@ -228,8 +228,8 @@ CanResult vote_entry_exit_frames(const HarnessOptions& options, const std::strin
     Mode from, to;
   };
   const std::vector<Change> changes = {
-      {MODE_ROLLBACK, MODE_VOTING},    {MODE_VOTING, MODE_ROLLBACK}, {MODE_FAIL_SILENT, MODE_VOTING},
-      {MODE_VOTING, MODE_FAIL_SILENT}, {MODE_SPLIT, MODE_VOTING},    {MODE_VOTING, MODE_SPLIT},
+      {MODE_ROLLBACK, MODE_VOTE},    {MODE_VOTE, MODE_ROLLBACK}, {MODE_FAIL_SILENT, MODE_VOTE},
+      {MODE_VOTE, MODE_FAIL_SILENT}, {MODE_SPLIT, MODE_VOTE},    {MODE_VOTE, MODE_SPLIT},
   };
   static const char* const names[] = {"fail-silent", "rollback", "split", "voting"};
   std::vector<FdFrame> frames;
@@ -237,7 +237,7 @@ CanResult vote_entry_exit_frames(const HarnessOptions& options, const std::strin
     const Change& m = changes[n];
     const std::string name = std::string(names[m.from]) + " to " + names[m.to];
     if (h.mode != m.from) c.expect(h.set_mode(m.from, 400000), name + ": " + names[m.from] + " entered");
-    bench.voting = h.mode == MODE_VOTING;
+    bench.voting = h.mode == MODE_VOTE;
     const bool ready = h.mode == m.from && (h.mode == MODE_SPLIT || channel_ready(h, 0, 0, 400 * nominal));
     if (!c.expect(ready, name + ": channel not ready")) break;
     const size_t flags = h.flag_starts[0].size(), d_before = h.disagree_cycles[0].size();
@@ -250,7 +250,7 @@ CanResult vote_entry_exit_frames(const HarnessOptions& options, const std::strin
     h.run(10 * nominal);
     // MODE is written ten bits into the frame, and the change completes after it.
     c.expect(h.set_mode(m.to, 800000), name + ": " + names[m.to] + " entered");
-    bench.voting = h.mode == MODE_VOTING;
+    bench.voting = h.mode == MODE_VOTE;
     h.run_until(400 * nominal, [&] { return bench.settled(0) && receiver.received.size() > got; });
     h.run(12 * nominal);
     const size_t read = count(receiver.received, frame, got);
