@@ -29,7 +29,6 @@ constexpr int CAN_RESET_BIT_CLOCKS = 80;  // CAN_BTc reset value, 1 Mbit/s
 enum Slice { S_AW, S_AR, S_W, S_READY, S_TCM, S_RETIRE, S_CAN, S_CKPT, S_STATE, NUM_FAULT_SLICES };
 extern const char* const SLICE_NAMES[NUM_FAULT_SLICES];
 
-// Voting is MODE_VOTE here, because test files define MODE_VOTING of their own.
 enum Mode { MODE_FAIL_SILENT = 0, MODE_ROLLBACK = 1, MODE_SPLIT = 2, MODE_VOTE = 3 };
 
 enum Half { HALF_MAIN, HALF_CHECKER, HALF_THIRD, NUM_HALVES };
