@@ -7,17 +7,17 @@ module flm_can_guardian
   input  logic               clk_i,
   input  logic               rst_ni,
   input  flm_mode_e          mode_i,
-  input  logic               clear_i,        // lockstep entry
+  input  logic               clear_i,           // lockstep entry
   input  logic               fatal_i,
   input  can_timing_t        timing_i,
   input  can_timing_t        data_timing_i,
   input  logic        [31:0] ftti_i,
-  input  logic               inject_i,       // self-test, inverts the checker TX at its compare
-  input  logic               inject_thd_i,   // self-test, inverts the third TX at its compare
+  input  logic               inject_i,          // self-test, inverts the checker TX at its compare
+  input  logic               inject_thd_i,      // self-test, inverts the third TX at its compare
   input  logic               main_tx_i,
   input  logic               chk_tx_i,
-  input  logic               thd_tx_i,       // compared in voting only
-  input  logic               rxd_i,          // synchronized RXD
+  input  logic               thd_tx_i,          // compared in voting only
+  input  logic               rxd_i,             // synchronized RXD
   output logic               txd_o,
   output logic               disagree_o,
   output logic               repeat_o,
@@ -25,8 +25,9 @@ module flm_can_guardian
   output logic               bus_idle_o,
   output logic               armed_o,
   output logic               st_disagree_o,
-  output logic               st_compare_o,
-  output logic               restart_o       // protocol restart of the main copy
+  output logic               st_compare_o,      // injected input, else main and checker
+  output logic               st_compare_thd_o,
+  output logic               restart_o          // protocol restart of the main copy
 );
 
   localparam int unsigned Stagger = Cfg.stagger;
@@ -61,15 +62,17 @@ module flm_can_guardian
   logic [Stagger-1:0] rx_dly_q;  // RXD as the checker copy sees it
   logic pass_q;  // TXD follows the main copy
   logic gate_q;  // TXD also needs the checker copy
-  logic [3:0] txd_table_q;  // next TXD for each {third, checker} TX
-  logic [3:0] txd_table_d;
+  logic [1:0] chk_table_q;  // next TXD for each checker TX
+  logic [1:0] chk_table_d;
+  logic [1:0] thd_table_q;  // next recessive TXD for each third TX, in voting
+  logic [1:0] thd_table_d;
   logic txd_q;
-  logic voting_q;  // voting in the previous clock
   logic disagree_q;  // main and checker compare while Armed, self-test injection included
   logic disagree_thd_q;  // main and third compare while Armed, self-test injection included
   logic inject_armed_q;  // injections into an Armed compare
   logic inject_thd_armed_q;
-  logic compare_q;  // compare ahead of the state gating
+  logic compare_q;  // compare of the injected input ahead of the state gating
+  logic compare_thd_q;  // main and third compare ahead of the state gating
   logic repeat_q;
   logic restart_q;
   logic chk_last_q;
@@ -103,12 +106,11 @@ module flm_can_guardian
   // TX. A self-test injection inverts its input at its own compare and goes through that
   // compare's disagreement register. The state machine, the repeat check and the report take
   // it out again with a known value, so they follow the copies alone.
-  logic mode_voting;
-  logic voting;  // third copy compared
+  logic voting;  // third copy compared, gated and in the agreed edges
   logic inject_thd;
   logic differ_chk;
   logic differ_thd;
-  logic differ;  // the injected compare, or both
+  logic differ;  // compare of the injected input
   logic lockstep;
   logic armed;
   logic detect_chk;
@@ -117,11 +119,7 @@ module flm_can_guardian
   logic inject_thd_armed;
   logic disagree;  // copies disagree while Armed
 
-  // The third copy is compared from the second clock of voting and dropped in the first clock
-  // after it, so the TXD gate, which is prepared a clock ahead, always takes every copy that
-  // the compare takes.
-  assign mode_voting = mode_i == MODE_VOTING;
-  assign voting = voting_q & mode_voting;
+  assign voting = mode_i == MODE_VOTING;
   assign inject_thd = inject_thd_i & voting;
   assign differ_chk = main_dly ^ (chk_tx_i ^ inject_i);
   assign differ_thd = voting & (main_dly ^ (thd_tx_i ^ inject_thd));
@@ -133,15 +131,7 @@ module flm_can_guardian
   assign inject_thd_armed = armed & inject_thd;
   assign disagree = (detect_chk ^ inject_armed) | (detect_thd ^ inject_thd_armed);
 
-  always_comb begin
-    if (inject_thd) begin
-      differ = differ_thd;
-    end else if (inject_i) begin
-      differ = differ_chk;
-    end else begin
-      differ = differ_chk | differ_thd;
-    end
-  end
+  assign differ = inject_thd ? differ_thd : differ_chk;
 
   // BIT TIMING
   // The bit timing is that of the transmitting copies as seen at TXD. It receives RXD late by
@@ -184,7 +174,7 @@ module flm_can_guardian
   assign chk_edge = (chk_tx_i ^ chk_last_q) & (main_dly == chk_tx_i);
   assign thd_edge = (thd_tx_i ^ thd_last_q) & (main_dly == thd_tx_i);
   assign tx_edge = (main_dly ^ main_last) &
-      ((state_q == ST_SPLIT) | (chk_edge & (thd_edge | ~voting_q))) & follow;
+      ((state_q == ST_SPLIT) | (chk_edge & (thd_edge | ~voting))) & follow;
 
   flm_can_bittiming u_bittiming (
     .clk_i           (clk_i),
@@ -374,14 +364,15 @@ module flm_can_guardian
       window_q <= '0;
       pass_q <= 1'b0;
       gate_q <= 1'b0;
-      txd_table_q <= '1;
+      chk_table_q <= '1;
+      thd_table_q <= '0;
       txd_q <= 1'b1;
-      voting_q <= 1'b0;
       disagree_q <= 1'b0;
       disagree_thd_q <= 1'b0;
       inject_armed_q <= 1'b0;
       inject_thd_armed_q <= 1'b0;
       compare_q <= 1'b0;
+      compare_thd_q <= 1'b0;
       repeat_q <= 1'b0;
       restart_q <= 1'b0;
     end else begin
@@ -392,14 +383,15 @@ module flm_can_guardian
       window_q <= window_d;
       pass_q <= state_d == ST_SPLIT || state_d == ST_ARMED;
       gate_q <= state_d == ST_ARMED;
-      txd_table_q <= txd_table_d;
+      chk_table_q <= chk_table_d;
+      thd_table_q <= thd_table_d;
       txd_q <= txd_o;
-      voting_q <= mode_voting;
       disagree_q <= detect_chk;
       disagree_thd_q <= detect_thd;
       inject_armed_q <= inject_armed;
       inject_thd_armed_q <= inject_thd_armed;
       compare_q <= differ;
+      compare_thd_q <= differ_thd;
       // The window holds FTTI+1-k in cycle D+k, so a value above one means k < FTTI.
       repeat_q <= disagree && window_q[31:1] != '0;
       restart_q <= state_q == ST_HELD && state_d == ST_RESTART;
@@ -407,38 +399,57 @@ module flm_can_guardian
   end
 
   // TXD GATE
-  // TXD is prepared a clock ahead for each value of the checker and third TX, which then reach
-  // the pin through a 4:1 mux. A flag that waits in Blocked starts at an agreed edge of the
-  // next clock, which the delayed main TX announces and the other copies complete.
+  // TXD is prepared a clock ahead for each value of the checker TX, and the third copy's part
+  // for each of its values. That part is enabled by the mode of the clock itself, because the
+  // mode can change at the edge after the tables were loaded. TXD is recessive where either
+  // table says so, so the checker and third TX each pass a 2:1 mux and the OR to the pin. A
+  // flag that waits in Blocked starts at an agreed edge of the next clock, which the delayed
+  // main TX announces and the other copies complete.
   logic edge_next;
+  logic thd_agrees;  // third TX equal to the delayed main TX, ahead of an agreed edge
+  logic thd_recessive;
 
-  assign edge_next = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) &
-      ((thd_tx_i == main_dly) | ~mode_voting) & own_frame_next;
+  assign edge_next  = (main_dly_next ^ main_dly) & (chk_tx_i == main_dly) & own_frame_next;
+  assign thd_agrees = thd_tx_i == main_dly;
 
   always_comb begin
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < 2; index++) begin
       unique case (state_d)
-        ST_SPLIT: txd_table_d[index] = main_dly_next;
-        ST_ARMED: txd_table_d[index] = main_dly_next | index[0] | (index[1] & mode_voting);
-        ST_BLOCKED:
-        txd_table_d[index] = ~edge_next | (index[0] != main_dly_next) |
-            (mode_voting & (index[1] != main_dly_next));
-        ST_FLAG: txd_table_d[index] = 1'b0;
-        default: txd_table_d[index] = 1'b1;
+        ST_SPLIT: begin
+          chk_table_d[index] = main_dly_next;
+          thd_table_d[index] = 1'b0;
+        end
+        ST_ARMED: begin
+          chk_table_d[index] = main_dly_next | index[0];
+          thd_table_d[index] = index[0];
+        end
+        ST_BLOCKED: begin
+          chk_table_d[index] = ~edge_next | (index[0] != main_dly_next);
+          thd_table_d[index] = ~thd_agrees | (index[0] != main_dly_next);
+        end
+        ST_FLAG: begin
+          chk_table_d[index] = 1'b0;
+          thd_table_d[index] = 1'b0;
+        end
+        default: begin
+          chk_table_d[index] = 1'b1;
+          thd_table_d[index] = 1'b0;
+        end
       endcase
     end
   end
 
-  assign txd_o = txd_table_q[{thd_tx_i, chk_tx_i}];
+  assign thd_recessive = voting & thd_table_q[thd_tx_i];
+  assign txd_o = chk_table_q[chk_tx_i] | thd_recessive;
 
   assign disagree_o = (disagree_q ^ inject_armed_q) | (disagree_thd_q ^ inject_thd_armed_q);
   assign repeat_o = repeat_q;
   assign mask_o = recover_q;
   assign bus_idle_o = bus_idle;
   assign armed_o = gate_q;
-  assign st_disagree_o = inject_thd_armed_q ? disagree_thd_q :
-      inject_armed_q ? disagree_q : disagree_q | disagree_thd_q;
+  assign st_disagree_o = inject_thd_armed_q ? disagree_thd_q : disagree_q;
   assign st_compare_o = compare_q;
+  assign st_compare_thd_o = compare_thd_q;
   assign restart_o = restart_q;
 
   // ASSERTIONS
@@ -456,7 +467,7 @@ module flm_can_guardian
 
   a_every_copy_dominant :
   assert property (!txd_o && state_q != ST_SPLIT && state_q != ST_FLAG && !flag_edge |->
-      !main_dly && !chk_tx_i && (!voting_q || !thd_tx_i));
+      !main_dly && !chk_tx_i && (!voting || !thd_tx_i));
 
   a_third_ignored :
   assert property (!voting |-> !differ_thd && !detect_thd && !inject_thd_armed);
@@ -474,7 +485,7 @@ module flm_can_guardian
   a_txd_gate :
   assert property (txd_o == ((state_q == ST_FLAG || flag_edge) ? 1'b0 :
       (state_q == ST_SPLIT) ? main_dly :
-      (state_q == ST_ARMED) ? main_dly | chk_tx_i | (voting_q & thd_tx_i) : 1'b1));
+      (state_q == ST_ARMED) ? main_dly | chk_tx_i | (voting & thd_tx_i) : 1'b1));
 
   a_disagree_pulse :
   assert property (disagree_o |=> !disagree_o);
@@ -508,6 +519,15 @@ module flm_can_guardian
 
   a_compare_registered :
   assert property ($past(rst_ni) |-> compare_q == $past(differ));
+
+  a_third_compare_registered :
+  assert property ($past(rst_ni) |-> compare_thd_q == $past(differ_thd));
+
+  a_injected_compare :
+  assert property ($past(rst_ni) && $past(inject_thd_armed) |-> st_disagree_o == $past(differ_thd));
+
+  a_one_injection :
+  assert property (!(inject_i && inject_thd));
 
   a_disagree_register_armed :
   assert property (disagree_q || disagree_thd_q |-> $past(armed));
@@ -567,6 +587,13 @@ module flm_can_guardian
 
   c_voting_flag_at_edge :
   cover property (flag_edge && voting);
+
+  // Third copy dropped and taken up with a frame on the bus
+  c_voting_exit_third_differs :
+  cover property ($past(voting) && !voting && armed && thd_tx_i != main_dly);
+
+  c_voting_entry_armed :
+  cover property (!$past(voting) && voting && armed && !txd_o);
 
   // Disagreement in each field of a frame
   for (genvar f = int'(CAN_FIELD_SOF); f <= int'(CAN_FIELD_TAIL); f++) begin : g_field_cover
