@@ -360,10 +360,6 @@ checks.
   cycle. `top/can_ack_125k`, `top/can_ack_500k` and `top/can_ack_1m` fail on that case
   alone, in which the copies end their last intermission bit early as after a
   resynchronization that the channel did not see, and stay in the known failures.
-- The voting tests of the CAN copies (`top/vote_can_upsets_125k`, `_500k`, `_1m`, `_1m_8m`
-  and `top/vote_entry_exit_frames`) pass every CAN check, but fail on the block's
-  assertion `a_compare_in_lockstep` of fault collection, which fires for nine cycles
-  around cycle 885 in their setup, before the entry into voting.
 - After a lockstep entry in the middle of a data phase the own frame goes on until the bus
   is between frames, so a Held channel neither resynchronizes on the bus nor follows the
   copies until then.
