@@ -240,11 +240,12 @@ class VoteRun {
     h_.run_until(20, [&] { return h_.cycle() > d + PIN_LATENCY + 1; });
     for (const CommitRecord& c : h_.commits)
       if (bench_.commit_cycle(c) <= d + 2) committed = c.index;
+    // Every event forces an edge in its D+3. An earlier event's pattern may still
+    // invert the pin before it, so the latency is 3 when that edge is there.
     for (uint64_t edge : h_.err_edges)
-      if (edge > d) {
-        e.latency = int(edge - d);
-        break;
-      }
+      if (edge > d && e.latency < 0) e.latency = int(edge - d);
+    if (std::find(h_.err_edges.begin(), h_.err_edges.end(), d + PIN_LATENCY) != h_.err_edges.end())
+      e.latency = PIN_LATENCY;
     check_.expect(e.latency == PIN_LATENCY, name + ": mismatch-to-pin latency " + std::to_string(e.latency) +
                                                  " cycles, expected 3 (" + VOTE_OUTCOME_NAMES[int(e.want)] + ")");
     const uint64_t pin = d + PIN_LATENCY;
@@ -741,6 +742,19 @@ VoteResult vote_remaining_mismatch(const HarnessOptions& options) {
   uint32_t diff[3] = {0, 0, 1u << S_RETIRE};
   Event e = run.follow("third retire.pc[6] " + num(gap) + " cycles after the checker's outvote", d2, diff);
   check.expect(e.want == VoteOutcome::ROLLBACK, "the model predicts " + std::string(VOTE_OUTCOME_NAMES[int(e.want)]));
+  // the outvote's pattern, restarted by the rollback's event in its D+3
+  if (e.recovered) {
+    PinModel pin;
+    pin.event(first.d + PIN_LATENCY, PinModel::Kind::RECOVERABLE);
+    pin.event(d2 + PIN_LATENCY, PinModel::Kind::RECOVERABLE);
+    pin.released(e.release);
+    std::vector<uint64_t> seen = h.err_edges_from(first.d + 1);
+    bool same = seen == pin.edges(h.cycle() - 1, 0, false) || seen == pin.edges(h.cycle() - 1, 0, true);
+    std::string text = "err_o edges";
+    for (size_t i = 0; i < seen.size() && i < 12; i++) text += " " + num(seen[i]);
+    check.expect(same, text + ", expected the outvote's pattern from " + num(first.d + PIN_LATENCY) +
+                           " restarted in " + num(d2 + PIN_LATENCY));
+  }
   // the rollback restores the checkpoint committed before the outvote
   check.expect(h.commits.size() == last_commit, "a checkpoint committed between the outvote and the rollback");
   check.expect(!h.main_restored.empty() && h.main_restored.back()[STATE_INDEX] == committed_index,
