@@ -732,7 +732,7 @@ void Harness::watch_can() {
     uint64_t bit = can_bit_clocks_[c];
     // In voting TXD is dominant only while all three copies are, and a third copy
     // that differs is a disagreement like the checker's.
-    const int thd_tx = mode == MODE_VOTE ? int((thd_can_tx >> c) & 1) : chk_tx[c];
+    const int thd_tx = mode == MODE_VOTING ? int((thd_can_tx >> c) & 1) : chk_tx[c];
     int gated = main_dly[c] | chk_tx[c] | thd_tx;
     bool differ = main_dly[c] != chk_tx[c] || main_dly[c] != thd_tx;
     bool main_restart = (main_ctl.restart >> c) & 1;

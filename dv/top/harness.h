@@ -29,8 +29,7 @@ constexpr int CAN_RESET_BIT_CLOCKS = 80;  // CAN_BTc reset value, 1 Mbit/s
 enum Slice { S_AW, S_AR, S_W, S_READY, S_TCM, S_RETIRE, S_CAN, S_CKPT, S_STATE, NUM_FAULT_SLICES };
 extern const char* const SLICE_NAMES[NUM_FAULT_SLICES];
 
-// Voting is MODE_VOTE here, because test files define MODE_VOTING of their own.
-enum Mode { MODE_FAIL_SILENT = 0, MODE_ROLLBACK = 1, MODE_SPLIT = 2, MODE_VOTE = 3 };
+enum Mode { MODE_FAIL_SILENT = 0, MODE_ROLLBACK = 1, MODE_SPLIT = 2, MODE_VOTING = 3 };
 
 enum Half { HALF_MAIN, HALF_CHECKER, HALF_THIRD, NUM_HALVES };
 extern const char* const HALF_NAMES[NUM_HALVES];
@@ -238,7 +237,7 @@ class Harness {
   bool main_in_reset() const { return !main_rst_n_; }
   bool thd_in_reset() const { return !thd_rst_n_; }
   // writes are held to their commit and the pair rolls back
-  bool rollback_like() const { return mode == MODE_ROLLBACK || mode == MODE_VOTE; }
+  bool rollback_like() const { return mode == MODE_ROLLBACK || mode == MODE_VOTING; }
   // what the third half drove in the cycle just run, after any flips
   struct ThirdPorts {
     AxiReq axi;

@@ -183,7 +183,7 @@ bool enter_voting(Check& check, Harness& h, uint32_t timer = CKPT_CYCLES) {
   h.configure_windows();
   h.write_reg(reg::CKPT_TIMER, timer);
   h.write_reg(reg::IRQ_ENABLE, IRQ_EVERY);
-  if (!check.expect(h.set_mode(MODE_VOTE, ENTRY_LIMIT), "voting not entered within " + num(ENTRY_LIMIT) + " cycles"))
+  if (!check.expect(h.set_mode(MODE_VOTING, ENTRY_LIMIT), "voting not entered within " + num(ENTRY_LIMIT) + " cycles"))
     return false;
   uint64_t retired = h.thd_retired;
   bool running = h.run_until(3000, [&] { return h.thd_retired > retired + 10 && h.main_retired > 10; });
@@ -1055,7 +1055,7 @@ VoteResult vote_mode_changes(const HarnessOptions& options) {
   h.configure_windows();
   h.write_reg(reg::CKPT_TIMER, CKPT_CYCLES);
   wait_running(h);
-  const Mode sequence[] = {MODE_VOTE, MODE_ROLLBACK, MODE_VOTE, MODE_SPLIT, MODE_VOTE,
+  const Mode sequence[] = {MODE_VOTING, MODE_ROLLBACK, MODE_VOTING, MODE_SPLIT, MODE_VOTING,
                            MODE_FAIL_SILENT, MODE_ROLLBACK, MODE_SPLIT, MODE_ROLLBACK};
   const char* names[] = {"fail-silent", "rollback", "split", "voting"};
   Mode from = MODE_FAIL_SILENT;
@@ -1072,7 +1072,7 @@ VoteResult vote_mode_changes(const HarnessOptions& options) {
     uint64_t thd_run = h.thd_run_cycles, thd_retired = h.thd_retired, retired = h.main_retired;
     h.run(2000);
     check.expect(h.main_retired > retired + 100, name + ": the main does not run");
-    if (to == MODE_VOTE) {
+    if (to == MODE_VOTING) {
       check.expect(h.thd_run_cycles >= thd_run + 2000 && h.thd_retired > thd_retired + 100,
                    name + ": the third half does not run (" + num(h.thd_retired - thd_retired) + " retired)");
     } else {
@@ -1139,7 +1139,7 @@ VoteResult vote_reset_in_resync(const HarnessOptions& options) {
   check.expect(h.thd_run_cycles == thd_run, "thd_rst_no high after reset in fail-silent mode");
   // voting again
   h.configure_windows();
-  check.expect(h.set_mode(MODE_VOTE, ENTRY_LIMIT), "voting not entered after the reset");
+  check.expect(h.set_mode(MODE_VOTING, ENTRY_LIMIT), "voting not entered after the reset");
   uint64_t retired = h.thd_retired;
   h.run(3000);
   check.expect(h.thd_retired > retired + 100, "the third half does not run after voting is entered again");
@@ -1217,8 +1217,8 @@ VoteResult vote_stall(const HarnessOptions& options) {
               100.0 * double(stores) / double(split.main_log.insns.size()));
   uint64_t base = retire_from_start(split, MODE_SPLIT, count);
   uint64_t third = voting.thd_retired;
-  uint64_t logged = retire_from_start(voting, MODE_VOTE, count);
-  check.expect(voting.mode == MODE_VOTE, "voting not entered");
+  uint64_t logged = retire_from_start(voting, MODE_VOTING, count);
+  check.expect(voting.mode == MODE_VOTING, "voting not entered");
   check.expect(voting.thd_retired > third + count / 2, "the third half did not run beside the main");
   if (!base || !logged) {
     std::printf("undo-logging stall in voting: not measured, the %s run did not retire %" PRIu64 " instructions\n",

@@ -307,11 +307,6 @@ checks.
 
 ## Known issues
 
-- The 15 top-level tests of the voting mode's fault handling (`top/vote_faults_each_half` to
-  `top/vote_stall` in `TOP_TESTS`) fail, because the fault collection assertion
-  `a_compare_in_lockstep` fails in the nine cycles from the CAN copy reset of every entry into
-  voting. Every check of the tests themselves passed at seed 1. They are listed in
-  `dv/known_failures.txt`.
 - The layout is not signed off, after two attempts. The sign-off runs of the floorplan, the
   reduced top and the commit buffer alone at full size, ran on the release 1.0 RTL
   (20d7726) from one configuration and one SDC, with the antenna repair on the global route
