@@ -13,10 +13,16 @@ that held two detailed routes of four threads each for most of the time:
   767 s beside it, and the coverage report on that run's data passed (line 98.9 %, branch
   99.2 %, all 72 cover points hit). The mutant stage ran all 76 rows in 1,725 s: 73
   killed, and M052, M076 and M095 survived. M095 was not yet waived in that clone, so the
-  run ended in FAIL on it alone, and it is now waived as equivalent. The whole run took
-  3,186 s and 179 minutes of CPU. An earlier clean-clone run of the same RTL
-  without the comparator testbench's port fix failed that testbench's build, which the
-  fix corrects.
+  run ended in FAIL on it alone, and it is now proved equivalent (see `Mutants`_). The
+  whole run took 3,186 s and 179 minutes of CPU. An earlier clean-clone run of the same
+  RTL without the comparator testbench's port fix failed that testbench's build, which
+  the fix corrects.
+- ``make mutants JOBS=2``, after ``make unit-<name>`` of the seven unit testbenches, on the
+  RTL before the voting mode types (d36569e), on a machine that held two layout runs: 73 of
+  76 rows killed, M076 and M095 proved equivalent by eqy, and M052 waived, in 1,614 s and
+  2,367 s of CPU. See `Mutants`_ for the figures before and after the changes to that
+  stage. On the current RTL, where four rows have left the table with their lines, only
+  the two proofs ran again (``scripts/mutants.py prove M076 M095``), and both passed.
 - ``make synth``: 64,116 cells and 8 macros, 2.00 mm2. Setup is met at the slow corner with
   ideal clocks (+0.222 ns, the guardians +1.818 ns). Hold is met at the fast corner
   (+0.020 ns) after the repair of the unplaced netlist inserted 1,347 delay buffers. The
@@ -926,6 +932,105 @@ done faults below.
      - Stage FIFO read by the write index instead of the read index
      - ``a_w_order`` and ``a_w_stable`` fail, after the design's own
        ``a_staged_before_w``
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants.tsv`` to its own copy of the tree and runs
+the row's unit testbench on that copy, ``JOBS`` rows at a time. The rows are deliberate
+test bugs and never reach the tree itself. Three measures keep the stage small:
+
+- Every copy starts from the objects of the test stage's build of its testbench, and only
+  the generated files that its change alters are compiled again. A copy builds in the same
+  folder below its root as the tree does, so that its generated makefile matches the one
+  of the test build.
+- The commit buffer's testbench is verilated without Verilator's gate pass and compiled
+  at ``-O0``. The gate pass took about nine tenths of its verilation (about 50 s of CPU on
+  a loaded machine, 5 s without it). Without the pass, 24 of the 33 commit buffer rows
+  change one to four generated files, and 9 change the model's class header, which
+  compiles every file again. That whole compile takes about 120 s of CPU at ``-O0`` and
+  290 s at ``-O1``, and a run at ``-O0`` about 10 s instead of 2 s.
+- A mutant's run stops at the first FAIL line of its testbench. A survivor runs to the
+  end. A base whose binary is that of the test build takes that build's result and is not
+  run again (``UNIT_SAME_RUN`` in ``scripts/unit_test.sh``), and so does a mutant whose
+  binary comes out the same as its base's.
+
+A survivor counts as equivalent only where eqy proves it. The proof of row M<n> is
+``formal/mutant_m<n>.eqy``. ``scripts/mutants.py`` copies the RTL twice and applies the row of
+the table to the gate copy, so the proof follows its line when the line moves, and the
+row leaves the table only when its line is gone. Both copies start from the same register
+values and take reset in any cycle. The SAT strategy takes the partitions it can prove,
+and PDR the rest. A partition left unproved, an eqy error or a time-out
+(``MUTANT_PROOF_TIMEOUT``, 1,800 s) fails the stage like a survivor without a waiver.
+``scripts/mutants.py prove M095`` runs one proof on its own. At most two survivors may be
+waived with a written reason and no proof, and the stage fails on a third.
+
+.. list-table:: Mutant proofs
+   :header-rows: 1
+   :widths: 8 30 32 18 12
+
+   * - Row
+     - Fault
+     - Match points
+     - Result
+     - Run time
+   * - M076
+     - Slot store, the header-ready flag cleared on every tag but the first header tag
+     - Ports and registers, except ``hdr_ready_q``, the issue state and the read pipeline
+       tags
+     - Proved, 629 partitions by SAT and 46 by PDR
+     - 208 s, 139 s of CPU
+   * - M095
+     - Frame tracker, ``previous_q`` reset to 0
+     - Ports and registers, except ``previous_q`` and ``in_frame_q``, with ``in_frame_o``
+       sticky
+     - Proved, 8 partitions, the merged one by PDR
+     - 5 s
+
+``in_frame_o`` is the same net as ``in_frame_q``. Without the sticky rule the partitions
+that read it took it as a free input, and eqy reported a false difference of the previous
+bit outside a frame. As a check of the setup, we applied a change that is not equivalent
+(the previous bit stored inverted) to the same tracker, and eqy failed on it. The proof
+reads ``flm_pkg.sv`` and ``flm_can_tracker.sv`` only, so a tracker that instantiates another
+module will fail it until that file is added.
+
+M052 stays waived by its written reason. The mutant changes ``fatal_seen_o`` of fault
+collection after a fatal fault, so a proof over that unit alone must fail, and its reader
+is the commit buffer. We did not attempt a proof over the two together.
+
+Stage cost
+~~~~~~~~~~
+
+We measured the stage on the 8-core machine while it held two layout runs, on two job
+slots, with ``/usr/bin/time`` for a whole run and the shell's ``times`` for each row (which
+``scripts/mutants.py`` prints). Processor time grows with the load of this machine. The
+same ``can_fd`` run took 209 s of CPU at a load near 23 and 147 s near 17, so two runs at
+different times differ by about that much.
+
+.. list-table:: Mutant stage before and after its changes
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Work
+     - Before
+     - After
+   * - Ten rows (eight of the commit buffer, two of the CAN FD testbench) and their two
+       bases, one run each
+     - 1,480 s of CPU, 1,213 s
+     - 615 s of CPU, 434 s
+   * - The whole stage, 76 rows and the two proofs
+     - not run
+     - 2,367 s of CPU, 1,614 s
+   * - Build and run of the commit buffer testbench in the test stage
+     - 234 s of CPU, 177 s
+     - 96 s of CPU, 56 s
+
+In the run of ten rows after the changes the CAN FD base still ran (154 s), because its
+test build came from the earlier script and had no result to share. Before the changes
+the three of those rows that compile the whole commit buffer model took 288 to 332 s of
+CPU each, and after them 80 to 115 s. In the whole stage after the changes, the 33 commit
+buffer rows took 1,067 s of CPU together, and the nine of them that compile the whole
+model 62 to 108 s each.
 
 Cover points
 ------------

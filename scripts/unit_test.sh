@@ -29,29 +29,29 @@ mkdir -p "$dir"
 coverage=${coverage:-$dir/coverage.dat}
 rm -f "$coverage"
 
+# UNIT SETTINGS
+# They apply to every build of a testbench, so that its test, coverage and mutant builds
+# keep sharing objects. The model is optimised lightly, with -O1 and -O0 for the code that
+# runs once. It compiles faster than at the default -Os and runs no slower on these
+# testbenches.
+verilator_options=()
+optimize=(OPT_FAST=-O1 OPT_SLOW=-O0)
+case $unit in
+  commit_buf)
+    # Verilator's gate pass took nine tenths of this testbench's verilation (about 50 s of
+    # CPU), which every mutant repeats. The run takes seconds, so the model is compiled
+    # without optimisation, which takes a whole compile from about 290 s to 120 s of CPU.
+    verilator_options=(-fno-gate)
+    optimize=(OPT_FAST=-O0 OPT_SLOW=-O0)
+    ;;
+esac
+
 # An earlier build of the same testbench in UNIT_REUSE lends its objects. Generated
 # files that came out the same get its time stamps back, so only the changed ones
 # are compiled again. The include and hook paths are relative, so that the generated
 # makefile does not name the tree, because a changed makefile compiles the run-time
 # library again. The generated files are not merged into groups, so a mutant compiles
 # again only the files that its change alters.
-# The model is optimised lightly, with -O1 and -O0 for the code that runs once. It
-# compiles faster than at the default -Os and runs no slower on these testbenches.
-# UNIT SETTINGS
-# They apply to every build of a testbench, so that its test, coverage and mutant builds
-# keep sharing objects.
-verilator_options=()
-optimize=(OPT_FAST=-O1 OPT_SLOW=-O0)
-case $unit in
-  commit_buf)
-    # Verilator's gate pass took nine tenths of this testbench's 50 s of verilation, and
-    # without it most mutants change only one to four generated files instead of the
-    # class header. The run takes seconds, so the model is compiled without optimisation.
-    verilator_options=(-fno-gate)
-    optimize=(OPT_FAST=-O0 OPT_SLOW=-O0)
-    ;;
-esac
-
 build() {
   verilator --cc --exe --main --timing --assert -Wall -Wno-fatal "${verilator_options[@]}" \
     --coverage-line --coverage-user scripts/coverage_hook.cpp \

@@ -81,7 +81,7 @@ same checks also run one by one with `make lint test elab formal mutants coverag
 | `test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/top/`, each testbench built once with assertions, line coverage and cover points, and the mutants start from the objects of the unit builds |
 | `elab` | Yosys elaboration, failing on latches, logic loops and undriven or multiply driven nets |
 | `formal` | SymbiYosys proofs in `formal/` |
-| `mutants` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs, each applied to a copy) |
+| `mutants` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs, each applied to a copy), and the eqy proof of each survivor that has one in `formal/mutant_<id>.eqy` |
 | `coverage` | line and branch coverage of the RTL and the cover points, from the data of the test run; it fails on a failed test that is not a known failure, and on a missed cover point that the verification notes (Cover points) do not list with its reason |
 | `ci` | every CI stage above, with the proofs beside the others |
 | `model` | the Rumur protocol models in `dv/model/` (not part of CI) |
@@ -295,7 +295,7 @@ so the gate of the TCM forward path drives its pin directly.
 | Unit and top-level tests | 138 passed, 0 failed, no known failure (7 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 129 top-level tests at seed 1) | `make test` |
 | Formal proofs | 4 passed: guardian with the frame tracker and both parameter sets, and detection latency, proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped bit per held write among its page, page parity, error-burst flag and both copies of its split and finished flags, bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
-| Mutants | 76 rows on the current RTL, 73 killed, 3 survivors waived as equivalent: M052 by a written argument, M076 proved by `formal/mutant_m076.eqy`, M095 (the reset value of the tracker's previous bit, a row drawn over the CAN FD lines) by a written argument. Three waived rows are one more than the requirements allow | `make mutants` |
+| Mutants | 76 rows on the RTL before the voting mode types (d36569e), 73 killed, 3 survivors: M076 and M095 (the reset value of the tracker's previous bit) proved equivalent by eqy in the same run, M052 waived by a written argument. Four rows have left the table with their lines since, and the 72 left have not been run together on the current RTL, where both proofs pass again | `make mutants` |
 | Coverage with exclusions | line 98.9 %, branch 99.2 % (target 90 %), all 72 cover points of the test plan hit | `make coverage` |
 | Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
@@ -445,12 +445,17 @@ checks.
   held eight threads (lint 20 s, elab 50 s, test 1,381 s, mutants 1,725 s, coverage 10 s,
   formal 767 s beside them), against the half hour and 150 minutes of CPU we aim at, so a
   2-core machine may come close to the CI limit of 120 minutes. That run failed only on the
-  survivor M095, which is now waived. The cuts of this release (one build of each unit
-  testbench for tests, coverage and mutants, the stuck-bit harness copy linked from the
+  survivor M095, which is now proved equivalent. The cuts of this release (one build of each
+  unit testbench for tests, coverage and mutants, the stuck-bit harness copy linked from the
   main build's objects) took the unit builds from about 1,680 s to 870 s of CPU, but the
-  suite grew by 22 top-level tests, one unit testbench and six mutant rows. About half of
-  the commit buffer's mutants rebuild the whole model (250 to 290 s of CPU each), which is
-  now the largest single cost.
+  suite grew by 22 top-level tests, one unit testbench and six mutant rows. Since then the
+  commit buffer's testbench is built without Verilator's gate pass and at `-O0`, a mutant's
+  run stops at its first failure, and a base takes the test stage's result for the same
+  binary (verification notes, Mutants). On this machine under two layout runs, ten rows
+  with their bases took 1,480 s of CPU before these changes and 615 s after them, and the
+  whole `make mutants JOBS=2` took 1,614 s and 2,367 s of CPU (39 minutes) with both
+  proofs, on the RTL before the voting mode types. `make ci` has not been run again since,
+  so its new total is not known.
 - The commit buffer's write-side BMC with one flipped bit per held write took 1,800 s of
   wall-clock time at a load average near 20, so the task time-out of `make formal` is now
   2,700 s.
