@@ -687,9 +687,9 @@ synthesized netlist against this table.
      - Logic
    * - ``can_txd_o``
      - ``chk_can_tx_i``, ``thd_can_tx_i``
-     - 3
-     - Guardian TXD gate, which keeps the transmit delay exactly 2 clocks. The third copy's
-       TX takes part only in voting.
+     - 4
+     - Guardian TXD gate, which keeps the transmit delay exactly 2 clocks. The mode of the
+       same cycle enables the third copy's TX.
    * - ``tcm_mem_req_o.re``, ``tcm_mem_req_o.raddr``
      - ``main_tcm_req_i.valid``, ``main_tcm_req_i.addr``
      - 1
