@@ -2493,6 +2493,64 @@ The tests do not check a BRP change inside a data bit, a CAN_BTc write inside a 
 error passive nodes, overload frames, a loop delay other than 14 clocks, or sigrok-cli on
 these captures.
 
+Voting mode
+-----------
+
+The harness has a third core-half model that replays the checker's Spike commit log, takes
+the checker's outputs as its inputs, and is held in reset while ``thd_rst_no`` is low. A
+third set of CAN controller copies sees what the checker's copies see and drives
+``thd_can_tx_i``. Faults can be planted in any one of the three halves, by slice and field.
+The transaction-level model predicts an outvote, its resynchronization and a rollback from
+the specification (Voting), and after each resynchronization it checks TCM, architectural
+state and released writes against a run without the fault.
+
+.. list-table:: Voting tests at the top level
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``top/vote_faults_each_half``, ``top/vote_faults_random``
+     - Faults in each half and slice, by field and at random, with the pin edge at D+3 for
+       each, outvotes of the checker and the third half, and rollbacks for faults of the
+       main
+   * - ``top/vote_resync_bound_full``, ``top/vote_resync_in_ckpt``
+     - Resynchronization from the outvote with a full log and 96 words, and with the outvote
+       inside a running checkpoint, against the 400-cycle bound, with no write lost or
+       released twice
+   * - ``top/vote_main_fault_rollback``
+     - A fault of the main in voting, rolled back within 1,300 cycles
+   * - ``top/vote_remaining_mismatch``, ``top/vote_mismatch_in_rollback``
+     - A mismatch of the remaining two halves before the resynchronization commits
+       (rollback), and during that rollback (fatal)
+   * - ``top/vote_two_slices_one_cycle``
+     - Faults of the checker and the third half in two slices in one cycle (rollback)
+   * - ``top/vote_se_read_outvote``
+     - An outvote while a side-effecting read waits for its compare: the read leaves once
+   * - ``top/vote_selftest``, ``top/vote_selftest_miss``
+     - The 32 injections of every checkpoint, outvotes in injection cycles, and a miss
+   * - ``top/vote_mode_changes``, ``top/vote_reset_in_resync``, ``top/vote_ftti_resync``
+     - Changes among all four modes, a reset in mid-resynchronization with an access in the
+       first cycle after it, and an FTTI expiry when a snapshot is held off
+   * - ``top/vote_stall``
+     - Undo-logging stall in voting at 30 % TCM stores
+   * - ``top/vote_can_upsets_125k``, ``_500k``, ``_1m``, ``_1m_8m``
+     - Finding 29: an upset in each copy's receive and transmit path, with the flag at the
+       first bit boundary, one outcome at every node and copy, and the 2-clock TX delay
+   * - ``top/vote_entry_exit_frames``
+     - Finding 30: entries into voting from each mode and returns to each mode with a frame
+       on the bus, read once and intact by sigrok
+
+The comparator's unit testbench has its own model of the three trees and the decision table
+and runs 214 voting cases beside the 251 of the lockstep modes (``+only=voting`` and
+``+only=lockstep`` select them). ``vote_stuck_tree_main_fault`` forces one tree's stage-2
+flag to 0 with a fault of the main in that slice, and ``vote_two_slices_unit`` puts faults of
+the checker and the third half in two slices in one cycle. Its stuck flags are forced on the
+comparator's output nets, so Verilator turns off every assertion while a flag is forced. The
+guardian's unit testbench has a third copy per channel and a voting section. The proof
+``formal/vote.sby`` shows that no half is outvoted unless exactly its two pairs are set, and
+the guardian proof covers three copies in voting with the mode held constant.
+
 Gate-level checks
 -----------------
 

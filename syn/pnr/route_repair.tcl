@@ -15,9 +15,14 @@
 set flm_antenna_passes [expr {[info exists ::env(FLM_ROUTE_ANTENNA_PASSES)] ? $::env(FLM_ROUTE_ANTENNA_PASSES) : 5}]
 set flm_route_report [open $::env(REPORTS_DIR)/5_route_repair.rpt w]
 
+# The extraction annotates the timer only through a SPEF file, as in the final
+# report. Without it the timer sees no wires at all.
 proc flm_routed_slack {out stage} {
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
+  set spef $::env(RESULTS_DIR)/5_route_$stage.spef
+  write_spef $spef
+  read_spef $spef
   foreach corner $::env(CORNERS) {
     foreach {check min_max} {setup -max hold -min} {
       set wns [sta::worst_slack $min_max -scene $corner]

@@ -7,7 +7,9 @@ the checker diverges. In rollback mode the TCM is restored from a 1,024-entry un
 architectural state from the last committed checkpoint slot, and the pair is restarted.
 Peripheral writes are held until their interval commits, and four CAN guardians keep a
 disagreeing bit off the bus, in classical CAN frames and in both phases of CAN FD frames with
-bit-rate switching.
+bit-rate switching. In voting mode a third core half runs beside the checker, a fault of the
+checker or the third half is outvoted and repaired by a resynchronization at a checkpoint, and a
+fault of the main still rolls back.
 
 The reference flow targets IHP SG13G2 at 80 MHz with one clock. The specification is
 `doc/interface.rst`, the design review table is `doc/design_review.rst` and the verification
@@ -17,6 +19,7 @@ notes are `doc/verification.rst`.
                  +--------------------------- flm_top -------------------------------+
  main half  ---->| lockstep shell ---> comparator ---> fault collection ------------|--> err_o, irq_o, rst_req_o
  checker    ---->|  (2-cycle delay)       ^ self-test        |                      |
+ third half ---->|  (voting only)                            |                      |
                  |                                           v                      |
  main TCM   ---->| write tap ---> undo log RAM         rollback engine              |--> TCM macro
  main AXI4  ---->| commit buffer ---> CAN register bridge ---------------------------|--> AXI4 master, CAN copies
@@ -30,9 +33,13 @@ notes are `doc/verification.rst`.
 
 - Two-cycle delayed lockstep with a two-stage compare of 428 output bits in seven slices, plus
   the 69-bit checkpoint slice, and an error pin edge exactly three cycles after a divergence.
-- Three modes chosen at run time through APB4: lockstep with rollback, lockstep fail-silent
-  (the reset mode) and split. A change takes effect at a committed checkpoint with both halves
-  held.
+- Four modes chosen at run time through APB4: lockstep with rollback, lockstep fail-silent
+  (the reset mode), split and voting. A change takes effect at a committed checkpoint with the
+  halves held.
+- Voting mode with a third core half that takes the checker's inputs. Three compare trees per
+  slice keep the D+3 pin, the odd half is decided from each pair's flags combined over the
+  slices, an outvoted checker or third half is repaired by a resynchronization without a
+  rollback, and the guardians compare three CAN copies and do not vote.
 - Undo log of 1,024 entries under SECDED, one store per cycle, with a forced checkpoint at 768
   live entries.
 - Two alternating checkpoint slots of 96 words under SECDED in the two halves of one RAM, with
@@ -107,6 +114,41 @@ Synthesis defines `SYNTHESIS` and `FLM_SRAM_MACROS`, which map the RAM wrappers 
 sg13g2_sram macros. Simulation and lint use the behavioral model inside each wrapper. The
 programs in `dv/tests/cases/` are built and run on Spike by the test target, and their commit
 logs drive the three core-half models of the top-level harness (the third only in voting).
+
+## Release 1.2
+
+Release 1.2 adds the triple-modular voting mode, the second later feature of the requirements.
+The ID register reads 0x464C4D12. The specification's section Voting gives the rules and the
+cycle tables, and the design review has rows 29 to 31 for it.
+
+- The third half has a reset output (`thd_rst_no`) and inputs for its AXI4 and TCM requests,
+  retire trace, status with checkpoint stream and the TX of its four CAN controller copies. It
+  takes the checker's outputs at the system level, is released with the checker's reset and is
+  held in reset outside voting, where its inputs are ignored. Its CAN copies follow the
+  checker's copy control, so a rollback does not reset them.
+- MODE takes 3. An entry into voting waits with every half halted for every CAN bus to be idle,
+  resets every channel's controller copies there, and resets, restores and releases all three
+  halves. Leaving voting keeps the main and checker copies and holds the third half in reset.
+- The comparator has three XOR trees per slice with the same two stages. Fault collection
+  combines each pair's stage-2 flags over every slice but CAN, and a half is odd only when both
+  of its pairs are set and the third pair is clear. Every other pattern is a mismatch of
+  rollback mode. The decision is taken in D+2 and the pin edge stays at D+3.
+- An outvote takes the odd half out of every compare, counts in CNT_VOTED and CNT_MISMATCH,
+  shows the half in VOTE_STATUS, raises IRQ_VOTED and requests a resynchronization: a
+  checkpoint with every half halted after its snapshot, then a reset, restore and release of
+  all three halves. No log entry is replayed and no write is dropped. The specification bounds
+  it at 400 cycles from the outvote.
+- In voting each guardian compares three copies every clock and drives TXD dominant only while
+  all three are dominant. A difference of any copy is a disagreement of rollback mode, with the
+  flag at the next bit boundary and a restart of all three copies at bus idle.
+- The self-test injects into each of the three trees of every slice and into the checker and
+  third inputs of every guardian, 32 injections per checkpoint.
+- In the nominal phase of an own frame the guardian also resynchronizes on falling edges of
+  RXD as the checker copy sees it, as a transmitting controller does at the ACK slot, and a
+  flag that waits for the next boundary starts at an agreed edge of the copies when that edge
+  comes first. One register holds each channel's parameter set for the bit timing and the
+  tracker. The controller copies' TX must be recessive while they are held in reset, and the
+  harness checks it.
 
 ## Release 1.1
 
