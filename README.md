@@ -269,6 +269,13 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Guardian error flag after a disagreement | first bit boundary after it | next bit start, offset 0, at 1 Mbit/s, 500 kbit/s and 125 kbit/s | `make test` (top/can_1m, top/can_500k, top/can_125k) |
 | Guardian transmit delay, CAN FD | exactly 2 clocks in both phases | 2 clocks on about 5,030 edges at each rate pair, 3,785 of them in the data phase | `make test` (top/canfd_500k_2m, top/canfd_1m_5m, top/canfd_1m_8m) |
 | Guardian error flag, CAN FD | first bit boundary after it in both phases | offset 0 for all 26 own-frame disagreements at each rate pair (500 kbit/s with 2 Mbit/s, 1 Mbit/s with 5 and 8 Mbit/s: 3 arbitration, 5 control, 7 data, 7 CRC, 4 after the CRC), and 3 in received frames within their bit; 92 flags on the cycle of the reference model in the unit testbench | `make test` (top/canfd_500k_2m, top/canfd_1m_5m, top/canfd_1m_8m, unit/can_fd) |
+| Guardian error flag after an ACK that moved the copies' grid | first bit boundary after the disagreement | missed by one clock in one case: offset 0 on 25 of 26 cases at each of 125 kbit/s, 500 kbit/s and 1 Mbit/s (ACK delimiter, each EOF bit and each intermission bit, after an ACK up to the jump width early and late), +1 clock where an agreed edge of the copies comes one clock before the counted boundary; offset 0 on all 24 cases at 1 Mbit/s with 8 Mbit/s; transmit delay 2 clocks on every edge | `make test` (top/can_ack_125k, top/can_ack_500k, top/can_ack_1m, top/canfd_ack_1m_8m) |
+| Mismatch to error pin in voting, faults in every half | exactly 3 cycles | 3 cycles for 24 faults by field, 8 in each of the main, checker and third half (14 outvotes, 10 rollbacks), and 12 random faults (10 outvotes, 2 rollbacks), the same at seeds 1 to 3 | `make test` (top/vote_faults_each_half, top/vote_faults_random) |
+| Resynchronization, outvote to the main's release | the specification's bound, 400 cycles | 224 cycles with no checkpoint running, 330 cycles with a full log, 96 words and one checkpoint running, 235 to 323 cycles at seeds 1 to 3 with the outvote inside a running checkpoint | `make test` (top/vote_resync_bound_full, top/vote_resync_in_ckpt) |
+| Rollback of a fault of the main in voting, full log and 96 words | at most 1,300 cycles | 1,037 cycles | `make test` (top/vote_main_fault_rollback) |
+| Undo logging stall in voting at 30 % TCM stores | under 3 % | 0.07 % | `make test` (top/vote_stall) |
+| Guardian in voting, an upset in each copy's receive and transmit path | transmit delay exactly 2 clocks, flag at the first bit boundary | 2 clocks on every edge, flag offset 0 for every transmit upset, and every receive-upset flag within the bit, at 125 kbit/s, 500 kbit/s, 1 Mbit/s and 1 Mbit/s with 8 Mbit/s (6 upsets each, channel 0); no disagreeing bit at TXD in the unit testbench's voting section | `make test` (top/vote_can_upsets_125k, _500k, _1m, _1m_8m, unit/can_guardian) |
+| Entries into and exits from voting with a frame on the bus | every frame intact | 6 mode changes, each frame read once and intact by sigrok, no error flag, no fatal fault | `make test` (top/vote_entry_exit_frames) |
 | Rollback, checkpoint stream with gaps, 96 words | at most 1,300 cycles | 789 to 877 cycles at seeds 1 to 3 | `make test` (top/ckpt_stream_gaps) |
 | Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % on the store stream, 0.06 % on a stream with loads and stores right after stores to the same doubleword | `make test` (top/stall, top/ports_stall) |
 | Release of committed writes | the specification's Release bound | no write over the limit in 998 writes (bus and window writes, both lockstep modes, ready bus and backpressure); first write on an idle port at R+AWLEN+6 | `make test` (top/release_bound) |
