@@ -2674,6 +2674,12 @@ that commit.
        half. The odd half has rejoined. VOTE_STATUS bits 2 and 3 clear in the next cycle,
        IRQ_RB_DONE is raised and the FTTI timer stops.
 
+The half resets of a resynchronization, and of an entry into voting, wait until every read
+that the main has open on the system port is answered, so that no late response reaches a
+restored main. The cycles C+2 to C+4 above hold when no read is open, and every cycle of that
+wait adds one cycle to the bound below. A checkpoint trigger that comes while the halves are
+held stays pending and can raise ``snap_req`` in the cycle of the release.
+
 The live log is empty at the commit, because every half halted at the snapshot, so nothing
 is replayed, and the commit buffer drops nothing. The main's port is closed from the cycle
 after ``snap_ack`` up to and including the cycle after the release, as at a mode change. The
