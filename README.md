@@ -279,10 +279,10 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Rollback, checkpoint stream with gaps, 96 words | at most 1,300 cycles | 789 to 877 cycles at seeds 1 to 3 | `make test` (top/ckpt_stream_gaps) |
 | Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % on the store stream, 0.06 % on a stream with loads and stores right after stores to the same doubleword | `make test` (top/stall, top/ports_stall) |
 | Release of committed writes | the specification's Release bound | no write over the limit in 998 writes (bus and window writes, both lockstep modes, ready bus and backpressure); first write on an idle port at R+AWLEN+6 | `make test` (top/release_bound) |
-| Cells and area, full size, after synthesis | | 64,116 cells with 8 SRAM macros, 2.00 mm2 (commit buffer 37,711 cells, guardians 4,954) | `make synth` |
-| Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux), guardians +1.818 ns | `make synth` |
-| Hold, fast corner, ideal clocks | no negative slack | +0.020 ns after 1,347 hold buffers (-0.905 ns before the repair) | `make synth` |
-| Port paths | only the specification's table | 1,289 output bits, 3,446 paths checked, 0 violations | `make synth` |
+| Cells and area, full size, after synthesis, release 1.2 RTL (cf48b9c) | | 70,171 cells with 8 SRAM macros, 2.08 mm2 (commit buffer 37,676 cells, comparator 8,075, guardians 5,020) | `make synth` |
+| Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux), guardians +0.978 ns, comparator +7.085 ns | `make synth` |
+| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,345 hold buffers (-0.905 ns before the repair) | `make synth` |
+| Port paths | only the specification's table | 1,290 output bits, 3,455 paths checked, 0 violations | `make synth` |
 | Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan, release 1.0 RTL (20d7726) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed on hold: every net routed, 0 DRC, 58,130 cells, 1,830,740 um2 at 32.9 % (standard cells 21.4 %), 4.42 m of wire, setup +0.159 ns slow and +0.366 ns fast, hold -0.044 ns slow and -0.027 ns fast; detailed route 2 h 26 min on four threads, antenna repair after it in three passes (159, 14 and 1 violations) | `make pnr PNR_SIZE=reduced` |
 | Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), release 1.0 RTL (20d7726) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed by 6 ps: every net routed, 0 DRC, 50,527 cells, 1,169,160 um2 at 59.9 % (standard cells 54.1 %), 2.57 m of wire, setup +0.707 ns slow and +4.406 ns fast, hold +0.019 ns slow and -0.006 ns fast on one path (a beat RAM address register to its 256x16 macro), 2 h 43 min on four threads (detailed route 2 h 6 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
 | Layout, CAN guardians alone, release 1.1 RTL before the entry fix (5e23e19) | the same | passes: 6,431 cells at 81.2 %, setup +1.030 / +1.754 ns, hold +0.418 / +0.189 ns, 0 DRC, 176 mm, 47 min on two threads | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
