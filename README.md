@@ -287,8 +287,8 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), release 1.0 RTL (20d7726) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed by 6 ps: every net routed, 0 DRC, 50,527 cells, 1,169,160 um2 at 59.9 % (standard cells 54.1 %), 2.57 m of wire, setup +0.707 ns slow and +4.406 ns fast, hold +0.019 ns slow and -0.006 ns fast on one path (a beat RAM address register to its 256x16 macro), 2 h 43 min on four threads (detailed route 2 h 6 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
 | Layout, CAN guardians alone, release 1.1 RTL before the entry fix (5e23e19) | the same | passes: 6,431 cells at 81.2 %, setup +1.030 / +1.754 ns, hold +0.418 / +0.189 ns, 0 DRC, 176 mm, 47 min on two threads | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 6 of 14 units pass (table below), `regs` routed globally without overflow, the other 7 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
-| Gate-level top-level test | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
-| Netlist from X | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
+| Gate-level top-level test, release 1.1 netlist (not run on the release 1.2 netlist) | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
+| Netlist from X, release 1.1 netlist (not run on the release 1.2 netlist) | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
 The unit-by-unit flow, which the requirements allow past 40,000 cells, lays out each module
 instance of `flm_top` on its own by `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`,
