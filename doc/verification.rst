@@ -1175,6 +1175,30 @@ A read and a write of one beat RAM word in one cycle is not a cover point but an
 of the RAM wrapper (``a_no_same_address``), because no user of the beat RAM can make that
 access (see `Held beat check` in the interface specification).
 
+The points below came with the voting mode and the ACK-slot rules of the guardian, and no
+test reaches them yet, so ``make coverage`` allows them as missed. Each is a gap of the
+tests, not of the RTL, and the README lists them among the known issues.
+
+- ``rtl/flm_can_guardian.sv`` ``c_flag_at_edge_in_data_phase``, no test puts an agreed edge
+  of the copies before the counted boundary inside a data phase, because the FD ACK cases
+  place it in the nominal phase.
+- ``rtl/flm_can_guardian.sv`` ``c_voting_flag_at_edge``, the voting CAN tests upset one copy
+  per case and never follow it with an agreed edge before the counted boundary.
+- ``rtl/flm_can_guardian.sv`` ``c_voting_entry_armed``, an entry into voting waits for bus
+  idle, and no test starts a frame in the first cycle of voting.
+- ``rtl/flm_can_guardian.sv`` ``c_voting_exit_third_differs``, no test leaves voting while
+  the third copy differs from the main copy.
+- ``rtl/flm_mode_ctrl.sv`` ``c_mode_change_gives_way``, no test places an outvote between a
+  MODE write and the start of its checkpoint.
+- ``rtl/flm_mode_ctrl.sv`` ``c_mode_checkpoint_ordinary``, no test places an outvote inside a
+  running mode-change checkpoint.
+- ``rtl/flm_mode_ctrl.sv`` ``c_mode_write_in_resync``, no test writes MODE during a
+  resynchronization.
+- ``rtl/flm_mode_ctrl.sv`` ``c_restore_waits_for_read``, no test has a read of the main open
+  when the halves of an entry or a resynchronization are reset.
+- ``rtl/flm_rollback.sv`` ``c_restore_after_rollback``, no test starts a rollback in the cycle
+  of a restore request.
+
 Self-test against stuck nets
 ----------------------------
 

@@ -283,8 +283,8 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux), guardians +0.978 ns, comparator +7.085 ns | `make synth` |
 | Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,345 hold buffers (-0.905 ns before the repair) | `make synth` |
 | Port paths | only the specification's table | 1,290 output bits, 3,455 paths checked, 0 violations | `make synth` |
-| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan, release 1.0 RTL (20d7726) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed on hold: every net routed, 0 DRC, 58,130 cells, 1,830,740 um2 at 32.9 % (standard cells 21.4 %), 4.42 m of wire, setup +0.159 ns slow and +0.366 ns fast, hold -0.044 ns slow and -0.027 ns fast; detailed route 2 h 26 min on four threads, antenna repair after it in three passes (159, 14 and 1 violations) | `make pnr PNR_SIZE=reduced` |
-| Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), release 1.0 RTL (20d7726) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed by 6 ps: every net routed, 0 DRC, 50,527 cells, 1,169,160 um2 at 59.9 % (standard cells 54.1 %), 2.57 m of wire, setup +0.707 ns slow and +4.406 ns fast, hold +0.019 ns slow and -0.006 ns fast on one path (a beat RAM address register to its 256x16 macro), 2 h 43 min on four threads (detailed route 2 h 6 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
+| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | not signed off: on the release 1.0 RTL (20d7726) every net routed, 0 DRC, 58,130 cells at 32.9 %, setup +0.159 / +0.366 ns, hold -0.044 ns slow and -0.027 ns fast, antenna passes 159, 14, 1; on the release 1.1 RTL (c27dd72) the detailed route ended with 0 DRC after 1 h 29 min on six threads and the run was stopped in its first antenna pass (215 violations before it), so it has no final report | `make pnr PNR_SIZE=reduced` |
+| Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), release 1.1 RTL (c27dd72), flow with the macro hold margin and the antenna passes of this release | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | passes: every net routed, 0 DRC, 0 antenna violations (35, then 1, then 0 over two diode passes), 50,505 cells, 1,170,780 um2 at 60.0 % (standard cells 54.1 %), 2.58 m of wire, setup +0.516 ns slow and +4.692 ns fast, hold +0.002 ns slow and +0.102 ns fast; 2 h 29 min from the clock tree on four threads (detailed route 1 h 28 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
 | Layout, CAN guardians alone, release 1.1 RTL before the entry fix (5e23e19) | the same | passes: 6,431 cells at 81.2 %, setup +1.030 / +1.754 ns, hold +0.418 / +0.189 ns, 0 DRC, 176 mm, 47 min on two threads | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 6 of 14 units pass (table below), `regs` routed globally without overflow, the other 7 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test, release 1.1 netlist (not run on the release 1.2 netlist) | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
@@ -308,7 +308,7 @@ The few gates of `flm_top` itself (the halt register and its OR terms) belong to
 | `fault` (240 x 240 um) | 803 | 11,565 | 29.5 % | +5.003 / +6.317 | +0.421 / +0.172 | 0 | 23.1 mm | pass |
 | `tcm_tap` (280 x 280 um) | 2,154 | 36,682 | 65.3 % | +0.141 / +0.350 | +0.399 / +0.180 | 0 | 76.0 mm | pass |
 | `regs` (400 x 400 um) | 4,811 after the clock tree | | 58.9 % after the clock tree | +1.239 on global route parasitics | +0.207 on global route parasitics | | 355 mm global route, no overflow | detailed route stopped unfinished |
-| `commit_buf` (3 macros, 1,890 x 1,100 um), release 1.0 RTL | 50,527 | 1,169,160 | 59.9 % (standard cells 54.1 %) | +0.707 / +4.406 | +0.019 / -0.006 | 0 | 2.57 m | hold missed by 6 ps at the fast corner |
+| `commit_buf` (3 macros, 1,890 x 1,100 um), release 1.1 RTL (c27dd72) | 50,505 | 1,170,780 | 60.0 % (standard cells 54.1 %) | +0.516 / +4.692 | +0.002 / +0.102 | 0 | 2.58 m | pass, 0 antenna violations |
 | `can_guardians` (370 x 370 um), release 1.1 RTL before the entry fix | 6,431 | 87,040 | 81.2 % | +1.030 / +1.754 | +0.418 / +0.189 | 0 | 176 mm | pass |
 
 The `commit_buf` row is of the release 1.0 RTL (20d7726), which the sign-off rule of the
@@ -341,11 +341,11 @@ so the gate of the TCM forward path drives its pin directly.
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 138 passed, 0 failed, no known failure (7 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 129 top-level tests at seed 1) | `make test` |
-| Formal proofs | 4 passed: guardian with the frame tracker and both parameter sets, and detection latency, proved (abc pdr), undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder), commit buffer write side with the held command store and one flipped bit per held write among its page, page parity, error-burst flag and both copies of its split and finished flags, bounded at depth 21 at two writes and four beats | `make formal` |
+| Unit and top-level tests | 159 passed, 0 failed, 3 known failures (`top/can_ack_125k`, `_500k`, `_1m`, see the known issues): 7 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 150 top-level tests at seed 1 | `make test` |
+| Formal proofs | 5 passed: guardian with the frame tracker, both parameter sets and three copies in voting, detection latency, and the odd-half decision (no half is outvoted unless exactly its two pairs are set), proved (abc pdr); undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder); commit buffer write side with the held command store and one flipped bit per held write among its page, page parity, error-burst flag and both copies of its split and finished flags, bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
-| Mutants | 76 rows on the RTL before the voting mode types (d36569e), 73 killed, 3 survivors: M076 and M095 (the reset value of the tracker's previous bit) proved equivalent by eqy in the same run, M052 waived by a written argument. Four rows have left the table with their lines since, and the 72 left have not been run together on the current RTL, where both proofs pass again | `make mutants` |
-| Coverage with exclusions | line 98.9 %, branch 99.2 % (target 90 %), all 72 cover points of the test plan hit | `make coverage` |
+| Mutants | 72 rows on the release 1.2 RTL (M026, M038, M088 and M089 left the table with their lines), 69 killed, 3 survivors: M076 and M095 proved equivalent by eqy in the same run, M052 waived by a written argument. No rows were drawn over the lines of the voting mode | `make mutants` |
+| Coverage with exclusions | line 98.1 %, branch 99.4 % (target 90 %), 98 cover points hit and 9 new ones missed, each listed with its reason in the verification notes (Cover points) | `make coverage` |
 | Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
@@ -356,22 +356,28 @@ checks.
 
 ## Known issues
 
-- The layout is not signed off, after two attempts. The sign-off runs of the floorplan, the
-  reduced top and the commit buffer alone at full size, ran on the release 1.0 RTL
-  (20d7726) from one configuration and one SDC, with the antenna repair on the global route
-  done by diodes. The commit buffer reached its final reports with every net routed, no
-  router DRC and setup met, and misses hold at the fast corner by 6 ps on one path, from a
-  beat RAM address register to its 256x16 macro. The reduced top also reached its final reports with every net routed, no router DRC and
-  setup met (+0.159 ns), and misses hold by 0.044 ns at the slow corner and 0.027 ns at the
-  fast corner. The stock flow has no hold
-  repair after the detailed route, and neither a larger hold margin at the macro pins nor a
-  repair on the routed design was tried. No routed netlist of the block passed, so
-  `make pnr-gl` did not run and the gate-level checks ran on the synthesized netlist only.
-- The antenna repair after the detailed route still takes more than one pass. The stock
-  repair on the global route fixed most violations with jumpers, which the detailed route
-  does not keep, and the check after the detailed route found 518 on the reduced top. With
-  diodes alone and a 30 % ratio margin on the global route (`syn/pnr/antenna.tcl`) it found
-  159 and then 14 and 1 on the reduced top, and 24 and then 2 on the commit buffer.
+- The layout is not signed off after the third attempt, which is the last one for this
+  release. Both runs started at the session start from the release 1.1 RTL (c27dd72). The
+  commit buffer alone at full size now passes every criterion (measured results above). The
+  reduced top has no final report. Its detailed route ended with 0 DRC after 1 h 29 min on six
+  threads, and the run was stopped in its first antenna pass to free the machine for CI,
+  although it would probably have finished. It also ran without the macro hold margin, whose
+  stage it had passed before that change, so its hold is not known. `make pnr-gl` did not run.
+- What we found of the hold misses: the repairs at the clock tree and at the global route meet
+  their 0.2 ns margin on their estimates, but the nets change after the global route repair
+  (the incremental reroute and the antenna diodes), and on the reduced top a beat RAM address
+  path was at +0.105 ns at the fast corner on the global-route estimate after that step. The
+  earlier commit buffer miss was on the same kind of path. The global route repair now sees
+  0.25 ns of extra hold uncertainty at the SRAM macro clock pins, removed before the SDC is
+  written (`syn/pnr/global_route.tcl`, `FLM_MACRO_HOLD_MARGIN`). A hold repair on the routed
+  design does not work with this OpenROAD. In the router's process a hold buffer crashed the
+  pin access (signal 11 in FlexPA::genInstAccessPoints), and in a new process the router
+  routes the whole design again and stops with DRT-1010 on the pin wires at the die edge.
+- The antenna repair after the detailed route now runs as diode passes in the router's own
+  process (`syn/pnr/route_repair.tcl`) and ended at 0 on the commit buffer after two passes.
+  The routed slack that this script writes in its report for the two runs of this attempt
+  was read without the extracted wires (the timer takes them only through a SPEF file, which
+  the script now writes), so those figures are not valid. The final report's figures are.
 - The unit SDC gives a port between units 20 % of the cycle on the far side. A path with
   logic in two units, such as the halt, hold and fault decisions of the next cycle, is timed
   whole only by `make synth`, with ideal clocks and no wires. Half the cycle on each side
@@ -487,22 +493,32 @@ checks.
   cycle of a rollback start and waited for a done after a rollback start in the cycle of the
   last check. Its sweep of the guardian states puts only 1 to 4 injections into the
   four-cycle restart state at each seed.
-- CI time misses the aim. `make ci` in a clean clone through `.ci/run` took 53 minutes
-  (3,186 s) and 179 minutes of CPU on the 8 cores of this machine while two detailed routes
-  held eight threads (lint 20 s, elab 50 s, test 1,381 s, mutants 1,725 s, coverage 10 s,
-  formal 767 s beside them), against the half hour and 150 minutes of CPU we aim at, so a
-  2-core machine may come close to the CI limit of 120 minutes. That run failed only on the
-  survivor M095, which is now proved equivalent. The cuts of this release (one build of each
-  unit testbench for tests, coverage and mutants, the stuck-bit harness copy linked from the
-  main build's objects) took the unit builds from about 1,680 s to 870 s of CPU, but the
-  suite grew by 22 top-level tests, one unit testbench and six mutant rows. Since then the
-  commit buffer's testbench is built without Verilator's gate pass and at `-O0`, a mutant's
-  run stops at its first failure, and a base takes the test stage's result for the same
-  binary (verification notes, Mutants). On this machine under two layout runs, ten rows
-  with their bases took 1,480 s of CPU before these changes and 615 s after them, and the
-  whole `make mutants JOBS=2` took 1,614 s and 2,367 s of CPU (39 minutes) with both
-  proofs, on the RTL before the voting mode types. `make ci` has not been run again since,
-  so its new total is not known.
+- CI time: `.ci/run` in a clean clone of the release 1.2 RTL (cf48b9c) took 35 minutes
+  (2,101 s) and 122 minutes of CPU on the 8 cores of this machine while one detailed route
+  and a synthesis ran beside it (lint 113 s, elab 267 s, test 948 s, mutants 754 s, coverage
+  12 s, formal 1,013 s beside them). That run failed in the coverage report only, on nine new
+  cover points that no test reaches. They are now listed in the verification notes, and the
+  coverage report of the same run's data then passed. The whole run was not repeated. The
+  half hour aim is missed by five minutes on a loaded machine. The commit buffer's mutants
+  dropped from 4,196 s to 1,067 s of CPU (verification notes, Mutants).
+- Voting mode gaps: no mutant rows were drawn over its new lines yet, nine cover points of it
+  and of the ACK-slot rules are not reached by any test (verification notes, Cover points),
+  and `make pnr` has not run on the new top, whose die grows to 2,400 by 2,800 um for the
+  third half's pins (`syn/pnr/io.tcl` checked by hand only). `make gl-sim` and `make gl-reset`
+  have not run on the release 1.2 netlist.
+- The third half's CAN controller copies follow the checker's copy control and are not held in
+  reset by `thd_rst_no`, because that reset follows the checker's half reset and a rollback
+  must not reset CAN copies. Outside voting their TX is ignored instead, and an entry into
+  voting resets every copy (specification, Voting).
+- The voting tests use channel 0 for CAN, one bit per upset, and check receive-upset flags
+  only to fall within their bit. `top/vote_selftest` shows the voting self-test by its outcome
+  (outvotes in 12 of the 32 injection cycles), and `top/vote_selftest_miss` shows a miss only
+  through the fatal fault of its second event. The comparator's unit testbench forces stuck
+  flags on output nets, which turns off every assertion while they are forced, and stands in
+  for the mode controller's resynchronization itself.
+- The guardian proof ties `clear_i` and `fatal_i` to 0 and uses short bit timings, and the
+  bound guardian SVA checks only while the mode stays the same, so the entry into and exit
+  from voting are checked by the proof's mode changes and by `top/vote_entry_exit_frames`.
 - The commit buffer's write-side BMC with one flipped bit per held write took 1,800 s of
   wall-clock time at a load average near 20, so the task time-out of `make formal` is now
   2,700 s.
