@@ -1014,6 +1014,10 @@ different times differ by about that much.
    * - Work
      - Before
      - After
+   * - The 33 commit buffer rows, the sum of each row's own time (before in a run of those
+       rows alone, after in the whole stage)
+     - 4,196 s of CPU
+     - 1,067 s of CPU
    * - Ten rows (eight of the commit buffer, two of the CAN FD testbench) and their two
        bases, one run each
      - 1,480 s of CPU, 1,213 s
@@ -1028,9 +1032,8 @@ different times differ by about that much.
 In the run of ten rows after the changes the CAN FD base still ran (154 s), because its
 test build came from the earlier script and had no result to share. Before the changes
 the three of those rows that compile the whole commit buffer model took 288 to 332 s of
-CPU each, and after them 80 to 115 s. In the whole stage after the changes, the 33 commit
-buffer rows took 1,067 s of CPU together, and the nine of them that compile the whole
-model 62 to 108 s each.
+CPU each, and after them 80 to 115 s. Over all 33 commit buffer rows, the nine that
+compile the whole model took 282 to 364 s of CPU each before and 62 to 108 s after.
 
 Cover points
 ------------
