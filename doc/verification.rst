@@ -4,9 +4,25 @@ Verification notes
 Runs of the current RTL
 -----------------------
 
-The current RTL is release 1.1, which adds the CAN FD data phase to the guardians and drops
-the mode controller's comparator clear. We ran the following on it, on an 8-core machine
-that held two detailed routes of four threads each for most of the time:
+The current RTL is release 1.2, which adds the voting mode with a third core half and the
+guardian's own-frame resynchronization at the ACK slot. We ran the following on it (cf48b9c)
+on an 8-core machine that held a detailed route and a synthesis beside it:
+
+- ``.ci/run`` in a clean clone: lint, elab, 159 tests with 3 known failures
+  (``top/can_ack_125k``, ``_500k``, ``_1m``), 72 mutant rows (69 killed, M076 and M095
+  proved, M052 waived) and the five proofs passed, in 2,101 s and 122 minutes of CPU. The
+  coverage report failed on nine cover points that no test reaches. They are listed in
+  `Cover points`_ now, and the coverage report of that run's data then passed (line 98.1 %,
+  branch 99.4 %). The whole run was not repeated.
+- ``make synth``: 70,171 cells and 8 macros, setup +0.222 ns at the slow corner, hold
+  +0.021 ns at the fast corner after 1,345 delay buffers, and no port-path violation in
+  1,290 output bits. ``make gl-sim`` and ``make gl-reset`` did not run on this netlist.
+- The voting tests at seeds 1 to 3, and the CAN ACK tests at seeds 1 to 3 on RTL of this
+  release before its last guardian change.
+
+The runs below are of release 1.1, which adds the CAN FD data phase to the guardians and
+drops the mode controller's comparator clear. We ran the following on it, on an 8-core
+machine that held two detailed routes of four threads each for most of the time:
 
 - ``make ci`` in a clean clone through ``.ci/run``: lint (20 s) and elab (50 s) passed, the
   test stage passed 138 tests with no known failure in 1,381 s, the four proofs passed in
