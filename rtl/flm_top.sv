@@ -37,12 +37,10 @@ module flm_top
   // It takes the checker's outputs at the system level and runs in voting mode only. Its
   // outputs go to the comparator alone.
   output logic       thd_rst_no,
-  /* verilator lint_off UNUSEDSIGNAL */
   input  axi_req_t   thd_axi_req_i,
   input  tcm_req_t   thd_tcm_req_i,
   input  retire_t    thd_retire_i,
   input  core_stat_t thd_stat_i,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // CAN CONTROLLER COPIES
   input  logic         [CAN_CH-1:0] main_can_tx_i,
@@ -54,9 +52,7 @@ module flm_top
   output logic         [CAN_CH-1:0] chk_can_rx_o,
   output can_ctl_t                  chk_can_ctl_o,
   output can_reg_req_t              chk_can_reg_o,
-  /* verilator lint_off UNUSEDSIGNAL */
   input  logic         [CAN_CH-1:0] thd_can_tx_i,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // SYSTEM AXI4 MASTERS
   output axi_req_t axi_req_o,
@@ -849,11 +845,11 @@ module flm_top
   c_rollback_after_snap_ack :
   cover property (rb_start && ckpt_ready);
 
-  // Resynchronization pending at the commit of a running checkpoint
   // Outvote while a checkpoint runs
   c_outvote_in_checkpoint :
   cover property (outvote && ckpt_busy);
 
+  // Resynchronization pending at the commit of a running checkpoint
   c_resync_after_running_checkpoint :
   cover property (ckpt_commit && !ckpt_hold && resync_active);
 
