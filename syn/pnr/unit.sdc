@@ -46,12 +46,13 @@ set block_ports {
     io {main_rst_no chk_rst_no main_irq_o main_can_ctl_o chk_axi_rsp_o chk_tcm_rsp_o
       chk_ctrl_o chk_irq_o chk_can_rx_o chk_can_ctl_o chk_can_reg_o chk_axi_req_i
       chk_axi_req_o chk_axi_rsp_i chk_tcm_req_i main_axi_req_i main_tcm_req_i
-      main_retire_i main_stat_i main_can_tx_i}
+      main_retire_i main_stat_i main_can_tx_i thd_rst_no}
     tcm {chk_tcm_mem_req_o chk_tcm_mem_rsp_i}
     tcm_fwd {main_tcm_rsp_i}
   }
   flm_comparator {
-    io {chk_axi_req_i chk_tcm_req_i chk_retire_i chk_stat_i chk_can_tx_i}
+    io {chk_axi_req_i chk_tcm_req_i chk_retire_i chk_stat_i chk_can_tx_i thd_axi_req_i
+      thd_tcm_req_i thd_retire_i thd_stat_i thd_can_tx_i}
   }
   flm_fault {
     io {rst_req_o err_o}
@@ -74,7 +75,7 @@ set block_ports {
       log_snap_i}
   }
   flm_can_guardians {
-    io {main_can_tx_i chk_can_tx_i}
+    io {main_can_tx_i chk_can_tx_i thd_can_tx_i}
     txd {can_txd_o}
   }
   flm_synchronizers {
