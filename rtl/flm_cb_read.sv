@@ -77,8 +77,7 @@ module flm_cb_read
 
   typedef struct packed {
     axi_r_t r;
-    logic   answer;  // the answer of the recorded read
-    logic   replay;  // that answer comes from the record
+    logic   replay;  // the answer from the record
   } r_entry_t;
 
   // CLASSIFY AR
@@ -98,8 +97,8 @@ module flm_cb_read
   logic id_idle;
 
   logic rec_valid_q;  // the record lives
-  logic rec_answered_q;  // its read was answered to the main since the last rollback
-  logic rec_snap_after_q;  // a snapshot came after that answer
+  logic rec_accepted_q;  // its read was accepted since the last rollback
+  logic rec_snap_after_q;  // a snapshot came after that acceptance
   logic [CKPT_SEQ_W-1:0] rec_seq_q;
   axi_ax_t rec_ar_q;  // AR fields as issued
   logic rec_filled_q;
@@ -180,6 +179,7 @@ module flm_cb_read
   logic [CompareWait-1:0] wait_d;
   ar_entry_t wait_ar_q;
   logic wait_se_q;  // a rollback-mode read that takes the record
+  logic wait_snap_q;  // a snapshot came after its acceptance
 
   always_comb begin
     wait_d[0] = wait_load;
@@ -194,10 +194,16 @@ module flm_cb_read
     if (!rst_ni) begin
       wait_q <= '0;
       wait_se_q <= 1'b0;
+      wait_snap_q <= 1'b0;
     end else begin
       wait_q <= wait_d;
       if (wait_load) begin
         wait_se_q <= accept_se;
+      end
+      if (wait_load) begin
+        wait_snap_q <= 1'b0;
+      end else if (log_snap_i) begin
+        wait_snap_q <= 1'b1;
       end
     end
   end
@@ -332,7 +338,7 @@ module flm_cb_read
 
   always_comb begin
     if (bus_push) begin
-      r_in = '{r: mst_rsp_i.r, answer: rec_fill, replay: 1'b0};
+      r_in = '{r: mst_rsp_i.r, replay: 1'b0};
     end else begin
       r_in = '{
           r: '{
@@ -341,7 +347,6 @@ module flm_cb_read
               resp: local_resp_q,
               last: local_beats_q == '0
           },
-          answer: local_replay_q,
           replay: local_replay_q
       };
     end
@@ -537,31 +542,42 @@ module flm_cb_read
 
   // SIDE-EFFECTING READ RECORD
   // The record is taken when the read leaves the compare wait. It lives until a checkpoint
-  // commits whose snapshot came after the read was answered to the main, that is after the
-  // main took its beat from the R register while the port was open. A snapshot in the
-  // answer cycle counts, because the shadow holds the results of that cycle. Any rollback
-  // while the record lives restores a state from before the answer, so the record turns
-  // pending and the re-executed read is answered from it. A commit in the rollback start
-  // cycle stands, and if it frees the record the rollback restores a state after the
-  // answer.
-  logic answer_now;
+  // commits whose snapshot came after the read was accepted, snapshots in the compare wait
+  // included, because that shadow already follows the read whether or not the bus has
+  // answered. No AR is accepted in a snap_ack cycle. Any rollback while the record lives
+  // restores a state from before the read, so the record turns pending and the re-run
+  // read is answered from it. After that the record lives until a snapshot follows the
+  // re-run read's acceptance and its checkpoint commits. A commit in the rollback start
+  // cycle stands, and if it frees the record the rollback restores a state after the read.
   logic answer_replay;
-  logic answered;
   logic rec_free;
   logic rec_pend;
   logic rec_take;
 
-  assign answer_now = r_pop && r_head.answer && !ignore_i;
   assign answer_replay = r_pop && r_head.replay && !ignore_i;
   assign rec_take = issue && wait_se_q;
-  assign answered = rec_answered_q || answer_now;
   assign rec_free = rec_valid_q && ckpt_commit_i && rec_snap_after_q;
   assign rec_pend = rb_start_i && rec_valid_q && !rec_free;
+
+  // The mask stays until the main takes the answer from the record, even where a commit
+  // has freed the record after the re-run read's acceptance. A rollback that finds no
+  // record restores a state after that read, so it drops the mask.
+  logic mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= 1'b0;
+    end else if (rec_pend) begin
+      mask_q <= 1'b1;
+    end else if (answer_replay || rb_start_i || mode_i != MODE_ROLLBACK) begin
+      mask_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= 1'b0;
-      rec_answered_q <= 1'b0;
+      rec_accepted_q <= 1'b0;
       rec_snap_after_q <= 1'b0;
       rec_seq_q <= '0;
       rec_ar_q <= '0;
@@ -573,18 +589,21 @@ module flm_cb_read
       replay_q <= 1'b0;
     end else begin
       if (rb_start_i) begin
-        rec_answered_q   <= 1'b0;
+        rec_accepted_q   <= 1'b0;
         rec_snap_after_q <= 1'b0;
       end else begin
-        rec_answered_q <= answered;
-        if (log_snap_i && answered) begin
+        if (accept_replay) begin
+          rec_accepted_q <= 1'b1;
+        end
+        if (log_snap_i && rec_accepted_q) begin
           rec_snap_after_q <= 1'b1;
         end
       end
 
+      // The record is pending from the rollback start until the re-run read is accepted.
       if (rec_pend) begin
         replay_q <= 1'b1;
-      end else if (answer_replay || mode_i != MODE_ROLLBACK) begin
+      end else if (accept_replay || rec_free || mode_i != MODE_ROLLBACK) begin
         replay_q <= 1'b0;
       end
 
@@ -601,8 +620,8 @@ module flm_cb_read
 
       if (rec_take) begin
         rec_valid_q <= 1'b1;
-        rec_answered_q <= 1'b0;
-        rec_snap_after_q <= 1'b0;
+        rec_accepted_q <= 1'b1;
+        rec_snap_after_q <= wait_snap_q || log_snap_i;
         rec_seq_q <= last_seq_q;
         rec_ar_q <= wait_ar_q.ar;
         rec_filled_q <= 1'b0;
@@ -614,7 +633,7 @@ module flm_cb_read
 
   // OUTPUTS
   assign ckpt_req_o   = se_state_q == SE_WAIT_SNAP || page_wait_q;
-  assign irq_mask_o   = replay_q;
+  assign irq_mask_o   = mask_q;
   assign se_replay_o  = se_replay_q;
   assign mst_ar_can_o = queue_q[queue_rd_q].can;
 
@@ -722,6 +741,9 @@ module flm_cb_read
   // Rollback with the recorded read on the bus
   c_rollback_se_in_flight :
   cover property (rb_start_i && se_out_q);
+  // Snapshot with the recorded read on the bus
+  c_snap_se_in_flight :
+  cover property (log_snap_i && rec_valid_q && se_out_q);
 `endif
 
 endmodule
