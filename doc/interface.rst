@@ -948,8 +948,11 @@ checkpoint the main's port then stays closed until the cycle after the release, 
 request is accepted in the new mode and is never issued twice.
 
 The core copies into its shadow the architectural state that follows every older
-instruction, including the results of requests accepted in the ``snap_ack`` cycle. After
-``snap_ack`` it keeps running, unless ``halt`` is 1, and streams the shadow.
+instruction, including the results of requests accepted in the ``snap_ack`` cycle. A read
+of an older instruction may have been accepted and still be on the bus at the boundary, and
+the shadow then follows that read, so a restore of the checkpoint does not present it
+again. After ``snap_ack`` the core keeps running, unless ``halt`` is 1, and streams the
+shadow.
 
 Checkpoint stream
 ~~~~~~~~~~~~~~~~~
@@ -1364,16 +1367,18 @@ The accepted read then waits for its compare as above. In the cycle in which it 
 read queue (t+4) the buffer allocates the *read record*, tagged with the last committed
 checkpoint. The record keeps every AR field as it is issued: ID, address, length, size,
 burst, lock, cache, protection and QoS. The bus response fills the record with RDATA and
-RRESP whenever it arrives, and is also passed to the main unless a rollback has started
-since the issue. The device sees an issued read exactly once, even when a rollback or a
-fatal fault follows at any point. The read is *answered* in the cycle in which the main
-takes its R beat, if that cycle is before any rollback start that follows the issue.
+RRESP if the record still lives when it arrives, and is passed to the main unless a
+rollback has started since the issue. The device sees an issued read exactly once, even
+when a rollback or a fatal fault follows at any point.
 
-The record lives until a checkpoint commits whose snapshot came after the read was
-answered to the main. Any rollback while the record lives restores a checkpoint from before
-that answer, so the core will present the same read again, and the record becomes
-*pending*. The *re-run read* is the first read that the main presents while the record is
-pending and that starts in a window. Then:
+The record lives until the first commit of a checkpoint whose ``snap_ack`` came after t,
+in t+1 or later, the compare wait included. It does not wait for the bus response or for
+the main's R handshake. A rollback while the record lives restores a checkpoint whose
+snapshot came before the read, so the core will present the same read again, and the
+record becomes *pending*. A commit in the rollback start cycle S stands. If it frees the
+record, the restored state follows the read and nothing is pending. The *re-run read* is
+the first read that the main presents while the record is pending and that starts in a
+window. Then:
 
 - a re-run read whose AR fields all equal the record is answered from it (RDATA and RRESP
   from the record, RID from the AR, ``last`` = 1) and is not sent to the bus. It needs no
@@ -1384,17 +1389,23 @@ pending and that starts in a window. Then:
   H+1 if it is already presented then, where H is the cycle in which the main's ``halt``
   falls at the release. Fault collection sees the fault in c+1, the first cycle in which
   ``ar_ready`` could have been 1 for the read, so ``err_o`` shows it in c+2,
-- reads that do not start in a window are handled as usual while the record is pending,
-- ``main_irq_o`` is 0 from the cycle after the rollback start (S+1) up to and including the
-  cycle in which the main accepts the answer from the record, so that no interrupt can
-  divert the re-executed path before the read (the checker sees the same mask STAGGER
-  cycles later),
-- the record is kept across every commit until that answer, and then lives until a
-  checkpoint whose snapshot followed the answer commits.
+- reads that do not start in a window are handled as usual while the record is pending.
 
-There is one record. A second side-effecting read cannot be accepted while it lives,
-because it needs a checkpoint whose snapshot comes after the first one's answer, and that
-commit frees the record. A mode change out of rollback mode discards the record.
+No commit frees a pending record. The record stops being pending when the re-run read is
+accepted, and it then lives until the first commit of a checkpoint whose ``snap_ack`` came
+after that acceptance. A rollback before that commit makes it pending again.
+
+``main_irq_o`` is 0 from the cycle after a rollback start S that finds a living record
+(S+1) up to and including the cycle in which the main takes the answer from the record, so
+that no interrupt can divert the re-executed path before the read. The checker sees the
+same mask STAGGER cycles later. A commit that frees the record before that handshake does
+not end the mask. A rollback start S that finds no living record ends any mask from S+1.
+
+There is one record. A second side-effecting read needs a checkpoint whose ``snap_ack``
+came while the second read was presented. That is after the acceptance of the first read
+(after a rollback, of its re-run read), so the first record is freed at the latest by the
+commit of that checkpoint, in the cycle in which the second read can first be accepted. A
+mode change out of rollback mode discards the record.
 
 Reads after a rollback
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1405,7 +1416,8 @@ read handshake in S is discarded with the request (see `Handshakes at the main's
 so it is never issued, and a read that waits for its compare in S is dropped. The buffer
 counts the reads issued before S per ID, queued ones included, and discards that many
 responses of each ID, which the AXI4 ordering within one ID makes safe. The only exception
-is a side-effecting read, whose response fills its record.
+is a side-effecting read whose record the rollback finds, because its response fills the
+record.
 
 The responses toward the main obey the AXI4 rule that a valid stays until its handshake.
 The same rule holds for the R register and for the B register:
@@ -3703,20 +3715,35 @@ order is stated to be free.
    * - Side-effecting read and page hold together
      - Both conditions must hold before the read is accepted.
    * - Rollback while a side-effecting read waits unaccepted
-     - No record exists. The read is presented again after the restore and issued once.
+     - The read has no record. It is presented again after the restore and issued once.
    * - Rollback or fatal fault seen in t+1 to t+4 of a side-effecting read accepted in t
-     - The read is dropped. No record exists, and the device never sees it. After a
+     - The read is dropped and allocates no record, and the device never sees it. After a
        rollback the read is presented again and issued once.
-   * - Rollback after a side-effecting read was issued, response in flight
+   * - Snapshot while a side-effecting read waits for its compare or is on the bus
+     - The snapshot follows the read. The commit of that checkpoint frees the read's
+       record, whether or not the bus or the main has answered.
+   * - Rollback after a side-effecting read was issued, response in flight, while its
+       record lives
      - The read stays on the bus until accepted, its response fills the record, and the
        re-executed read is answered from the record. The device sees one read.
-   * - Rollback after a side-effecting read was answered, before the next commit
-     - The re-executed read is answered from the record with interrupts masked until then.
+   * - Rollback after a side-effecting read was answered, while its record lives
+     - The record is pending. The re-executed read is answered from the record, and
+       ``main_irq_o`` is 0 from S+1 until the main takes that answer.
+   * - Rollback after the commit that freed a side-effecting read's record
+     - Nothing is pending, and ``main_irq_o`` is not masked from S+1. The restored state
+       follows the read, which is not run again, and a response still on the bus is
+       discarded. A later side-effecting read, with the same AR fields or others, is an
+       ordinary one. It waits for its own checkpoint, reaches the device once and returns
+       the device's data.
+   * - Second side-effecting read presented while the first read's record lives
+     - Held at the port as any side-effecting read. Its checkpoint's ``snap_ack`` comes
+       after the first read's acceptance, so the first record is freed by that checkpoint's
+       commit at the latest, and the second read then allocates the only record.
    * - Rollback with an AR, AW or W presented on ``axi_req_o``
      - Held stable until accepted. A released write completes, read responses are
        discarded.
    * - Bus response and rollback start in one cycle
-     - The response is discarded (or fills the record).
+     - The response is discarded (or fills a living record).
    * - B or R presented to the main at the rollback start or a fatal fault
      - Stays presented with its payload until the main's handshake or the cycle before
        ``main_rst_no`` falls. A handshake from S on changes nothing in the block.
@@ -3932,10 +3959,11 @@ The models led to these rules, which are stated in the sections above:
 - The level triggers of a checkpoint must drop once a commit no longer helps. With a full
   buffer whose writes were all committed, the first version of the interval model started
   checkpoint after checkpoint while the writes drained.
-- The read record must live until a checkpoint whose snapshot followed the answer commits.
-  Freeing it at the first commit after the answer fails when that checkpoint's snapshot
-  came before the read. A rollback to it re-executes the read, and the device sees it a
-  second time.
+- The read record lives until the first commit of a checkpoint whose ``snap_ack`` came
+  after the read was accepted (after a rollback, after the re-run read was accepted).
+  Freeing it later fails, because a rollback to a checkpoint that follows the read then
+  leaves the record pending. The next side-effecting read of the re-executed path is
+  answered with stale data, or is taken for a differing re-run and is fatal.
 - The replay must wait until no store is left in the append stage, because the log RAM has
   one port. Starting it one cycle earlier puts a replay read and an append in one cycle.
 - Every store takes its sequence number at acceptance, and the full check counts accepted
