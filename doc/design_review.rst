@@ -27,12 +27,13 @@ phase, which worked cases through the bit-rate switch, the frame tracker and the
 own and received frames at 1 Mbit/s with 8 Mbit/s and a loop of 14 clocks from TXD to RXD.
 The next five rows are faults of the data-phase design found while it was built, by its
 unit and top-level tests and by reading the specification against the ISO frame rules.
-None of the fixes before that review has had a review of its own. The last four rows come
+None of the fixes before that review has had a review of its own. The next four rows come
 from a review of the triple-modular voting mode against the whole design, which also worked
 cases through two additions to the guardian's own-frame timing: the resynchronization on the
 delayed RX at the ACK slot, and a flag that starts on an agreed edge of the copies. The
 3-cycle latency of each compare tree, the rollback bound, and a resynchronization without
-replay or dropped writes held up. The specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench
+replay or dropped writes held up. The last row is a fault of the read record's life in the
+specification and the RTL, with two failing cases. The specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench
 is named by its folder, with the case in parentheses, a top-level test by its result name,
 and a protocol model by its file, which ``make model`` runs.
 
@@ -132,7 +133,8 @@ and a protocol model by its file, which ``make model`` runs.
        the read came again, so the device would see it twice.
      - serious
      - Interrupts to the halves are masked, ahead of the checker delay, until the
-       recorded read has been answered. The record is kept across every commit until then.
+       recorded read has been answered. No commit frees the record until the re-run read
+       is accepted.
      - ``dv/unit/commit_buf`` (record outlives a commit, interrupt mask),
        ``top/irq_rollback``, ``dv/model/interval.m``
    * - The self-test injected into a CAN channel that was masked or not Armed. The mask
@@ -695,3 +697,22 @@ and a protocol model by its file, which ``make model`` runs.
        outvote drops no side-effecting read, and only a mismatch of rollback mode does. The
        own-frame resynchronization uses the delayed RX, two clocks late.
      - No test names these cases yet.
+   * - In rollback mode side-effecting read A of a FIFO data register is accepted, and
+       CKPT_REQ is written. That checkpoint's ``snap_ack`` comes while A is on the bus, and
+       it commits. After the main takes A's answer, a mismatch rolls back to it. The record
+       was kept until a snapshot after the answer, so it was still pending although the
+       restored state follows A. The next side-effecting read of the restored path was
+       answered from A's record with stale data when its AR fields equalled A's, and was
+       fatal (CAUSE_SE_REPLAY) when they differed, so one transient upset reset the zone.
+       In a second case the checkpoint of side-effecting read B took its ``snap_ack``
+       before A's answer and committed, so B was accepted while A's record lived, and B's
+       issue overwrote it.
+     - serious
+     - The record lives until the first commit of a checkpoint whose ``snap_ack`` came
+       after the read's acceptance, the compare wait included (after a rollback, after the
+       re-run read's acceptance). The interrupt mask still lasts until the main takes
+       the answer from the record, and a rollback that finds no record ends it. A second
+       read's checkpoint follows the first read's acceptance, so its commit frees the
+       first record.
+     - ``top/se_record_after_snapshot_same``, ``top/se_record_after_snapshot_other``,
+       ``top/se_second_read``, ``dv/unit/commit_buf`` (read record cases)
