@@ -8,7 +8,7 @@ const
   LOG_HIGH_WATER: 1;
   CB_WRITES: 1;
   CKPT_WORDS: 2;
-  PROG_LEN: 6;
+  PROG_LEN: 7;
   MAX_SEQ: 15;
   MAX_CKPT: 15;
   MAX_FAULTS: 3;
@@ -26,7 +26,8 @@ type
   word_t: 0..CKPT_WORDS;
   log_index_t: 0..LOG_DEPTH-1;
   tcm_t: array [addr_t] of val_t;
-  ar_t: 0..1;          -- AR fields of the side-effecting read: 0 as programmed, 1 upset
+  ar_t: 0..1;          -- AR fields of a side-effecting read: 0 as programmed, 1 upset
+  read_count_t: 0..2;
 
   op_kind_t: enum { OP_STORE, OP_STORE_REG, OP_WRITE, OP_SE_READ };
 
@@ -56,6 +57,16 @@ type
     interval: 0..MAX_CKPT;
     cmd_bad: boolean;   -- two bits flipped in the stored command
     beat_bad: boolean;  -- two bits flipped in one stored beat
+  end;
+
+  -- The pc names the program's read, for the checks only.
+  bus_read_t: record
+    pc: pc_t;
+    ar: ar_t;
+    answered: boolean;
+    data: val_t;
+    to_main: boolean;     -- no rollback since the issue
+    to_record: boolean;   -- the record of this read still lives
   end;
 
   slot_rec_t: record
@@ -102,12 +113,11 @@ var
   bus_aw_valid: boolean;
   bus_b_valid: boolean;
   writes_out: 0..CB_WRITES;              -- released, waiting for B
-  bus_ar_valid: boolean;
-  bus_ar: ar_t;
-  bus_r_valid: boolean;
-  bus_r_data: val_t;
+  bus_reads: array [0..1] of bus_read_t;  -- issued reads in AXI order, one ID
+  bus_read_count: read_count_t;
   core_r_valid: boolean;
   core_r_data: val_t;
+  core_r_record: boolean;                -- the response shown comes from the record
   se_snap_seen: boolean;                 -- a snapshot came while the read was presented
   se_snap_seq: ckpt_seq_t;
   se_ready: boolean;                     -- that checkpoint committed
@@ -117,10 +127,10 @@ var
   rec: rec_state_t;
   rec_ar: ar_t;
   rec_data: val_t;
-  rec_forward: boolean;
   rec_pending: boolean;
-  rec_answered: boolean;
-  rec_snap_after: boolean;
+  rec_snap_after: boolean;               -- a snapshot came after the read's acceptance
+  read_pc: pc_t;                         -- accepted read of the record, for the checks only
+  read_seq: ckpt_seq_t;                  -- last snapshot number at that acceptance
 
   -- checkpoints
   ck: ckpt_state_t;
@@ -148,7 +158,7 @@ var
   faults: 0..MAX_FAULTS;
 
   -- observers
-  dev_reads: 0..3;
+  dev_reads: read_count_t;
   dev_writes: 0..4;
   dev_last_pc: pc_t;
 
@@ -157,10 +167,16 @@ function prog_kind(p: pc_t): op_kind_t;
 begin
   switch p
   case 1, 2: return OP_WRITE;
-  case 3: return OP_SE_READ;
+  case 3, 6: return OP_SE_READ;
   case 4: return OP_STORE_REG;
   else return OP_STORE;
   endswitch;
+end;
+
+-- The device answers its first read with 1 and its second with 2.
+function prog_read_value(p: pc_t): val_t;
+begin
+  if p = 3 then return 1; else return 2; endif;
 end;
 
 function prog_addr(p: pc_t): addr_t;
@@ -230,19 +246,23 @@ end;
 
 function quiet(): boolean;
 begin
-  return !bus_aw_valid & !bus_b_valid & !bus_ar_valid & !bus_r_valid & writes_out = 0 &
+  return !bus_aw_valid & !bus_b_valid & bus_read_count = 0 & writes_out = 0 &
          cmd = CMD_EMPTY & !beat_valid;
 end;
 
+-- A read whose record has gone is answered like an ordinary read.
 procedure clear_record();
 begin
   rec := REC_NONE;
   undefine rec_ar;
-  rec_forward := false;
   rec_pending := false;
-  rec_answered := false;
   rec_snap_after := false;
   undefine rec_data;
+  undefine read_pc;
+  undefine read_seq;
+  for i: 0..1 do
+    if i < bus_read_count then bus_reads[i].to_record := false; endif;
+  endfor;
 end;
 
 procedure drop_held_uncommitted();
@@ -269,7 +289,10 @@ end;
 procedure drop_se_wait();
 begin
   if se_wait then
-    assert rec = REC_NONE & !bus_ar_valid "a waiting side-effecting read was issued";
+    assert rec = REC_NONE "a waiting side-effecting read was issued";
+    rec_snap_after := false;
+    undefine read_pc;
+    undefine read_seq;
   endif;
   se_wait := false;
   undefine se_ar;
@@ -340,12 +363,11 @@ begin
   bus_aw_valid := false;
   bus_b_valid := false;
   writes_out := 0;
-  bus_ar_valid := false;
-  undefine bus_ar;
-  bus_r_valid := false;
-  undefine bus_r_data;
+  undefine bus_reads;
+  bus_read_count := 0;
   core_r_valid := false;
   undefine core_r_data;
+  core_r_record := false;
   se_snap_seen := false;
   undefine se_snap_seq;
   se_ready := false;
@@ -453,7 +475,7 @@ ruleset a: ar_t do
   rule "buffer accepts a side-effecting read"
     phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
     prog_kind(pc) = OP_SE_READ & !rec_pending & se_ready & held_count = 0 &
-    cmd = CMD_EMPTY & !beat_valid & writes_out = 0 & !bus_aw_valid &
+    cmd = CMD_EMPTY & !beat_valid & writes_out = 0 & !bus_aw_valid & ck != CK_REQ &
     (a = 0 | faults < MAX_FAULTS)
   ==>
   begin
@@ -468,6 +490,9 @@ ruleset a: ar_t do
     se_snap_seen := false;
     undefine se_snap_seq;
     se_ready := false;
+    rec_snap_after := false;
+    read_pc := pc;
+    read_seq := last_seq;
   end;
 endruleset;
 
@@ -475,12 +500,16 @@ rule "comparator clears the side-effecting read and it is issued"
   phase = PH_RUN & rb = RB_IDLE & se_wait & !diverged
 ==>
 begin
-  assert !bus_ar_valid "read channel busy";
-  bus_ar_valid := true;
-  bus_ar := se_ar;
+  assert bus_read_count < 2 "more reads on the bus than the model holds";
+  cover "read issued behind a read whose response is to be discarded" bus_read_count > 0;
+  bus_reads[bus_read_count].pc := read_pc;
+  bus_reads[bus_read_count].ar := se_ar;
+  bus_reads[bus_read_count].answered := false;
+  bus_reads[bus_read_count].to_main := true;
+  bus_reads[bus_read_count].to_record := true;
+  bus_read_count := bus_read_count + 1;
   rec := REC_ISSUED;
   rec_ar := se_ar;
-  rec_forward := true;
   se_wait := false;
   undefine se_ar;
 end;
@@ -491,9 +520,10 @@ ruleset a: ar_t do
   rule "main presents the re-executed read"
     phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
     prog_kind(pc) = OP_SE_READ & rec_pending & (a = 0 | faults < MAX_FAULTS) &
-    (a != rec_ar | (rec = REC_FILLED & !core_r_valid))
+    (a != rec_ar | (rec = REC_FILLED & !core_r_valid & ck != CK_REQ))
   ==>
   begin
+    assert pc = read_pc "a read other than the record's own is taken for its re-run";
     if a != 0 then
       faults := faults + 1;
     endif;
@@ -503,8 +533,10 @@ ruleset a: ar_t do
     else
       core_r_valid := true;
       core_r_data := rec_data;
+      core_r_record := true;
       core := CORE_WAIT_R;
       rec_pending := false;
+      read_seq := last_seq;
     endif;
   end;
 endruleset;
@@ -520,21 +552,20 @@ begin
     cover "main takes a response after the rollback start with the record pending" rec_pending;
     core_r_valid := false;
     undefine core_r_data;
+    core_r_record := false;
     return;
   endif;
   if core != CORE_WAIT_R then
     error "read response in a state that expects none";
   endif;
+  assert core_r_data = prog_read_value(pc) "the main received the data of another read";
   reg := core_r_data;
   core_r_valid := false;
   undefine core_r_data;
+  core_r_record := false;
   core := CORE_RUN;
   pc := pc + 1;
-  if rec != REC_NONE then
-    rec_answered := true;
-    rec_snap_after := false;
-    irq_mask := false;
-  endif;
+  irq_mask := false;
 end;
 
 rule "core finishes the program"
@@ -650,36 +681,45 @@ begin
   bus_b_valid := false;
 end;
 
-rule "device takes the read"
-  bus_ar_valid & !bus_r_valid
-==>
-begin
-  dev_reads := dev_reads + 1;
-  assert dev_reads = 1 "side-effecting read reached the device twice";
-  assert dev_writes = 2 "side-effecting read passed an earlier write";
-  assert bus_ar = 0 "a read with upset AR fields reached the device";
-  bus_ar_valid := false;
-  undefine bus_ar;
-  bus_r_valid := true;
-  bus_r_data := dev_reads;
-end;
+-- The k-th read to reach the device must be the program's k-th read, so a read
+-- re-run from the record never reaches it and a read after the restored
+-- checkpoint's snapshot always does.
+ruleset i: 0..1 do
+  rule "device answers a read"
+    i < bus_read_count & !bus_reads[i].answered & (i = 0 | bus_reads[0].answered)
+  ==>
+  begin
+    assert dev_reads < 2 "more side-effecting reads reached the device than the program has";
+    dev_reads := dev_reads + 1;
+    assert prog_read_value(bus_reads[i].pc) = dev_reads
+           "a side-effecting read reached the device twice or out of order";
+    assert dev_writes = 2 "side-effecting read passed an earlier write";
+    assert bus_reads[i].ar = 0 "a read with upset AR fields reached the device";
+    bus_reads[i].answered := true;
+    bus_reads[i].data := dev_reads;
+  end;
+endruleset;
 
 rule "buffer takes the read response"
-  bus_r_valid & !core_r_valid
+  bus_read_count > 0 & bus_reads[0].answered & (!bus_reads[0].to_main | !core_r_valid)
 ==>
 begin
-  if rec != REC_ISSUED then
-    error "read response without an issued record";
+  if bus_reads[0].to_record then
+    if rec != REC_ISSUED | bus_reads[0].pc != read_pc then
+      error "read response fills a record that is not its own";
+    endif;
+    rec := REC_FILLED;
+    rec_data := bus_reads[0].data;
   endif;
-  rec := REC_FILLED;
-  rec_data := bus_r_data;
-  if rec_forward then
+  cover "response of a read without a record is discarded"
+    !bus_reads[0].to_record & !bus_reads[0].to_main;
+  if bus_reads[0].to_main then
     core_r_valid := true;
-    core_r_data := bus_r_data;
+    core_r_data := bus_reads[0].data;
   endif;
-  rec_forward := false;
-  bus_r_valid := false;
-  undefine bus_r_data;
+  bus_reads[0] := bus_reads[1];
+  undefine bus_reads[1];
+  bus_read_count := bus_read_count - 1;
 end;
 
 -- UPSETS IN HELD WRITES
@@ -732,8 +772,10 @@ begin
   ck := CK_REQ;
 end;
 
+-- The main need not wait for a read's data before its next boundary. The
+-- shadow then follows the read and holds the value it returns.
 rule "main acknowledges the snapshot"
-  phase = PH_RUN & ck = CK_REQ & (core = CORE_RUN | core = CORE_DONE)
+  phase = PH_RUN & ck = CK_REQ & (core = CORE_RUN | core = CORE_WAIT_R | core = CORE_DONE)
 ==>
 begin
   assert last_seq < MAX_CKPT "checkpoint range of the model exceeded";
@@ -741,8 +783,13 @@ begin
   ck_seq := last_seq;
   ck_target := 1 - newest;
   ck_word := 0;
-  ck_pc := pc;
-  ck_reg := reg;
+  if core = CORE_WAIT_R then
+    ck_pc := pc + 1;
+    ck_reg := prog_read_value(pc);
+  else
+    ck_pc := pc;
+    ck_reg := reg;
+  endif;
   ck_image := arch_tcm;
   ck_interval := open_interval;
   open_interval := open_interval + 1;
@@ -751,7 +798,11 @@ begin
     se_snap_seen := true;
     se_snap_seq := last_seq;
   endif;
-  if rec_answered then
+  cover "snapshot in the compare wait of a read" se_wait;
+  cover "snapshot while a read with a record is on the bus" core = CORE_WAIT_R & rec = REC_ISSUED;
+  cover "snapshot after the re-run read is answered from the record"
+    core = CORE_WAIT_R & rec = REC_FILLED & core_r_valid;
+  if (se_wait | rec != REC_NONE) & !rec_pending then
     rec_snap_after := true;
   endif;
   ck := CK_STREAM;
@@ -782,8 +833,10 @@ begin
   ck := CK_HDR1;
 end;
 
+-- The compare wait of a read is four cycles, shorter than any checkpoint, so a
+-- checkpoint that snapped after the read's acceptance never commits in it.
 rule "header word 1 commits"
-  phase = PH_RUN & ck = CK_HDR1
+  phase = PH_RUN & ck = CK_HDR1 & !(se_wait & rec_snap_after)
 ==>
 begin
   slot[ck_target].h1_seq := ck_seq;
@@ -795,7 +848,10 @@ begin
   if se_snap_seen & se_snap_seq = ck_seq then
     se_ready := true;
   endif;
-  if rec != REC_NONE & rec_answered & rec_snap_after then
+  if rec != REC_NONE & rec_snap_after then
+    cover "commit frees the record of a read still on the bus" rec = REC_ISSUED;
+    cover "commit frees the record before the main takes the answer" core = CORE_WAIT_R;
+    cover "commit frees the record before the main takes the answer from it" core_r_record;
     clear_record();
   endif;
   ck := CK_IDLE;
@@ -834,12 +890,15 @@ begin
     se_snap_seen := false;
     undefine se_snap_seq;
     se_ready := false;
+    for i: 0..1 do
+      if i < bus_read_count then bus_reads[i].to_main := false; endif;
+    endfor;
+    cover "rollback with a read on the bus whose record has gone"
+      rec = REC_NONE & bus_read_count > 0;
+    irq_mask := rec != REC_NONE;
     if rec != REC_NONE then
-      rec_forward := false;
       rec_pending := true;
-      rec_answered := false;
       rec_snap_after := false;
-      irq_mask := true;
     endif;
   endif;
 end;
@@ -851,6 +910,7 @@ begin
   core := CORE_RESET;
   core_r_valid := false;
   undefine core_r_data;
+  core_r_record := false;
 end;
 
 rule "rollback takes the committed slot once the tap is empty and the halves are in reset"
@@ -947,7 +1007,7 @@ rule "run ends and the model starts again"
 begin
   if phase = PH_RUN then
     assert dev_writes = 2 & dev_last_pc = 2 "a committed write never left";
-    assert dev_reads = 1 "the side-effecting read did not reach the device once";
+    assert dev_reads = 2 "a side-effecting read did not reach the device once";
     assert tcm[0] = 2 & tcm[1] = 1 "final TCM content is wrong";
     assert !stopped & cause = CAUSE_NONE "the release stopped without a fatal fault";
   endif;
@@ -970,11 +1030,15 @@ invariant "live entries never exceed the log"
 invariant "interrupts are masked while a record waits for its re-executed read"
   !(rec_pending & phase = PH_RUN & rb = RB_IDLE) | irq_mask;
 
-invariant "the device sees the side-effecting read at most once"
-  dev_reads <= 1;
+invariant "interrupts stay masked until the main takes the answer from the record"
+  !(core_r_record & core = CORE_WAIT_R & phase = PH_RUN & rb = RB_IDLE) | irq_mask;
 
 invariant "a read waiting for the comparator has no record and is not on the bus"
-  !se_wait | (rec = REC_NONE & !bus_ar_valid);
+  !se_wait | (rec = REC_NONE &
+              forall i: 0..1 do i >= bus_read_count | bus_reads[i].pc != read_pc endforall);
+
+invariant "a record never outlives the first commit whose snapshot follows its read"
+  rec = REC_NONE | rec_pending | committed_seq <= read_seq;
 
 invariant "the record keeps the AR as programmed"
   rec = REC_NONE | rec_ar = 0;
