@@ -611,21 +611,23 @@ minutes with two threads.
      - Time
    * - ``interval.m``
      - 2 doublewords, data values 0 to 2, 2 log entries (high water 1), 1 held write,
-       2 stream words, 6 program operations, up to 3 mismatches, RB_LIMIT 2, up to 2
-       voluntary checkpoints, up to 2 uncorrectable upsets of held commands or beats with
-       at most 3 mismatches and upsets together, the side-effecting read's AR fields as
-       programmed or upset (an upset counts among the 3 mismatches), one reset per run
-     - 11,170,935
-     - 129 s
+       2 stream words, 7 program operations with 2 side-effecting reads, up to 2 reads of
+       one ID on the bus, up to 3 mismatches, RB_LIMIT 2, up to 2 voluntary checkpoints,
+       up to 2 uncorrectable upsets of held commands or beats with at most 3 mismatches
+       and upsets together, each side-effecting read's AR fields as programmed or upset
+       (an upset counts among the 3 mismatches), one reset per run
+     - 12,199,198
+     - 90 s
    * - ``tap.m``
      - 2 doublewords of two one-bit byte lanes, every strobe pattern, 2 log entries,
        sequence numbers modulo 4, up to 4 stores and one rollback per run
      - 519,384
-     - 55 s
+     - 43 s
 
 Both figures are from one ``make model`` run with two threads (``RUMUR="rumur --threads
-2"``), next to other builds on an 8-core machine. It took 203 s in all and found no error,
-and every liveness constraint held. The tap model has not changed since release 1.0.
+2"``), next to other builds on an 8-core machine. It took 152 s in all and found no error,
+and every liveness constraint held. The tap model has not changed since release 1.0. The
+weakened copies named below ran with one thread, so their state counts repeat.
 
 The interval model issues a side-effecting read only once the comparator has cleared it,
 and a mismatch in the wait drops it with no record. The record keeps the AR, and a re-run
@@ -635,9 +637,58 @@ handshake or the half reset, and a handshake in that window answers nothing. Its
 invariants say that a waiting read has no record and is not on the bus, that the record
 keeps the AR as programmed, that nothing is shown to a main in reset and that no read with
 an upset AR reaches the device. Two weakened copies, not in the repository, show that these
-checks bite. A copy that issues the read before the compare fails the record invariant
-after 378,944 states, and a copy that takes a handshake after the rollback start as the
-answer lets the device see the read twice after 3,658,392 states.
+checks bite. A copy that issues the read at its acceptance fails the record invariant
+after 311,266 states. A copy that takes a handshake after the rollback start as the answer
+from the record ends the interrupt mask before the re-executed read, after 1,455,126
+states.
+
+The main of the interval model can take its snapshot after its side-effecting read has
+been accepted and before it takes the answer, in the compare wait or while the read is on
+the bus. That shadow follows the read and holds the value the read returns, so a restore
+of it does not present the read again. The program has a second side-effecting read with
+the same AR fields after the two stores, which is the next read of a path re-executed from
+such a checkpoint. The record lives until the first commit of a checkpoint whose snapshot
+came after the read's acceptance, and after a rollback until the first such commit after
+the re-run read's acceptance. No AR is accepted while ``snap_req`` is 1. The bus keeps up
+to two reads in AXI order, so a read issued after a rollback can find the response of the
+earlier read still due. A read whose record has gone is answered as an ordinary one, and
+its response is discarded after a rollback.
+
+For the record the model also checks the following:
+
+- A read is taken as the re-run of a record only when it re-executes the record's own
+  read, whether its AR fields match or not.
+- The main receives the data of its own read.
+- The k-th read to reach the device is the program's k-th side-effecting read. Each read
+  therefore reaches the device at most once in a run, and exactly once in a run that ends
+  without a fatal fault or reset. A read re-executed after a rollback to a checkpoint whose
+  snapshot came before it is answered from the record. A read after the snapshot of the
+  restored checkpoint is a new read and must reach the device, even with the AR fields of
+  an earlier one.
+- A record never outlives the first commit of a checkpoint whose snapshot came after its
+  read's acceptance.
+- ``main_irq_o`` stays masked until the main takes the answer from the record, also when a
+  commit has freed the record before that.
+
+A copy with the earlier rule, which freed the record only at a commit whose snapshot
+followed the main's answer, fails the invariant on the record's life after 1,043,595
+states. Its trace runs the program up to the first side-effecting read, which is accepted
+and issued. A voluntary checkpoint takes its snapshot while the read is on the bus and
+commits, and the record lives on. With that invariant taken out, the copy goes on to the
+failure that the stale record causes. A mismatch restores the checkpoint, which follows
+the read, yet the record is pending. The main runs the two stores and presents the second
+read, and the buffer takes it for the re-run of the first. The shortest trace presents it
+with differing AR fields, which is fatal (2,829,549 states). With the re-run check taken
+out as well, the bus answers the first read before the snapshot, and the second read is
+answered from the record with the first read's data (3,669,275 states).
+
+Two more copies show that the new checks bite. A copy that ends the interrupt mask at the
+commit that frees the record fails the mask invariant after 2,828,417 states. There the
+re-run read has been answered from the record, and a checkpoint snapped after it commits
+before the main takes the answer. A copy that frees the record at the first commit after
+its issue fails after 3,960,517 states. A checkpoint snapped before the read commits after
+the issue, and a rollback to it lets the re-executed read be accepted as a new one while
+the first is still on the bus.
 
 The interval model fires its rules one at a time, so two requests in one cycle appear in
 both orders. The cycle-level collisions of the store path are left to the tap model.
@@ -659,6 +710,10 @@ We had to decide these things the model needs and the specification leaves open:
 - A re-run read with a differing AR escalates whether or not the record has been filled.
   Both orders are safe, and the model allows either.
 
+- The shadow of a snapshot taken while the read is outstanding holds the value that the
+  read returns, and its stream does not wait for the answer. The specification leaves the
+  shadow to the core. This lets the commit that frees the record come before the bus or
+  the main has answered the read.
 - A fatal fault drops every write not yet released. The model drops uncommitted writes at
   once, and it lets the committed writes whose command has not been taken either be
   dropped or leave, so both readings of "released" are checked.
@@ -669,8 +724,13 @@ We had to decide these things the model needs and the specification leaves open:
 The models leave out the following, which the tests cover instead:
 
 - fail-silent and split mode, and every mode change,
-- ordinary reads, the per-ID discard of late responses and the page rule for reads that are
-  not side-effecting,
+- ordinary reads, reads of more than one ID, the per-ID discard of late responses and the
+  page rule for reads that are not side-effecting,
+- a second side-effecting read presented before the first one is answered, because the
+  model's main waits for a read's data before its next instruction (though not before its
+  next snapshot), which ``top/se_second_read`` covers,
+- the commit of a checkpoint that snapped in a read's compare wait before that wait ends,
+  which cannot happen because the wait is four cycles and a checkpoint takes longer,
 - bursts, the beat space of the buffer, the entry rule of the command store, the
   20-beat read limit and the SLVERR cases,
 - the CAN guardians, the CAN window and the self-test,
@@ -755,10 +815,23 @@ table says so, and "none yet" marks a case that no test covers.
        reaches the device and its record keeps the upset AR.
      - interval
      - ``top/se_read_upset``
-   * - A handshake of the main after the rollback start taken as the read's answer, on a
-       copy. The record is freed at the next commit and the device sees the read twice.
+   * - A handshake of the main after the rollback start taken as the answer from the
+       record, on a copy. The interrupt mask ends before the re-executed read.
      - interval
-     - ``top/ports_response_hold`` (a handshake in each cycle from S to the half reset)
+     - ``top/ports_response_hold`` (a handshake in each cycle from S to the half reset),
+       ``top/irq_rollback`` (mask up to the answer from the record)
+   * - Snapshot while an accepted side-effecting read is on the bus, on a copy that frees
+       the record only at a commit whose snapshot followed the answer. After a rollback to
+       that checkpoint the next side-effecting read is taken for the re-run of the first.
+       It is answered with the first read's data, or it is fatal when its AR fields
+       differ.
+     - interval
+     - ``top/se_record_after_snapshot_same``, ``top/se_record_after_snapshot_other``,
+       ``top/se_second_read``, ``dv/unit/commit_buf``
+   * - Commit that frees the record after the re-run read was answered from it and before
+       the main takes that answer, on a copy that ends the interrupt mask at the commit.
+     - interval
+     - none yet
 
 Formal proofs
 -------------
