@@ -3935,13 +3935,17 @@ that covers each counterexample they produced.
 
 The interval model runs the rollback mode as messages between the main half, the tap and
 log, the commit buffer, the bus and device, the checkpoint controller and the rollback
-engine. A program of six operations (two stores of constants, two posted writes, a
-side-effecting read and a store of the value read) runs against a one-write buffer and a
-two-entry log, with up to three mismatches, a reset, torn slots and restarts. It checks
-that the TCM equals the restored checkpoint after every rollback, that committed writes
-leave once and in order, that no write of an uncommitted interval leaves, that the device
-sees the side-effecting read once and after every earlier write, that interrupts stay
-masked while a record waits for its re-executed read, and that every run can finish.
+engine. A program of seven operations (two stores of constants, two posted writes, a
+side-effecting read, a store of the value read and a second side-effecting read with the
+same AR fields) runs against a one-write buffer and a two-entry log, with up to three
+mismatches, a reset, torn slots and restarts. The main may take a snapshot after its read
+is accepted and before it takes the answer. The model checks that the TCM equals the
+restored checkpoint after every rollback, that committed writes leave once and in order,
+that no write of an uncommitted interval leaves, that each side-effecting read reaches the
+device once, after every earlier write, and returns its own data, that a read is taken for
+a re-run only of its own record, that a record never outlives the first commit of a
+checkpoint whose snapshot followed its read, that interrupts stay masked until the main
+takes the answer from the record, and that every run can finish.
 
 The tap model runs the store pipeline cycle by cycle: acceptance by the ready flop with the
 read of the old doubleword, the write of the store's own bytes one cycle later, the merge
