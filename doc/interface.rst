@@ -290,7 +290,9 @@ Ports
 -----
 
 Every output has the value in the reset column from the assertion of ``rst_ni`` until the
-block leaves reset (see `Reset`_). A struct port whose reset value is 0 has every field 0.
+block leaves reset (see `Reset`_). A struct port whose reset value is 0 has every valid,
+ready, enable, ``halt`` and ``snap_req`` at 0. Its other fields are undefined while the
+signal that qualifies them is 0.
 
 .. list-table:: Clock, reset and main half
    :header-rows: 1
