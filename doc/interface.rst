@@ -1595,6 +1595,8 @@ the CAN register window, of its first access on ``main_can_reg_o``. P is the lat
 - the cycle after the E of its last beat,
 - the cycle after P of the bus or window write before it in release order,
 - for a bus write, the cycle after the AW before it on ``axi_req_o`` was accepted,
+- for a window write, the cycle after the last W beat before it in release order was
+  accepted,
 - for a window write, the cycle after the last access of the burst before it on
   ``main_can_reg_o`` (see `CAN register window`_).
 
@@ -1855,7 +1857,10 @@ modes:
   most cycle t+AWLEN+13.
 - Behind the bus or window write v that comes before w in release order, with a bus that
   accepts every AW and W beat in the cycle it is presented, P(w) is at most
-  P(v)+max(AWLEN(v), AWLEN(w))+2.
+  P(v)+max(AWLEN(v), AWLEN(w))+2. For a window write behind a bus write this second term
+  is the latest of that cycle, the cycle after the last W beat before w in release order
+  was accepted and the cycle after the last access of the window write before w, if there
+  is one.
 - Every error burst before w in release order that is taken in or after R(w), or in or
   after P(v) if that is earlier, adds one cycle.
 - Every stall cycle after R(w), or after P(v) if that is earlier, adds one cycle, so with
@@ -1865,9 +1870,10 @@ modes:
   read of the window holds ``main_can_reg_o`` (see `CAN register window`_) adds one cycle.
 
 Put together, P(w) <= max(R(w)+AWLEN(w)+8, P(v)+max(AWLEN(v), AWLEN(w))+2) + e + s + r,
-where e counts the error bursts, s the stall cycles and r the window read cycles above.
-Without an earlier bus or window write since reset, the second term is left out and e, s
-and r are counted from R(w). For example, 31 error bursts and then w with AWLEN 0, all in
+where e counts the error bursts, s the stall cycles and r the window read cycles above,
+and the second term is taken as above for a window write behind a bus write. Without an
+earlier bus or window write since reset, the second term is left out and e, s and r are
+counted from R(w). For example, 31 error bursts and then w with AWLEN 0, all in
 one interval that commits in C, give T(w) = C+32 and P(w) = C+38, within the limit of
 C+1+8+31. A window write makes its accesses in consecutive cycles from P(w), one per beat.
 The bound holds during a rollback and after an earlier fatal fault for every write that
@@ -1879,8 +1885,12 @@ AWLEN+1 beat reads, three cycles to the result of the last beat and one for the 
 register. That is two cycles inside the first limit. A window write takes its first beat
 together with its AW, so its first access comes in the same cycle. Behind v they present w
 at most in P(v)+max(AWLEN(v), AWLEN(w))+1, one cycle inside the second. The exception is a
-window write behind a bus write. Its first beat follows the last beat of v out of the
-buffer, so its first access can come in P(v)+AWLEN(v)+2, on the second limit.
+window write behind a bus write. Its first access waits until the W beats of every older
+write have left, and the beats of v can follow those of older writes. For example, an
+interval that commits in C holds a bus write u (AWLEN 15), a bus write v (AWLEN 1) and a
+window write w (AWLEN 7), so R = C+1 for all three. On an idle bus P(u) = R+21 and
+P(v) = R+23. The W beats of u leave from R+22 to R+37 and those of v in R+38 and R+39, so
+P(w) = R+40 = P(v)+17.
 
 Undo log
 --------
