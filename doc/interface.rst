@@ -3466,7 +3466,7 @@ IRQ_LOCKED_WR.
      - CKPT_TIMER
      - config
      - 0
-     - Cycles between checkpoints, 0 is off (see `Triggers`_).
+     - Cycles between checkpoints, a 32-bit count, 0 is off (see `Triggers`_).
    * - 0x010
      - CKPT_REQ
      - W
@@ -3476,7 +3476,7 @@ IRQ_LOCKED_WR.
      - FTTI
      - config
      - 16384
-     - Fault-tolerant time interval in cycles.
+     - Fault-tolerant time interval, a 32-bit count of cycles.
    * - 0x018
      - RB_LIMIT
      - config
@@ -3486,7 +3486,7 @@ IRQ_LOCKED_WR.
      - ENTRY_TIMEOUT
      - config
      - 131072
-     - Longest wait for CAN bus idle on lockstep entry, in cycles.
+     - Longest wait for CAN bus idle on lockstep entry, a 32-bit count of cycles.
    * - 0x020 + 8i
      - SE_BASEi
      - config
