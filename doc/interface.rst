@@ -3527,8 +3527,8 @@ IRQ_LOCKED_WR.
      - RO
      - 0
      - [1:0] mode, [2] rollback active (from its start to its release), [3] fatal, [5:4]
-       slot valid, [6] newest slot, [7] mode change pending, [8] configuration open, [9]
-       configuration locked, [15:12] CAN channel Armed.
+       slot valid, [6] newest slot (1 while no slot is valid), [7] mode change pending,
+       [8] configuration open, [9] configuration locked, [15:12] CAN channel Armed.
    * - 0x074
      - SLOT0_SEQ
      - RO
