@@ -2282,11 +2282,11 @@ for a mismatch) inverts ``err_o`` in E+1 and starts a pattern there:
 Every new event, an escalation included, inverts the pin in its own E+1 and restarts the
 pattern there, so each event shows an edge at its exact latency. Two events in one cycle
 make one edge, with the pattern of the more severe. ``err_o`` is the pin register itself,
-so the latency stays exactly D+3. The recoverable pattern ends once the
-rollback, or in voting the resynchronization of an outvote, has released the main and at
-least 16 cycles have passed since the last pattern start. It then stops at its next
-inversion that takes ``err_o`` to 0, or at once if
-``err_o`` is already 0, and ``err_o`` stays 0.
+so the latency stays exactly D+3. The recoverable pattern ends after the release of the
+rollback, or in voting of the resynchronization of an outvote. Let H be the cycle in which
+the main's ``halt`` falls there. ``err_o`` can still invert in H+1. From H+2, and once at
+least 16 cycles have passed since the last pattern start, the pattern stops at its next
+inversion to 0, or at once if ``err_o`` is 0, and ``err_o`` stays 0.
 
 Reset request and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
