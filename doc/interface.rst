@@ -878,8 +878,8 @@ drive every output field to 0, and it is presented the checker's inputs as they 
 
 A reset of the block during a resynchronization ends it. The block leaves reset in
 fail-silent lockstep with ``thd_rst_no`` low, as after any reset, and nothing of the
-resynchronization is resumed. The slot that it was writing is torn if the reset came before
-its commit had reached the RAM (see `Requests that meet`_).
+resynchronization is resumed. The slot that it was writing is left as `Requests that meet`_
+gives for a reset during a checkpoint.
 
 Core port
 ---------
@@ -3845,10 +3845,13 @@ order is stated to be free.
      - The waiting corrections are discarded. Corrections of the write's own access cycle
        and later are counted (see `Registers`_).
    * - Reset during a checkpoint, up to the cycle after its commit
-     - The slot in progress is torn, because header word 1 reaches the RAM at the end of
-       the cycle after the commit. The slot check after reset counts it and continues the
-       sequence from the other slot, which keeps its checkpoint. A reset asserted in
-       mid-write spoils at most the addressed word of the target slot.
+     - Once a word of the checkpoint has reached the target slot, the slot is torn,
+       because header word 1 reaches the RAM at the end of the cycle after the commit. The
+       slot check after reset counts it and continues the sequence from the other slot,
+       which keeps its checkpoint. Before that the target slot keeps its content, so an
+       older checkpoint there is found valid and older than the other slot, and nothing is
+       counted for it. A reset asserted in mid-write spoils at most the addressed word of
+       the target slot.
    * - Trigger or mode request during the slot check after reset
      - Pending. The first ``snap_req`` rises one cycle after STATUS first shows the
        result of the check, and the checkpoint goes to the slot and sequence that the
@@ -3898,7 +3901,9 @@ order is stated to be free.
      - Fatal (CAUSE_RB_MISMATCH).
    * - Reset during a resynchronization
      - The resynchronization ends. The block leaves reset in fail-silent lockstep with the
-       third half held, and a slot written before its commit reached the RAM is torn.
+       third half held. The target slot is torn once a word of the checkpoint has reached
+       it, up to the cycle after the commit, and before that it keeps its content, as for a
+       reset during any checkpoint.
    * - One CAN copy differs from the other two in voting
      - A disagreement of rollback mode: flag at the next bit boundary, restart of all three
        copies at bus idle, and a rollback. TXD never carries the differing bit.
