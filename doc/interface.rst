@@ -1934,9 +1934,9 @@ Triggers
 
 A checkpoint is requested by any of:
 
-- the checkpoint timer, which counts cycles since the last commit, rollback release or
-  mode change and fires once when the count reaches CKPT_TIMER (0 turns it off). A write
-  that takes CKPT_TIMER from 0 to a non-zero value starts the count at the write,
+- the checkpoint timer, which fires once CKPT_TIMER cycles after the last commit, rollback
+  release or mode change (0 turns it off). A write that takes CKPT_TIMER from 0 to a
+  non-zero value starts the count at the write,
 - 768 or more live log entries,
 - a read held by the page rule while a write of an uncommitted interval holds its page,
 - a side-effecting read waiting at the main's port, until a checkpoint whose ``snap_ack``
@@ -1966,6 +1966,16 @@ rises in t+2. The buffer trigger arrives in the cycle after the first cycle F at
 the buffer is full while it holds a write of an uncommitted interval, so ``snap_req`` rises
 in F+2. After a commit in cycle C the controller takes no trigger before C+4, so a trigger
 that holds through the commit gives ``snap_req`` in C+5.
+
+With N = CKPT_TIMER, the timer's ``snap_req`` rises in C+N+2 after a commit in C, but never
+before C+5. After a rollback release in which the main's ``halt`` falls in H it rises in
+H+N+1. After a mode change whose new effective mode starts in cycle M it rises in M+N+2.
+That is C+N+3 when the mode changes in the cycle after the commit (between the two lockstep
+modes, and out of voting into one of them), and H+N+3 for an entry from split mode released
+in H. In an entry into voting from a lockstep mode the count from the mode-change commit
+runs during the wait for bus idle, and if the timer fires there, ``snap_req`` rises in the
+cycle of the release. After a write that starts the count, with its access phase in P,
+``snap_req`` rises in P+N+2.
 
 After reset no checkpoint starts before the slot check has ended. A trigger that arrives
 earlier, a mode change included, stays pending. Its ``snap_req`` rises in the second cycle
