@@ -2534,9 +2534,9 @@ handled in the old mode. The other changes switch later, as the table gives.
        pending).
    * - Lockstep to split
      - Mode-change checkpoint with compare and self-test, halves halted. After the commit
-       the held writes of the closed interval drain, the mode becomes split, the checker's
-       ports switch to its own AXI4 master and TCM macro, and ``halt`` falls. The halves
-       continue from the same state.
+       the mode becomes split, the checker's ports switch to its own AXI4 master and TCM
+       macro, and ``halt`` falls. The closed interval's writes still leave, ahead of every
+       split write. The halves continue from the same state.
    * - Split to lockstep
      - Main-only mode-change checkpoint, halves halted. After the commit the block waits
        until every CAN channel is idle (11 recessive bits), for at most ENTRY_TIMEOUT
@@ -2797,10 +2797,11 @@ split.
 An exit from voting keeps the main and checker copies, which were compared all along, so a
 frame on the bus finishes. Its mode-change checkpoint runs in voting, with every half halted.
 To a lockstep mode, the effective mode changes in the cycle after the commit, and then
-``halt`` falls for the main and the checker. To split, the held writes of the closed
-interval drain first, as from any lockstep mode. In both cases ``thd_rst_no`` falls in the
-first cycle of the new effective mode and stays low, and from that cycle the guardians
-compare two copies.
+``halt`` falls for the main and the checker. To split, the mode becomes split after the
+commit and ``halt`` falls, as from any lockstep mode, and the closed interval's writes still
+leave, ahead of every split write. In both cases ``thd_rst_no`` falls in the first cycle
+of the new effective mode and stays low, and from that cycle the guardians compare two
+copies.
 
 CAN guardian
 ------------
