@@ -1007,8 +1007,9 @@ follows a store, whatever its address and strobes.
 - A rollback is in progress. ``ready`` is 0 from S+1 (see `Rollback`_) and rises in the
   cycle in which the main's ``halt`` falls at the release, so the main's first request
   after a release is accepted at once when the log has room.
-- A lockstep entry is in progress. ``ready`` is 0 while the halves are reset and restored,
-  and rises in the cycle in which the main's ``halt`` falls.
+- A lockstep entry from split mode or an entry into voting is in progress. ``ready`` is 0
+  from the cycle before the half resets are asserted, and it rises in the cycle before the
+  main's ``halt`` falls, while the main is still halted.
 - A fatal fault has been seen, from the cycle after fault collection sees it until reset.
 
 ``ready`` is set from the same next-cycle rollback and fatal terms as the ``halt``
