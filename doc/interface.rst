@@ -1273,7 +1273,9 @@ waits only for a write whose bus B comes in cycle b is accepted at the earliest 
 read raises a checkpoint request while it waits, because in rollback mode the writes leave
 only after a commit. Reads to other pages may pass held writes, and their order against
 those writes is free. A driver that writes a control register and then reads its status in
-the same page sees its own write.
+the same page sees its own write. A read burst answered with SLVERR (see `Error bursts`_)
+is not held by the page rule, so it can be accepted while a write holds its page. It
+reaches no device and returns no data.
 
 The rule holds in every mode, for every write that holds a page, whatever mode it was
 accepted in. In particular a read presented right after a change into split mode waits for
@@ -3722,8 +3724,8 @@ order is stated to be free.
    * - Two triggers in one cycle
      - One checkpoint.
    * - Read to a page held by a write
-     - The read waits until no write holds the page. Other pages are not ordered against
-       held writes.
+     - The read waits until no write holds the page, unless it is an SLVERR burst (see
+       `Page ordering`_). Other pages are not ordered against held writes.
    * - Side-effecting read and page hold together
      - Both conditions must hold before the read is accepted.
    * - Rollback while a side-effecting read waits unaccepted
