@@ -290,7 +290,9 @@ Ports
 -----
 
 Every output has the value in the reset column from the assertion of ``rst_ni`` until the
-block leaves reset (see `Reset`_). A struct port whose reset value is 0 has every field 0.
+block leaves reset (see `Reset`_). A struct port whose reset value is 0 has every valid,
+ready, enable, ``halt`` and ``snap_req`` at 0. Its other fields are undefined while the
+signal that qualifies them is 0.
 
 .. list-table:: Clock, reset and main half
    :header-rows: 1
@@ -876,8 +878,8 @@ drive every output field to 0, and it is presented the checker's inputs as they 
 
 A reset of the block during a resynchronization ends it. The block leaves reset in
 fail-silent lockstep with ``thd_rst_no`` low, as after any reset, and nothing of the
-resynchronization is resumed. The slot that it was writing is torn if the reset came before
-its commit had reached the RAM (see `Requests that meet`_).
+resynchronization is resumed. The slot that it was writing is left as `Requests that meet`_
+gives for a reset during a checkpoint.
 
 Core port
 ---------
@@ -1008,8 +1010,9 @@ follows a store, whatever its address and strobes.
 - A rollback is in progress. ``ready`` is 0 from S+1 (see `Rollback`_) and rises in the
   cycle in which the main's ``halt`` falls at the release, so the main's first request
   after a release is accepted at once when the log has room.
-- A lockstep entry is in progress. ``ready`` is 0 while the halves are reset and restored,
-  and rises in the cycle in which the main's ``halt`` falls.
+- A lockstep entry from split mode or an entry into voting is in progress. ``ready`` is 0
+  from the cycle before the half resets are asserted, and it rises in the cycle before the
+  main's ``halt`` falls, while the main is still halted.
 - A fatal fault has been seen, from the cycle after fault collection sees it until reset.
 
 ``ready`` is set from the same next-cycle rollback and fatal terms as the ``halt``
@@ -1273,7 +1276,9 @@ waits only for a write whose bus B comes in cycle b is accepted at the earliest 
 read raises a checkpoint request while it waits, because in rollback mode the writes leave
 only after a commit. Reads to other pages may pass held writes, and their order against
 those writes is free. A driver that writes a control register and then reads its status in
-the same page sees its own write.
+the same page sees its own write. A read burst answered with SLVERR (see `Error bursts`_)
+is not held by the page rule, so it can be accepted while a write holds its page. It
+reaches no device and returns no data.
 
 The rule holds in every mode, for every write that holds a page, whatever mode it was
 accepted in. In particular a read presented right after a change into split mode waits for
@@ -1605,6 +1610,8 @@ the CAN register window, of its first access on ``main_can_reg_o``. P is the lat
 - the cycle after the E of its last beat,
 - the cycle after P of the bus or window write before it in release order,
 - for a bus write, the cycle after the AW before it on ``axi_req_o`` was accepted,
+- for a window write, the cycle after the last W beat before it in release order was
+  accepted,
 - for a window write, the cycle after the last access of the burst before it on
   ``main_can_reg_o`` (see `CAN register window`_).
 
@@ -1865,7 +1872,10 @@ modes:
   most cycle t+AWLEN+13.
 - Behind the bus or window write v that comes before w in release order, with a bus that
   accepts every AW and W beat in the cycle it is presented, P(w) is at most
-  P(v)+max(AWLEN(v), AWLEN(w))+2.
+  P(v)+max(AWLEN(v), AWLEN(w))+2. For a window write behind a bus write this second term
+  is the latest of that cycle, the cycle after the last W beat before w in release order
+  was accepted and the cycle after the last access of the window write before w, if there
+  is one.
 - Every error burst before w in release order that is taken in or after R(w), or in or
   after P(v) if that is earlier, adds one cycle.
 - Every stall cycle after R(w), or after P(v) if that is earlier, adds one cycle, so with
@@ -1875,9 +1885,10 @@ modes:
   read of the window holds ``main_can_reg_o`` (see `CAN register window`_) adds one cycle.
 
 Put together, P(w) <= max(R(w)+AWLEN(w)+8, P(v)+max(AWLEN(v), AWLEN(w))+2) + e + s + r,
-where e counts the error bursts, s the stall cycles and r the window read cycles above.
-Without an earlier bus or window write since reset, the second term is left out and e, s
-and r are counted from R(w). For example, 31 error bursts and then w with AWLEN 0, all in
+where e counts the error bursts, s the stall cycles and r the window read cycles above,
+and the second term is taken as above for a window write behind a bus write. Without an
+earlier bus or window write since reset, the second term is left out and e, s and r are
+counted from R(w). For example, 31 error bursts and then w with AWLEN 0, all in
 one interval that commits in C, give T(w) = C+32 and P(w) = C+38, within the limit of
 C+1+8+31. A window write makes its accesses in consecutive cycles from P(w), one per beat.
 The bound holds during a rollback and after an earlier fatal fault for every write that
@@ -1889,8 +1900,12 @@ AWLEN+1 beat reads, three cycles to the result of the last beat and one for the 
 register. That is two cycles inside the first limit. A window write takes its first beat
 together with its AW, so its first access comes in the same cycle. Behind v they present w
 at most in P(v)+max(AWLEN(v), AWLEN(w))+1, one cycle inside the second. The exception is a
-window write behind a bus write. Its first beat follows the last beat of v out of the
-buffer, so its first access can come in P(v)+AWLEN(v)+2, on the second limit.
+window write behind a bus write. Its first access waits until the W beats of every older
+write have left, and the beats of v can follow those of older writes. For example, an
+interval that commits in C holds a bus write u (AWLEN 15), a bus write v (AWLEN 1) and a
+window write w (AWLEN 7), so R = C+1 for all three. On an idle bus P(u) = R+21 and
+P(v) = R+23. The W beats of u leave from R+22 to R+37 and those of v in R+38 and R+39, so
+P(w) = R+40 = P(v)+17.
 
 Undo log
 --------
@@ -1934,9 +1949,9 @@ Triggers
 
 A checkpoint is requested by any of:
 
-- the checkpoint timer, which counts cycles since the last commit, rollback release or
-  mode change and fires once when the count reaches CKPT_TIMER (0 turns it off). A write
-  that takes CKPT_TIMER from 0 to a non-zero value starts the count at the write,
+- the checkpoint timer, which fires once CKPT_TIMER cycles after the last commit, rollback
+  release or mode change (0 turns it off). A write that takes CKPT_TIMER from 0 to a
+  non-zero value starts the count at the write,
 - 768 or more live log entries,
 - a read held by the page rule while a write of an uncommitted interval holds its page,
 - a side-effecting read waiting at the main's port, until a checkpoint whose ``snap_ack``
@@ -1966,6 +1981,16 @@ rises in t+2. The buffer trigger arrives in the cycle after the first cycle F at
 the buffer is full while it holds a write of an uncommitted interval, so ``snap_req`` rises
 in F+2. After a commit in cycle C the controller takes no trigger before C+4, so a trigger
 that holds through the commit gives ``snap_req`` in C+5.
+
+With N = CKPT_TIMER, the timer's ``snap_req`` rises in C+N+2 after a commit in C, but never
+before C+5. After a rollback release in which the main's ``halt`` falls in H it rises in
+H+N+1. After a mode change whose new effective mode starts in cycle M it rises in M+N+2.
+That is C+N+3 when the mode changes in the cycle after the commit (between the two lockstep
+modes, and out of voting into one of them), and H+N+3 for an entry from split mode released
+in H. In an entry into voting from a lockstep mode the count from the mode-change commit
+runs during the wait for bus idle, and if the timer fires there, ``snap_req`` rises in the
+cycle of the release. After a write that starts the count, with its access phase in P,
+``snap_req`` rises in P+N+2.
 
 After reset no checkpoint starts before the slot check has ended. A trigger that arrives
 earlier, a mode change included, stays pending. Its ``snap_req`` rises in the second cycle
@@ -2282,11 +2307,11 @@ for a mismatch) inverts ``err_o`` in E+1 and starts a pattern there:
 Every new event, an escalation included, inverts the pin in its own E+1 and restarts the
 pattern there, so each event shows an edge at its exact latency. Two events in one cycle
 make one edge, with the pattern of the more severe. ``err_o`` is the pin register itself,
-so the latency stays exactly D+3. The recoverable pattern ends once the
-rollback, or in voting the resynchronization of an outvote, has released the main and at
-least 16 cycles have passed since the last pattern start. It then stops at its next
-inversion that takes ``err_o`` to 0, or at once if
-``err_o`` is already 0, and ``err_o`` stays 0.
+so the latency stays exactly D+3. The recoverable pattern ends after the release of the
+rollback, or in voting of the resynchronization of an outvote. Let H be the cycle in which
+the main's ``halt`` falls there. ``err_o`` can still invert in H+1. From H+2, and once at
+least 16 cycles have passed since the last pattern start, the pattern stops at its next
+inversion to 0, or at once if ``err_o`` is 0, and ``err_o`` stays 0.
 
 Reset request and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2524,9 +2549,9 @@ handled in the old mode. The other changes switch later, as the table gives.
        pending).
    * - Lockstep to split
      - Mode-change checkpoint with compare and self-test, halves halted. After the commit
-       the held writes of the closed interval drain, the mode becomes split, the checker's
-       ports switch to its own AXI4 master and TCM macro, and ``halt`` falls. The halves
-       continue from the same state.
+       the mode becomes split, the checker's ports switch to its own AXI4 master and TCM
+       macro, and ``halt`` falls. The closed interval's writes still leave, ahead of every
+       split write. The halves continue from the same state.
    * - Split to lockstep
      - Main-only mode-change checkpoint, halves halted. After the commit the block waits
        until every CAN channel is idle (11 recessive bits), for at most ENTRY_TIMEOUT
@@ -2787,10 +2812,11 @@ split.
 An exit from voting keeps the main and checker copies, which were compared all along, so a
 frame on the bus finishes. Its mode-change checkpoint runs in voting, with every half halted.
 To a lockstep mode, the effective mode changes in the cycle after the commit, and then
-``halt`` falls for the main and the checker. To split, the held writes of the closed
-interval drain first, as from any lockstep mode. In both cases ``thd_rst_no`` falls in the
-first cycle of the new effective mode and stays low, and from that cycle the guardians
-compare two copies.
+``halt`` falls for the main and the checker. To split, the mode becomes split after the
+commit and ``halt`` falls, as from any lockstep mode, and the closed interval's writes still
+leave, ahead of every split write. In both cases ``thd_rst_no`` falls in the first cycle
+of the new effective mode and stays low, and from that cycle the guardians compare two
+copies.
 
 CAN guardian
 ------------
@@ -3466,7 +3492,7 @@ IRQ_LOCKED_WR.
      - CKPT_TIMER
      - config
      - 0
-     - Cycles between checkpoints, 0 is off (see `Triggers`_).
+     - Cycles between checkpoints, a 32-bit count, 0 is off (see `Triggers`_).
    * - 0x010
      - CKPT_REQ
      - W
@@ -3476,7 +3502,7 @@ IRQ_LOCKED_WR.
      - FTTI
      - config
      - 16384
-     - Fault-tolerant time interval in cycles.
+     - Fault-tolerant time interval, a 32-bit count of cycles.
    * - 0x018
      - RB_LIMIT
      - config
@@ -3486,7 +3512,7 @@ IRQ_LOCKED_WR.
      - ENTRY_TIMEOUT
      - config
      - 131072
-     - Longest wait for CAN bus idle on lockstep entry, in cycles.
+     - Longest wait for CAN bus idle on lockstep entry, a 32-bit count of cycles.
    * - 0x020 + 8i
      - SE_BASEi
      - config
@@ -3527,8 +3553,8 @@ IRQ_LOCKED_WR.
      - RO
      - 0
      - [1:0] mode, [2] rollback active (from its start to its release), [3] fatal, [5:4]
-       slot valid, [6] newest slot, [7] mode change pending, [8] configuration open, [9]
-       configuration locked, [15:12] CAN channel Armed.
+       slot valid, [6] newest slot (1 while no slot is valid), [7] mode change pending,
+       [8] configuration open, [9] configuration locked, [15:12] CAN channel Armed.
    * - 0x074
      - SLOT0_SEQ
      - RO
@@ -3710,8 +3736,8 @@ order is stated to be free.
    * - Two triggers in one cycle
      - One checkpoint.
    * - Read to a page held by a write
-     - The read waits until no write holds the page. Other pages are not ordered against
-       held writes.
+     - The read waits until no write holds the page, unless it is an SLVERR burst (see
+       `Page ordering`_). Other pages are not ordered against held writes.
    * - Side-effecting read and page hold together
      - Both conditions must hold before the read is accepted.
    * - Rollback while a side-effecting read waits unaccepted
@@ -3860,10 +3886,13 @@ order is stated to be free.
      - The waiting corrections are discarded. Corrections of the write's own access cycle
        and later are counted (see `Registers`_).
    * - Reset during a checkpoint, up to the cycle after its commit
-     - The slot in progress is torn, because header word 1 reaches the RAM at the end of
-       the cycle after the commit. The slot check after reset counts it and continues the
-       sequence from the other slot, which keeps its checkpoint. A reset asserted in
-       mid-write spoils at most the addressed word of the target slot.
+     - Once a word of the checkpoint has reached the target slot, the slot is torn,
+       because header word 1 reaches the RAM at the end of the cycle after the commit. The
+       slot check after reset counts it and continues the sequence from the other slot,
+       which keeps its checkpoint. Before that the target slot keeps its content, so an
+       older checkpoint there is found valid and older than the other slot, and nothing is
+       counted for it. A reset asserted in mid-write spoils at most the addressed word of
+       the target slot.
    * - Trigger or mode request during the slot check after reset
      - Pending. The first ``snap_req`` rises one cycle after STATUS first shows the
        result of the check, and the checkpoint goes to the slot and sequence that the
@@ -3913,7 +3942,9 @@ order is stated to be free.
      - Fatal (CAUSE_RB_MISMATCH).
    * - Reset during a resynchronization
      - The resynchronization ends. The block leaves reset in fail-silent lockstep with the
-       third half held, and a slot written before its commit reached the RAM is torn.
+       third half held. The target slot is torn once a word of the checkpoint has reached
+       it, up to the cycle after the commit, and before that it keeps its content, as for a
+       reset during any checkpoint.
    * - One CAN copy differs from the other two in voting
      - A disagreement of rollback mode: flag at the next bit boundary, restart of all three
        copies at bus idle, and a rollback. TXD never carries the differing bit.
