@@ -49,6 +49,7 @@ void CoreHalf::reset_state() {
   outstanding_b_ = 0;
   r_beats_left_ = 0;
   reads_.clear();
+  posted_.clear();
   stray_ = Stray::NONE;
   start_next_ = false;
   snap_ack_ = streaming_ = false;
@@ -118,9 +119,52 @@ void CoreHalf::complete(uint64_t value, HalfEvents& ev) {
   op_ = Op::IDLE;
 }
 
+// A posted load answered: it retires in this cycle and writes its register, in the
+// shadow too when the last snapshot followed it
+void CoreHalf::retire_posted(size_t slot, uint64_t data, HalfEvents& ev) {
+  const PostedRead read = posted_[slot];
+  posted_.erase(posted_.begin() + std::ptrdiff_t(slot));
+  const Insn& load = log_->insns[read.index];
+  uint64_t value = load_extract(data, load.addr, load.size, load.sign);
+  Retire r;
+  r.valid = true;
+  r.pc = load.pc;
+  r.rd = load.rd;
+  r.rd_we = load.rd_we;
+  r.rd_wdata = load.rd_we ? value : 0;
+  if (load.rd_we) {
+    x_[load.rd] = value;
+    if (read.in_shadow) shadow_[load.rd] = value;
+    ev.shadow_filled = read.in_shadow;
+  }
+  out_.retire = r;
+  ev.retired = true;
+  ev.index = read.index;
+  ev.value = value;
+  ev.read_answer = true;
+  ev.fifo_answer = in_fifo(load.addr);
+}
+
+bool CoreHalf::waits_for_posted(const Insn& insn) const {
+  if (posted_.empty()) return false;
+  if (insn.store || (insn.load && in_tcm(insn.addr))) return true;
+  for (const PostedRead& read : posted_) {
+    const Insn& load = log_->insns[read.index];
+    if (insn.rd_we && load.rd_we && insn.rd == load.rd) return true;
+  }
+  return false;
+}
+
+bool CoreHalf::shadow_waits() const {
+  for (const PostedRead& read : posted_)
+    if (read.in_shadow) return true;
+  return false;
+}
+
 void CoreHalf::issue(HalfEvents& ev) {
   if (index_ >= log_->insns.size()) return;
   const Insn& insn = log_->insns[index_];
+  if (waits_for_posted(insn)) return;
   if (insn.load || insn.store) {
     if (in_tcm(insn.addr)) op_ = Op::TCM_ISSUE;
     else if (insn.store) op_ = Op::AXI_WRITE;
@@ -178,9 +222,17 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
       if (retire_left_ > 0) op_ = Op::RETIRE;
     }
   }
-  // Reads are answered in acceptance order, each with the ID of its AR.
+  // Reads are answered in acceptance order, each with the ID of its AR. A posted
+  // load takes the retire port, so no other instruction completes in its cycle.
+  bool posted_retired = false;
   if (out_.axi.r_ready && in.axi.r_valid) {
-    if (reads_.empty()) {
+    size_t slot = 0;
+    while (slot < posted_.size() && posted_[slot].id != in.axi.r_id) slot++;
+    if (slot < posted_.size()) {
+      if (!in.axi.r_last) ev.protocol_error = name_ + ": posted single-beat read answered without RLAST";
+      retire_posted(slot, in.axi.r_data, ev);
+      posted_retired = true;
+    } else if (reads_.empty()) {
       ev.protocol_error = name_ + ": R without a read";
     } else if (in.axi.r_id != reads_.front()) {
       ev.protocol_error = name_ + ": R with ID " + std::to_string(in.axi.r_id) + " for a read with ID " +
@@ -198,7 +250,9 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
     }
   }
   switch (op_) {
-    case Op::EXEC: complete(insn->rd_value, ev); break;
+    case Op::EXEC:
+      if (!posted_retired) complete(insn->rd_value, ev);
+      break;
     case Op::TCM_ISSUE:
       if (out_.tcm.valid && in.tcm.ready) {
         if (insn->store) {
@@ -238,17 +292,26 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
       if (out_.axi.ar_valid && in.axi.ar_ready) {
         const Insn& read = log_->insns[read_index()];
         if (const BurstOverride* burst = burst_at(read_index())) r_beats_left_ = int(burst->ax.len);
-        reads_.push_back(out_.axi.ar.id);
+        const bool posted = posted_reads_ && reads_.empty() && out_.axi.ar.len == 0;
+        if (!posted) reads_.push_back(out_.axi.ar.id);
         ev.fifo_read = in_fifo(read.addr);
         // An ordinary read that was already waiting may be taken in the snap_ack
         // cycle, because a rollback re-executes it. A side-effecting one may not.
         if (ack_cycle && ev.fifo_read && se_windows_)
           ev.protocol_error = name_ + ": side-effecting read accepted in the snap_ack cycle";
-        op_ = read_follows(in) ? Op::AXI_READ : Op::AXI_WAIT;
+        if (posted) {
+          // the load leaves the pipeline and counts as executed
+          posted_.push_back({index_, out_.axi.ar.id, false});
+          extra_[0]++;
+          index_++;
+          op_ = Op::IDLE;
+        } else {
+          op_ = read_follows(in) ? Op::AXI_READ : Op::AXI_WAIT;
+        }
       }
       break;
     case Op::RETIRE:
-      if (op_start == Op::RETIRE) {
+      if (op_start == Op::RETIRE && !posted_retired) {
         complete(0, ev);
         if (--retire_left_ > 0) op_ = Op::RETIRE;
       }
@@ -264,6 +327,7 @@ HalfEvents CoreHalf::clock(const HalfInputs& in) {
     // Requests accepted in the acknowledge cycle belong to the closing interval,
     // so the shadow is taken at the end of that cycle.
     shadow_ = state();
+    for (PostedRead& read : posted_) read.in_shadow = true;
     snap_ack_ = false;
     streaming_ = true;
     stream_pos_ = 0;
@@ -343,6 +407,7 @@ void CoreHalf::follow_settings(const CoreHalf& other) {
   stream_gaps_ = other.stream_gaps_;
   se_windows_ = other.se_windows_;
   read_ahead_ = other.read_ahead_;
+  posted_reads_ = other.posted_reads_;
   burst_max_ = other.burst_max_;
   bursts_ = other.bursts_;
   b_low_percent_ = other.b_low_percent_;
@@ -430,7 +495,7 @@ void CoreHalf::drive() {
   }
   o.stat.halt_ack = halt_ack_;
   o.stat.snap_ack = snap_ack_;
-  const bool streaming = streaming_ && stream_hold_ == 0;
+  const bool streaming = streaming_ && stream_hold_ == 0 && !shadow_waits();
   o.stat.ckpt_valid = streaming;
   o.stat.ckpt_last = streaming && stream_pos_ == STATE_WORDS - 1;
   o.stat.ckpt_data = streaming ? shadow_[stream_pos_] : 0;

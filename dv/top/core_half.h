@@ -51,6 +51,7 @@ struct HalfEvents {
   size_t index = 0;
   uint64_t value = 0;
   bool snapped = false;
+  bool shadow_filled = false;  // a posted load wrote its value into the last snapshot
   bool restored = false;
   bool started = false;  // first instruction after a reset or a release
   bool tcm_store = false;
@@ -86,7 +87,7 @@ class CoreHalf {
 
   size_t index() const { return index_; }
   uint64_t snapshots() const { return snapshots_; }
-  int stream_pos() const { return streaming_ && stream_hold_ == 0 ? stream_pos_ : -1; }
+  int stream_pos() const { return streaming_ && stream_hold_ == 0 && !shadow_waits() ? stream_pos_ : -1; }
   void set_stream_delay(int cycles) { stream_delay_ = cycles; }
   // the stream that waits for its delay starts in the next cycle
   void end_stream_delay() {
@@ -110,11 +111,18 @@ class CoreHalf {
   // without waiting for the earlier responses, up to this many at once.
   void set_read_ahead(int reads) { read_ahead_ = reads < 1 ? 1 : reads; }
 
+  // Single-beat peripheral loads do not stall the half. Once its AR is accepted a
+  // load leaves the pipeline, younger instructions go on, and the load retires and
+  // writes its register when its R beat comes, matched by ID. A younger store, TCM
+  // load or writer of a waiting register waits for every such load. A snapshot
+  // taken meanwhile follows the loads, so its stream starts once they are answered.
+  void set_posted_reads(bool on) { posted_reads_ = on; }
+
   // Peripheral stores that form a run (see store_burst) are issued as one INCR
   // burst of up to this many beats, answered by one B. Its instructions then
   // retire one per cycle.
   void set_burst_writes(int beats) { burst_max_ = beats < 1 ? 1 : beats; }
-  int reads_outstanding() const { return int(reads_.size()); }
+  int reads_outstanding() const { return int(reads_.size() + posted_.size()); }
 
   // b_ready and r_ready held at 0 from the next cycle until released
   void hold_ready(bool b, bool r) {
@@ -164,6 +172,9 @@ class CoreHalf {
   bool read_follows(const HalfInputs& in) const;
   void issue(HalfEvents& ev);
   void complete(uint64_t value, HalfEvents& ev);
+  bool waits_for_posted(const Insn& insn) const;
+  void retire_posted(size_t slot, uint64_t data, HalfEvents& ev);
+  bool shadow_waits() const;
   void drive();
 
   std::string name_;
@@ -189,6 +200,13 @@ class CoreHalf {
   int outstanding_b_ = 0;
   std::deque<uint64_t> reads_;  // IDs of the accepted reads, oldest first
   int read_ahead_ = 1;
+  struct PostedRead {
+    size_t index;
+    uint64_t id;
+    bool in_shadow;  // older than the last snapshot
+  };
+  std::deque<PostedRead> posted_;  // accepted loads that have left the pipeline, oldest first
+  bool posted_reads_ = false;
   Stray stray_ = Stray::NONE;
   AxiAx stray_ar_;
   bool start_next_ = false;  // released with a program switch armed

@@ -32,6 +32,11 @@ AxiPeripheral::AxiPeripheral(const char* name, uint64_t seed)
 }
 
 uint64_t AxiPeripheral::read_word(uint64_t addr) {
+  if (in_data_register(addr)) {
+    uint64_t value = data_value(data_reads.size());
+    data_reads.push_back({addr, value});
+    return value;
+  }
   if (in_fifo(addr)) {
     uint64_t value = fifo_value(pops.size());
     pops.push_back(value);
@@ -103,7 +108,9 @@ void AxiPeripheral::clock(const AxiReq& req, bool rst_n) {
       AxiRsp r;
       uint64_t addr = (p.addr & ~7ull) + 8 * beat;
       r.r_id = p.id;
-      r.r_resp = (addr >= ERROR_BASE && addr < ERROR_BASE + 0x1000) ? 2 : in_periph(addr) ? 0 : 3;
+      r.r_resp = (addr >= ERROR_BASE && addr < ERROR_BASE + 0x1000) ? 2
+                 : in_periph(addr) || in_data_register(addr) ? 0
+                                                             : 3;
       // the device takes its side effect when it answers, never twice
       r.r_data = r.r_resp == 0 ? read_word(addr) : 0;
       r.r_last = beat == p.len;

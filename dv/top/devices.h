@@ -46,6 +46,19 @@ class AxiPeripheral {
     read_min_ = min_cycles;
     read_max_ = max_cycles;
   }
+  // A data register that every read anywhere in [base, base + bytes) pops, as a
+  // receive FIFO's does. Its reads answer OKAY with data_value of their count and
+  // are kept apart from the FIFO's pops.
+  void add_data_register(uint64_t base, uint64_t bytes) {
+    data_base_ = base;
+    data_bytes_ = bytes;
+  }
+  bool in_data_register(uint64_t addr) const { return addr - data_base_ < data_bytes_; }
+  struct DataRead {
+    uint64_t addr, value;
+  };
+  std::vector<DataRead> data_reads;  // in the order they took effect
+  static uint64_t data_value(uint64_t n) { return 0xda7a000000000000ull | (n + 1); }
   const AxiRsp& outputs() const { return out_; }
   void clock(const AxiReq& req, bool rst_n);
 
@@ -77,6 +90,7 @@ class AxiPeripheral {
   std::mt19937_64 rng_;
   int max_delay_ = 8, ready_percent_ = 70;
   int read_min_ = 0, read_max_ = 0;  // 0: reads use max_delay_
+  uint64_t data_base_ = 0, data_bytes_ = 0;
   uint64_t cycle_ = 0;
   std::vector<uint64_t> ram_;
   std::deque<Pending> aw_q_, b_q_, ar_q_;

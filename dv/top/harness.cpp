@@ -595,6 +595,7 @@ void Harness::sample() {
     chk_restored.push_back(chk->state());
   }
   if (main_ev.snapped) main_snapshots.push_back(main->shadow());
+  if (main_ev.shadow_filled && !main_snapshots.empty()) main_snapshots.back() = main->shadow();
   if (main_ev.fifo_answer) {
     fifo_answer_cycles.push_back(cycle_);
     fifo_answer_index.push_back(main_ev.index);

@@ -43,6 +43,8 @@ ArchState RefModel::state_at(size_t index) const {
     uint64_t value = insn.rd_value;
     auto it = fifo_values_.find(i);
     if (it != fifo_values_.end()) value = it->second;
+    auto known = known_loads_.find(i);
+    if (known != known_loads_.end()) value = known->second;
     s[insn.rd] = value;
   }
   s[STATE_PC] = index < log_.insns.size() ? log_.insns[index].pc : 0;
@@ -91,6 +93,13 @@ std::string RefModel::check_retire(size_t index, uint64_t value) {
       return text;
     }
     return "";
+  }
+  auto known = known_loads_.find(index);
+  if (known != known_loads_.end()) {
+    if (value == known->second) return "";
+    std::snprintf(text, sizeof text, "load %zu pc %08" PRIx64 " wrote x%d = %016" PRIx64 ", expected %016" PRIx64,
+                  index, insn.pc, insn.rd, value, known->second);
+    return text;
   }
   if (insn.rd_we && value != insn.rd_value) {
     std::snprintf(text, sizeof text,

@@ -19,6 +19,9 @@ class RefModel {
 
   // a reset of the block restarts the program, and its reads with it
   void restart() { fifo_values_.clear(); }
+  // The value that the load at index must return, for a device register whose
+  // reads the Spike log cannot know
+  void expect_load(size_t index, uint64_t value) { known_loads_[index] = value; }
 
   // PROGRAM VIEW
   std::vector<uint64_t> tcm_at(size_t index) const;
@@ -44,6 +47,7 @@ class RefModel {
   std::vector<DeviceWrite> writes_;         // peripheral writes of the whole program
   std::vector<size_t> write_index_;         // log index of each of them
   std::map<size_t, uint64_t> fifo_values_;  // value seen by each of them
+  std::map<size_t, uint64_t> known_loads_;
 };
 
 // Error pin expectation: edges at D+3 of every fault event, then the pattern

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <memory>
 
 #include "check.h"
@@ -545,5 +546,348 @@ SeResult ports_response_hold(const HarnessOptions& options) {
     }
   c.prefix.clear();
   c.result.detail = num(cases) + " cases, " + num(failed) + " failed";
+  return c.result;
+}
+
+// READ RECORD AFTER A SNAPSHOT THAT FOLLOWS ITS READ
+namespace {
+
+constexpr uint64_t DATA_BASE = 0x50000000;  // side-effecting window 1, a FIFO data register
+constexpr uint32_t DATA_MASK = 0xffff0000u;
+constexpr uint64_t DATA_BYTES = 0x10000;
+constexpr int DATA_WINDOW = 1;
+constexpr int ISSUE_DELAY = 6;  // acceptance to the earliest cycle on axi_req_o
+
+// The harness sees header word 1 in the slot RAM one cycle after its write
+uint64_t commit_cycle(const CommitRecord& commit) { return commit.cycle - 1; }
+
+struct PortR {
+  uint64_t cycle, id, data, resp;
+  bool last;
+};
+
+struct RecordTrace {
+  std::vector<TimedAr> main_presented;  // each AR once, in its first cycle at the main's port
+  std::vector<TimedAr> main_taken;
+  std::vector<PortR> main_r;
+  std::vector<TimedAr> bus_presented;
+  std::vector<uint64_t> snap_acks;
+  bool main_waiting = false, bus_waiting = false;
+
+  void attach(Harness& h) {
+    h.cycle_hook = [this](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
+      const bool live = in.rst_n && out.main_rst_n;
+      const bool ar = live && in.main_axi.ar_valid;
+      if (ar && !main_waiting) main_presented.push_back({cycle, in.main_axi.ar});
+      main_waiting = ar && !out.main_axi.ar_ready;
+      if (ar && out.main_axi.ar_ready) main_taken.push_back({cycle, in.main_axi.ar});
+      if (live && in.main_axi.r_ready && out.main_axi.r_valid)
+        main_r.push_back({cycle, out.main_axi.r_id, out.main_axi.r_data, out.main_axi.r_resp, out.main_axi.r_last});
+      if (live && in.main_stat.snap_ack) snap_acks.push_back(cycle);
+      if (out.axi.ar_valid && !bus_waiting) bus_presented.push_back({cycle, out.axi.ar});
+      bus_waiting = out.axi.ar_valid && !in.axi_rsp.ar_ready;
+    };
+  }
+
+  const TimedAr* presented(uint64_t addr, uint64_t from) const {
+    for (const TimedAr& a : main_presented)
+      if (a.cycle >= from && a.ar.addr == addr) return &a;
+    return nullptr;
+  }
+  const TimedAr* taken(uint64_t addr, uint64_t from) const {
+    for (const TimedAr& a : main_taken)
+      if (a.cycle >= from && a.ar.addr == addr) return &a;
+    return nullptr;
+  }
+  size_t taken_count(uint64_t addr, uint64_t from, uint64_t to) const {
+    size_t n = 0;
+    for (const TimedAr& a : main_taken) n += a.cycle >= from && a.cycle < to && a.ar.addr == addr;
+    return n;
+  }
+  std::vector<PortR> answers(uint64_t id, uint64_t from) const {
+    std::vector<PortR> list;
+    for (const PortR& r : main_r)
+      if (r.cycle >= from && r.id == id) list.push_back(r);
+    return list;
+  }
+  std::vector<TimedAr> on_bus(uint64_t addr, uint64_t from) const {
+    std::vector<TimedAr> list;
+    for (const TimedAr& a : bus_presented)
+      if (a.cycle >= from && a.ar.addr == addr) list.push_back(a);
+    return list;
+  }
+  uint64_t snap_ack_after(uint64_t from) const {
+    for (uint64_t s : snap_acks)
+      if (s >= from) return s;
+    return 0;
+  }
+};
+
+AxiAx single_read(uint64_t addr, uint64_t id) {
+  AxiAx ar;
+  ar.id = id;
+  ar.addr = addr;
+  ar.size = 3;
+  ar.burst = 1;
+  return ar;
+}
+
+// Log indices of the program's loads from the data register
+std::vector<size_t> data_loads(const SpikeLog& log) {
+  std::vector<size_t> list;
+  for (size_t i = 0; i < log.insns.size(); i++)
+    if (log.insns[i].load && log.insns[i].addr - DATA_BASE < DATA_BYTES) list.push_back(i);
+  return list;
+}
+
+// Posted loads, the data register behind window 1, irq_i driven, then rollback mode
+bool record_bring_up(Harness& h, Check& c, const std::map<size_t, BurstOverride>& table, int read_latency) {
+  for (CoreHalf* half : {h.main.get(), h.chk.get()}) {
+    half->set_bursts(&table);
+    half->set_posted_reads(true);
+  }
+  h.device->add_data_register(DATA_BASE, DATA_BYTES);
+  h.device->set_read_latency(read_latency, read_latency);
+  h.irq_lines = 0x5;
+  reset_block(h);
+  bool refused = h.write_reg(reg::KEY, reg::KEY_OPEN_VALUE);
+  refused |= h.write_reg(reg::SE_BASE0 + 8 * DATA_WINDOW, uint32_t(DATA_BASE));
+  refused |= h.write_reg(reg::SE_MASK0 + 8 * DATA_WINDOW, DATA_MASK);
+  refused |= h.write_reg(reg::SE_EN, 1u << DATA_WINDOW);
+  c.expect(!refused, "a window register write was refused");
+  return enter_mode(c, h, MODE_ROLLBACK, "");
+}
+
+void expect_answer(Check& c, const std::vector<PortR>& answers, uint64_t value, const std::string& what) {
+  c.expect(answers.size() == 1, what + " answered " + num(answers.size()) + " times to the main, expected once");
+  if (answers.empty()) return;
+  const PortR& r = answers.front();
+  c.expect(r.data == value && r.resp == 0 && r.last,
+           what + " answered in " + num(r.cycle) + " with data " + hex(r.data) + " resp " + num(r.resp) + " last " +
+               num(r.last) + ", expected the device's " + hex(value) + " OKAY last");
+}
+
+void expect_no_fault(Check& c, Harness& h, const std::string& when) {
+  c.expect(!h.rst_req_seen, "rst_req_o rose in " + num(h.rst_req_rise) + " " + when);
+  uint32_t cause = h.read_reg(reg::FAULT_CAUSE) & 0xf;
+  c.expect(cause == CAUSE_NONE, "FAULT_CAUSE is " + num(cause) + " " + when + ", expected CAUSE_NONE");
+}
+
+// main_irq_o forced to 0 exactly in [first, last], or never when first is 0
+void expect_mask(Check& c, Harness& h, uint64_t first, uint64_t last, const std::string& when) {
+  const std::vector<uint64_t>& masked = h.irq_masked_cycles;
+  bool exact = first == 0 ? masked.empty() : masked.size() == last - first + 1 && masked.front() == first;
+  std::string seen = masked.empty() ? "in no cycle" : "from " + num(masked.front()) + " to " + num(masked.back()) +
+                                                          " (" + num(masked.size()) + " cycles)";
+  c.expect(exact, "main_irq_o forced to 0 with irq_i set " + seen + " " + when + ", expected " +
+                      (first == 0 ? std::string("never") : "from " + num(first) + " to " + num(last)));
+}
+
+// The mismatch of one flipped checker retire bit, up to the main's restart
+bool rollback(Check& c, Harness& h, uint64_t& d) {
+  size_t faults = h.faults.size();
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  bool seen = h.run_until(10, [&] { return h.faults.size() > faults; });
+  if (!c.expect(seen, "the planned mismatch was not injected")) return false;
+  d = h.faults.back().diverge_cycle;
+  uint64_t s = d + SEEN;
+  bool released = h.run_until(8000, [&] {
+    return h.rst_req() || (!h.main_restart_cycles.empty() && h.main_restart_cycles.back() > s);
+  });
+  c.expect(released && !h.rst_req(), "the rollback of D = " + num(d) + " did not release the main without escalation");
+  uint64_t e = first_edge(h, d);
+  c.expect(e == d + PIN_LATENCY, "first err_o edge in " + num(e) + ", D+3 is " + num(d + PIN_LATENCY));
+  return released && !h.rst_req();
+}
+
+}  // namespace
+
+SeResult se_record_after_snapshot(const HarnessOptions& options, bool same) {
+  Check c;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
+  std::vector<size_t> loads = data_loads(h.main_log);
+  if (!c.expect(loads.size() == 2, "the program has " + num(loads.size()) + " data register loads, expected 2"))
+    return c.result;
+  const size_t a_index = loads[0], c_index = loads[1];
+  const uint64_t a_addr = h.main_log.insns[a_index].addr, c_addr = h.main_log.insns[c_index].addr;
+  c.expect(same == (c_addr == a_addr), "read C at " + hex(c_addr) + ", read A at " + hex(a_addr));
+  std::map<size_t, BurstOverride> table;
+  table[a_index].ax = single_read(a_addr, 1);
+  table[c_index].ax = single_read(c_addr, 1);
+  // each read reaches the device once, so A gets its first value and C its second
+  const uint64_t a_value = AxiPeripheral::data_value(0), c_value = AxiPeripheral::data_value(1);
+  h.model->expect_load(a_index, a_value);
+  h.model->expect_load(c_index, c_value);
+  RecordTrace trace;
+  trace.attach(h);
+  if (!record_bring_up(h, c, table, 300)) return c.result;
+  if (!c.expect(h.main->index() < a_index, "read A reached before rollback mode")) return c.result;
+
+  // READ A, THEN A SNAPSHOT WHILE IT IS ON THE BUS
+  bool reached = h.run_until(20000, [&] { return trace.taken(a_addr, 0) != nullptr; });
+  if (!c.expect(reached, "read A not accepted")) return c.result;
+  const uint64_t a_taken = trace.taken(a_addr, 0)->cycle;
+  h.write_reg(reg::CKPT_REQ, 1);
+  reached = h.run_until(500, [&] { return trace.snap_ack_after(a_taken + 1) != 0; });
+  if (!c.expect(reached, "no snap_ack after read A's acceptance in " + num(a_taken))) return c.result;
+  const uint64_t snap = trace.snap_ack_after(a_taken + 1);
+  std::vector<PortR> a_answers = trace.answers(1, a_taken);
+  c.expect(a_answers.empty() || a_answers.front().cycle > snap,
+           "stimulus: read A answered in " + num(a_answers.empty() ? 0 : a_answers.front().cycle) +
+               ", before the snap_ack in " + num(snap));
+  reached = h.run_until(4000, [&] { return !h.commits.empty() && commit_cycle(h.commits.back()) > snap; });
+  if (!c.expect(reached, "the checkpoint of the snap_ack in " + num(snap) + " did not commit")) return c.result;
+  const CommitRecord commit = h.commits.back();
+  c.expect(commit.index > a_index, "the checkpoint committed in " + num(commit_cycle(commit)) + " restarts at index " +
+                                       num(commit.index) + ", not after read A (" + num(a_index) + ")");
+  h.run(20);
+  if (!c.expect(h.main->index() < c_index, "stimulus: read C reached before the mismatch")) return c.result;
+  expect_answer(c, trace.answers(1, a_taken), a_value, "read A");
+  c.expect(h.device->data_reads.size() == 1, "the device saw " + num(h.device->data_reads.size()) +
+                                                 " data register reads before the mismatch, expected 1");
+
+  // ROLLBACK TO THAT CHECKPOINT
+  uint64_t d = 0;
+  if (!rollback(c, h, d)) {
+    c.take(h.errors);
+    return c.result;
+  }
+  const uint64_t s = d + SEEN;
+  c.expect(!h.main_restored.empty() && h.main_restored.back()[STATE_INDEX] == commit.index,
+           "the rollback did not restore the checkpoint committed in " + num(commit_cycle(commit)));
+  const uint64_t release = h.main_restart_cycles.back();
+
+  // READ C, AN ORDINARY SIDE-EFFECTING READ
+  reached = h.run_until(4000, [&] { return h.rst_req() || trace.presented(c_addr, release) != nullptr; });
+  if (!c.expect(reached && trace.presented(c_addr, release), "read C not presented after the release in " +
+                                                                 num(release))) {
+    c.take(h.errors);
+    return c.result;
+  }
+  const uint64_t c_first = trace.presented(c_addr, release)->cycle;
+  h.run_until(4000, [&] { return h.rst_req() || !trace.answers(1, c_first).empty(); });
+  h.run(200);
+  expect_no_fault(c, h, "after read C");
+  const TimedAr* c_taken = trace.taken(c_addr, c_first);
+  if (c.expect(c_taken != nullptr, "read C presented in " + num(c_first) + " never accepted")) {
+    const uint64_t accepted = c_taken->cycle;
+    c.expect(trace.taken_count(c_addr, c_first, h.cycle()) == 1, "read C accepted more than once");
+    const uint64_t own_snap = trace.snap_ack_after(c_first);
+    bool own_commit = false;
+    for (const CommitRecord& k : h.commits)
+      own_commit |= own_snap && commit_cycle(k) > own_snap && commit_cycle(k) < accepted;
+    c.expect(own_snap && own_snap < accepted && own_commit,
+             "read C presented in " + num(c_first) + " accepted in " + num(accepted) +
+                 " without the commit of a checkpoint whose snap_ack came while it waited");
+    std::vector<TimedAr> issued = trace.on_bus(c_addr, accepted);
+    c.expect(issued.size() == 1 && issued.front().cycle >= accepted + ISSUE_DELAY,
+             "read C on axi_req_o " + num(issued.size()) + " times after its acceptance in " + num(accepted) +
+                 ", expected once from t+6");
+    expect_answer(c, trace.answers(1, accepted), c_value, "read C");
+  }
+  const std::vector<AxiPeripheral::DataRead>& reads = h.device->data_reads;
+  c.expect(reads.size() == 2 && reads.back().addr == c_addr,
+           "the device saw " + num(reads.size()) + " data register reads, expected A and then C (" + hex(c_addr) + ")");
+  c.expect(counter(h, reg::CNT_MISMATCH) == 1 && counter(h, reg::CNT_ROLLBACK) == 1,
+           "CNT_MISMATCH and CNT_ROLLBACK are not 1");
+  // no record lives at S, so main_irq_o follows irq_i
+  expect_mask(c, h, 0, 0, "(rollback start " + num(s) + ")");
+  c.take(h.errors);
+  c.result.detail = "A taken " + num(a_taken) + ", snap_ack " + num(snap) + ", commit " + num(commit_cycle(commit)) +
+                    ", D " + num(d) + ", C presented " + num(c_first) + ", " + num(reads.size()) + " device reads";
+  return c.result;
+}
+
+SeResult se_second_read(const HarnessOptions& options) {
+  Check c;
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return c.result;
+  std::vector<size_t> loads = data_loads(h.main_log);
+  if (!c.expect(loads.size() == 2 && loads[1] == loads[0] + 1,
+                "the program does not have two data register loads in a row"))
+    return c.result;
+  const size_t a_index = loads[0], b_index = loads[1];
+  const uint64_t a_addr = h.main_log.insns[a_index].addr, b_addr = h.main_log.insns[b_index].addr;
+  std::map<size_t, BurstOverride> table;
+  table[a_index].ax = single_read(a_addr, 1);
+  table[b_index].ax = single_read(b_addr, 2);
+  const uint64_t a_value = AxiPeripheral::data_value(0), b_value = AxiPeripheral::data_value(1);
+  h.model->expect_load(a_index, a_value);
+  h.model->expect_load(b_index, b_value);
+  RecordTrace trace;
+  trace.attach(h);
+  if (!record_bring_up(h, c, table, 40)) return c.result;
+  if (!c.expect(h.main->index() < a_index, "read A reached before rollback mode")) return c.result;
+
+  // READ A, THEN READ B BEFORE A'S ANSWER
+  bool reached = h.run_until(20000, [&] { return trace.taken(a_addr, 0) != nullptr; });
+  if (!c.expect(reached, "read A not accepted")) return c.result;
+  const uint64_t a_taken = trace.taken(a_addr, 0)->cycle;
+  reached = h.run_until(200, [&] { return trace.presented(b_addr, a_taken) != nullptr; });
+  if (!c.expect(reached, "read B not presented after read A's acceptance in " + num(a_taken))) return c.result;
+  const uint64_t b_first = trace.presented(b_addr, a_taken)->cycle;
+  reached = h.run_until(500, [&] { return trace.snap_ack_after(b_first) != 0; });
+  if (!c.expect(reached, "no snap_ack while read B waits")) return c.result;
+  const uint64_t b_snap = trace.snap_ack_after(b_first);
+  std::vector<PortR> early = trace.answers(1, a_taken);
+  c.expect(early.empty() || early.front().cycle > b_snap, "stimulus: read A answered in " +
+                                                              num(early.empty() ? 0 : early.front().cycle) +
+                                                              ", before read B's snap_ack in " + num(b_snap));
+  h.run_until(4000, [&] { return h.rst_req() || trace.taken(b_addr, b_first) != nullptr; });
+  const TimedAr* b_taken = trace.taken(b_addr, b_first);
+  if (!c.expect(b_taken != nullptr, "read B presented in " + num(b_first) + " never accepted")) {
+    c.take(h.errors);
+    return c.result;
+  }
+  const uint64_t b_accepted = b_taken->cycle;
+  h.run_until(2000, [&] { return h.rst_req() || !trace.answers(2, b_accepted).empty(); });
+  h.run(100);
+
+  bool b_commit = false;
+  for (const CommitRecord& k : h.commits) b_commit |= commit_cycle(k) > b_snap && commit_cycle(k) < b_accepted;
+  c.expect(b_commit, "read B accepted in " + num(b_accepted) + " before the commit of its checkpoint (snap_ack " +
+                         num(b_snap) + ")");
+  expect_answer(c, trace.answers(1, a_taken), a_value, "read A");
+  expect_answer(c, trace.answers(2, b_accepted), b_value, "read B");
+  const std::vector<AxiPeripheral::DataRead>& reads = h.device->data_reads;
+  c.expect(reads.size() == 2 && reads[0].addr == a_addr && reads[1].addr == b_addr,
+           "the device saw " + num(reads.size()) + " data register reads, expected A and then B");
+  c.expect(trace.on_bus(a_addr, 0).size() == 1 && trace.on_bus(b_addr, 0).size() == 1,
+           "reads A and B on axi_req_o " + num(trace.on_bus(a_addr, 0).size()) + " and " +
+               num(trace.on_bus(b_addr, 0).size()) + " times, expected once each");
+  c.expect(h.err_edges.empty(), "err_o moved in " + num(h.err_edges.empty() ? 0 : h.err_edges.front()));
+  expect_no_fault(c, h, "after read B");
+  c.expect(counter(h, reg::CNT_MISMATCH) == 0, "CNT_MISMATCH is not 0");
+  expect_mask(c, h, 0, 0, "before any rollback");
+  c.take(h.errors);
+  if (!c.result.failures.empty()) return c.result;
+
+  // ROLLBACK WHILE B'S RECORD LIVES
+  // No checkpoint follows B, so the rollback restores B's own and the re-run B is
+  // answered from its record.
+  const CommitRecord commit = h.commits.back();
+  c.expect(commit.index == b_index, "the last commit restarts at index " + num(commit.index) + ", read B is at " +
+                                        num(b_index));
+  uint64_t d = 0;
+  if (!rollback(c, h, d)) {
+    c.take(h.errors);
+    return c.result;
+  }
+  const uint64_t s = d + SEEN;
+  const uint64_t release = h.main_restart_cycles.back();
+  h.run_until(4000, [&] { return h.rst_req() || !trace.answers(2, release).empty(); });
+  h.run(100);
+  expect_no_fault(c, h, "after the re-run read B");
+  std::vector<PortR> again = trace.answers(2, release);
+  expect_answer(c, again, b_value, "re-run read B");
+  c.expect(reads.size() == 2, "the device saw " + num(reads.size()) + " data register reads, expected 2");
+  c.expect(trace.on_bus(b_addr, release).empty(), "re-run read B sent to axi_req_o, its record should answer it");
+  if (!again.empty()) expect_mask(c, h, s + 1, again.front().cycle, "(rollback start " + num(s) + ")");
+  c.expect(counter(h, reg::CNT_MISMATCH) == 1 && counter(h, reg::CNT_ROLLBACK) == 1,
+           "CNT_MISMATCH and CNT_ROLLBACK are not 1");
+  c.take(h.errors);
+  c.result.detail = "A taken " + num(a_taken) + ", B presented " + num(b_first) + ", B snap_ack " + num(b_snap) +
+                    ", B taken " + num(b_accepted) + ", D " + num(d) + ", " + num(reads.size()) + " device reads";
   return c.result;
 }

@@ -17,3 +17,10 @@ SeResult se_read_upset(const HarnessOptions& options);
 // An R beat and a B held by the main across a rollback start or a fatal fault,
 // taken in each cycle from the start to the half resets (program basic)
 SeResult ports_response_hold(const HarnessOptions& options);
+// Read A in window 1 with a snapshot taken while it is on the bus, a rollback to
+// that checkpoint, then read C with A's AR fields (same) or another address
+// (programs serecord and serecordother)
+SeResult se_record_after_snapshot(const HarnessOptions& options, bool same);
+// Read B presented before read A is answered, its checkpoint taken meanwhile, then
+// a rollback while B's record lives (program sesecond)
+SeResult se_second_read(const HarnessOptions& options);
