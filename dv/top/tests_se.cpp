@@ -861,6 +861,8 @@ SeResult se_second_read(const HarnessOptions& options) {
   c.expect(counter(h, reg::CNT_MISMATCH) == 0, "CNT_MISMATCH is not 0");
   expect_mask(c, h, 0, 0, "before any rollback");
   c.take(h.errors);
+  c.result.detail = "A taken " + num(a_taken) + ", B presented " + num(b_first) + ", B snap_ack " + num(b_snap) +
+                    ", B taken " + num(b_accepted) + ", " + num(reads.size()) + " device reads";
   if (!c.result.failures.empty()) return c.result;
 
   // ROLLBACK WHILE B'S RECORD LIVES
@@ -887,7 +889,6 @@ SeResult se_second_read(const HarnessOptions& options) {
   c.expect(counter(h, reg::CNT_MISMATCH) == 1 && counter(h, reg::CNT_ROLLBACK) == 1,
            "CNT_MISMATCH and CNT_ROLLBACK are not 1");
   c.take(h.errors);
-  c.result.detail = "A taken " + num(a_taken) + ", B presented " + num(b_first) + ", B snap_ack " + num(b_snap) +
-                    ", B taken " + num(b_accepted) + ", D " + num(d) + ", " + num(reads.size()) + " device reads";
+  c.result.detail += ", rollback D " + num(d) + ", " + num(reads.size()) + " device reads after it";
   return c.result;
 }
