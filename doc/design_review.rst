@@ -32,8 +32,10 @@ from a review of the triple-modular voting mode against the whole design, which 
 cases through two additions to the guardian's own-frame timing: the resynchronization on the
 delayed RX at the ACK slot, and a flag that starts on an agreed edge of the copies. The
 3-cycle latency of each compare tree, the rollback bound, and a resynchronization without
-replay or dropped writes held up. The last row is a fault of the read record's life in the
-specification and the RTL, with two failing cases. The specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench
+replay or dropped writes held up. The next row is a fault of the read record's life in the
+specification and the RTL, with two failing cases. The last row comes from a review of its
+fix, which worked cases through the compare wait, rollbacks, commits and mode changes that
+meet the record. It is not fixed. The specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench
 is named by its folder, with the case in parentheses, a top-level test by its result name,
 and a protocol model by its file, which ``make model`` runs.
 
@@ -716,3 +718,14 @@ and a protocol model by its file, which ``make model`` runs.
        first record.
      - ``top/se_record_after_snapshot_same``, ``top/se_record_after_snapshot_other``,
        ``top/se_second_read``, ``dv/unit/commit_buf`` (read record cases)
+   * - In rollback mode a rollback leaves the record of a side-effecting read pending, and
+       MODE is written to fail-silent while the rollback runs. The change's checkpoint
+       takes its ``snap_ack`` after the release and before the re-run read, and a change
+       out of rollback mode discards the record. The re-run read is then an ordinary
+       fail-silent read and reaches the device a second time.
+     - serious
+     - Not fixed, because it needs a change of the mode controller's sequence, which the
+       reviewed change left alone. A change to fail-silent or split can wait after the
+       release until no record is pending, so that its snapshot follows the re-run read
+       and its commit frees the record.
+     - ``top/se_record_mode_change`` (a known failure)
