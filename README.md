@@ -149,6 +149,11 @@ cycle tables, and the design review has rows 29 to 31 for it.
   comes first. One register holds each channel's parameter set for the bit timing and the
   tracker. The controller copies' TX must be recessive while they are held in reset, and the
   harness checks it.
+- The record of a side-effecting read lives until the first commit of a checkpoint whose
+  `snap_ack` came after the read was accepted, the compare wait included, so a rollback to a
+  checkpoint that already follows the read leaves nothing pending. After a rollback the same
+  holds from the re-run read's acceptance. The interrupt mask still ends when the main takes
+  the answer from the record.
 
 ## Release 1.1
 
@@ -279,16 +284,16 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Rollback, checkpoint stream with gaps, 96 words | at most 1,300 cycles | 789 to 877 cycles at seeds 1 to 3 | `make test` (top/ckpt_stream_gaps) |
 | Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % on the store stream, 0.06 % on a stream with loads and stores right after stores to the same doubleword | `make test` (top/stall, top/ports_stall) |
 | Release of committed writes | the specification's Release bound | no write over the limit in 998 writes (bus and window writes, both lockstep modes, ready bus and backpressure); first write on an idle port at R+AWLEN+6 | `make test` (top/release_bound) |
-| Cells and area, full size, after synthesis, release 1.2 RTL (cf48b9c) | | 70,171 cells with 8 SRAM macros, 2.08 mm2 (commit buffer 37,676 cells, comparator 8,075, guardians 5,020) | `make synth` |
-| Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux), guardians +0.978 ns, comparator +7.085 ns | `make synth` |
-| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,345 hold buffers (-0.905 ns before the repair) | `make synth` |
+| Cells and area, full size, after synthesis | | 69,977 cells with 8 SRAM macros, 2.08 mm2 (commit buffer 37,504 cells, comparator 8,075, guardians 5,015) | `make synth` |
+| Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux), guardians +1.378 ns, comparator +7.085 ns | `make synth` |
+| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,345 hold buffers (-0.904 ns before the repair) | `make synth` |
 | Port paths | only the specification's table | 1,290 output bits, 3,455 paths checked, 0 violations | `make synth` |
 | Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | not signed off: on the release 1.0 RTL (20d7726) every net routed, 0 DRC, 58,130 cells at 32.9 %, setup +0.159 / +0.366 ns, hold -0.044 ns slow and -0.027 ns fast, antenna passes 159, 14, 1; on the release 1.1 RTL (c27dd72) the detailed route ended with 0 DRC after 1 h 29 min on six threads and the run was stopped in its first antenna pass (215 violations before it), so it has no final report | `make pnr PNR_SIZE=reduced` |
 | Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), release 1.1 RTL (c27dd72), flow with the macro hold margin and the antenna passes of this release | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | passes: every net routed, 0 DRC, 0 antenna violations (35, then 1, then 0 over two diode passes), 50,505 cells, 1,170,780 um2 at 60.0 % (standard cells 54.1 %), 2.58 m of wire, setup +0.516 ns slow and +4.692 ns fast, hold +0.002 ns slow and +0.102 ns fast; 2 h 29 min from the clock tree on four threads (detailed route 1 h 28 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
 | Layout, CAN guardians alone, release 1.1 RTL before the entry fix (5e23e19) | the same | passes: 6,431 cells at 81.2 %, setup +1.030 / +1.754 ns, hold +0.418 / +0.189 ns, 0 DRC, 176 mm, 47 min on two threads | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 6 of 14 units pass (table below), `regs` routed globally without overflow, the other 7 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
-| Gate-level top-level test, release 1.1 netlist (not run on the release 1.2 netlist) | passes | `top/lockstep` passes on the synthesized full-size netlist (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
-| Netlist from X, release 1.1 netlist (not run on the release 1.2 netlist) | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
+| Gate-level top-level test, synthesized full-size netlist of the current RTL | passes | `top/lockstep` passes (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
+| Netlist from X, synthesized full-size netlist of the current RTL | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
 The unit-by-unit flow, which the requirements allow past 40,000 cells, lays out each module
 instance of `flm_top` on its own by `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`,
@@ -504,8 +509,13 @@ checks.
 - Voting mode gaps: no mutant rows were drawn over its new lines yet, nine cover points of it
   and of the ACK-slot rules are not reached by any test (verification notes, Cover points),
   and `make pnr` has not run on the new top, whose die grows to 2,400 by 2,800 um for the
-  third half's pins (`syn/pnr/io.tcl` checked by hand only). `make gl-sim` and `make gl-reset`
-  have not run on the release 1.2 netlist.
+  third half's pins (`syn/pnr/io.tcl` checked by hand only).
+- A mode change out of rollback mode discards the read record, also a pending one. When a
+  MODE write to fail-silent or split comes during a rollback that left the record pending,
+  the change commits after the release and before the re-run read, and that read reaches
+  the device a second time. `top/se_record_mode_change` fails on it and stays in the known
+  failures. The mode controller could hold such a change after the release until no record
+  is pending (design review, last row).
 - The third half's CAN controller copies follow the checker's copy control and are not held in
   reset by `thd_rst_no`, because that reset follows the checker's half reset and a rollback
   must not reset CAN copies. Outside voting their TX is ignored instead, and an entry into
