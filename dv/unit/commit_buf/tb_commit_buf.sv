@@ -137,6 +137,9 @@ module tb_commit_buf;
     bit presented;
     bit replay;  // answered from the read record
     int beat;
+    longint acc_cycle;  // -1 until accepted
+    bit snap_seen;  // a snapshot came while it was presented
+    bit snap_committed;  // and that checkpoint has committed
   endclass
 
   // SCOREBOARD
@@ -314,6 +317,7 @@ module tb_commit_buf;
     r.se = in_se(addr) && mode == MODE_ROLLBACK;
     r.can = in_can(addr);
     r.expect_data = new[len + 1];
+    r.acc_cycle = -1;
     return r;
   endfunction
 
@@ -510,6 +514,9 @@ module tb_commit_buf;
     if (main_req.aw_valid && !main_rsp.aw_ready && cb_ckpt_req) seen_full = 1'b1;
     if (log_snap && main_req.aw_valid && !aw_hs) stat_snap_wait++;
     if ((aw_hs || ar_hs) && snap_req) fail("AW or AR accepted while snap_req is 1");
+    if (main_req.ar_valid && log_snap && ar_todo.size() != 0) ar_todo[0].snap_seen = 1'b1;
+    if (main_req.ar_valid && m_pending && in_se(main_req.ar.addr) && !ar_is_record())
+      m_replay_bad = 1'b1;
     if (ar_hs && page_held(main_req.ar.addr))
       fail($sformatf("read of %h accepted while a write holds its page", main_req.ar.addr));
     if (aw_hs) begin
@@ -569,6 +576,7 @@ module tb_commit_buf;
     end
     if (ar_hs) begin
       Rd r = ar_todo.pop_front();
+      r.acc_cycle = longint'(cycle);
       blind_reads(r);
       rd_out[r.id].push_back(r);
       if (r.se && r.len == 0) record_accept(r);
@@ -638,62 +646,91 @@ module tb_commit_buf;
   endfunction
 
   // READ RECORD MODEL
-  // The record of a side-effecting read lives until a checkpoint commits whose snapshot
-  // came after the read was answered. A rollback while it lives makes it pending, and
-  // interrupts are masked from the cycle after the rollback start until the re-executed
-  // read has been answered from the record.
+  // The record of a side-effecting read accepted in t is taken in t+4 unless a fault is seen
+  // in t+1 to t+4. It lives until the first commit of a checkpoint whose snapshot came after
+  // t, one in the compare wait included. A rollback while it lives makes it pending, and the
+  // re-run read is answered from it. Pending ends when the re-run read is accepted, and the
+  // record then lives until the first commit of a checkpoint whose snapshot came after that
+  // acceptance. Interrupts are masked from the cycle after a rollback start that finds the
+  // record up to the main's handshake of the answer from it. A rollback start that finds no
+  // record ends the mask.
   bit m_rec_live = 1'b0;
-  bit m_answered = 1'b0;
-  bit m_snap_after = 1'b0;
+  bit m_snap_after = 1'b0;  // snapshot since the read, or since the re-run read
   bit m_pending = 1'b0;
+  bit m_mask = 1'b0;
+  bit m_replay_bad = 1'b0;  // a re-run read that differs from the record was presented
   int m_rec_wait = 0;  // cycles until the accepted read leaves its compare wait
   bit [31:0] m_rec_addr;
+  bit [3:0] m_rec_id;
   bit [63:0] m_rec_data;
   int m_replays = 0;
+  // Device data of the side-effecting reads on the bus, by ID and address, until answered
+  bit [63:0] se_device_data[bit [35:0]];
+
+  function automatic bit ar_is_record();
+    return main_req.ar.addr == m_rec_addr && main_req.ar.id == m_rec_id && main_req.ar.len == 0;
+  endfunction
 
   function automatic void record_accept(Rd r);
-    if (m_pending && r.addr == m_rec_addr) begin
+    if (m_pending && r.addr == m_rec_addr && r.id == m_rec_id) begin
       r.replay = 1'b1;
+      m_pending = 1'b0;
+      m_snap_after = 1'b0;
     end else begin
-      if (m_pending) fail("side-effecting read to another address while a record is pending");
+      if (m_pending) fail("side-effecting read that differs from the pending record accepted");
+      if (m_rec_live || m_rec_wait != 0)
+        fail("second side-effecting read accepted while the record lives");
+      if (!r.snap_committed)
+        fail("side-effecting read accepted before a checkpoint of its own committed");
       m_rec_wait = 5;
       m_rec_addr = r.addr;
+      m_rec_id = r.id;
+      m_snap_after = 1'b0;
     end
   endfunction
 
   function automatic void record_answer(Rd r, bit [63:0] data);
+    bit [35:0] key = {r.id, r.addr};
     if (r.replay) begin
       if (data != m_rec_data)
         fail($sformatf("re-executed read answered %h, recorded %h", data, m_rec_data));
-      m_pending = 1'b0;
+      m_mask = 1'b0;
       m_replays++;
+    end else if (!se_device_data.exists(key)) begin
+      fail($sformatf("side-effecting read of %h answered without reaching the device", r.addr));
     end else begin
-      m_rec_data = data;
+      if (data != se_device_data[key])
+        fail($sformatf("side-effecting read answered %h, device %h", data, se_device_data[key]));
+      se_device_data.delete(key);
     end
-    m_answered = 1'b1;
   endfunction
 
-  // Called after the main side has taken this cycle's responses
+  // Called after the main side has taken this cycle's responses. A commit in the rollback
+  // start cycle stands, so it is applied first.
   function automatic void record_model();
-    // The record is taken in t+4 unless a fault is seen in t+1 to t+4.
+    if (ckpt_commit) begin
+      foreach (ar_todo[i]) if (ar_todo[i].snap_seen) ar_todo[i].snap_committed = 1'b1;
+      if (m_snap_after && !m_pending) begin
+        m_rec_live   = 1'b0;
+        m_rec_wait   = 0;
+        m_snap_after = 1'b0;
+      end
+    end
     if (m_rec_wait != 0) begin
       if (rb_start || fatal || fatal_seen || mismatch) begin
         m_rec_wait = 0;
       end else begin
         m_rec_wait--;
-        if (m_rec_wait == 0) begin
-          m_rec_live   = 1'b1;
-          m_answered   = 1'b0;
-          m_snap_after = 1'b0;
-        end
+        if (m_rec_wait == 0) m_rec_live = 1'b1;
       end
     end
-    if (ckpt_commit && m_rec_live && m_snap_after) m_rec_live = 1'b0;
     if (rb_start) begin
+      m_mask = m_rec_live;
       if (m_rec_live) m_pending = 1'b1;
-      m_answered   = 1'b0;
       m_snap_after = 1'b0;
-    end else if (log_snap && m_answered) begin
+      // responses of reads issued before the start never reach the main
+      se_device_data.delete();
+    end else if (log_snap && !m_pending && (m_rec_live || m_rec_wait != 0)) begin
       m_snap_after = 1'b1;
     end
   endfunction
@@ -701,9 +738,11 @@ module tb_commit_buf;
   function automatic void record_reset();
     m_rec_wait = 0;
     m_rec_live = 1'b0;
-    m_answered = 1'b0;
     m_snap_after = 1'b0;
     m_pending = 1'b0;
+    m_mask = 1'b0;
+    m_replay_bad = 1'b0;
+    se_device_data.delete();
   endfunction
 
   // OPEN WRITES
@@ -770,7 +809,8 @@ module tb_commit_buf;
   int run_cycles = 0;
 
   function automatic void cycle_checks();
-    if (irq_mask != m_pending) fail($sformatf("irq_mask %0d, expected %0d", irq_mask, m_pending));
+    if (irq_mask != m_mask) fail($sformatf("irq_mask %0d, expected %0d", irq_mask, m_mask));
+    if (cb_se_replay && !m_replay_bad) fail("CAUSE_SE_REPLAY with no differing re-run read");
     // A checkpoint is requested only while a held write or a waiting read needs a commit.
     if (cb_ckpt_req && mode == MODE_ROLLBACK && open_writes.size() == 0 && !main_req.ar_valid) begin
       ckpt_req_bad++;
@@ -1000,6 +1040,10 @@ module tb_commit_buf;
         op.data.push_back(mem_read(bus_mem, op.addr + 32'(b * 8)));
       end
     end
+    if (in_se(op.addr) && op.len == 0) begin
+      se_device_data[{op.id, op.addr}] = op.data[0];
+      if (mode == MODE_ROLLBACK) m_rec_data = op.data[0];
+    end
     bus_ar_q.push_back(op);
   endfunction
 
@@ -1214,6 +1258,7 @@ module tb_commit_buf;
   assign snap_req = rst_n && ck_state == CK_SNAP;
 
   longint commit_cycle = -1;
+  longint snap_cycle = -1;
 
   function automatic void may_leave_from(Wr w, longint at);
     if (w.committed) return;
@@ -1224,6 +1269,7 @@ module tb_commit_buf;
   function automatic void checkpoint_model();
     if (ckpt_commit) commit_cycle = longint'(cycle);
     if (log_snap) begin
+      snap_cycle = longint'(cycle);
       snapped_interval = cur_interval;
       cur_interval++;
     end
@@ -1890,12 +1936,14 @@ module tb_commit_buf;
     if (se_answers.size() == first) fail({what, " never answered"});
   endtask
 
-  // A checkpoint snapshotted while the side-effecting read is on the bus commits after
-  // the answer. A rollback to it re-executes the read, which must come from the record.
-  // A later checkpoint whose snapshot follows that answer frees the record, and the read
-  // after the next rollback reaches the device again.
+  // A checkpoint snapshotted while the side-effecting read is on the bus commits after the
+  // answer and ends the record, because its state already follows the read. A rollback to it
+  // leaves nothing pending and no mask, and the same read presented again is an ordinary one
+  // that waits for a checkpoint of its own and reaches the device again. Its own record is
+  // then pending after the next rollback.
   task automatic t_se_late_commit();
     int first;
+    Rd  r;
     start_case(MODE_ROLLBACK);
     cfg.se_en = 4'b0001;
     manual_checkpoints(4);
@@ -1918,38 +1966,41 @@ module tb_commit_buf;
     if (ck_state != CK_STREAM) fail("checkpoint committed before the answer");
     while (!ckpt_commit) tick();
     tick(3);
-    if (!m_rec_live) fail("model freed the record too early");
     rollback(20);
+    if (irq_mask) fail("interrupts masked after a rollback to a state that follows the read");
 
-    // the re-executed read is answered from the record
-    tick(4);
-    first = se_answers.size();
-    push_read(new_read(SeBase + 32'h18, 0, 4'd1));
-    wait_answer(first, "re-executed side-effecting read");
-    if (device_reads != 1) fail($sformatf("device saw %0d side-effecting reads", device_reads));
-    if (m_replays != 1) fail("re-executed read was not answered from the record");
-
-    // a checkpoint after that answer frees the record
+    // the same read again waits for its own checkpoint and reaches the device
     stream_min = 4;
     stream_max = 4;
-    ck_force   = 1'b1;
-    while (!ckpt_commit) tick();
-    tick(2);
-    if (m_rec_live) fail("model kept the record past a checkpoint after the answer");
-    rollback(10);
     tick(4);
     first = se_answers.size();
-    push_read(new_read(SeBase + 32'h18, 0, 4'd1));
-    tick(6);
+    r = new_read(SeBase + 32'h18, 0, 4'd1);
+    push_read(r);
+    tick(20);
+    if (!read_waiting(r)) fail("read after the record ended accepted without a checkpoint");
+    if (!cb_ckpt_req) fail("read after the record ended requested no checkpoint");
+    if (device_reads != 1) fail("read after the record ended issued without a checkpoint");
     ck_force = 1'b1;
     wait_answer(first, "side-effecting read after the record ended");
     if (device_reads != 2)
       fail($sformatf("device saw %0d side-effecting reads, expected 2", device_reads));
     if (se_answers[$] != 32'h5E02) fail("new side-effecting read not answered by the device");
+    if (m_replays != 0) fail("read after the record ended answered from the record");
+
+    // its record is pending after the next rollback
+    tick(4);
+    rollback(10, 1'b1);
+    tick(4);
+    first = se_answers.size();
+    push_read(new_read(SeBase + 32'h18, 0, 4'd1));
+    wait_answer(first, "re-executed side-effecting read");
+    if (m_replays != 1) fail("re-executed read was not answered from the record");
+    if (device_reads != 2) fail($sformatf("device saw %0d side-effecting reads", device_reads));
+    if (se_answers[$] != 32'h5E02) fail("re-executed read not answered with the recorded data");
     drain();
     cfg.se_en = '0;
     m_replays = 0;
-    finish_test("record outlives a commit whose snapshot came before the answer");
+    finish_test("a commit whose snapshot came while the read was on the bus ends the record");
   endtask
 
   // A side-effecting read answered and committed, then a rollback with its record pending
@@ -2009,6 +2060,243 @@ module tb_commit_buf;
     cfg.se_en = '0;
     m_replays = 0;
     finish_test("ordinary read while the record is pending");
+  endtask
+
+  // SNAPSHOTS AFTER A SIDE-EFFECTING READ
+  // Read r is accepted in t, after the commit of its own checkpoint, and the next
+  // snapshot comes in t+k, or for k = 5 once r is on the bus. The bus holds every answer
+  // until the case lets it go.
+  task automatic se_case_start();
+    start_case(MODE_ROLLBACK);
+    cfg.se_en = 4'b0001;
+    manual_checkpoints(4);
+    hold_r = 1'b1;
+  endtask
+
+  function automatic string se_snap_when(int k);
+    return k < 5 ? $sformatf("in t+%0d", k) : "with the read on the bus";
+  endfunction
+
+  function automatic bit accepted_now(Rd r);
+    return main_req.ar_valid && main_rsp.ar_ready && ar_todo.size() != 0 && ar_todo[0] == r;
+  endfunction
+
+  task automatic se_snapshot_after(Rd r, int k, int words);
+    longint commit_at;
+    push_read(r);
+    tick(3);
+    ck_force = 1'b1;
+    for (int n = 0; n < 200 && !ckpt_commit; n++) tick();
+    if (!ckpt_commit) fail("checkpoint of the side-effecting read never committed");
+    commit_at  = longint'(cycle);
+    stream_min = words;
+    stream_max = words;
+    for (int n = 0; n < 20 && !accepted_now(r); n++) tick();
+    if (!accepted_now(r)) fail("side-effecting read not accepted after its checkpoint");
+    if (k < 5) begin
+      tick(k - 1);
+    end else begin
+      for (int n = 0; n < 200 && device_reads == 0; n++) tick();
+      if (device_reads != 1) fail("side-effecting read not issued");
+    end
+    ck_force = 1'b1;
+    for (int n = 0; n < 20 && ck_state != CK_STREAM; n++) tick();
+    if (ck_state != CK_STREAM) fail("checkpoint after the read took no snapshot");
+    if (r.acc_cycle <= commit_at) fail("side-effecting read accepted by its checkpoint's commit");
+    if (k < 5 && snap_cycle != r.acc_cycle + longint'(k))
+      fail($sformatf("snapshot in t+%0d, planned in t+%0d", snap_cycle - r.acc_cycle, k));
+  endtask
+
+  // That checkpoint commits and ends the record, because its state follows the read. A
+  // rollback then leaves nothing pending and no mask, and the read presented again waits for
+  // a checkpoint of its own and reaches the device. In variant 1 the first read is still on
+  // the bus at the rollback, and its late answer must not reach the main. In variant 2 the
+  // read presented again has another address, which would be fatal against a pending record.
+  task automatic t_se_snap_commit(int k, int variant);
+    string extra[3] = '{
+        "",
+        ", first answer after the rollback",
+        ", then a read of another address"
+    };
+    bit [31:0] addr = SeBase + 32'h40;
+    Rd r;
+    int first;
+    se_case_start();
+    r = new_read(addr, 0, 4'd1);
+    se_snapshot_after(r, k, 4);
+    for (int n = 0; n < 50 && !ckpt_commit; n++) tick();
+    if (!ckpt_commit) fail("checkpoint after the read never committed");
+    tick(2);
+    if (variant != 1) begin
+      first  = se_answers.size();
+      hold_r = 1'b0;
+      wait_answer(first, "side-effecting read");
+      tick(2);
+    end
+    rollback(10);
+    if (irq_mask) fail("interrupts masked after a rollback to a state that follows the read");
+
+    // the read again, an ordinary one
+    tick(4);
+    if (variant == 2) addr = SeBase + 32'h48;
+    r = new_read(addr, 0, 4'd1);
+    first = se_answers.size();
+    push_read(r);
+    tick(20);
+    if (!read_waiting(r)) fail("read presented again accepted without a checkpoint of its own");
+    if (!cb_ckpt_req) fail("read presented again requested no checkpoint");
+    ck_force = 1'b1;
+    for (int n = 0; n < 200 && device_reads < 2; n++) tick();
+    hold_r = 1'b0;
+    wait_answer(first, "side-effecting read presented again");
+    if (device_reads != 2)
+      fail($sformatf("device saw %0d side-effecting reads, expected 2", device_reads));
+    if (se_answers.size() != 0 && se_answers[$] != 32'h5E02)
+      fail("read presented again not answered with the device's data");
+    if (m_replays != 0) fail("read presented again answered from the record");
+    drain();
+    cfg.se_en = '0;
+    finish_test($sformatf("snapshot %s, commit, then rollback%s", se_snap_when(k), extra[variant]));
+  endtask
+
+  // A rollback before that checkpoint commits restores a state from before the read, so the
+  // record is pending and the re-run read is answered from it. The main holds back its
+  // handshake of that answer, and interrupts stay masked up to it. For odd k the main takes
+  // the first answer before the rollback, and for even k the bus answers only after it.
+  task automatic t_se_rollback_before_commit(int k);
+    Rd  r;
+    int first;
+    se_case_start();
+    r = new_read(SeBase + 32'h50, 0, 4'd3);
+    se_snapshot_after(r, k, 60);
+    if (k % 2 == 1) begin
+      first  = se_answers.size();
+      hold_r = 1'b0;
+      wait_answer(first, "side-effecting read");
+    end
+    tick(2);
+    if (ck_state != CK_STREAM) fail("checkpoint committed before the rollback");
+    rollback(10, 1'b1);
+    hold_r = 1'b0;
+
+    // re-run read, its answer held at the port
+    tick(4);
+    p_rready = 0;
+    first = se_answers.size();
+    r = new_read(SeBase + 32'h50, 0, 4'd3);
+    push_read(r);
+    for (int n = 0; n < 200 && !(r.acc_cycle >= 0 && main_rsp.r_valid); n++) tick();
+    if (r.acc_cycle < 0 || !main_rsp.r_valid) fail("re-run read not accepted and answered");
+    tick(10);
+    if (!irq_mask) fail("interrupts unmasked before the main took the answer from the record");
+    p_rready = 100;
+    wait_answer(first, "re-run side-effecting read");
+    tick(2);
+    if (irq_mask) fail("interrupts still masked after the answer from the record");
+    if (m_replays != 1) fail("re-run read was not answered from the record");
+    if (device_reads != 1) fail($sformatf("device saw %0d side-effecting reads", device_reads));
+    if (se_answers.size() != 0 && se_answers[$] != 32'h5E01)
+      fail("re-run read not answered with the recorded data");
+    drain();
+    cfg.se_en = '0;
+    m_replays = 0;
+    finish_test($sformatf("snapshot %s, rollback before its commit", se_snap_when(k)));
+  endtask
+
+  // After a rollback with the record pending, a snapshot between the acceptance of the re-run
+  // read and the main's handshake of its answer. Its commit ends the record, and interrupts
+  // stay masked up to that handshake. A later rollback finds no record and leaves the mask at
+  // 0, whether it starts after the handshake or, with early set, before it.
+  task automatic t_se_snap_before_handshake(bit early);
+    Rd  r;
+    int first;
+    se_case_start();
+    hold_r = 1'b0;
+    push_read(new_read(SeBase + 32'h60, 0, 4'd2));
+    tick(3);
+    ck_force = 1'b1;
+    first = se_answers.size();
+    wait_answer(first, "side-effecting read");
+    tick(2);
+    rollback(10, 1'b1);
+
+    // re-run read, then a checkpoint before its handshake
+    tick(4);
+    p_rready = 0;
+    r = new_read(SeBase + 32'h60, 0, 4'd2);
+    push_read(r);
+    for (int n = 0; n < 200 && r.acc_cycle < 0; n++) tick();
+    if (r.acc_cycle < 0) fail("re-run read never accepted");
+    commit_now();
+    tick(3);
+    if (snap_cycle <= r.acc_cycle) fail("snapshot not after the re-run read's acceptance");
+    if (!main_rsp.r_valid) fail("answer from the record not shown");
+    if (!irq_mask) fail("interrupts unmasked by a commit before the main took the answer");
+    if (!early) begin
+      first = se_answers.size();
+      p_rready = 100;
+      wait_answer(first, "re-run side-effecting read");
+      tick(2);
+      if (irq_mask) fail("interrupts still masked after the answer from the record");
+    end
+    rollback(10);
+    if (irq_mask) fail("interrupts masked after a rollback that finds no record");
+    p_rready = 80;
+
+    // the read again reaches the device
+    tick(4);
+    first = se_answers.size();
+    r = new_read(SeBase + 32'h60, 0, 4'd2);
+    push_read(r);
+    tick(20);
+    if (!read_waiting(r)) fail("read after the record ended accepted without a checkpoint");
+    ck_force = 1'b1;
+    wait_answer(first, "side-effecting read after the record ended");
+    if (device_reads != 2)
+      fail($sformatf("device saw %0d side-effecting reads, expected 2", device_reads));
+    if (se_answers.size() != 0 && se_answers[$] != 32'h5E02)
+      fail("read after the record ended not answered by the device");
+    if (m_replays != (early ? 0 : 1))
+      fail($sformatf("%0d answers from the record taken by the main", m_replays));
+    drain();
+    cfg.se_en = '0;
+    m_replays = 0;
+    finish_test(
+        early ? "snapshot before the handshake of a re-run read, rollback before it"
+        : "snapshot before the handshake of a re-run read, rollback after it");
+  endtask
+
+  // Read B is presented while read A is on the bus, and the checkpoint that B waits for takes
+  // its snapshot and commits before A is answered. That commit ends the record of A, and B is
+  // accepted after it. Each read reaches the device once and returns the device's data.
+  task automatic t_se_second_read();
+    Rd a;
+    Rd b;
+    se_case_start();
+    a = new_read(SeBase + 32'h10, 0, 4'd1);
+    b = new_read(SeBase + 32'h20, 0, 4'd2);
+    push_read(a);
+    push_read(b);
+    tick(3);
+    ck_force = 1'b1;
+    for (int n = 0; n < 200 && device_reads == 0; n++) tick();
+    if (device_reads != 1) fail("first side-effecting read not issued");
+    tick(5);
+    if (b.acc_cycle >= 0) fail("second side-effecting read accepted without a checkpoint");
+    if (!cb_ckpt_req) fail("second side-effecting read requested no checkpoint");
+    commit_now();
+    tick(20);
+    hold_r = 1'b0;
+    for (int n = 0; n < 500 && (b.acc_cycle < 0 || outstanding_reads() != 0); n++) tick();
+    if (b.acc_cycle < 0) fail("second side-effecting read never accepted");
+    else if (b.acc_cycle <= commit_cycle)
+      fail("second side-effecting read accepted before the commit that ends the first record");
+    if (outstanding_reads() != 0) fail("side-effecting reads not answered");
+    drain();
+    if (device_reads != 2)
+      fail($sformatf("device saw %0d side-effecting reads, expected 2", device_reads));
+    cfg.se_en = '0;
+    finish_test("second side-effecting read accepted after the commit that ends the first record");
   endtask
 
   // A buffer full of committed writes that cannot leave requests no checkpoint.
@@ -3831,6 +4119,13 @@ module tb_commit_buf;
     t_se_late_commit();
     t_se_mask_window();
     t_se_pending_other_read();
+    for (int k = 1; k <= 5; k++) t_se_snap_commit(k, 0);
+    t_se_snap_commit(5, 1);
+    t_se_snap_commit(5, 2);
+    for (int k = 1; k <= 5; k++) t_se_rollback_before_commit(k);
+    t_se_snap_before_handshake(1'b0);
+    t_se_snap_before_handshake(1'b1);
+    t_se_second_read();
     t_se_compare_wait();
     t_full_committed();
     t_read_at_once();
