@@ -2266,6 +2266,58 @@ module tb_commit_buf;
         : "snapshot before the handshake of a re-run read, rollback after it");
   endtask
 
+  // A checkpoint that takes its snapshot after the read's own commit and before the read is
+  // accepted holds a state from before the read, so its commit after the record is taken
+  // leaves the record. A rollback then finds it pending, and the re-run read is answered
+  // from it with interrupts masked until then.
+  task automatic t_se_snap_before_accept();
+    Rd r;
+    longint snap_at;
+    int first;
+    se_case_start();
+    hold_r = 1'b0;
+    r = new_read(SeBase + 32'h70, 0, 4'd1);
+    push_read(r);
+    tick(3);
+    ck_force = 1'b1;
+    for (int n = 0; n < 200 && !ckpt_commit; n++) tick();
+    if (!ckpt_commit) fail("checkpoint of the side-effecting read never committed");
+
+    // next snapshot in the cycle after that commit, with the read still waiting
+    stream_min = 10;
+    stream_max = 10;
+    ck_force   = 1'b1;
+    for (int n = 0; n < 20 && ck_state != CK_STREAM; n++) tick();
+    snap_at = snap_cycle;
+    first   = se_answers.size();
+    for (int n = 0; n < 50 && r.acc_cycle < 0; n++) tick();
+    if (r.acc_cycle < 0) fail("side-effecting read not accepted after its checkpoint");
+    else if (r.acc_cycle <= snap_at) fail("side-effecting read accepted before the snapshot");
+    for (int n = 0; n < 50 && !ckpt_commit; n++) tick();
+    if (!ckpt_commit) fail("checkpoint snapshotted before the read never committed");
+    else if (longint'(cycle) <= r.acc_cycle + 4)
+      fail($sformatf("snapshot in t%0d committed in t+%0d, before the record was taken",
+                     snap_at - r.acc_cycle, longint'(cycle) - r.acc_cycle));
+    wait_answer(first, "side-effecting read");
+    tick(2);
+    rollback(10, 1'b1);
+
+    // re-run read
+    tick(4);
+    first = se_answers.size();
+    push_read(new_read(SeBase + 32'h70, 0, 4'd1));
+    wait_answer(first, "re-run side-effecting read");
+    tick(2);
+    if (m_replays != 1) fail("re-run read was not answered from the record");
+    if (device_reads != 1) fail($sformatf("device saw %0d side-effecting reads", device_reads));
+    if (se_answers.size() != 0 && se_answers[$] != 32'h5E01)
+      fail("re-run read not answered with the recorded data");
+    drain();
+    cfg.se_en = '0;
+    m_replays = 0;
+    finish_test("snapshot before the acceptance of a side-effecting read, commit, then rollback");
+  endtask
+
   // Read B is presented while read A is on the bus, and the checkpoint that B waits for takes
   // its snapshot and commits before A is answered. That commit ends the record of A, and B is
   // accepted after it. Each read reaches the device once and returns the device's data.
@@ -4126,6 +4178,7 @@ module tb_commit_buf;
     t_se_snap_before_handshake(1'b0);
     t_se_snap_before_handshake(1'b1);
     t_se_second_read();
+    t_se_snap_before_accept();
     t_se_compare_wait();
     t_full_committed();
     t_read_at_once();
