@@ -1002,6 +1002,12 @@ waived with a written reason and no proof, and the stage fails on a third.
        sticky
      - Proved, 8 partitions, the merged one by PDR
      - 5 s
+   * - M106
+     - Read record, ``rec_accepted_q`` reset to 1
+     - Ports and registers, except ``rec_accepted_q``, ``rec_snap_after_q``,
+       ``rec_valid_q``, ``replay_q`` and ``mask_q``
+     - Proved, 360 partitions by SAT and 5 by PDR
+     - 126 s
 
 ``in_frame_o`` is the same net as ``in_frame_q``. Without the sticky rule the partitions
 that read it took it as a free input, and eqy reported a false difference of the previous
@@ -1009,6 +1015,13 @@ bit outside a frame. As a check of the setup, we applied a change that is not eq
 (the previous bit stored inverted) to the same tracker, and eqy failed on it. The proof
 reads ``flm_pkg.sv`` and ``flm_can_tracker.sv`` only, so a tracker that instantiates another
 module will fail it until that file is added.
+
+The flag of M106 differs only from reset up to its first write, and ``rec_snap_after_q`` is
+set from it at a snapshot. With only the flag unmatched, the
+partitions that read it took the record's valid, pending and mask registers as free
+inputs, and eqy reported false differences, so those registers stay unmatched too. As a
+check of the setup, we ran the same proof on the fault of M105 (the flag set at a
+rollback start, which the testbench kills), and eqy failed on it.
 
 M052 stays waived by its written reason. The mutant changes ``fatal_seen_o`` of fault
 collection after a fatal fault, so a proof over that unit alone must fail, and its reader
