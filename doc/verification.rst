@@ -1631,6 +1631,52 @@ bus B frees its command entry two cycles later, so ``aw_ready`` rises in b+3, th
 which a page-held read is accepted too. The half resets follow a fatal fault one cycle
 after ``halt``, which the held response rule already assumed.
 
+The read record's life
+----------------------
+
+These tests cover the rule that a read record ends at the first commit of a checkpoint
+whose ``snap_ack`` followed the read's acceptance. The top-level tests were written from the
+specification and the ports, and each failed on the RTL before the rule was corrected.
+
+- ``top/se_record_after_snapshot_same`` and ``top/se_record_after_snapshot_other`` use a
+  data register window where every read returns a new value, with the bus R latency at 300
+  cycles. Read A (0x5000_0010, ID 1) is accepted in 8232, CKPT_REQ is written, and the
+  main's ``snap_ack`` comes in 8238 while A is on the bus. That checkpoint commits in 8645,
+  and a flipped bit of the checker's retire trace rolls back to it. The restarted main
+  presents read C in 9781, with A's AR fields or at 0x5000_0018. The tests check that C
+  waits for its own checkpoint, is issued once from t+6 and returns the device's second
+  value, that no fatal fault is raised, and that ``main_irq_o`` is never masked. Before the
+  correction C with A's fields was answered from A's record with A's value and never
+  reached the device, and C at 0x5000_0018 was fatal with CAUSE_SE_REPLAY in the cycle
+  after its presentation, with ``main_irq_o`` masked to the end of the run.
+- ``top/se_second_read`` presents read B (0x5000_0020, ID 2) in the cycle after read A's
+  acceptance, with the bus R latency at 40. B's ``snap_ack`` comes before A's answer. The
+  test checks that both reads reach the device once with their own values, and that a
+  rollback while B's record lives answers the re-run B from the record with
+  ``main_irq_o`` masked from S+1 up to the main's handshake of that answer. Before the
+  correction the assertion ``a_one_record`` of the read side fired four cycles after B's
+  acceptance.
+- ``top/se_record_mode_change`` writes MODE to fail-silent during a rollback that left a
+  record pending. It fails, because the change commits before the re-run read and
+  discards the record, so the device answers one read more than the program made. It is
+  a known failure (README, Known issues).
+
+For these tests the core-half model can post a single-beat peripheral load: the load leaves
+the pipeline at its AR handshake and retires at its R beat, and a snapshot taken meanwhile
+streams once the load has its value. In the harness the checkpoint stream therefore waits
+for A's data, so the first two tests commit after A's answer, where the defect could also
+commit before it. The interval model covers that order (see `Protocol models`_). The three
+passing tests passed at seeds 1 to 5.
+
+The commit buffer's unit testbench models the record by the same rule. Its cases take a
+snapshot in each cycle of the compare wait and with the read on the bus, then commit and
+roll back (nothing pending, the read presented again reaches the device), roll back before
+that commit (pending, answered from the record), take a snapshot between the re-run read's
+acceptance and the main's handshake of its answer, present a second read while the first
+is on the bus, and take a snapshot before the acceptance whose commit must leave the
+record. They passed at seeds 1 to 6. On the RTL before the correction every case with a
+snapshot after the read failed, and the second-read case stopped on ``a_one_record``.
+
 Page check over the flags
 -------------------------
 
