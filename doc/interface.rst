@@ -2400,7 +2400,8 @@ injection in cycle T). The sequence is:
        register. A B or R shown to the main in S stays shown until its handshake or the
        end of S+7 (see `Reads after a rollback`_).
    * - S+1
-     - ``err_o`` inverts (D+3). ``main_irq_o`` goes to 0 if a read record lives.
+     - ``err_o`` inverts (D+3). ``main_irq_o`` is 0 if the rollback found a living read
+       record, and follows ``irq_i`` again otherwise (see `Side-effecting reads`_).
    * - S+8
      - ``main_rst_no`` and ``chk_rst_no`` are asserted together, ``halt`` = 1 to both.
    * - after S+8
