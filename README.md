@@ -290,7 +290,7 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Port paths | only the specification's table | 1,290 output bits, 3,455 paths checked, 0 violations | `make synth` |
 | Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | not signed off: on the release 1.0 RTL (20d7726) every net routed, 0 DRC, 58,130 cells at 32.9 %, setup +0.159 / +0.366 ns, hold -0.044 ns slow and -0.027 ns fast, antenna passes 159, 14, 1; on the release 1.1 RTL (c27dd72) the detailed route ended with 0 DRC after 1 h 29 min on six threads and the run was stopped in its first antenna pass (215 violations before it), so it has no final report | `make pnr PNR_SIZE=reduced` |
 | Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), release 1.1 RTL (c27dd72), flow with the macro hold margin and the antenna passes of this release | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | passes: every net routed, 0 DRC, 0 antenna violations (35, then 1, then 0 over two diode passes), 50,505 cells, 1,170,780 um2 at 60.0 % (standard cells 54.1 %), 2.58 m of wire, setup +0.516 ns slow and +4.692 ns fast, hold +0.002 ns slow and +0.102 ns fast; 2 h 29 min from the clock tree on four threads (detailed route 1 h 28 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
-| Layout, CAN guardians alone, release 1.1 RTL before the entry fix (5e23e19) | the same | passes: 6,431 cells at 81.2 %, setup +1.030 / +1.754 ns, hold +0.418 / +0.189 ns, 0 DRC, 176 mm, 47 min on two threads | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
+| Layout, CAN guardians alone, current RTL, unit SDC with the third half's ports in the block's budget | the same | passes: 6,604 cells at 84.6 %, setup +0.204 / +1.409 ns (worst on `chk_can_tx_i` to `can_txd_o` under the 2.5 ns TXD limit), hold +0.432 / +0.175 ns, 0 DRC, 0 antenna violations, 191 mm, 1 h 39 min on two threads of a loaded machine | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 6 of 14 units pass (table below), `regs` routed globally without overflow, the other 7 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test, synthesized full-size netlist of the current RTL | passes | `top/lockstep` passes (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X, synthesized full-size netlist of the current RTL | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
@@ -314,12 +314,10 @@ The few gates of `flm_top` itself (the halt register and its OR terms) belong to
 | `tcm_tap` (280 x 280 um) | 2,154 | 36,682 | 65.3 % | +0.141 / +0.350 | +0.399 / +0.180 | 0 | 76.0 mm | pass |
 | `regs` (400 x 400 um) | 4,811 after the clock tree | | 58.9 % after the clock tree | +1.239 on global route parasitics | +0.207 on global route parasitics | | 355 mm global route, no overflow | detailed route stopped unfinished |
 | `commit_buf` (3 macros, 1,890 x 1,100 um), release 1.1 RTL (c27dd72) | 50,505 | 1,170,780 | 60.0 % (standard cells 54.1 %) | +0.516 / +4.692 | +0.002 / +0.102 | 0 | 2.58 m | pass, 0 antenna violations |
-| `can_guardians` (370 x 370 um), release 1.1 RTL before the entry fix | 6,431 | 87,040 | 81.2 % | +1.030 / +1.754 | +0.418 / +0.189 | 0 | 176 mm | pass |
+| `can_guardians` (370 x 370 um), current RTL | 6,604 | 90,649 | 84.6 % | +0.204 / +1.409 | +0.432 / +0.175 | 0 | 191 mm | pass, 0 antenna violations |
 
 The `commit_buf` row is of the release 1.0 RTL (20d7726), which the sign-off rule of the
-floorplan lays out at full size. The `can_guardians` row is of the release 1.1 RTL at
-5e23e19, before the fix of the lockstep entry in the data phase, which changed two of its
-files. The `mode_ctrl` and `fault` rows are of the release 1.0 RTL, and the other rows of
+floorplan lays out at full size. The `can_guardians` row is of the current RTL and SDC. The `mode_ctrl` and `fault` rows are of the release 1.0 RTL, and the other rows of
 RTL that its fixes left unchanged. `ckpt_ctrl`, `rollback`, `comparator`, `slot_store` and
 `lockstep_shell` have not been laid out. For the unit runs the hold repair
 at the clock tree may add buffers up to the unit's own cell count (`syn/pnr/unit_cts.tcl`),
