@@ -20,6 +20,7 @@ module flm_mode_ctrl
   input  logic                               cmp_rearm_i,
   input  logic        [Cfg.can_channels-1:0] gd_bus_idle_i,
   input  logic                               main_reads_open_i,      // a read of the main is open
+  input  logic                               record_wait_i,          // record answer not yet taken
   input  logic                               resync_req_i,
   output flm_mode_e                          mode_o,
   output logic                               split_o,                // mode_o is MODE_SPLIT
@@ -39,7 +40,7 @@ module flm_mode_ctrl
 
   typedef enum logic [2:0] {
     MC_IDLE    = 3'd0,
-    MC_WAIT_RB = 3'd1,  // a rollback is under way
+    MC_WAIT_RB = 3'd1,  // a rollback is under way, or its read record still waits
     MC_CKPT    = 3'd2,  // mode-change or resynchronization checkpoint requested
     MC_QUIET   = 3'd3,  // held until the main's reads are answered and, for an entry, buses idle
     MC_RESTORE = 3'd4,  // every half reset and restored from the committed slot
@@ -73,6 +74,8 @@ module flm_mode_ctrl
   logic armed_q;  // comparator re-armed by the restore under way
   logic thd_run_d;
   logic thd_run_q;
+  logic start_waits;
+  logic record_waits;
 
   // RESYNCHRONIZATION REQUEST
   logic resync_q;  // pending or under way
@@ -125,6 +128,16 @@ module flm_mode_ctrl
   // it leaves reset with no read open and no late R can reach it.
   assign quiet = !main_reads_open_i && (bus_ready || !entering);
 
+  // READ RECORD WAIT
+  // Fail-silent and split keep no read record, so a change to either waits after a rollback
+  // until the main has taken the answer of its re-run read. The change's checkpoint then
+  // follows that read, and its commit frees the record. A resynchronization does not wait,
+  // because it keeps the mode, and the change is queued behind it.
+  assign start_waits = rb_active_i ||
+      record_wait_i && !(start_mode inside {MODE_ROLLBACK, MODE_VOTING});
+  assign record_waits = record_wait_i && !(target_q inside {MODE_ROLLBACK, MODE_VOTING}) &&
+      !resync_q;
+
   // SEQUENCE
   always_comb begin
     state_d = state_q;
@@ -145,12 +158,12 @@ module flm_mode_ctrl
         end else if (start_valid && start_mode == mode_q) begin
           done_d = 1'b1;
         end else if (start_valid) begin
-          state_d = rb_active_i ? MC_WAIT_RB : MC_CKPT;
+          state_d = start_waits ? MC_WAIT_RB : MC_CKPT;
         end
       end
 
       MC_WAIT_RB: begin
-        if (!rb_active_i) state_d = MC_CKPT;
+        if (!rb_active_i && !record_waits) state_d = MC_CKPT;
       end
 
       MC_CKPT: begin
@@ -361,6 +374,10 @@ module flm_mode_ctrl
   a_resync_cleared_after_release :
   assert property (resync_done_o && !resync_drop |=> !resync_q);
 
+  a_record_not_dropped :
+  assert property (mode_q inside {MODE_ROLLBACK, MODE_VOTING} &&
+                   !(mode_d inside {MODE_ROLLBACK, MODE_VOTING}) |-> !record_wait_i);
+
   a_restore_while_held :
   assert property (restore_req_o |-> mode_ckpt_hold_o);
 
@@ -386,7 +403,16 @@ module flm_mode_ctrl
 
   // Mode request during a rollback
   c_request_in_rollback :
-  cover property (state_q == MC_WAIT_RB);
+  cover property (state_q == MC_WAIT_RB && rb_active_i);
+
+  // Change out of the record's modes waits for the re-run read
+  c_change_waits_for_record :
+  cover property (state_q == MC_WAIT_RB && !rb_active_i && record_waits);
+
+  // Outvote while a change waits for the re-run read
+  c_resync_in_record_wait :
+  cover property (state_q == MC_WAIT_RB && !rb_active_i && record_wait_i && resync_q &&
+                  !(target_q inside {MODE_ROLLBACK, MODE_VOTING}));
 
   // Mode request during a change
   c_request_in_change :

@@ -560,6 +560,7 @@ module flm_top
     .cmp_rearm_i          (cmp_rearm),
     .gd_bus_idle_i        (gd_bus_idle),
     .main_reads_open_i    (main_reads_open),
+    .record_wait_i        (irq_mask),
     .resync_req_i         (resync_req),
     .mode_o               (mode),
     .split_o              (split),
