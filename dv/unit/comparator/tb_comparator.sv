@@ -419,6 +419,7 @@ module tb_comparator;
     .rb_done_i            (rb_done),
     .ckpt_held_i          (1'b0),
     .main_reads_open_i    (1'b0),
+    .record_wait_i        (1'b0),
     .resync_req_i         (resync_req),
     .mode_o               (mode),
     .split_o              (split),
