@@ -35,9 +35,10 @@ delayed RX at the ACK slot, and a flag that starts on an agreed edge of the copi
 replay or dropped writes held up. The next row is a fault of the read record's life in the
 specification and the RTL, with two failing cases. The last row comes from a review of its
 fix, which worked cases through the compare wait, rollbacks, commits and mode changes that
-meet the record. It is not fixed. The specification states the resulting rule of every row. The last column names the test or run that covers the case. A unit testbench
-is named by its folder, with the case in parentheses, a top-level test by its result name,
-and a protocol model by its file, which ``make model`` runs.
+meet the record. Its fix came later, in the mode controller. The specification states the
+resulting rule of every row. The last column names the test or run that covers the case. A
+unit testbench is named by its folder, with the case in parentheses, a top-level test by its
+result name, and a protocol model by its file, which ``make model`` runs.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -724,8 +725,12 @@ and a protocol model by its file, which ``make model`` runs.
        out of rollback mode discards the record. The re-run read is then an ordinary
        fail-silent read and reaches the device a second time.
      - serious
-     - Not fixed, because it needs a change of the mode controller's sequence, which the
-       reviewed change left alone. A change to fail-silent or split can wait after the
-       release until no record is pending, so that its snapshot follows the re-run read
-       and its commit frees the record.
-     - ``top/se_record_mode_change`` (a known failure)
+     - A change to fail-silent or split waits while the record's interrupt mask is on, up
+       to the main's handshake h of the re-run read's answer, and requests its checkpoint
+       in h+2. Its snapshot follows the re-run read, so its commit frees the record. A
+       change into voting or between voting and rollback mode keeps the record, and an
+       outvote during the wait turns the change into a resynchronization, after which it
+       waits again.
+     - ``top/se_record_mode_change`` (fail-silent and split), ``top/se_record_vote_entry``,
+       ``top/se_record_vote_exit``, ``top/se_record_outvote_wait`` (the voting tests are
+       being written)

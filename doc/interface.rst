@@ -1401,16 +1401,38 @@ accepted, and it then lives until the first commit of a checkpoint whose ``snap_
 after that acceptance. A rollback before that commit makes it pending again.
 
 ``main_irq_o`` is 0 from the cycle after a rollback start S that finds a living record
-(S+1) up to and including the cycle in which the main takes the answer from the record, so
-that no interrupt can divert the re-executed path before the read. The checker sees the
-same mask STAGGER cycles later. A commit that frees the record before that handshake does
-not end the mask. A rollback start S that finds no living record ends any mask from S+1.
+(S+1) up to and including the cycle h in which the main takes the answer from the record
+(its R handshake), so that no interrupt can divert the re-executed path before the read.
+This is the *mask*. The checker sees the same mask STAGGER cycles later. A commit that frees
+the record before that handshake does not end the mask. A rollback start S that finds no
+living record ends any mask from S+1.
 
 There is one record. A second side-effecting read needs a checkpoint whose ``snap_ack``
 came while the second read was presented. That is after the acceptance of the first read
 (after a rollback, of its re-run read), so the first record is freed at the latest by the
-commit of that checkpoint, in the cycle in which the second read can first be accepted. A
-mode change out of rollback mode discards the record.
+commit of that checkpoint, in the cycle in which the second read can first be accepted.
+
+Fail-silent and split mode keep no record, and a mode change never discards one. A change
+to fail-silent or split mode, from rollback mode or from voting, waits while the mask is on
+and requests its mode-change checkpoint only after h (see `Changes after a rollback`_ for
+the cycles). Its ``snap_ack`` therefore follows the re-run read's acceptance, so its commit
+frees the record if no earlier commit has, and the re-run read is answered from the record.
+Any other living record belongs to a read accepted before the change's ``snap_ack``, and the
+same commit frees it. The commit buffer works in voting as in rollback mode, so a change
+between rollback mode and voting, in either direction, does not wait for the mask and keeps
+the record. Its commit frees a pending record only if the re-run read was accepted before
+its ``snap_ack``. Otherwise the record stays pending, the mask stays on, and the re-run read is
+answered from the record in the new mode.
+
+The restore of an entry into voting, and that of a resynchronization, starts no rollback
+and leaves the record as it is. It restores the checkpoint that has just committed. If the
+re-run read was not accepted before that checkpoint's ``snap_ack``, the restored state
+precedes it, the record stays pending and the mask on, and the re-run read that the main
+presents after the release is answered from the record. If it was accepted before, that
+commit has freed the record, and the main takes the answer (h) before the half resets,
+because they wait until every read that the main has open is answered. An outvote while a
+change waits turns it into a resynchronization, which does not wait for the mask, and the
+change waits again after the resynchronization's release while the mask is on.
 
 Reads after a rollback
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1959,7 +1981,7 @@ A checkpoint is requested by any of:
 - a full commit buffer (32 writes, or more than 112 beats) while it
   holds a write of an uncommitted interval,
 - a write of 1 to CKPT_REQ bit 0,
-- a mode change.
+- a mode change, after its waits (see `Changes after a rollback`_).
 
 Checkpoints are taken in both lockstep modes. In split mode only a mode-change checkpoint is
 taken. A register write takes effect at the end of its access phase, so the trigger of a
@@ -2491,7 +2513,7 @@ Second fault and repeats
   With the reset value 3, three rollbacks to one checkpoint complete and the fourth fault
   is fatal. RB_LIMIT = 0 turns the limit off.
 - A mode request during a rollback stays pending and is served by a checkpoint after the
-  release.
+  release (see `Changes after a rollback`_).
 
 After the release the main continues from the restored state. The TCM equals its content
 at the restored snapshot bit for bit, and both halves hold the restored architectural
@@ -2535,7 +2557,12 @@ write only updates the request, which may start another change afterwards. Writi
 effective mode while no change is in progress does nothing. Every change takes effect at a committed mode-change
 checkpoint with both halves halted. Between the two lockstep modes the effective mode
 changes in the cycle after the commit, so a mismatch detected in the commit cycle is
-handled in the old mode. The other changes switch later, as the table gives.
+handled in the old mode. A change from a lockstep mode to split and a change out of voting
+switch in the cycle after the commit too. An entry from split into lockstep and an entry
+into voting switch later, in the cycle after the release that follows their restore, as the
+table and `Entry and exit`_ give. A change waits before its checkpoint while a rollback is
+under way, and a change to fail-silent or split also while the mask of a read record is on
+(see `Changes after a rollback`_).
 
 .. list-table:: Mode changes
    :header-rows: 1
@@ -2547,12 +2574,14 @@ handled in the old mode. The other changes switch later, as the table gives.
      - Mode-change checkpoint with compare and self-test, halves halted. Effective mode
        changes after the commit, then ``halt`` falls. A mismatch or self-test miss before
        the commit is handled in the old mode (fatal, or a rollback with the change still
-       pending).
+       pending). Rollback to fail-silent first waits for the answer of a read record that a
+       rollback left pending (see `Changes after a rollback`_).
    * - Lockstep to split
      - Mode-change checkpoint with compare and self-test, halves halted. After the commit
        the mode becomes split, the checker's ports switch to its own AXI4 master and TCM
        macro, and ``halt`` falls. The closed interval's writes still leave, ahead of every
-       split write. The halves continue from the same state.
+       split write. The halves continue from the same state. From rollback mode the change
+       first waits for a pending read record as rollback to fail-silent does.
    * - Split to lockstep
      - Main-only mode-change checkpoint, halves halted. After the commit the block waits
        until every CAN channel is idle (11 recessive bits), for at most ENTRY_TIMEOUT
@@ -2580,6 +2609,57 @@ The commit buffer accepts nothing on the main's port from the cycle after the ma
 (see `Handshakes at the main's port`_). A write or read that waits at that boundary is
 accepted in the new mode, after the mode-change checkpoint, so a rollback to that
 checkpoint or the restore of a lockstep entry issues it only once.
+
+Changes after a rollback
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A change in progress waits before it requests its mode-change checkpoint:
+
+- in every cycle in which a rollback is under way, from S+1 up to H-1, where S is the
+  rollback start and H the cycle in which the main's ``halt`` falls at its release,
+- and, for a change to fail-silent or split mode, in every cycle in which the mask of a
+  read record is on, from S+1 up to and including h, the cycle of the main's R handshake
+  that takes the answer of the re-run read from the record (see `Side-effecting reads`_).
+
+After the release the halves run during the wait, and other checkpoints are taken as usual.
+The change is in progress throughout: MODE bit 4 and STATUS bit 7 read 1 from A+2, where A
+is the access phase of the MODE write (see `Modes`_), through the whole wait. The wait has
+no limit of its own.
+
+Let W be the last cycle in which the change waits. It requests its checkpoint as a level
+trigger (see `Triggers`_) in cycle Q, the later of W+2 and A+2, and in A+2 if it does not
+wait. If no checkpoint is in progress in Q, it starts one in Q, so ``snap_req`` and
+``halt`` rise in Q+1, or in C+5 when a commit came in cycle C at Q-3 or later. A checkpoint
+that is in progress in Q commits first, and ``snap_req`` rises in the fifth cycle after that
+commit. With no checkpoint in progress:
+
+- A change requested during a rollback that leaves no record pending, and a change between
+  rollback mode and voting requested during any rollback, requests its checkpoint in H+1,
+  and ``snap_req`` and ``halt`` rise in H+2.
+- A change to fail-silent or split requested during a rollback that leaves a record pending
+  requests its checkpoint in h+2, and ``snap_req`` and ``halt`` rise in h+3. Its commit
+  frees the record.
+- A MODE write to fail-silent or split whose access phase A comes after the release while
+  the mask is on requests the checkpoint in the later of A+2 and h+2, and ``snap_req`` and
+  ``halt`` rise in the later of A+3 and h+3. A MODE write that finds nothing to wait for
+  requests it in A+2, and ``snap_req`` and ``halt`` rise in A+3.
+
+During the wait:
+
+- A rollback keeps the change waiting through it. If it finds the record living, the record
+  is pending again, the mask stays on, and h is the handshake of the answer to the new
+  re-run read. If it finds none, because a checkpoint whose ``snap_ack`` followed the re-run
+  read's acceptance has committed, the mask ends in S+1, and the change requests its
+  checkpoint in H+1 of that rollback. A rollback that abandons the change's checkpoint
+  before its commit makes the change wait again by the same rules.
+- An outvote seen in E turns the change into a resynchronization, whose ``snap_req`` and
+  ``halt`` rise in E+4, or in E+3 when h = E (see `Resynchronization`_). The change stays pending, queued behind
+  it, and starts again after the resynchronization's release, waiting while the mask is on.
+  What that restore does to the record is given under `Side-effecting reads`_.
+- A MODE write neither ends the wait nor changes its target. The waiting change runs to its
+  target when the wait ends, and the written mode is served afterwards as a new change from
+  the new effective mode. A write of 3 while a change from rollback mode to fail-silent
+  waits therefore gives that change and then an entry into voting from fail-silent.
 
 Voting
 ------
@@ -2676,11 +2756,15 @@ The resynchronization is a checkpoint taken at once with every half halted after
 snapshot, as at a mode change, followed by a restore of all three halves from that
 checkpoint. It is requested from E+1 as a level trigger. If no checkpoint is in progress it
 starts one in E+1, so ``snap_req`` and ``halt`` rise in E+2, or in C+5 when a commit came in
-cycle C at E-2 or later. A checkpoint that is in progress at the outvote finishes without the
-odd half and commits, and the resynchronization's ``snap_req`` rises in the fifth cycle after
-that commit.
+cycle C at E-2 or later. When the outvote meets a change that waits for the mask of a read
+record (see `Changes after a rollback`_), the resynchronization takes the change's place and
+starts its checkpoint in E+3, so ``snap_req`` and ``halt`` rise in E+4, or in C+5 when a
+commit came in cycle C at E or later. If that wait ends in E itself (h = E), the checkpoint
+starts in E+2, and they rise in E+3, or in C+5 for a commit at E-1 or later. A checkpoint that is in progress at the outvote
+finishes without the odd half and commits, and the resynchronization's ``snap_req`` rises in
+the fifth cycle after that commit.
 
-.. list-table:: Resynchronization, outvote in E, no checkpoint in progress
+.. list-table:: Resynchronization, outvote in E, no checkpoint in progress, no change waiting
    :header-rows: 1
    :widths: 22 78
 
@@ -2737,7 +2821,7 @@ adds one cycle to the bound.
    * - Step
      - Cycles
    * - Outvote to ``snap_req``
-     - 2, or up to 5 after a commit
+     - 2 (4 when a change waits for a read record), or up to 5 after a commit
    * - ``snap_req`` to the main's ``snap_ack``
      - 1
    * - Stream of 96 words
@@ -2805,6 +2889,12 @@ An entry into voting, from any mode, runs as follows:
    The effective mode becomes voting in the cycle after this release, and IRQ_MODE_DONE and
    IRQ_RB_DONE are raised.
 
+An entry from rollback mode does not wait for a read record that a rollback left pending.
+Its checkpoint follows the release as `Changes after a rollback`_ gives, and its restore
+leaves the record as it is: a record that is still pending at the entry's ``snap_ack`` stays
+pending through the entry, the mask stays on, and the re-run read is answered from the
+record in voting (see `Side-effecting reads`_).
+
 The reset of the copies clears their configuration and every frame that they had queued
 but not started, so software configures them again after the entry. On ENTRY_TIMEOUT expiry
 the entry goes ahead, and every channel that is not idle enters Held as at an entry from
@@ -2818,6 +2908,13 @@ commit and ``halt`` falls, as from any lockstep mode, and the closed interval's 
 leave, ahead of every split write. In both cases ``thd_rst_no`` falls in the first cycle
 of the new effective mode and stays low, and from that cycle the guardians compare two
 copies.
+
+An exit to fail-silent or split waits before its checkpoint while the mask of a read record
+that a rollback in voting left pending is on, until the main has taken the answer of the
+re-run read, and its commit frees the record. An exit to rollback mode does not wait and
+keeps the record. An outvote during the wait turns the exit into a resynchronization, and
+the exit waits again after its release. The cycles are given under
+`Changes after a rollback`_.
 
 CAN guardian
 ------------
@@ -3838,7 +3935,40 @@ order is stated to be free.
    * - MODE write during a mode change
      - The running change completes to its target. The new request is served afterwards.
    * - MODE write during a rollback
-     - Pending, served by a checkpoint after the release.
+     - Pending, served by a checkpoint after the release. Unless the change waits for a
+       read record (next row), the checkpoint is requested in H+1, and ``snap_req`` and
+       ``halt`` rise in H+2 when no checkpoint is in progress (see
+       `Changes after a rollback`_).
+   * - MODE write to 0 or 2 during a rollback that leaves a read record pending (rollback
+       mode or voting)
+     - Pending through the release until the main takes the answer of the re-run read from
+       the record in h. The checkpoint is requested in h+2, ``snap_req`` and ``halt`` rise
+       in h+3 when no checkpoint is in progress, and its commit frees the record. The
+       device sees the read once.
+   * - MODE write that changes between rollback mode and voting, during a rollback that
+       leaves a read record pending
+     - No wait for the record. The checkpoint is requested in H+1, and the record stays
+       pending through the change unless the re-run read was accepted before the change's
+       ``snap_ack`` (see `Side-effecting reads`_).
+   * - MODE write with its access phase in A after the release, while the main has not
+       taken the answer of the re-run read
+     - To 0 or 2 the change waits, pending from A+2, and requests its checkpoint in the
+       later of A+2 and h+2. A change between rollback mode and voting does not wait and
+       requests it in A+2.
+   * - Outvote while a change to 0 or 2 waits for a read record
+     - The change gives way to a resynchronization, whose ``snap_req`` and ``halt`` rise in
+       E+4, or in E+3 when the main takes the answer in E (see `Resynchronization`_). The
+       change stays pending and waits again after the resynchronization's release while
+       the mask is on.
+   * - Rollback while a change to 0 or 2 waits for a read record
+     - The change waits through the rollback. A rollback that finds the record living
+       makes it pending again, and the change waits for the answer of the new re-run read.
+       One that finds it freed by a commit ends the mask in S+1, and the checkpoint is
+       requested in H+1.
+   * - MODE write to 3 while a change to 0 or 2 waits for a read record
+     - The wait goes on. The waiting change runs to its target when the main has taken the
+       answer, and its commit frees the record. An entry into voting from the new mode
+       follows.
    * - Lockstep entry and a frame on the bus
      - The entry waits for bus idle on every channel, at most ENTRY_TIMEOUT cycles. The
        frame finishes undisturbed. On expiry the busy channels enter Held and are Armed
