@@ -1434,6 +1434,12 @@ because they wait until every read that the main has open is answered. An outvot
 change waits turns it into a resynchronization, which does not wait for the mask, and the
 change waits again after the resynchronization's release while the mask is on.
 
+Software must not change SE_BASEi, SE_MASKi or SE_EN while a record is pending, because the
+block does not refuse such a write. A re-run read that no longer starts in a window is an
+ordinary read and reaches the device a second time. The record then stays pending and the
+mask on until the next read that starts in a window, which is taken as the re-run read, and
+a change to fail-silent or split waits as long.
+
 Reads after a rollback
 ~~~~~~~~~~~~~~~~~~~~~~
 
