@@ -21,6 +21,7 @@
 #include "tests_meet.h"
 #include "tests_page.h"
 #include "tests_ports.h"
+#include "tests_record_vote.h"
 #include "tests_review.h"
 #include "tests_se.h"
 #include "tests_slot.h"
@@ -2583,6 +2584,9 @@ int main(int argc, char** argv) {
       {"vote_reset_in_resync", [] { auto s = vote_reset_in_resync(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"vote_ftti_resync", [] { auto s = vote_ftti_resync(options_for("slowreads")); return Result{s.failures, s.detail}; }},
       {"vote_stall", [] { auto s = vote_stall(options_for("stores30")); return Result{s.failures, s.detail}; }},
+      {"se_record_vote_entry", [] { auto s = se_record_vote_entry(options_for("seonce")); return Result{s.failures, s.detail}; }},
+      {"se_record_vote_exit", [] { auto s = se_record_vote_exit(options_for("seonce")); return Result{s.failures, s.detail}; }},
+      {"se_record_outvote_wait", [] { auto s = se_record_outvote_wait(options_for("seonce")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {
