@@ -1677,6 +1677,51 @@ is on the bus, and take a snapshot before the acceptance whose commit must leave
 record. They passed at seeds 1 to 6. On the RTL before the correction every case with a
 snapshot after the read failed, and the second-read case stopped on ``a_one_record``.
 
+Three more tests take a record across the changes into and out of voting. They run the
+program ``seonce``, which makes one waited-for read A (0x5000_0010, ID 0) of the data
+register behind window 1. The checkpoint timer and RB_LIMIT are off, so the last commit
+before the fault is A's own checkpoint, and the rollback leaves A's record pending.
+
+- ``top/se_record_vote_entry`` answers A in rollback mode with the bus R latency at 20,
+  rolls back on a flipped bit of the checker's retire trace and writes MODE = 3 while the
+  halves are in reset. It checks that the entry's ``snap_req`` and ``halt`` rise in H+2
+  without waiting for the record, that the re-run read comes after the entry's release and
+  is answered from the record with A's data without reaching ``axi_req_o``, that the device
+  sees A once, that ``main_irq_o`` is masked from S+1 up to that answer, and that the entry
+  completes with IRQ_MODE_DONE, the third half running and no fatal fault.
+- ``top/se_record_vote_exit`` answers A in voting and rolls back on a flipped bit of the
+  main's retire trace, with MODE = 0 written during the rollback in one run and MODE = 2 in
+  another. The main holds ``r_ready`` low for the re-run answer, and the checker does the
+  same STAGGER cycles later, so the change waits long enough to read MODE and STATUS and to
+  tell h from a fixed delay after the release. Besides the record, device and mask checks of
+  the entry test, it checks that MODE and STATUS show the change pending during the wait,
+  that ``snap_req`` and ``halt`` rise in h+3, that MODE shows the new mode from C+1, and that
+  ``thd_rst_no`` falls in C+1.
+- ``top/se_record_outvote_wait`` makes the fault of the main while A is still on the bus (R
+  latency 400), so the re-run read waits at the port for the record to fill, and writes
+  MODE = 0 during the rollback. The checker or the third half is then outvoted 20 to 80
+  cycles before the bus answer is due. The answer therefore arrives before the
+  resynchronization commits, and its half resets have no open read to wait for. The test
+  checks that the resynchronization's ``snap_req`` and ``halt`` rise in E+4, that it
+  releases the main within 400 cycles of E, that the re-run read is answered from the
+  record after that release, and that the change then completes as in the exit test.
+
+The three tests draw from the seed, so none is in ``TOP_SEED_FIXED``. The seed moves the
+device's readiness in all three, the length of the ``r_ready`` hold (20 to 120 cycles) in
+the exit test, and the outvoted half and its distance from the bus answer in the outvote
+test. Seed 1 holds ``r_ready`` for 40 cycles and outvotes the checker 40 cycles before the
+answer.
+
+On the RTL before the mode controller waited for the record (b077d50) the entry test
+passed, because a change into voting keeps the record. The exit test failed in both of its
+runs. The change's ``snap_req`` rose two cycles after the release, long before h, and the
+change committed before the re-run read, which then reached the device a second time and
+returned the device's second value. MODE no longer showed the change pending, and the mask
+ended at the exit. The outvote test failed in the same way before its outvote, with the
+device reading A twice. On the RTL with the wait (9713294) the three tests passed at seeds
+1 to 3, and the outvote test also at seeds 4 and 6, where the third half is outvoted. The
+cycles of the waits are those of the specification (Changes after a rollback).
+
 Page check over the flags
 -------------------------
 
