@@ -35,8 +35,10 @@ delayed RX at the ACK slot, and a flag that starts on an agreed edge of the copi
 replay or dropped writes held up. The next row is a fault of the read record's life in the
 specification and the RTL, with two failing cases. The last row comes from a review of its
 fix, which worked cases through the compare wait, rollbacks, commits and mode changes that
-meet the record. Its fix came later, in the mode controller. The specification states the
-resulting rule of every row. The last column names the test or run that covers the case. A
+meet the record. Its fix, in the mode controller, had a review of its own, which worked
+cases through rollbacks, outvotes, MODE writes, commits and window writes that meet a change
+waiting for the record, recomputed the rollback, resynchronization and release bounds, and
+added the last three rows. The specification states the resulting rule of every row. The last column names the test or run that covers the case. A
 unit testbench is named by its folder, with the case in parentheses, a top-level test by its
 result name, and a protocol model by its file, which ``make model`` runs.
 
@@ -732,5 +734,30 @@ result name, and a protocol model by its file, which ``make model`` runs.
        outvote during the wait turns the change into a resynchronization, after which it
        waits again.
      - ``top/se_record_mode_change`` (fail-silent and split), ``top/se_record_vote_entry``,
-       ``top/se_record_vote_exit``, ``top/se_record_outvote_wait`` (the voting tests are
-       being written)
+       ``top/se_record_vote_exit``, ``top/se_record_outvote_wait``
+   * - In rollback mode side-effecting read A is accepted and answered, and its record
+       lives. A MODE write to fail-silent finds no mask on, so the change's checkpoint takes
+       its ``snap_ack`` after A. A mismatch before that commit rolls back, finds the record
+       living and makes it pending. A change that asked for its checkpoint again at the
+       release would commit before the re-run read, and the device would see A twice.
+     - serious
+     - A change whose checkpoint a rollback abandons waits again by the same rules, so it
+       waits for the answer of the re-run read (h) and asks for its checkpoint in h+2.
+     - ``top/se_record_change_abandoned``
+   * - A checkpoint whose ``snap_ack`` followed A's acceptance commits in the rollback start
+       cycle S, and MODE is written to fail-silent during the rollback. The specification
+       did not say whether that rollback finds a living record. If it set the mask, no
+       re-run read would ever end it, and the change would wait for good.
+     - minor
+     - The commit in S stands and frees the record, so the rollback finds none, sets no
+       mask, and the change asks for its checkpoint in H+1.
+     - ``top/se_record_commit_in_start``
+   * - A record is pending after a rollback, and software clears the read's window in
+       SE_EN during the rollback. The re-run read is then an ordinary read and reaches the
+       device again, the record stays pending, and a change to fail-silent or split waits
+       until the next read in a window.
+     - minor
+     - Not fixed in the RTL. Software must not change the windows while a record is
+       pending, as Side-effecting reads states. Refusing such writes would be a new
+       feature.
+     - none (a rule for software, listed in the known issues)
