@@ -1656,17 +1656,43 @@ specification and the ports, and each failed on the RTL before the rule was corr
   ``main_irq_o`` masked from S+1 up to the main's handshake of that answer. Before the
   correction the assertion ``a_one_record`` of the read side fired four cycles after B's
   acceptance.
-- ``top/se_record_mode_change`` writes MODE to fail-silent during a rollback that left a
-  record pending. It fails, because the change commits before the re-run read and
-  discards the record, so the device answers one read more than the program made. It is
-  a known failure (README, Known issues).
+- ``top/se_record_mode_change`` and ``top/se_record_mode_change_split`` change the mode
+  to fail-silent and to split while a record is pending. The program ``semode`` makes a
+  blocking read A (0x5000_0010, ID 1) and read B (0x5000_0018, ID 2) about 3,000 cycles
+  later, with the bus R latency at 20 cycles. At seed 1 A is accepted in 8232 and answered
+  in 8260, and a flipped bit of the checker's retire trace four cycles later rolls back to
+  A's own checkpoint. The main's ``halt`` falls in 8382, and the re-run read is accepted in
+  8384 and answered in 8386 (h). One run has no MODE write, and four runs write MODE with
+  the access phase in S+12, in the cycle after the release, in the cycle after the re-run
+  read's acceptance and in h+1.
+- Each run checks that the device sees A once, that the re-run read never reaches
+  ``axi_req_o`` and returns A's data, that ``main_irq_o`` is forced to 0 exactly from S+1
+  to h, and that no ``snap_req`` rises from S to h. MODE is read back to back and must show
+  rollback mode with the change pending from two cycles after the write up to the commit,
+  and the new mode at the end. The mode-change checkpoint raises ``halt`` with its
+  ``snap_req`` in h+3 after the first three writes and in P+3 after the write in h+1, where
+  P is that write's access phase, and its ``snap_ack`` follows the re-run read's
+  acceptance. There is no fatal fault, and IRQ_RB_DONE and IRQ_MODE_DONE are set.
+- After the change read B reaches the device once with the device's second value and
+  requests no checkpoint. In fail-silent mode it is presented on ``axi_req_o`` six or more
+  cycles after its acceptance, and a later checker upset is fatal with CAUSE_MISMATCH. In
+  split mode it is presented earlier, the checker makes its own read B on its own master,
+  and a checker upset changes neither ``err_o`` nor ``rst_req_o``.
+- On the RTL before the change to the mode controller the write in S+12 gave the
+  mode-change checkpoint its ``snap_req`` in 8384 while the re-run read waited. The mode
+  changed before that read, which was then accepted as an ordinary read, left on
+  ``axi_req_o`` in 8499 and returned the device's second value. The writes after the
+  release started the change at once, so its ``snap_req`` rose in h and in h+2. The write
+  in h+1 behaved the same on both versions.
 
 For these tests the core-half model can post a single-beat peripheral load: the load leaves
 the pipeline at its AR handshake and retires at its R beat, and a snapshot taken meanwhile
 streams once the load has its value. In the harness the checkpoint stream therefore waits
 for A's data, so the first two tests commit after A's answer, where the defect could also
-commit before it. The interval model covers that order (see `Protocol models`_). The three
-passing tests passed at seeds 1 to 5.
+commit before it. The interval model covers that order (see `Protocol models`_). The
+snapshot and second-read tests passed at seeds 1 to 5, and the two mode-change tests at
+seeds 1 to 3. Like the other tests of the read record, the mode-change tests draw the
+device's readiness from the seed and are not in ``TOP_SEED_FIXED``.
 
 The commit buffer's unit testbench models the record by the same rule. Its cases take a
 snapshot in each cycle of the compare wait and with the read on the bus, then commit and

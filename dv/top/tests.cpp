@@ -1052,49 +1052,6 @@ static Result test_se_read_rollback() {
   return r;
 }
 
-// A rollback leaves the record of a side-effecting read pending, and a MODE write to
-// fail-silent during that rollback changes the mode at the first checkpoint after the
-// release, before the re-run read. The re-run read must still come from the record, so
-// the device answers each read of the program once.
-static Result test_se_record_mode_change() {
-  Result r;
-  HarnessOptions o = options_for("basic");
-  o.axi_max_delay = 60;
-  Harness h(o);
-  if (!r.expect(h.ok(), h.load_error())) return r;
-  bring_up(r, h, MODE_ROLLBACK);
-  wait_running(h);
-
-  size_t pops = h.device->pops.size();
-  h.run_until(40000, [&] { return h.device->pops.size() > pops; });
-  size_t pops_at_fault = h.device->pops.size();
-  h.fault_window = true;
-  h.plan_fault({h.cycle(), false, S_RETIRE});
-  h.run_until(200, [&] { return h.main_in_reset(); });
-  r.expect(!h.write_reg(reg::MODE, MODE_FAIL_SILENT), "MODE write refused");
-  size_t restores = h.restore_cycles.size();
-  h.run_until(5000, [&] { return h.restore_cycles.size() > restores; });
-  r.expect(h.restore_cycles.size() > restores, "rollback restored");
-  bool changed = h.run_until(20000, [&] { return (h.read_reg(reg::MODE) & 0x3) == MODE_FAIL_SILENT; });
-  r.expect(changed, "mode changed to fail-silent");
-  h.mode = MODE_FAIL_SILENT;
-  h.run(300);
-  h.fault_window = false;
-
-  h.run_until(20000, [&] {
-    const Insn& insn = h.main_log.insns[std::min(h.main->index(), h.main_log.insns.size() - 1)];
-    return h.device->pops.size() > pops_at_fault + 2 && !(insn.load && in_fifo(insn.addr)) &&
-           h.main->reads_outstanding() == 0;
-  });
-  size_t reached = h.model->fifo_reads_before(h.main_max_index);
-  std::printf("  %zu pops at the fault, %zu pops in all, the program reached %zu reads\n", pops_at_fault,
-              h.device->pops.size(), reached);
-  r.expect(h.device->pops.size() == reached, "the device answered " + std::to_string(h.device->pops.size()) +
-                                                 " side-effecting reads, the program reached " + std::to_string(reached));
-  take_errors(r, h);
-  return r;
-}
-
 static Result test_slot_upset(int bits) {
   Result r;
   Harness h(options_for("basic"));
@@ -2435,7 +2392,6 @@ int main(int argc, char** argv) {
       {"ckpt_req_cycle", test_ckpt_req_cycle},
       {"can_after_entry", test_can_after_entry},
       {"se_read_rollback", test_se_read_rollback},
-      {"se_record_mode_change", test_se_record_mode_change},
       {"slot_upset_single", [] { return test_slot_upset(1); }},
       {"slot_upset_double", [] { return test_slot_upset(2); }},
       {"irq_rollback", test_irq_rollback},
@@ -2493,6 +2449,8 @@ int main(int argc, char** argv) {
       {"se_record_after_snapshot_same", [] { auto s = se_record_after_snapshot(options_for("serecord"), true); return Result{s.failures, s.detail}; }},
       {"se_record_after_snapshot_other", [] { auto s = se_record_after_snapshot(options_for("serecordother"), false); return Result{s.failures, s.detail}; }},
       {"se_second_read", [] { auto s = se_second_read(options_for("sesecond")); return Result{s.failures, s.detail}; }},
+      {"se_record_mode_change", [] { auto s = se_record_mode_change(options_for("semode"), MODE_FAIL_SILENT); return Result{s.failures, s.detail}; }},
+      {"se_record_mode_change_split", [] { auto s = se_record_mode_change(options_for("semode"), MODE_SPLIT); return Result{s.failures, s.detail}; }},
       {"ports_response_hold", [] { auto s = ports_response_hold(options_for("basic")); return Result{s.failures, s.detail}; }},
       {"page_upset", [] { auto s = page_upset(options_for("page"), args.command_store, args.page_parity); return Result{s.failures, s.detail}; }},
       {"page_flag_upset", [] { auto s = page_flag_upset(options_for("page"), args.page_flags); return Result{s.failures, s.detail}; }},

@@ -557,6 +557,7 @@ constexpr uint32_t DATA_MASK = 0xffff0000u;
 constexpr uint64_t DATA_BYTES = 0x10000;
 constexpr int DATA_WINDOW = 1;
 constexpr int ISSUE_DELAY = 6;  // acceptance to the earliest cycle on axi_req_o
+constexpr uint64_t COMMIT_AFTER_LAST = 8;  // the commit is in L+8
 
 // The harness sees header word 1 in the slot RAM one cycle after its write
 uint64_t commit_cycle(const CommitRecord& commit) { return commit.cycle - 1; }
@@ -574,6 +575,17 @@ struct RecordTrace {
   std::vector<uint64_t> snap_acks;
   bool main_waiting = false, bus_waiting = false;
 
+  // snap_req rises, with halt raised alongside for a mode-change checkpoint
+  struct Request {
+    uint64_t rise = 0, ack = 0;
+    bool halt = false;
+    uint64_t last = 0;  // L, the main's ckpt_last word accepted
+    uint64_t commit() const { return last ? last + COMMIT_AFTER_LAST : 0; }
+  };
+  std::vector<Request> requests;
+  std::vector<uint64_t> halt_falls;
+  bool snap_req = false, halt = false;
+
   void attach(Harness& h) {
     h.cycle_hook = [this](uint64_t cycle, const BlockIn& in, const BlockOut& out) {
       const bool live = in.rst_n && out.main_rst_n;
@@ -586,7 +598,28 @@ struct RecordTrace {
       if (live && in.main_stat.snap_ack) snap_acks.push_back(cycle);
       if (out.axi.ar_valid && !bus_waiting) bus_presented.push_back({cycle, out.axi.ar});
       bus_waiting = out.axi.ar_valid && !in.axi_rsp.ar_ready;
+
+      const bool request = in.rst_n && out.main_ctrl.snap_req;
+      if (request && !snap_req) requests.push_back({cycle, 0, out.main_ctrl.halt});
+      if (request && in.main_stat.snap_ack && !requests.back().ack) requests.back().ack = cycle;
+      if (in.rst_n && !requests.empty() && requests.back().ack && !requests.back().last && in.main_stat.ckpt_valid &&
+          in.main_stat.ckpt_last && out.main_ctrl.ckpt_ready)
+        requests.back().last = cycle;
+      snap_req = request;
+      if (halt && !out.main_ctrl.halt) halt_falls.push_back(cycle);
+      halt = in.rst_n && out.main_ctrl.halt;
     };
+  }
+
+  const Request* request_from(uint64_t from) const {
+    for (const Request& r : requests)
+      if (r.rise >= from) return &r;
+    return nullptr;
+  }
+  uint64_t release_after(uint64_t from) const {
+    for (uint64_t f : halt_falls)
+      if (f > from) return f;
+    return 0;
   }
 
   const TimedAr* presented(uint64_t addr, uint64_t from) const {
@@ -640,13 +673,16 @@ std::vector<size_t> data_loads(const SpikeLog& log) {
   return list;
 }
 
-// Posted loads, the data register behind window 1, irq_i driven, then rollback mode
-bool record_bring_up(Harness& h, Check& c, const std::map<size_t, BurstOverride>& table, int read_latency) {
+// Posted or blocking loads, the data register behind window 1 (for the checker's own
+// master too), irq_i driven, then rollback mode
+bool record_bring_up(Harness& h, Check& c, const std::map<size_t, BurstOverride>& table, int read_latency,
+                     bool posted = true) {
   for (CoreHalf* half : {h.main.get(), h.chk.get()}) {
     half->set_bursts(&table);
-    half->set_posted_reads(true);
+    half->set_posted_reads(posted);
   }
   h.device->add_data_register(DATA_BASE, DATA_BYTES);
+  h.chk_device->add_data_register(DATA_BASE, DATA_BYTES);
   h.device->set_read_latency(read_latency, read_latency);
   h.irq_lines = 0x5;
   reset_block(h);
@@ -890,5 +926,322 @@ SeResult se_second_read(const HarnessOptions& options) {
            "CNT_MISMATCH and CNT_ROLLBACK are not 1");
   c.take(h.errors);
   c.result.detail += ", rollback D " + num(d) + ", " + num(reads.size()) + " device reads after it";
+  return c.result;
+}
+
+// READ RECORD AND A MODE CHANGE
+namespace {
+
+constexpr int MODE_READ_LATENCY = 20;
+constexpr uint64_t FAULT_AFTER_ANSWER = 4;  // the planted fault, cycles after the main took A's answer
+constexpr uint64_t WRITE_IN_ROLLBACK = 12;  // access phase of the MODE write, cycles after S
+constexpr uint64_t PENDING_SHOWS = 2;       // a MODE write in P shows as pending from P+2
+constexpr uint64_t REGISTER_REQUEST = 3;    // a register trigger with its access phase in P gives snap_req in P+3
+// A change that waited for the re-run read's answer requests its checkpoint in h+2,
+// so snap_req rises in h+3, where h is the main's handshake of that answer.
+constexpr uint64_t WAITED_REQUEST = 3;
+
+enum class Write { NONE, ROLLBACK, RELEASE, ACCEPTED, ANSWERED };
+
+const char* write_name(Write when) {
+  switch (when) {
+    case Write::ROLLBACK: return "MODE written in the rollback";
+    case Write::RELEASE: return "MODE written after the release";
+    case Write::ACCEPTED: return "MODE written after the re-run read's acceptance";
+    case Write::ANSWERED: return "MODE written after the re-run answer";
+    default: return "no MODE write";
+  }
+}
+
+// Cycles of one run, from read A to the main's handshake of the re-run answer
+struct Timeline {
+  bool complete = false;
+  uint64_t a_taken = 0, a_answer = 0, d = 0, s = 0;
+  uint64_t release = 0, presented = 0, accepted = 0, answer = 0;
+};
+
+// The MODE write's access phase for a case, from the reference's cycles
+uint64_t write_access(Write when, const Timeline& ref) {
+  switch (when) {
+    case Write::RELEASE: return ref.release + 1;
+    case Write::ACCEPTED: return ref.accepted + 1;
+    case Write::ANSWERED: return ref.answer + 1;
+    default: return 0;
+  }
+}
+
+// One run in rollback mode: read A, a planted fault after its answer, and the
+// MODE write of the case. Without a write it is the reference of the others.
+Timeline mode_case(const HarnessOptions& options, Mode target, Write when, const Timeline& ref, Check& c,
+                   std::string& detail) {
+  Timeline run;
+  const size_t failures = c.result.failures.size();
+  Harness h(options);
+  if (!c.expect(h.ok(), h.load_error())) return run;
+  std::vector<size_t> loads = data_loads(h.main_log);
+  if (!c.expect(loads.size() == 2, "the program has " + num(loads.size()) + " data register loads, expected 2"))
+    return run;
+  const size_t a_index = loads[0], b_index = loads[1];
+  const uint64_t a_addr = h.main_log.insns[a_index].addr, b_addr = h.main_log.insns[b_index].addr;
+  std::map<size_t, BurstOverride> table;
+  table[a_index].ax = single_read(a_addr, 1);
+  table[b_index].ax = single_read(b_addr, 2);
+  const uint64_t a_value = AxiPeripheral::data_value(0), b_value = AxiPeripheral::data_value(1);
+  h.model->expect_load(a_index, a_value);
+  h.model->expect_load(b_index, b_value);
+  RecordTrace trace;
+  trace.attach(h);
+  if (!record_bring_up(h, c, table, MODE_READ_LATENCY, false)) return run;
+  if (!c.expect(h.main->index() < a_index, "read A reached before rollback mode")) return run;
+  h.write_reg(reg::IRQ_STATUS, FLM_IRQ_ALL);
+
+  // READ A AND ITS ANSWER
+  bool reached = h.run_until(20000, [&] { return trace.taken(a_addr, 0) != nullptr; });
+  if (!c.expect(reached, "read A not accepted")) return run;
+  run.a_taken = trace.taken(a_addr, 0)->cycle;
+  reached = h.run_until(2000, [&] { return !trace.answers(1, run.a_taken).empty(); });
+  if (!c.expect(reached, "read A accepted in " + num(run.a_taken) + " never answered")) return run;
+  run.a_answer = trace.answers(1, run.a_taken).front().cycle;
+  h.run(FAULT_AFTER_ANSWER);
+  if (!c.expect(!h.commits.empty() && h.commits.back().index == a_index,
+                "stimulus: the last commit before the fault does not restart at read A"))
+    return run;
+
+  // FAULT, AND THE MODE WRITE OF THE CASE
+  size_t faults = h.faults.size();
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  reached = h.run_until(10, [&] { return h.faults.size() > faults; });
+  if (!c.expect(reached, "the planned mismatch was not injected")) return run;
+  run.d = h.faults.back().diverge_cycle;
+  run.s = run.d + SEEN;
+  uint64_t access = when == Write::ROLLBACK ? run.s + WRITE_IN_ROLLBACK : write_access(when, ref);
+  if (when != Write::NONE) {
+    if (!c.expect(access > h.cycle(), "stimulus: the MODE write in " + num(access) + " is already past")) return run;
+    h.run(access - 1 - h.cycle());
+    c.expect(!h.write_reg(reg::MODE, target), "MODE write refused");
+  }
+
+  // MODE READ BACK TO BACK UNTIL THE CHANGE IS DONE
+  std::vector<std::pair<uint64_t, uint32_t>> reads;
+  if (when != Write::NONE) {
+    const uint64_t limit = h.cycle() + 6000;
+    while (h.cycle() < limit && !h.rst_req()) {
+      const uint64_t setup = h.cycle();
+      const uint32_t value = h.read_reg(reg::MODE);
+      reads.push_back({setup, value});
+      if (value == uint32_t(target)) break;
+    }
+    if (!reads.empty() && reads.back().second == uint32_t(target)) h.mode = target;
+  }
+
+  // RELEASE AND THE RE-RUN READ
+  h.run_until(8000, [&] { return h.rst_req() || trace.release_after(run.s) != 0; });
+  const uint64_t release = trace.release_after(run.s);
+  if (!c.expect(release != 0 && !h.rst_req(), "the rollback of D = " + num(run.d) + " did not release the main")) {
+    c.take(h.errors);
+    return run;
+  }
+  run.release = release;
+  c.expect(!h.main_restored.empty() && h.main_restored.back()[STATE_INDEX] == a_index,
+           "the rollback did not restore the checkpoint of read A");
+  reached = h.run_until(4000, [&] { return h.rst_req() || !trace.answers(1, release).empty(); });
+  const TimedAr* again = trace.presented(a_addr, release);
+  const TimedAr* accepted = trace.taken(a_addr, release);
+  if (!c.expect(reached && again && accepted && !trace.answers(1, release).empty(),
+                "the re-run read was not presented, accepted and answered after the release in " + num(release))) {
+    c.take(h.errors);
+    return run;
+  }
+  run.presented = again->cycle;
+  run.accepted = accepted->cycle;
+  run.answer = trace.answers(1, release).front().cycle;
+  run.complete = true;
+  if (when == Write::NONE) {
+    h.run(50);
+  } else {
+    reached = h.run_until(8000, [&] { return h.rst_req() || !trace.answers(2, run.answer).empty(); });
+    c.expect(reached && !h.rst_req(), "read B was not answered after the change");
+    h.run(50);
+  }
+
+  // THE STIMULUS PLACED AS INTENDED
+  switch (when) {
+    case Write::ROLLBACK:
+      c.expect(access < release,
+               "stimulus: MODE write in " + num(access) + ", not before the release in " + num(release));
+      break;
+    case Write::RELEASE:
+      c.expect(access > release && access < run.accepted,
+               "stimulus: MODE write in " + num(access) + ", not between the release in " + num(release) +
+                   " and the re-run read's acceptance in " + num(run.accepted));
+      break;
+    case Write::ACCEPTED:
+      c.expect(access > run.accepted && access < run.answer,
+               "stimulus: MODE write in " + num(access) + ", not between the re-run read's acceptance in " +
+                   num(run.accepted) + " and its answer in " + num(run.answer));
+      break;
+    case Write::ANSWERED:
+      c.expect(access > run.answer, "stimulus: MODE write in " + num(access) + ", not after the re-run answer in " +
+                                        num(run.answer));
+      break;
+    default: break;
+  }
+
+  // READ A REACHES THE DEVICE ONCE, AND THE RE-RUN READ IS ANSWERED FROM ITS RECORD
+  std::vector<PortR> first;
+  for (const PortR& r : trace.answers(1, run.a_taken))
+    if (r.cycle < run.s) first.push_back(r);
+  expect_answer(c, first, a_value, "read A");
+  expect_answer(c, trace.answers(1, release), a_value, "re-run read A");
+  const std::vector<TimedAr> a_bus = trace.on_bus(a_addr, 0);
+  c.expect(a_bus.size() == 1 && a_bus.front().cycle < run.s,
+           "read A on axi_req_o " + num(a_bus.size()) + " times, expected once before the rollback start" +
+               (a_bus.size() > 1 ? ", again in " + num(a_bus[1].cycle) : std::string()));
+  size_t a_reads = 0, b_reads = 0;
+  for (const AxiPeripheral::DataRead& r : h.device->data_reads) {
+    a_reads += r.addr == a_addr;
+    b_reads += r.addr == b_addr;
+  }
+  c.expect(a_reads == 1, "the device saw read A " + num(a_reads) + " times, expected once");
+  c.expect(h.device->data_reads.size() == a_reads + b_reads,
+           "the device saw data register reads the program never made");
+  expect_mask(c, h, run.s + 1, run.answer,
+              "(rollback start " + num(run.s) + ", re-run answer " + num(run.answer) + ")");
+  expect_no_fault(c, h, "after the re-run read");
+  c.expect(counter(h, reg::CNT_MISMATCH) == 1 && counter(h, reg::CNT_ROLLBACK) == 1,
+           "CNT_MISMATCH and CNT_ROLLBACK are not 1");
+  const uint32_t irq = h.read_reg(reg::IRQ_STATUS);
+  c.expect(irq & FLM_IRQ_RB_DONE, "IRQ_RB_DONE not set after the rollback");
+  detail = "A taken " + num(run.a_taken) + ", answered " + num(run.a_answer) + ", D " + num(run.d) + ", release " +
+           num(release) + ", re-run presented " + num(run.presented) + ", accepted " + num(run.accepted) +
+           ", answered " + num(run.answer);
+  if (when == Write::NONE) {
+    const TimedAr* stray = nullptr;
+    for (const TimedAr& b : trace.bus_presented)
+      if (b.cycle > run.s && !stray) stray = &b;
+    c.expect(stray == nullptr,
+             "axi_req_o presented a read in " + num(stray ? stray->cycle : 0) + " after the rollback");
+    c.take(h.errors);
+    return run;
+  }
+  c.expect(b_reads == 1, "the device saw read B " + num(b_reads) + " times, expected once");
+  c.expect(irq & FLM_IRQ_MODE_DONE, "IRQ_MODE_DONE not set after the change");
+
+  // THE MODE-CHANGE CHECKPOINT
+  detail += ", MODE write " + num(access);
+  const bool waits = when != Write::ANSWERED;
+  for (const RecordTrace::Request& r : trace.requests)
+    if (r.rise >= run.s && r.rise <= run.answer)
+      c.expect(false, "snap_req rose in " + num(r.rise) + ", not after the main took the re-run answer in " +
+                          num(run.answer) + (r.halt ? " (a mode-change checkpoint)" : ""));
+  const RecordTrace::Request* change = trace.request_from(run.answer + 1);
+  const uint64_t expected = waits ? run.answer + WAITED_REQUEST : access + REGISTER_REQUEST;
+  uint64_t commit = 0;
+  if (c.expect(change && change->halt, "no mode-change checkpoint after the re-run answer in " + num(run.answer))) {
+    c.expect(change->rise == expected,
+             "the mode-change checkpoint's snap_req rose in " + num(change->rise) + ", expected " +
+                 (waits ? "h+3 = " : "P+3 = ") + num(expected) + " (h = " + num(run.answer) + ", P = " +
+                 num(access) + ")");
+    c.expect(change->ack > run.accepted, "the mode-change checkpoint's snap_ack in " + num(change->ack) +
+                                             " does not follow the re-run read's acceptance in " + num(run.accepted));
+    bool written = false;
+    for (const CommitRecord& k : h.commits) written |= commit_cycle(k) > change->ack;
+    commit = written ? change->commit() : 0;
+    c.expect(commit != 0, "the mode-change checkpoint never committed");
+    detail += ", snap_req " + num(change->rise) + " (h+" + num(change->rise - run.answer) + "), snap_ack " +
+              num(change->ack) + ", commit " + num(commit);
+  }
+
+  // MODE READS: PENDING UP TO THE COMMIT, THE TARGET AFTER IT
+  size_t pending_in_wait = 0;
+  for (const auto& [setup, value] : reads) {
+    if (setup >= access + PENDING_SHOWS && (!commit || setup <= commit)) {
+      c.expect(value == (MODE_ROLLBACK | FLM_MODE_PENDING),
+               "MODE read set up in " + num(setup) + " returns 0x" + hex(value) +
+                   ", expected rollback mode with the change pending");
+      pending_in_wait += setup > release && setup <= run.answer + 2;
+    }
+    if (commit && setup > commit && target == MODE_FAIL_SILENT)
+      c.expect((value & FLM_MODE_MASK) == uint32_t(target), "MODE read set up in commit+" + num(setup - commit) +
+                                                                " shows mode " + num(value & FLM_MODE_MASK));
+  }
+  if (waits && access + PENDING_SHOWS <= run.answer + 2)
+    c.expect(pending_in_wait > 0, "no MODE read showed the change pending between the release and h+2");
+  c.expect(!reads.empty() && reads.back().second == uint32_t(target),
+           "MODE reads 0x" + hex(reads.empty() ? 0 : reads.back().second) + " at the end, expected " + num(target));
+
+  // READ B IN THE NEW MODE
+  const TimedAr* b_taken = trace.taken(b_addr, run.answer);
+  if (c.expect(b_taken != nullptr, "read B never accepted")) {
+    const std::vector<TimedAr> b_bus = trace.on_bus(b_addr, b_taken->cycle);
+    const std::vector<PortR> b_answers = trace.answers(2, b_taken->cycle);
+    expect_answer(c, b_answers, b_value, "read B");
+    const RecordTrace::Request* late = trace.request_from(change ? change->rise + 1 : run.answer + 1);
+    c.expect(late == nullptr || (!b_answers.empty() && late->rise > b_answers.front().cycle),
+             "snap_req rose in " + num(late ? late->rise : 0) + " after the change, before read B was answered");
+    if (target == MODE_FAIL_SILENT)
+      c.expect(b_bus.size() == 1 && b_bus.front().cycle >= b_taken->cycle + ISSUE_DELAY,
+               "read B accepted in " + num(b_taken->cycle) + " on axi_req_o " + num(b_bus.size()) +
+                   " times, expected once from t+6 after its compare");
+    else
+      c.expect(b_bus.size() == 1 && b_bus.front().cycle < b_taken->cycle + ISSUE_DELAY,
+               "read B accepted in " + num(b_taken->cycle) + " on axi_req_o " + num(b_bus.size()) + " times" +
+                   (b_bus.empty() ? std::string() : ", first in " + num(b_bus.front().cycle)) +
+                   ", expected once without a compare wait");
+    if (!b_bus.empty()) detail += ", B accepted " + num(b_taken->cycle) + ", on the bus " + num(b_bus.front().cycle);
+  }
+  if (target == MODE_SPLIT) {
+    const std::vector<AxiPeripheral::DataRead>& own = h.chk_device->data_reads;
+    c.expect(own.size() == 1 && own.front().addr == b_addr,
+             "the checker's own master made " + num(own.size()) + " data register reads, expected read B");
+  }
+  c.take(h.errors);
+  if (c.result.failures.size() > failures) return run;
+
+  // A CHECKER UPSET IN THE NEW MODE
+  const size_t errors = h.errors.size();
+  h.fault_window = true;
+  faults = h.faults.size();
+  h.plan_fault({h.cycle(), false, S_RETIRE});
+  h.run(300);
+  if (c.expect(h.faults.size() > faults, "the mismatch after the change was not injected")) {
+    const uint64_t d = h.faults.back().diverge_cycle;
+    if (target == MODE_FAIL_SILENT) {
+      c.expect(h.rst_req() && h.rst_req_rise == d + PIN_LATENCY,
+               "a mismatch in fail-silent mode raised rst_req_o in " + num(h.rst_req_rise) + ", expected D+3 = " +
+                   num(d + PIN_LATENCY));
+      c.expect((h.read_reg(reg::FAULT_CAUSE) & FLM_CAUSE_MASK) == FLM_CAUSE_MISMATCH,
+               "FAULT_CAUSE is not CAUSE_MISMATCH");
+      c.expect(counter(h, reg::CNT_ROLLBACK) == 1, "a rollback started in fail-silent mode");
+    } else {
+      c.expect(h.err_edges_from(d).empty() && !h.rst_req(), "a checker upset in split mode moved err_o or rst_req_o");
+      c.expect(counter(h, reg::CNT_MISMATCH) == 1, "a checker upset in split mode was counted as a mismatch");
+    }
+  }
+  c.take(std::vector<std::string>(h.errors.begin() + errors, h.errors.end()));
+  return run;
+}
+
+}  // namespace
+
+SeResult se_record_mode_change(const HarnessOptions& options, Mode target) {
+  Check c;
+  std::string detail;
+  c.prefix = "reference: ";
+  const Timeline ref = mode_case(options, target, Write::NONE, Timeline{}, c, detail);
+  std::printf("  reference, %s: %s\n", write_name(Write::NONE), detail.c_str());
+  if (!ref.complete) return c.result;
+  std::string summary;
+  for (Write when : {Write::ROLLBACK, Write::RELEASE, Write::ACCEPTED, Write::ANSWERED}) {
+    c.prefix = std::string(write_name(when)) + ": ";
+    detail.clear();
+    mode_case(options, target, when, ref, c, detail);
+    std::printf("  %s: %s\n", write_name(when), detail.c_str());
+    const size_t at = detail.find("snap_req ");
+    summary += (summary.empty() ? "" : "; ") + std::string(write_name(when)) +
+               (at == std::string::npos ? "" : ", " + detail.substr(at, detail.find(')', at) + 1 - at));
+  }
+  c.prefix.clear();
+  c.result.detail = summary;
   return c.result;
 }

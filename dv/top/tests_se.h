@@ -24,3 +24,7 @@ SeResult se_record_after_snapshot(const HarnessOptions& options, bool same);
 // Read B presented before read A is answered, its checkpoint taken meanwhile, then
 // a rollback while B's record lives (program sesecond)
 SeResult se_second_read(const HarnessOptions& options);
+// Read A in window 1 answered, a rollback to its checkpoint that leaves the record
+// pending, and a MODE write of fail-silent or split in the rollback, after the release,
+// after the re-run read's acceptance or after its answer (program semode)
+SeResult se_record_mode_change(const HarnessOptions& options, Mode target);

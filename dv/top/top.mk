@@ -42,7 +42,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   ports_same_doubleword ports_tcm_rollback ports_stall ports_registers ports_snap_ack_write ports_mode_change_write ports_held_reads ports_reset \
   release_bound held_cmd_upset cnt_corrected_clear entry_timeout_seed2 selftest_checkpoints_seed2 \
   ports_registers_seed3 b_out_of_order release_bound_errors window_write_behind_read cmd_ue_with_mismatch \
-  se_read_upset ports_response_hold se_record_after_snapshot_same se_record_after_snapshot_other se_second_read se_record_mode_change \
+  se_read_upset ports_response_hold se_record_after_snapshot_same se_record_after_snapshot_other se_second_read se_record_mode_change se_record_mode_change_split \
   page_upset page_hold_bus can_window_bursts page_flag_upset cmd_ue_in_rollback \
   cmd_ue_after_fatal page_finished_upset window_beat_ue corrected_together cmd_take_cycle \
   beat_ue_take_stop \
