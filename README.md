@@ -154,6 +154,11 @@ cycle tables, and the design review has rows 29 to 31 for it.
   checkpoint that already follows the read leaves nothing pending. After a rollback the same
   holds from the re-run read's acceptance. The interrupt mask still ends when the main takes
   the answer from the record.
+- A change to fail-silent or split waits after a rollback that left a read record pending
+  until the main has taken the answer of the re-run read, and only then asks for its
+  checkpoint, so its commit frees the record and the device sees the read once. A change
+  into voting or between voting and rollback mode keeps the record (specification, Changes
+  after a rollback).
 
 ## Release 1.1
 
@@ -508,12 +513,10 @@ checks.
   and of the ACK-slot rules are not reached by any test (verification notes, Cover points),
   and `make pnr` has not run on the new top, whose die grows to 2,400 by 2,800 um for the
   third half's pins (`syn/pnr/io.tcl` checked by hand only).
-- A mode change out of rollback mode discards the read record, also a pending one. When a
-  MODE write to fail-silent or split comes during a rollback that left the record pending,
-  the change commits after the release and before the re-run read, and that read reaches
-  the device a second time. `top/se_record_mode_change` fails on it and stays in the known
-  failures. The mode controller could hold such a change after the release until no record
-  is pending (design review, last row).
+- Software must not change the side-effecting windows while a read record is pending, and
+  the block does not refuse such a write. A re-run read that no longer starts in a window
+  reaches the device a second time, the record stays pending, and a change to fail-silent or
+  split waits until the next read in a window (design review, last row).
 - The third half's CAN controller copies follow the checker's copy control and are not held in
   reset by `thd_rst_no`, because that reset follows the checker's half reset and a rollback
   must not reset CAN copies. Outside voting their TX is ignored instead, and an entry into
