@@ -255,8 +255,17 @@ def test(tree, kind, name, limit, reuse="", stop_at_fail=False):
     output = TIMES.sub("", result.stdout).strip() + result.stderr
     cpu = sum(60 * int(m) + float(s) for m, s in zip(times[-1][::2], times[-1][1::2])) \
         if times else None
-    if result.returncode == 2 or "build error" in output or (
-            kind == "top" and f"top/{name}:" not in output):
+    if kind == "top":
+        # Make ends with status 2 on a failed test as well as on a build error, so the
+        # test's own result line decides.
+        results = [line for line in output.splitlines() if line.startswith(f"top/{name}:")]
+        if not results:
+            return 2, output, cpu
+        if "wall-clock time-out" in results[-1]:
+            return 3, output, cpu
+        passed = results[-1][len(name) + 5:].lstrip().startswith("PASS")
+        return (0 if passed else 1), output, cpu
+    if result.returncode == 2 or "build error" in output:
         return 2, output, cpu
     return result.returncode, output, cpu
 
