@@ -1026,7 +1026,8 @@ Mutants
 -------
 
 ``make mutants`` applies each row of ``dv/mutants.tsv`` to its own copy of the tree and runs
-the row's unit testbench on that copy, ``JOBS`` rows at a time. The rows are deliberate
+the row's test on that copy, ``JOBS`` rows at a time. The test is a unit testbench or one
+top-level test. The rows are deliberate
 test bugs and never reach the tree itself. Three measures keep the stage small:
 
 - Every copy starts from the objects of the test stage's build of its testbench, and only
@@ -1099,6 +1100,56 @@ rollback start, which the testbench kills), and eqy failed on it.
 M052 stays waived by its written reason. The mutant changes ``fatal_seen_o`` of fault
 collection after a fatal fault, so a proof over that unit alone must fail, and its reader
 is the commit buffer. We did not attempt a proof over the two together.
+
+Rows on the read record wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows M109 to M112 were drawn with ``scripts/mutants.py draw comparator 4 --files
+rtl/flm_mode_ctrl.sv --since b077d50``, which took every candidate line of the mode
+controller's read record wait, against ``top/se_record_mode_change``. They were committed
+before any run. The earlier rows on the mode controller (M027, M086 and M087) only moved
+with that change and are found again by their text.
+
+A top-level row builds the whole harness in its copy, because the test stage keeps no
+objects for it. Make ends with status 2 on a failed test as well as on a build error, so
+the script takes the outcome of a top-level row from the test's result line. The first run
+of these rows counted the three killed rows as build errors, and the four were run again
+after that fix. Before the run ``top/se_record_mode_change`` passed on the unmutated RTL (5
+device reads for 5 reads of the program). We ran ``scripts/mutants.py run --id M109 M110
+M111 M112 --jobs 3`` with ``JOBS=1`` and ``MUTANT_TIMEOUT=2400`` on the current RTL, on the
+8-core machine beside a layout run and a synthesis. It took 661 s and 1,168 s of CPU, and
+each row 282 to 382 s. No other row ran.
+
+.. list-table:: Rows on the read record wait
+   :header-rows: 1
+   :widths: 8 44 48
+
+   * - Row
+     - Fault
+     - Result
+   * - M109
+     - The wait ends with the rollback, whatever the record
+     - Killed, ``the device answered 5 side-effecting reads, the program reached 4``
+   * - M110
+     - A change with no rollback under way starts in the wait for any target but rollback
+       and voting, and for those while the record waits
+     - Survived, ``top/se_record_mode_change: PASS``
+   * - M111
+     - The record wait holds only during an outvote
+     - Killed, as M109
+   * - M112
+     - A change to fail-silent or split waits until an outvote, with or without a record
+     - Killed, ``mode changed to fail-silent`` not reached within 20,000 cycles
+
+M110 is not equivalent. Its changes pass through the wait state for one cycle and then go
+on as before, so the mode-change checkpoint is requested one cycle later. A MODE write to
+fail-silent in rollback mode with no rollback and no record shows it. The interface
+specification gives no cycle for the ``snap_req`` of a mode change (Triggers), so no test
+written from it sees the delay. An eqy run over the mode controller alone, set up as the
+proof of M106 with ``state_q`` unmatched, failed on ``mode_ckpt_req_o`` and on the 18 other
+partitions that read the state. Every top-level test ran once on the mutant at seed 1, and
+154 passed and the 3 known failures failed (``top/can_ack_125k``, ``_500k``, ``_1m``). M110
+has neither a proof nor a waiver, so ``make mutants`` fails on it.
 
 Stage cost
 ~~~~~~~~~~

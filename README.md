@@ -347,7 +347,7 @@ so the gate of the TCM forward path drives its pin directly.
 | Unit and top-level tests | 159 passed, 0 failed, 3 known failures (`top/can_ack_125k`, `_500k`, `_1m`, see the known issues): 7 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 150 top-level tests at seed 1 | `make test` |
 | Formal proofs | 5 passed: guardian with the frame tracker, both parameter sets and three copies in voting, detection latency, and the odd-half decision (no half is outvoted unless exactly its two pairs are set), proved (abc pdr); undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder); commit buffer write side with the held command store and one flipped bit per held write among its page, page parity, error-burst flag and both copies of its split and finished flags, bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
-| Mutants | 72 rows on the release 1.2 RTL (M026, M038, M088 and M089 left the table with their lines), 69 killed, 3 survivors: M076 and M095 proved equivalent by eqy in the same run, M052 waived by a written argument. No rows were drawn over the lines of the voting mode | `make mutants` |
+| Mutants | 87 rows. On the current RTL only M109 to M112, drawn over the mode controller's read record wait against `top/se_record_mode_change`, have run: M109, M111 and M112 killed, and M110 survived with neither a proof nor a waiver (verification notes, Mutants). The other 83 rows did not run on this RTL. The last run of the whole stage was of 72 rows on the release 1.2 RTL, before M097 to M112 were drawn, with 69 killed, M076 and M095 proved equivalent by eqy and M052 waived. No rows were drawn over the lines of the voting mode | `make mutants` |
 | Coverage with exclusions | line 98.1 %, branch 99.4 % (target 90 %), 98 cover points hit and 9 new ones missed, each listed with its reason in the verification notes (Cover points) | `make coverage` |
 | Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
