@@ -3965,19 +3965,30 @@ Two Rumur models check the ordering rules of this document at small sizes. They 
 and what they leave out are listed in the verification notes, together with the test
 that covers each counterexample they produced.
 
-The interval model runs the rollback mode as messages between the main half, the tap and
-log, the commit buffer, the bus and device, the checkpoint controller and the rollback
-engine. A program of seven operations (two stores of constants, two posted writes, a
-side-effecting read, a store of the value read and a second side-effecting read with the
-same AR fields) runs against a one-write buffer and a two-entry log, with up to three
-mismatches, a reset, torn slots and restarts. The main may take a snapshot after its read
-is accepted and before it takes the answer. The model checks that the TCM equals the
-restored checkpoint after every rollback, that committed writes leave once and in order,
-that no write of an uncommitted interval leaves, that each side-effecting read reaches the
-device once, after every earlier write, and returns its own data, that a read is taken for
-a re-run only of its own record, that a record never outlives the first commit of a
-checkpoint whose snapshot followed its read, that interrupts stay masked until the main
-takes the answer from the record, and that every run can finish.
+The interval model runs the rollback mode, and one change out of it, as messages between
+the main half, the tap and log, the commit buffer, the bus and device, the checkpoint
+controller, the rollback engine and the mode controller. A program of seven operations
+(two stores of constants, two posted writes, a side-effecting read, a store of the value
+read and a second side-effecting read with the same AR fields) runs against a one-write
+buffer and a two-entry log, with up to three mismatches, a reset, torn slots and
+restarts. The main may take a snapshot after its read is accepted and before it takes the
+answer.
+
+Software can write MODE to fail-silent once in a run, at any point, also during a
+rollback. The change waits while a rollback runs and while the main's interrupt mask of a
+read record is on. It then requests a mode-change checkpoint, and the main stays halted
+from its ``snap_ack`` up to the commit. A rollback before the commit abandons that
+checkpoint and the change waits again. After the commit the mode is fail-silent. The
+buffer clears its record, a mismatch is fatal, and a side-effecting read waits only for
+its compare before it goes to the bus.
+
+The model checks that the TCM equals the restored checkpoint after every rollback, that
+committed writes leave once and in order, that no write of an uncommitted interval leaves,
+that each side-effecting read reaches the device once and returns its own data, in
+rollback mode after every earlier write, that a read is taken for a re-run only of its own
+record, that a record never outlives the first commit of a checkpoint whose snapshot
+followed its read, that interrupts stay masked until the main takes the answer from the
+record, and that every run can finish with its mode change done.
 
 The tap model runs the store pipeline cycle by cycle: acceptance by the ready flop with the
 read of the old doubleword, the write of the store's own bytes one cycle later, the merge
@@ -4013,6 +4024,12 @@ The models led to these rules, which are stated in the sections above:
   1,025 live entries.
 - The rollback restores the slot of the last commit since reset, which the block holds in
   registers. The interval model takes that slot and checks that its mark is the log base.
+- A change from rollback mode to fail-silent must not start while the main's interrupt
+  mask of a read record is on, and the same holds for split. The change's checkpoint then
+  follows the re-run read, and its commit frees the record. With the earlier rule, which
+  waited only for the rollback, the change committed after the release and before the
+  re-run read, the record was cleared, and the re-run read reached the device a second
+  time.
 
 We also had to decide the following, where the earlier descriptions of the design were
 silent:

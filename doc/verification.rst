@@ -598,16 +598,17 @@ Protocol models
 ---------------
 
 The two Rumur models run with ``make model``, outside CI. Each is translated with
-``rumur``, compiled with ``-O2 -mcx16`` and run to completion. Both finish well inside five
+``rumur``, compiled with ``-O2 -mcx16`` and run to completion. Both finish inside five
 minutes with two threads.
 
 .. list-table:: Model runs
    :header-rows: 1
-   :widths: 18 52 15 15
+   :widths: 16 46 14 14 10
 
    * - Model
      - Size
      - States
+     - Rules fired
      - Time
    * - ``interval.m``
      - 2 doublewords, data values 0 to 2, 2 log entries (high water 1), 1 held write,
@@ -615,19 +616,31 @@ minutes with two threads.
        one ID on the bus, up to 3 mismatches, RB_LIMIT 2, up to 2 voluntary checkpoints,
        up to 2 uncorrectable upsets of held commands or beats with at most 3 mismatches
        and upsets together, each side-effecting read's AR fields as programmed or upset
-       (an upset counts among the 3 mismatches), one reset per run
-     - 12,199,198
-     - 90 s
+       (an upset counts among the 3 mismatches), one MODE write to fail-silent at any
+       point in runs without such upsets, one reset per run
+     - 25,607,795
+     - 68,694,068
+     - 180 s
    * - ``tap.m``
      - 2 doublewords of two one-bit byte lanes, every strobe pattern, 2 log entries,
        sequence numbers modulo 4, up to 4 stores and one rollback per run
      - 519,384
-     - 43 s
+     - 10,582,960
+     - 30 s
 
 Both figures are from one ``make model`` run with two threads (``RUMUR="rumur --threads
-2"``), next to other builds on an 8-core machine. It took 152 s in all and found no error,
+2"``), next to other builds on an 8-core machine. It took 219 s in all and found no error,
 and every liveness constraint held. The tap model has not changed since release 1.0. The
-weakened copies named below ran with one thread, so their state counts repeat.
+weakened copies named below ran with one thread, so their state counts repeat. All but the
+copy with the earlier mode-change rule were run before the interval model had the mode
+change, and their counts are those of that version.
+
+The first version of the interval model with the MODE write, which kept the upsets of
+held writes in every run and the log and checkpoints in fail-silent mode, was stopped
+after 15 minutes and 175 million states. We therefore took the upsets of held writes out
+of the runs that write MODE, because they do not touch the record. The model also drops
+the log at the mode-change commit and takes no checkpoint after it, because nothing is
+rolled back in fail-silent mode.
 
 The interval model issues a side-effecting read only once the comparator has cleared it,
 and a mismatch in the wait drops it with no record. The record keeps the AR, and a re-run
@@ -690,6 +703,35 @@ its issue fails after 3,960,517 states. A checkpoint snapped before the read com
 the issue, and a rollback to it lets the re-executed read be accepted as a new one while
 the first is still on the bus.
 
+The mode change of the interval model is one MODE write to fail-silent per run. It comes
+at any point, before or after a read's acceptance, during a rollback that finds a record,
+between the release and the re-run read, or after the main has taken the answer. The
+change waits while a rollback runs and while the main's interrupt mask of a read record is
+on, and then requests its checkpoint with the main halted from ``snap_ack`` to the commit.
+A rollback abandons that checkpoint, and the change waits again. After the commit the
+buffer has no record, a mismatch is fatal, and a side-effecting read waits only for its
+compare, so it may reach the device ahead of a committed write still in the release
+stages. The liveness property requires the change to be done at the end of a run that is
+not cut short by a fatal fault or reset. Cover statements show a rollback while the change
+waits for the re-run read, a rollback that abandons the mode-change checkpoint, a MODE
+write during a rollback that found a record, and a mode-change commit that frees a living
+record.
+
+A copy with the earlier rule, under which the change waited only for a rollback, fails
+after 4,052,286 states and 43 rules. The first side-effecting read is accepted and issued,
+and a mismatch rolls back to the checkpoint before it, so the record is pending. MODE is
+written after the release, and the change starts at once. The main acknowledges the
+mode-change snapshot before the read, the commit clears the record, and the restarted main
+presents the read in fail-silent mode, where it is accepted as a new read. It fails the
+invariant that a read waiting for its compare is not on the bus, because the first issue
+of the same read is still there. With that invariant taken out, the copy fails the check
+that each side-effecting read reaches the device once (5,371,131 states, 46 rules). There
+the device answers the first read before the mismatch and the re-run read a second time.
+A third copy, which also allows the MODE write only during a rollback, fails the same
+check (5,436,254 states, 47 rules) with the write in the rollback's drain. This is the
+case of ``top/se_record_mode_change``. The model with the current rule passes, as the
+table above shows.
+
 The interval model fires its rules one at a time, so two requests in one cycle appear in
 both orders. The cycle-level collisions of the store path are left to the tap model.
 
@@ -723,7 +765,12 @@ We had to decide these things the model needs and the specification leaves open:
 
 The models leave out the following, which the tests cover instead:
 
-- fail-silent and split mode, and every mode change,
+- split mode and voting, every mode change other than one from rollback mode to
+  fail-silent, a second MODE write, and the pending bit,
+- the log, the checkpoints and the page rule of fail-silent mode,
+- uncorrectable upsets of held writes in a run with a MODE write,
+- the cycle timing of the mode controller, such as the request of the change's checkpoint
+  two cycles after the main takes the answer from the record,
 - ordinary reads, reads of more than one ID, the per-ID discard of late responses and the
   page rule for reads that are not side-effecting,
 - a second side-effecting read presented before the first one is answered, because the
@@ -832,6 +879,12 @@ table says so, and "none yet" marks a case that no test covers.
        the main takes that answer, on a copy that ends the interrupt mask at the commit.
      - interval
      - none yet
+   * - MODE write to fail-silent during or after a rollback that left a record pending, on
+       a copy whose change waits only for the rollback. The change commits before the
+       re-run read and clears the record, and the re-run read reaches the device a second
+       time.
+     - interval
+     - ``top/se_record_mode_change``
 
 Formal proofs
 -------------

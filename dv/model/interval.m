@@ -1,4 +1,4 @@
--- Interval protocol of the rollback mode: stores, held writes, checkpoints, rollback.
+-- Interval protocol of the rollback mode and its change to fail-silent.
 
 -- SIZES
 const
@@ -39,6 +39,9 @@ type
   phase_t: enum { PH_RUN, PH_FATAL, PH_RESET_DONE };
   cmd_state_t: enum { CMD_EMPTY, CMD_TAKEN, CMD_DECODED };
   cause_t: enum { CAUSE_NONE, CAUSE_OTHER, CAUSE_CB_UE, CAUSE_SE_AR };
+
+  -- MC_START: the change has started and waits for the checkpoint controller
+  mode_state_t: enum { MC_NONE, MC_WAIT, MC_START, MC_CKPT, MC_FAIL_SILENT };
 
   log_entry_t: record
     seq: seq_t;
@@ -82,6 +85,7 @@ type
 var
   phase: phase_t;
   cause: cause_t;
+  mode: mode_state_t;                    -- one MODE write to fail-silent per run at most
 
   -- memory and undo log
   tcm: tcm_t;
@@ -189,6 +193,25 @@ begin
   if p = 0 then return 1; else return 2; endif;
 end;
 
+function fail_silent(): boolean;
+begin
+  return mode = MC_FAIL_SILENT;
+end;
+
+-- From the main's snap_ack of the mode-change checkpoint up to its release.
+function halted(): boolean;
+begin
+  return mode = MC_CKPT & ck != CK_REQ;
+end;
+
+-- A change to fail-silent does not start while the main's interrupt mask of a read
+-- record is on, because its commit would discard a record whose read is still to be
+-- re-run.
+function mode_change_waits(): boolean;
+begin
+  return rb != RB_IDLE | irq_mask;
+end;
+
 function live(): seq_t;
 begin
   return next_seq - base_seq;
@@ -221,8 +244,8 @@ end;
 
 function se_read_waiting(): boolean;
 begin
-  return core = CORE_RUN & pc < PROG_LEN & prog_kind(pc) = OP_SE_READ & !rec_pending &
-         !se_snap_seen;
+  return !fail_silent() & core = CORE_RUN & pc < PROG_LEN & prog_kind(pc) = OP_SE_READ &
+         !rec_pending & !se_snap_seen;
 end;
 
 function held_bad_uncommitted(): boolean;
@@ -307,6 +330,9 @@ begin
   -- The fatal hold asserts the half resets later, and a response shown now stays
   -- shown until then or its handshake.
   if core != CORE_RESET then core := CORE_HALTED; endif;
+  for i: 0..1 do
+    if i < bus_read_count then bus_reads[i].to_main := false; endif;
+  endfor;
   drop_se_wait();
   ck := CK_IDLE;
   rb := RB_IDLE;
@@ -345,6 +371,7 @@ procedure init_state();
 begin
   phase := PH_RUN;
   cause := CAUSE_NONE;
+  mode := MC_NONE;
   clear_release();
   for a: addr_t do tcm[a] := 0; arch_tcm[a] := 0; endfor;
   tap_count := 0;
@@ -418,20 +445,22 @@ end;
 -- CORE AND TAP
 
 rule "tap accepts a store"
-  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & !halted() & pc < PROG_LEN &
   (prog_kind(pc) = OP_STORE | prog_kind(pc) = OP_STORE_REG) &
   live() < LOG_DEPTH & tap_count < 2
 ==>
 var s: store_t;
 begin
-  assert next_seq < MAX_SEQ "sequence range of the model exceeded";
-  s.seq := next_seq;
   s.addr := prog_addr(pc);
   if prog_kind(pc) = OP_STORE then s.data := prog_data(pc); else s.data := reg; endif;
+  if !fail_silent() then
+    assert next_seq < MAX_SEQ "sequence range of the model exceeded";
+    s.seq := next_seq;
+    next_seq := next_seq + 1;
+    arch_tcm[s.addr] := s.data;
+  endif;
   tap_queue[tap_count] := s;
   tap_count := tap_count + 1;
-  next_seq := next_seq + 1;
-  arch_tcm[s.addr] := s.data;
   pc := pc + 1;
 end;
 
@@ -442,26 +471,33 @@ var s: store_t;
 var e: log_entry_t;
 begin
   s := tap_queue[0];
-  e.seq := s.seq;
-  e.addr := s.addr;
-  e.old := tcm[s.addr];
-  assert isundefined(log_ram[s.seq % LOG_DEPTH].seq) |
-         log_ram[s.seq % LOG_DEPTH].seq < base_seq |
-         log_ram[s.seq % LOG_DEPTH].seq >= s.seq "log overwrote a live entry";
-  log_ram[s.seq % LOG_DEPTH] := e;
+  if !fail_silent() then
+    e.seq := s.seq;
+    e.addr := s.addr;
+    e.old := tcm[s.addr];
+    assert isundefined(log_ram[s.seq % LOG_DEPTH].seq) |
+           log_ram[s.seq % LOG_DEPTH].seq < base_seq |
+           log_ram[s.seq % LOG_DEPTH].seq >= s.seq "log overwrote a live entry";
+    log_ram[s.seq % LOG_DEPTH] := e;
+  endif;
   tcm[s.addr] := s.data;
   tap_queue[0] := tap_queue[1];
   undefine tap_queue[1];
   tap_count := tap_count - 1;
 end;
 
+-- A write of fail-silent mode may leave once compared, so it is taken as committed.
 rule "buffer accepts a write"
-  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & !halted() & pc < PROG_LEN &
   prog_kind(pc) = OP_WRITE & held_count < CB_WRITES
 ==>
 begin
   held[held_count].pc := pc;
-  held[held_count].interval := open_interval;
+  if fail_silent() then
+    held[held_count].interval := committed_interval;
+  else
+    held[held_count].interval := open_interval;
+  endif;
   held[held_count].cmd_bad := false;
   held[held_count].beat_bad := false;
   held_count := held_count + 1;
@@ -469,14 +505,15 @@ begin
 end;
 
 -- An upset of the main's AR fields is flagged by the comparator. The read waits
--- for the comparator to clear its acceptance cycle and only then goes to the bus
--- with its record.
+-- for the comparator to clear its acceptance cycle and only then goes to the bus,
+-- with its record in rollback mode. In fail-silent mode it waits for nothing else.
 ruleset a: ar_t do
   rule "buffer accepts a side-effecting read"
-    phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
-    prog_kind(pc) = OP_SE_READ & !rec_pending & se_ready & held_count = 0 &
-    cmd = CMD_EMPTY & !beat_valid & writes_out = 0 & !bus_aw_valid & ck != CK_REQ &
-    (a = 0 | faults < MAX_FAULTS)
+    phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & !halted() & pc < PROG_LEN &
+    prog_kind(pc) = OP_SE_READ & ck != CK_REQ & (a = 0 | faults < MAX_FAULTS) &
+    (fail_silent() |
+     (!rec_pending & se_ready & held_count = 0 & cmd = CMD_EMPTY & !beat_valid &
+      writes_out = 0 & !bus_aw_valid))
   ==>
   begin
     assert rec = REC_NONE "second side-effecting read while a record lives";
@@ -506,10 +543,16 @@ begin
   bus_reads[bus_read_count].ar := se_ar;
   bus_reads[bus_read_count].answered := false;
   bus_reads[bus_read_count].to_main := true;
-  bus_reads[bus_read_count].to_record := true;
+  bus_reads[bus_read_count].to_record := !fail_silent();
   bus_read_count := bus_read_count + 1;
-  rec := REC_ISSUED;
-  rec_ar := se_ar;
+  if fail_silent() then
+    rec_snap_after := false;
+    undefine read_pc;
+    undefine read_seq;
+  else
+    rec := REC_ISSUED;
+    rec_ar := se_ar;
+  endif;
   se_wait := false;
   undefine se_ar;
 end;
@@ -518,7 +561,7 @@ end;
 -- escalates, whether or not the bus has answered the record yet.
 ruleset a: ar_t do
   rule "main presents the re-executed read"
-    phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc < PROG_LEN &
+    phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & !halted() & pc < PROG_LEN &
     prog_kind(pc) = OP_SE_READ & rec_pending & (a = 0 | faults < MAX_FAULTS) &
     (a != rec_ar | (rec = REC_FILLED & !core_r_valid & ck != CK_REQ))
   ==>
@@ -558,6 +601,8 @@ begin
   if core != CORE_WAIT_R then
     error "read response in a state that expects none";
   endif;
+  cover "answer from the record ends the wait of a mode change"
+    mode = MC_WAIT & core_r_record;
   assert core_r_data = prog_read_value(pc) "the main received the data of another read";
   reg := core_r_data;
   core_r_valid := false;
@@ -569,7 +614,7 @@ begin
 end;
 
 rule "core finishes the program"
-  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & pc = PROG_LEN
+  phase = PH_RUN & rb = RB_IDLE & core = CORE_RUN & !halted() & pc = PROG_LEN
 ==>
 begin
   core := CORE_DONE;
@@ -693,7 +738,7 @@ ruleset i: 0..1 do
     dev_reads := dev_reads + 1;
     assert prog_read_value(bus_reads[i].pc) = dev_reads
            "a side-effecting read reached the device twice or out of order";
-    assert dev_writes = 2 "side-effecting read passed an earlier write";
+    assert dev_writes = 2 | fail_silent() "side-effecting read passed an earlier write";
     assert bus_reads[i].ar = 0 "a read with upset AR fields reached the device";
     bus_reads[i].answered := true;
     bus_reads[i].data := dev_reads;
@@ -726,11 +771,12 @@ end;
 -- Two bits flip in the stored command or in a stored beat of a held write, or
 -- in a beat of the write whose command is in the stage. A command is not read
 -- again once it has been taken. Single flips are corrected without changing the
--- release, so the model leaves them to the tests.
+-- release, so the model leaves them to the tests. Runs with a MODE write have none,
+-- to keep the state space small.
 ruleset i: 0..CB_WRITES-1 do
   rule "uncorrectable upset in a held command"
-    phase = PH_RUN & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS & i < held_count &
-    !held[i].cmd_bad
+    phase = PH_RUN & mode = MC_NONE & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS &
+    i < held_count & !held[i].cmd_bad
   ==>
   begin
     upsets := upsets + 1;
@@ -738,8 +784,8 @@ ruleset i: 0..CB_WRITES-1 do
   end;
 
   rule "uncorrectable upset in a held beat"
-    phase = PH_RUN & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS & i < held_count &
-    !held[i].beat_bad
+    phase = PH_RUN & mode = MC_NONE & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS &
+    i < held_count & !held[i].beat_bad
   ==>
   begin
     upsets := upsets + 1;
@@ -748,8 +794,8 @@ ruleset i: 0..CB_WRITES-1 do
 endruleset;
 
 rule "uncorrectable upset in a beat of the write in the command stage"
-  phase = PH_RUN & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS & cmd != CMD_EMPTY &
-  !cmd_w.beat_bad
+  phase = PH_RUN & mode = MC_NONE & upsets < MAX_UPSETS & faults + upsets < MAX_FAULTS &
+  cmd != CMD_EMPTY & !cmd_w.beat_bad
 ==>
 begin
   upsets := upsets + 1;
@@ -759,7 +805,7 @@ end;
 -- CHECKPOINTS
 
 rule "checkpoint is requested"
-  phase = PH_RUN & rb = RB_IDLE & ck = CK_IDLE &
+  phase = PH_RUN & rb = RB_IDLE & ck = CK_IDLE & mode != MC_START & !fail_silent() &
   (live() >= LOG_HIGH_WATER | held_write_waiting() | se_read_waiting() | sw_trigger |
    (core = CORE_DONE & work_left()) | extra_ckpt < MAX_EXTRA_CKPT)
 ==>
@@ -839,6 +885,11 @@ rule "header word 1 commits"
   phase = PH_RUN & ck = CK_HDR1 & !(se_wait & rec_snap_after)
 ==>
 begin
+  if mode = MC_CKPT then
+    assert !se_wait "a read waits for its compare at the mode-change commit";
+    cover "mode change commits while a record lives" rec != REC_NONE;
+    cover "mode change commits with a read on the bus" bus_read_count > 0;
+  endif;
   slot[ck_target].h1_seq := ck_seq;
   newest := ck_target;
   committed_seq := ck_seq;
@@ -858,6 +909,55 @@ begin
   undefine ck_seq; undefine ck_target; undefine ck_word; undefine ck_pc;
   undefine ck_reg; undefine ck_image; undefine ck_interval;
   undefine mark_seq;
+
+  -- The commit buffer clears its record as its mode leaves rollback. Fail-silent
+  -- mode rolls nothing back, so the model drops the log and takes no more
+  -- checkpoints there.
+  if mode = MC_CKPT then
+    mode := MC_FAIL_SILENT;
+    clear_record();
+    se_snap_seen := false;
+    undefine se_snap_seq;
+    se_ready := false;
+    undefine log_ram;
+    next_seq := 0;
+    base_seq := 0;
+    undefine arch_tcm;
+    extra_ckpt := 0;
+  endif;
+end;
+
+-- MODE CHANGE
+
+-- The write can come at any point of a run, also during a rollback.
+rule "software writes MODE to fail-silent"
+  phase = PH_RUN & mode = MC_NONE & upsets = 0
+==>
+begin
+  cover "MODE write during a rollback that found a record" rb != RB_IDLE & rec_pending;
+  if mode_change_waits() then
+    mode := MC_WAIT;
+  else
+    mode := MC_START;
+  endif;
+end;
+
+rule "mode change starts"
+  phase = PH_RUN & mode = MC_WAIT & !mode_change_waits()
+==>
+begin
+  mode := MC_START;
+end;
+
+-- The mode-change checkpoint raises halt with snap_req, and the main stops at its
+-- next boundary and stays halted after its snap_ack until the release.
+rule "mode-change checkpoint is requested"
+  phase = PH_RUN & rb = RB_IDLE & ck = CK_IDLE & mode = MC_START
+==>
+begin
+  sw_trigger := false;
+  ck := CK_REQ;
+  mode := MC_CKPT;
 end;
 
 -- MISMATCH AND ROLLBACK
@@ -873,9 +973,16 @@ begin
   cover "mismatch drops a read waiting for the comparator" se_wait;
   cover "mismatch drops a read with upset AR fields" diverged;
   cover "response shown at the rollback start" core_r_valid;
-  if RB_LIMIT != 0 & rb_count = RB_LIMIT then
+  cover "mismatch in fail-silent mode" fail_silent();
+  cover "rollback abandons the mode-change checkpoint" mode = MC_CKPT;
+  cover "rollback while a mode change waits for the re-run read"
+    mode = MC_WAIT & rec_pending;
+  if fail_silent() | (RB_LIMIT != 0 & rb_count = RB_LIMIT) then
     go_fatal(CAUSE_OTHER);
   else
+    if mode = MC_START | mode = MC_CKPT then
+      mode := MC_WAIT;
+    endif;
     rb := RB_DRAIN;
     -- The port closes now. A response already shown stays shown until the main
     -- takes it or the half resets.
@@ -1000,7 +1107,7 @@ end;
 
 rule "run ends and the model starts again"
   (phase = PH_RUN & core = CORE_DONE & ck = CK_IDLE & rb = RB_IDLE & !work_left() &
-   held_count = 0 & tap_count = 0 & quiet()) |
+   held_count = 0 & tap_count = 0 & quiet() & (mode = MC_NONE | fail_silent())) |
   (phase = PH_FATAL & tap_count = 0 & quiet() & held_count = 0) |
   phase = PH_RESET_DONE
 ==>
@@ -1047,4 +1154,5 @@ invariant "nothing is shown to a main in reset"
   !(core_r_valid & core = CORE_RESET);
 
 liveness "every run can finish"
-  phase = PH_RESET_DONE | (phase = PH_RUN & core = CORE_DONE & !work_left());
+  phase = PH_RESET_DONE |
+  (phase = PH_RUN & core = CORE_DONE & !work_left() & (mode = MC_NONE | fail_silent()));
