@@ -21,6 +21,7 @@
 #include "tests_meet.h"
 #include "tests_page.h"
 #include "tests_ports.h"
+#include "tests_record_review.h"
 #include "tests_record_vote.h"
 #include "tests_review.h"
 #include "tests_se.h"
@@ -2587,6 +2588,8 @@ int main(int argc, char** argv) {
       {"se_record_vote_entry", [] { auto s = se_record_vote_entry(options_for("seonce")); return Result{s.failures, s.detail}; }},
       {"se_record_vote_exit", [] { auto s = se_record_vote_exit(options_for("seonce")); return Result{s.failures, s.detail}; }},
       {"se_record_outvote_wait", [] { auto s = se_record_outvote_wait(options_for("seonce")); return Result{s.failures, s.detail}; }},
+      {"se_record_change_abandoned", [] { auto s = se_record_change_abandoned(options_for("seonce")); return Result{s.failures, s.detail}; }},
+      {"se_record_commit_in_start", [] { auto s = se_record_commit_in_start(options_for("seonce")); return Result{s.failures, s.detail}; }},
   };
   auto it = tests.find(args.test);
   if (it == tests.end()) {

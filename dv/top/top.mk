@@ -62,7 +62,7 @@ TOP_TESTS ?= apb lockstep lockstep_failsilent faults_rollback faults_failsilent 
   can_ack_125k can_ack_500k can_ack_1m canfd_ack_1m_8m \
   vote_can_upsets_125k vote_can_upsets_500k vote_can_upsets_1m vote_can_upsets_1m_8m vote_entry_exit_frames \
   vote_faults_each_half vote_faults_random vote_resync_bound_full vote_resync_in_ckpt vote_main_fault_rollback vote_remaining_mismatch vote_mismatch_in_rollback vote_two_slices_one_cycle vote_se_read_outvote vote_selftest vote_selftest_miss vote_mode_changes vote_reset_in_resync vote_ftti_resync vote_stall \
-  se_record_vote_entry se_record_vote_exit se_record_outvote_wait
+  se_record_vote_entry se_record_vote_exit se_record_outvote_wait se_record_change_abandoned se_record_commit_in_start
 
 TOP_CASES := dv/tests/cases
 TOP_PROGS := $(basename $(notdir $(wildcard $(TOP_CASES)/*.S)))
