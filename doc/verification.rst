@@ -1722,6 +1722,46 @@ device reading A twice. On the RTL with the wait (9713294) the three tests passe
 1 to 3, and the outvote test also at seeds 4 and 6, where the third half is outvoted. The
 cycles of the waits are those of the specification (Changes after a rollback).
 
+Two further tests take the changes to fail-silent and split across a checkpoint that
+follows A. They run ``seonce`` in rollback mode with the bus R latency at 20, so A is
+answered before the case starts and its own checkpoint is the last commit.
+
+- ``top/se_record_change_abandoned`` writes MODE = 0 in one run and MODE = 2 in another
+  after A's answer. No mask is on, so the change's ``snap_req`` and ``halt`` must rise in
+  A+3 of the MODE write, and its ``snap_ack`` follows A. A flipped bit of the checker's
+  retire trace 1 to 60 cycles after that ``snap_ack`` rolls back before the commit, and the
+  rollback finds A's record living. The main holds ``r_ready`` low for 20 to 120 cycles on
+  the re-run answer. The test checks that MODE and STATUS show the change pending in the
+  rollback and during that hold, with IRQ_MODE_DONE clear, that the change's ``snap_req``
+  and ``halt`` rise again in h+3, and that the new mode reads from C+1 of that checkpoint
+  with IRQ_MODE_DONE set. It also checks that the abandoned slot counts once in CNT_TORN,
+  that the re-run read is answered once with A's ID and data, that A reaches the device and
+  ``axi_req_o`` once in the run, that ``main_irq_o`` is masked from S+1 up to h, and that no
+  fatal fault is raised.
+- ``top/se_record_commit_in_start`` writes CKPT_REQ 1 to 200 cycles after A's answer and
+  flips the checker's retire bit in D = L+6 of that checkpoint, so the rollback starts in
+  its commit cycle L+8. MODE = 0 is written while the halves are in reset. The test checks
+  that the commit stands (CNT_COMMIT counts it, CNT_TORN does not, and the restore is past
+  A), that ``main_irq_o`` is not masked from S+1, that the main does not present A again
+  and the device sees it once, that the change's ``snap_req`` and ``halt`` rise in H+2, and
+  that fail-silent becomes effective with IRQ_MODE_DONE and no fatal fault. With the flip
+  moved one cycle earlier (S = C-1) the same checks fail as they should, because the
+  checkpoint is abandoned, the record turns pending and the change waits for h.
+
+Both tests draw from the seed, so neither is in ``TOP_SEED_FIXED``. The seed moves the
+device's readiness in both, the distance of the flip from ``snap_ack`` and the length of
+the ``r_ready`` hold in the first, and the cycle of the CKPT_REQ write in the second. Seed
+1 flips 12 cycles after ``snap_ack``, holds ``r_ready`` for 40 cycles and writes CKPT_REQ
+20 cycles after the answer.
+
+On the current RTL both tests passed at seeds 1 to 3. On the RTL before the wait (b077d50)
+the first test failed in both runs at seeds 1 to 3. The change's ``snap_req`` rose in H+2,
+its checkpoint committed before the re-run read, and that read reached the device a second
+time and returned the device's second value. MODE and IRQ_MODE_DONE showed the new mode
+during the hold, and the mask ended in the cycle after that commit. The second test passed
+there at seeds 1 to 3, because a rollback that finds no living record leaves nothing to wait
+for.
+
 Page check over the flags
 -------------------------
 
