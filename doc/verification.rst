@@ -4,9 +4,45 @@ Verification notes
 Runs of the current RTL
 -----------------------
 
-The current RTL is release 1.2, which adds the voting mode with a third core half and the
-guardian's own-frame resynchronization at the ACK slot. We ran the following on it (cf48b9c)
-on an 8-core machine that held a detailed route and a synthesis beside it:
+The current RTL is release 1.2 with two corrections of the side-effecting read record. The
+record ends at the first commit of a checkpoint whose ``snap_ack`` followed the read's
+acceptance (6fe9742), and a change to fail-silent or split waits after a rollback until the
+main has taken the answer of the re-run read (9713294). We ran the following on it, on an
+8-core machine:
+
+- ``.ci/run`` in a clean clone of ed31dee with an empty HOME passed in 1,419 s wall time
+  (``make ci`` 1,414 s on 8 job slots) and 118 minutes of CPU, while the last 19 minutes of
+  a layout on four threads ran beside it. Lint took 11 s and elab 37 s. The
+  test stage passed 169 runs (the 7 unit testbenches at seed 1, the comparator's again at
+  seeds 2 and 7, and 160 top-level tests at seed 1) with the 3 known failures
+  ``top/can_ack_125k``, ``_500k`` and ``_1m``, in 738 s. The mutant stage ran all 87 rows
+  in 620 s and 4,276 s of CPU: 83 killed, M076, M095 and M106 proved equivalent by eqy, and
+  M052 waived. The five proofs passed in 347 s beside the other stages. The coverage report
+  gave line 98.3 % and branch 99.4 %, with 102 cover points hit and the 8 listed in `Cover
+  points`_ missed.
+- After that run the port-watch code of two new test files was folded into one header
+  (c9e86c8), a change of test code only. The seven tests of those files ran at seeds 1 to 3
+  before and after the fold, and their logs were the same byte for byte.
+- ``make synth`` on bac479b: 69,806 cells and 8 macros, 2.08 mm2, setup +0.222 ns at the
+  slow corner, hold +0.021 ns at the fast corner after 1,350 delay buffers (-0.905 ns
+  before), and no port-path violation in 1,290 output bits and 3,455 paths. ``make gl-sim``
+  and ``make gl-reset`` passed on that netlist. ``top/lockstep`` gave 5,784 retired, 260
+  commits and 458 device writes, the counts of the RTL run, and 80 control bits were known
+  from reset cycle 3.
+- ``make pnr PNR_SIZE=unit PNR_UNIT=commit_buf`` on b077d50, whose commit buffer, package
+  and RAM wrappers are those of the current RTL: passed, a whole run from synthesis in
+  1 h 35 min on four threads (see the README). No ECO was made, and the tree has no ECO or
+  metal-change script.
+- The new and changed top-level tests of the read record (`The read record's life`_) at
+  seeds 1 to 3, and on the RTL before the mode controller's wait (b077d50), where the tests
+  of a change to fail-silent or split failed. ``make model`` passed (interval model
+  25,607,795 states in 180 s on two threads, tap model 519,384 states).
+- Not run on the current RTL: ``make top-seeds``, the layout of the reduced top, ``make
+  pnr-gl`` and the unit layouts other than the commit buffer.
+
+The runs below are of the release 1.2 RTL before those corrections (cf48b9c), which adds the
+voting mode with a third core half and the guardian's own-frame resynchronization at the ACK
+slot, on an 8-core machine that held a detailed route and a synthesis beside it:
 
 - ``.ci/run`` in a clean clone: lint, elab, 159 tests with 3 known failures
   (``top/can_ack_125k``, ``_500k``, ``_1m``), 72 mutant rows (69 killed, M076 and M095
@@ -1167,8 +1203,9 @@ A top-level row builds the whole harness in its copy, because the test stage kee
 objects for it. Make ends with status 2 on a failed test as well as on a build error, so
 the script takes the outcome of a top-level row from the test's result line. The first run
 of these rows counted the three killed rows as build errors, and the four were run again
-after that fix. Before the run ``top/se_record_mode_change`` passed on the unmutated RTL (5
-device reads for 5 reads of the program). We ran ``scripts/mutants.py run --id M109 M110
+after that fix. In that run ``top/se_record_mode_change`` was still the first form of the
+test, which planted its fault at a random cycle and counted device reads, and it passed on
+the unmutated RTL (5 device reads for 5 reads of the program). We ran ``scripts/mutants.py run --id M109 M110
 M111 M112 --jobs 3`` with ``JOBS=1`` and ``MUTANT_TIMEOUT=2400`` on the current RTL, on the
 8-core machine beside a layout run and a synthesis. It took 661 s and 1,168 s of CPU, and
 each row 282 to 382 s. No other row ran.
@@ -1186,7 +1223,7 @@ each row 282 to 382 s. No other row ran.
    * - M110
      - A change with no rollback under way starts in the wait for any target but rollback
        and voting, and for those while the record waits
-     - Survived, ``top/se_record_mode_change: PASS``
+     - Survived the first form of the test, killed by its final form
    * - M111
      - The record wait holds only during an outvote
      - Killed, as M109
@@ -1196,13 +1233,13 @@ each row 282 to 382 s. No other row ran.
 
 M110 is not equivalent. Its changes pass through the wait state for one cycle and then go
 on as before, so the mode-change checkpoint is requested one cycle later. A MODE write to
-fail-silent in rollback mode with no rollback and no record shows it. The interface
-specification gives no cycle for the ``snap_req`` of a mode change (Triggers), so no test
-written from it sees the delay. An eqy run over the mode controller alone, set up as the
-proof of M106 with ``state_q`` unmatched, failed on ``mode_ckpt_req_o`` and on the 18 other
-partitions that read the state. Every top-level test ran once on the mutant at seed 1, and
-154 passed and the 3 known failures failed (``top/can_ack_125k``, ``_500k``, ``_1m``). M110
-has neither a proof nor a waiver, so ``make mutants`` fails on it.
+fail-silent in rollback mode with no rollback and no record shows it. The first form of the
+test did not check that cycle. Its final form checks the ``snap_req`` of every change it
+makes against the cycles of the specification (Changes after a rollback), and for the MODE
+write after the re-run answer it expects ``snap_req`` in A+3. We ran M110 again against it
+with ``scripts/mutants.py run --id M110 --jobs 1`` (295 s), and the test failed on the
+mutant, so M110 is killed. The whole stage then ran in the clean-clone run of the current
+RTL (see `Runs of the current RTL`_), where all four rows were killed by the final form.
 
 Stage cost
 ~~~~~~~~~~
@@ -1364,6 +1401,17 @@ read their hits from the coverage data of single runs at seed 1 on the current R
    * - ``flm_mode_ctrl`` ``c_request_in_change``
      - MODE write while a mode change runs
      - ``top/mode_write_in_mode_change``
+   * - ``flm_mode_ctrl`` ``c_change_waits_for_record``
+     - Change to fail-silent or split waits after the release for the re-run read's answer
+     - ``top/se_record_mode_change``, ``top/se_record_mode_change_split``,
+       ``top/se_record_change_abandoned``, ``top/se_record_vote_exit``,
+       ``top/se_record_outvote_wait``, ``top/selftest_meets_fault``
+   * - ``flm_mode_ctrl`` ``c_resync_in_record_wait``
+     - Outvote while a change waits for the re-run read's answer
+     - ``top/se_record_outvote_wait``
+   * - ``flm_mode_ctrl`` ``c_mode_change_gives_way``
+     - Change turned into a resynchronization before its checkpoint
+     - ``top/se_record_outvote_wait``
    * - ``flm_regs`` ``c_clear_meets_event``
      - Counter write and the increment of its event
      - ``top/clear_meets_event``, ``dv/unit/regs``
@@ -1385,7 +1433,7 @@ of the RAM wrapper (``a_no_same_address``), because no user of the beat RAM can 
 access (see `Held beat check` in the interface specification).
 
 The points below came with the voting mode and the ACK-slot rules of the guardian, and no
-test reaches them yet, so ``make coverage`` allows them as missed. Each is a gap of the
+test reaches them yet (read from the coverage data of the clean-clone run of ed31dee), so ``make coverage`` allows them as missed. Each is a gap of the
 tests, not of the RTL, and the README lists them among the known issues.
 
 - ``rtl/flm_can_guardian.sv`` ``c_flag_at_edge_in_data_phase``, no test puts an agreed edge
@@ -1397,8 +1445,6 @@ tests, not of the RTL, and the README lists them among the known issues.
   idle, and no test starts a frame in the first cycle of voting.
 - ``rtl/flm_can_guardian.sv`` ``c_voting_exit_third_differs``, no test leaves voting while
   the third copy differs from the main copy.
-- ``rtl/flm_mode_ctrl.sv`` ``c_mode_change_gives_way``, no test places an outvote between a
-  MODE write and the start of its checkpoint.
 - ``rtl/flm_mode_ctrl.sv`` ``c_mode_checkpoint_ordinary``, no test places an outvote inside a
   running mode-change checkpoint.
 - ``rtl/flm_mode_ctrl.sv`` ``c_mode_write_in_resync``, no test writes MODE during a

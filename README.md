@@ -268,7 +268,10 @@ met, and misses hold by 0.044 ns at the slow and 0.027 ns at the fast corner. Ag
 
 ## Measured results
 
-All figures below come from runs of the current RTL unless the row says otherwise.
+All figures below come from runs of the current RTL unless the row says otherwise. The rows
+measured by `make test` were read from the clean-clone `.ci/run` of ed31dee, whose RTL is the
+current RTL. `make synth`, `make gl-sim` and `make gl-reset` ran on bac479b, whose RTL is
+the current RTL too.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -289,16 +292,16 @@ All figures below come from runs of the current RTL unless the row says otherwis
 | Rollback, checkpoint stream with gaps, 96 words | at most 1,300 cycles | 789 to 877 cycles at seeds 1 to 3 | `make test` (top/ckpt_stream_gaps) |
 | Undo logging stall at 30 % TCM stores | under 3 % | 0.07 % on the store stream, 0.06 % on a stream with loads and stores right after stores to the same doubleword | `make test` (top/stall, top/ports_stall) |
 | Release of committed writes | the specification's Release bound | no write over the limit in 998 writes (bus and window writes, both lockstep modes, ready bus and backpressure); first write on an idle port at R+AWLEN+6 | `make test` (top/release_bound) |
-| Cells and area, full size, after synthesis | | 69,977 cells with 8 SRAM macros, 2.08 mm2 (commit buffer 37,504 cells, comparator 8,075, guardians 5,015) | `make synth` |
+| Cells and area, full size, after synthesis | | 69,806 cells with 8 SRAM macros, 2.08 mm2 (commit buffer 37,432 cells, comparator 8,075, guardians 5,015) | `make synth` |
 | Setup at 80 MHz, slow corner, ideal clocks | no negative slack | worst slack +0.222 ns (TCM read data through the forward mux), guardians +1.378 ns, comparator +7.085 ns | `make synth` |
-| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,345 hold buffers (-0.904 ns before the repair) | `make synth` |
+| Hold, fast corner, ideal clocks | no negative slack | +0.021 ns after 1,350 hold buffers (-0.905 ns before the repair) | `make synth` |
 | Port paths | only the specification's table | 1,290 output bits, 3,455 paths checked, 0 violations | `make synth` |
-| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | not signed off: on the release 1.0 RTL (20d7726) every net routed, 0 DRC, 58,130 cells at 32.9 %, setup +0.159 / +0.366 ns, hold -0.044 ns slow and -0.027 ns fast, antenna passes 159, 14, 1; on the release 1.1 RTL (c27dd72) the detailed route ended with 0 DRC after 1 h 29 min on six threads and the run was stopped in its first antenna pass (215 violations before it), so it has no final report | `make pnr PNR_SIZE=reduced` |
-| Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), release 1.1 RTL (c27dd72), flow with the macro hold margin and the antenna passes of this release | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | passes: every net routed, 0 DRC, 0 antenna violations (35, then 1, then 0 over two diode passes), 50,505 cells, 1,170,780 um2 at 60.0 % (standard cells 54.1 %), 2.58 m of wire, setup +0.516 ns slow and +4.692 ns fast, hold +0.002 ns slow and +0.102 ns fast; 2 h 29 min from the clock tree on four threads (detailed route 1 h 28 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
-| Layout, CAN guardians alone, current RTL, unit SDC with the third half's ports in the block's budget | the same | passes: 6,604 cells at 84.6 %, setup +0.204 / +1.409 ns (worst on `chk_can_tx_i` to `can_txd_o` under the 2.5 ns TXD limit), hold +0.432 / +0.175 ns, 0 DRC, 0 antenna violations, 191 mm, 1 h 39 min on two threads of a loaded machine | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
+| Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | not signed off: on the release 1.0 RTL (20d7726) every net routed, 0 DRC, 58,130 cells at 32.9 %, setup +0.159 / +0.366 ns, hold -0.044 ns slow and -0.027 ns fast, antenna passes 159, 14, 1; on the release 1.1 RTL (c27dd72) the detailed route ended with 0 DRC after 1 h 29 min on six threads and the run was stopped in its first antenna pass (215 violations before it), so it has no final report; not laid out on the release 1.2 RTL | `make pnr PNR_SIZE=reduced` |
+| Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), RTL of b077d50, whose commit buffer files are those of the current RTL | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | passes: every net routed, 0 DRC, 0 antenna violations (36 after the route, then 2, 1 and 0 over three diode passes of 66, 2 and 1 diodes), 50,648 cells, 1,167,210 um2 at 59.8 % (standard cells 53.9 %), 2.56 m of wire, setup +0.451 ns slow and +5.118 ns fast, hold +0.140 ns slow and +0.108 ns fast; a whole run from synthesis, not an ECO, in 1 h 35 min on four threads (4,815 s in the flow's stages, of which the detailed route with the antenna passes took 1 h 3 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
+| Layout, CAN guardians alone, unit SDC with the third half's ports in the block's budget, run on a commit between d79bc85 and b077d50, whose guardian RTL and unit SDC are those of the current RTL | the same | passes: 6,604 cells at 84.6 %, setup +0.204 / +1.409 ns (worst on `chk_can_tx_i` to `can_txd_o` under the 2.5 ns TXD limit), hold +0.432 / +0.175 ns, 0 DRC, 0 antenna violations, 191 mm, 1 h 39 min on two threads of a loaded machine | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
 | Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 6 of 14 units pass (table below), `regs` routed globally without overflow, the other 7 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
-| Gate-level top-level test, synthesized full-size netlist of the current RTL | passes | `top/lockstep` passes (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
-| Netlist from X, synthesized full-size netlist of the current RTL | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
+| Gate-level top-level test, synthesized full-size netlist of the current RTL (bac479b) | passes | `top/lockstep` passes (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
+| Netlist from X, synthesized full-size netlist of the current RTL (bac479b) | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
 The unit-by-unit flow, which the requirements allow past 40,000 cells, lays out each module
 instance of `flm_top` on its own by `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`,
@@ -318,11 +321,12 @@ The few gates of `flm_top` itself (the halt register and its OR terms) belong to
 | `fault` (240 x 240 um) | 803 | 11,565 | 29.5 % | +5.003 / +6.317 | +0.421 / +0.172 | 0 | 23.1 mm | pass |
 | `tcm_tap` (280 x 280 um) | 2,154 | 36,682 | 65.3 % | +0.141 / +0.350 | +0.399 / +0.180 | 0 | 76.0 mm | pass |
 | `regs` (400 x 400 um) | 4,811 after the clock tree | | 58.9 % after the clock tree | +1.239 on global route parasitics | +0.207 on global route parasitics | | 355 mm global route, no overflow | detailed route stopped unfinished |
-| `commit_buf` (3 macros, 1,890 x 1,100 um), release 1.1 RTL (c27dd72) | 50,505 | 1,170,780 | 60.0 % (standard cells 54.1 %) | +0.516 / +4.692 | +0.002 / +0.102 | 0 | 2.58 m | pass, 0 antenna violations |
+| `commit_buf` (3 macros, 1,890 x 1,100 um), current RTL | 50,648 | 1,167,210 | 59.8 % (standard cells 53.9 %) | +0.451 / +5.118 | +0.140 / +0.108 | 0 | 2.56 m | pass, 0 antenna violations |
 | `can_guardians` (370 x 370 um), current RTL | 6,604 | 90,649 | 84.6 % | +0.204 / +1.409 | +0.432 / +0.175 | 0 | 191 mm | pass, 0 antenna violations |
 
-The `commit_buf` row is of the release 1.0 RTL (20d7726), which the sign-off rule of the
-floorplan lays out at full size. The `can_guardians` row is of the current RTL and SDC. The `mode_ctrl` and `fault` rows are of the release 1.0 RTL, and the other rows of
+The `commit_buf` row, which the sign-off rule of the floorplan lays out at full size, and
+the `can_guardians` row are of the current RTL and SDC (commits in the measured results
+above). The `mode_ctrl` and `fault` rows are of the release 1.0 RTL, and the other rows of
 RTL that its fixes left unchanged. `ckpt_ctrl`, `rollback`, `comparator`, `slot_store` and
 `lockstep_shell` have not been laid out. For the unit runs the hold repair
 at the clock tree may add buffers up to the unit's own cell count (`syn/pnr/unit_cts.tcl`),
@@ -349,11 +353,11 @@ so the gate of the TCM forward path drives its pin directly.
 
 | Gate | Result | Make target |
 |---|---|---|
-| Unit and top-level tests | 159 passed, 0 failed, 3 known failures (`top/can_ack_125k`, `_500k`, `_1m`, see the known issues): 7 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 150 top-level tests at seed 1 | `make test` |
+| Unit and top-level tests | 169 passed, 0 failed, 3 known failures (`top/can_ack_125k`, `_500k`, `_1m`, see the known issues): 7 unit testbenches at seed 1, the comparator's again at seeds 2 and 7, and 163 top-level tests at seed 1, in `.ci/run` of ed31dee | `make test` |
 | Formal proofs | 5 passed: guardian with the frame tracker, both parameter sets and three copies in voting, detection latency, and the odd-half decision (no half is outvoted unless exactly its two pairs are set), proved (abc pdr); undo log proved by induction with the SECDED decoder cut and its round trip proved apart (bounded at depth 14 with the real decoder); commit buffer write side with the held command store and one flipped bit per held write among its page, page parity, error-burst flag and both copies of its split and finished flags, bounded at depth 21 at two writes and four beats | `make formal` |
 | Formal properties in simulation | every asserted property runs as bound SVA in the unit test of its unit | `make test` |
-| Mutants | 87 rows. On the current RTL only M109 to M112, drawn over the mode controller's read record wait against `top/se_record_mode_change`, have run: M109, M111 and M112 killed, and M110 survived with neither a proof nor a waiver (verification notes, Mutants). The other 83 rows did not run on this RTL. The last run of the whole stage was of 72 rows on the release 1.2 RTL, before M097 to M112 were drawn, with 69 killed, M076 and M095 proved equivalent by eqy and M052 waived. No rows were drawn over the lines of the voting mode | `make mutants` |
-| Coverage with exclusions | line 98.1 %, branch 99.4 % (target 90 %), 98 cover points hit and 9 new ones missed, each listed with its reason in the verification notes (Cover points) | `make coverage` |
+| Mutants | 87 rows, 83 killed, 4 survivors: M076, M095 and M106 proved equivalent by eqy in the same run, M052 waived by a written argument, in `.ci/run` of ed31dee. No rows were drawn over the lines of the voting mode | `make mutants` |
+| Coverage with exclusions | line 98.3 %, branch 99.4 % (target 90 %), 102 cover points hit and 8 missed, each listed with its reason in the verification notes (Cover points), in `.ci/run` of ed31dee | `make coverage` |
 | Lint and elaboration | clean for `flm_top` and the reduced layout top, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint elab` |
 
 The coverage figures count Verilator's statement, case item and `if`/`else` points of the RTL
@@ -364,13 +368,12 @@ checks.
 
 ## Known issues
 
-- The layout is not signed off after the third attempt, which is the last one for this
-  release. Both runs started at the session start from the release 1.1 RTL (c27dd72). The
-  commit buffer alone at full size now passes every criterion (measured results above). The
-  reduced top has no final report. Its detailed route ended with 0 DRC after 1 h 29 min on six
-  threads, and the run was stopped in its first antenna pass to free the machine for CI,
-  although it would probably have finished. It also ran without the macro hold margin, whose
-  stage it had passed before that change, so its hold is not known. `make pnr-gl` did not run.
+- The layout is not signed off, because the reduced top has no final report. Its release 1.1
+  run (c27dd72) ended its detailed route with 0 DRC after 1 h 29 min on six threads and was
+  stopped in its first antenna pass to free the machine for CI, and it has not been laid out
+  on the release 1.2 RTL, whose die grows for the third half's pins. `make pnr-gl` has not
+  run on a routed netlist of the block. The commit buffer alone at full size passes every
+  criterion on the current RTL (measured results above).
 - What we found of the hold misses: the repairs at the clock tree and at the global route meet
   their 0.2 ns margin on their estimates, but the nets change after the global route repair
   (the incremental reroute and the antenna diodes), and on the reduced top a beat RAM address
@@ -381,11 +384,6 @@ checks.
   design does not work with this OpenROAD. In the router's process a hold buffer crashed the
   pin access (signal 11 in FlexPA::genInstAccessPoints), and in a new process the router
   routes the whole design again and stops with DRT-1010 on the pin wires at the die edge.
-- The antenna repair after the detailed route now runs as diode passes in the router's own
-  process (`syn/pnr/route_repair.tcl`) and ended at 0 on the commit buffer after two passes.
-  The routed slack that this script writes in its report for the two runs of this attempt
-  was read without the extracted wires (the timer takes them only through a SPEF file, which
-  the script now writes), so those figures are not valid. The final report's figures are.
 - The unit SDC gives a port between units 20 % of the cycle on the far side. A path with
   logic in two units, such as the halt, hold and fault decisions of the next cycle, is timed
   whole only by `make synth`, with ideal clocks and no wires. Half the cycle on each side
@@ -501,15 +499,12 @@ checks.
   cycle of a rollback start and waited for a done after a rollback start in the cycle of the
   last check. Its sweep of the guardian states puts only 1 to 4 injections into the
   four-cycle restart state at each seed.
-- CI time: `.ci/run` in a clean clone of the release 1.2 RTL (cf48b9c) took 35 minutes
-  (2,101 s) and 122 minutes of CPU on the 8 cores of this machine while one detailed route
-  and a synthesis ran beside it (lint 113 s, elab 267 s, test 948 s, mutants 754 s, coverage
-  12 s, formal 1,013 s beside them). That run failed in the coverage report only, on nine new
-  cover points that no test reaches. They are now listed in the verification notes, and the
-  coverage report of the same run's data then passed. The whole run was not repeated. The
-  half hour aim is missed by five minutes on a loaded machine. The commit buffer's mutants
-  dropped from 4,196 s to 1,067 s of CPU (verification notes, Mutants).
-- Voting mode gaps: no mutant rows were drawn over its new lines yet, nine cover points of it
+- CI time: `.ci/run` in a clean clone of ed31dee took 24 minutes (1,419 s) and 118 minutes
+  of CPU on the 8 cores of this machine, with a layout beside it for its first 19 minutes
+  (lint 11 s, elab 37 s, test 738 s, mutants 620 s, coverage 7 s, formal 347 s beside
+  them). On a machine with two cores the same CPU time would take about an hour, twice the
+  half hour aim. That was not measured.
+- Voting mode gaps: no mutant rows were drawn over its new lines yet, eight cover points of it
   and of the ACK-slot rules are not reached by any test (verification notes, Cover points),
   and `make pnr` has not run on the new top, whose die grows to 2,400 by 2,800 um for the
   third half's pins (`syn/pnr/io.tcl` checked by hand only).
