@@ -271,8 +271,8 @@ met, and misses hold by 0.044 ns at the slow and 0.027 ns at the fast corner. Ag
 All figures below come from runs of the current RTL unless the row says otherwise. Every
 test named in the `make test` rows passed at seed 1 in the clean-clone `.ci/run` of ed31dee,
 whose RTL is the current RTL. We compared the rollback, stall, detection latency, voting
-fault, resynchronization and CAN flag and transmit delay figures with that run's output,
-and they are the same. Figures at further seeds, and the other rows' counts, come from
+fault count, full-log resynchronization and CAN flag and transmit delay figures with that
+run's output, and they are the same. Figures at further seeds, and the other rows' counts, come from
 earlier runs of release 1.2 and were not read again. `make synth`, `make gl-sim` and
 `make gl-reset` ran on bac479b, whose RTL is the current RTL too.
 
