@@ -302,7 +302,7 @@ earlier runs of release 1.2 and were not read again. `make synth`, `make gl-sim`
 | Layout, reduced size (4 held writes, 32 beats, 8 macros), edge-row floorplan | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | not signed off: on the release 1.0 RTL (20d7726) every net routed, 0 DRC, 58,130 cells at 32.9 %, setup +0.159 / +0.366 ns, hold -0.044 ns slow and -0.027 ns fast, antenna passes 159, 14, 1; on the release 1.1 RTL (c27dd72) the detailed route ended with 0 DRC after 1 h 29 min on six threads and the run was stopped in its first antenna pass (215 violations before it), so it has no final report; not laid out on the release 1.2 RTL | `make pnr PNR_SIZE=reduced` |
 | Layout, commit buffer alone at full size (3 macros, 1,890 x 1,100 um), RTL of b077d50, whose commit buffer files are those of the current RTL | every net routed, no router DRC, no antenna violation, no negative setup or hold slack at the slow and fast corners | passes: every net routed, 0 DRC, 0 antenna violations (36 after the route, then 2, 1 and 0 over three diode passes of 66, 2 and 1 diodes), 50,648 cells, 1,167,210 um2 at 59.8 % (standard cells 53.9 %), 2.56 m of wire, setup +0.451 ns slow and +5.118 ns fast, hold +0.140 ns slow and +0.108 ns fast; a whole run from synthesis, not an ECO, in 1 h 35 min on four threads (4,815 s in the flow's stages, of which the detailed route with the antenna passes took 1 h 3 min) | `make pnr PNR_SIZE=unit PNR_UNIT=commit_buf` |
 | Layout, CAN guardians alone, unit SDC with the third half's ports in the block's budget, run on a commit between d79bc85 and b077d50, whose guardian RTL and unit SDC are those of the current RTL | the same | passes: 6,604 cells at 84.6 %, setup +0.204 / +1.409 ns (worst on `chk_can_tx_i` to `can_txd_o` under the 2.5 ns TXD limit), hold +0.432 / +0.175 ns, 0 DRC, 0 antenna violations, 191 mm, 1 h 39 min on two threads of a loaded machine | `make pnr PNR_SIZE=unit PNR_UNIT=can_guardians` |
-| Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 6 of 14 units pass (table below), `regs` routed globally without overflow, the other 7 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
+| Layout, unit by unit | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | missed: 8 of 14 units passed, six of them on earlier RTL (table below), `regs` routed globally without overflow, the other 5 not laid out | `make pnr PNR_SIZE=unit PNR_UNIT=<unit>`, `make pnr-units` |
 | Gate-level top-level test, synthesized full-size netlist of the current RTL (bac479b) | passes | `top/lockstep` passes (5,784 retired, 260 commits, 458 device writes), the same counts as RTL | `make gl-sim` |
 | Netlist from X, synthesized full-size netlist of the current RTL (bac479b) | every control output known after reset | 80 control bits known from the third reset cycle to 2,000 cycles after release | `make gl-reset` |
 
