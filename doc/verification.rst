@@ -22,7 +22,10 @@ main has taken the answer of the re-run read (9713294). We ran the following on 
   points`_ missed.
 - After that run the port-watch code of two new test files was folded into one header
   (c9e86c8), a change of test code only. The seven tests of those files ran at seeds 1 to 3
-  before and after the fold, and their logs were the same byte for byte.
+  before and after the fold, and their logs were the same byte for byte. A second
+  ``.ci/run`` in a clean clone of c381013, which holds the fold and the documents, passed
+  with the same test, mutant, proof and coverage counts in 1,019 s and 124 minutes of CPU on
+  the unloaded machine.
 - ``make synth`` on bac479b: 69,806 cells and 8 macros, 2.08 mm2, setup +0.222 ns at the
   slow corner, hold +0.021 ns at the fast corner after 1,350 delay buffers (-0.905 ns
   before), and no port-path violation in 1,290 output bits and 3,455 paths. ``make gl-sim``

@@ -505,8 +505,10 @@ checks.
 - CI time: `.ci/run` in a clean clone of ed31dee took 24 minutes (1,419 s) and 118 minutes
   of CPU on the 8 cores of this machine, with a layout beside it for its first 19 minutes
   (lint 11 s, elab 37 s, test 738 s, mutants 620 s, coverage 7 s, formal 347 s beside
-  them). On a machine with two cores the same CPU time would take about an hour, twice the
-  half hour aim. That was not measured.
+  them). A second clean-clone run of c381013, with the folded test code and the documents of
+  this release, passed with the same counts in 17 minutes (1,019 s) and 124 minutes of CPU
+  with nothing beside it. On a machine with two cores that CPU time would take about an
+  hour, twice the half hour aim. That was not measured.
 - Voting mode gaps: no mutant rows were drawn over its new lines yet, eight cover points of it
   and of the ACK-slot rules are not reached by any test (verification notes, Cover points),
   and `make pnr` has not run on the new top, whose die grows to 2,400 by 2,800 um for the
