@@ -3656,9 +3656,14 @@ IRQ_LOCKED_WR.
      - STATUS
      - RO
      - 0
-     - [1:0] mode, [2] rollback active (from its start to its release), [3] fatal, [5:4]
-       slot valid, [6] newest slot (1 while no slot is valid), [7] mode change pending,
-       [8] configuration open, [9] configuration locked, [15:12] CAN channel Armed.
+     - [1:0] mode, [2] rollback or restore active, [3] fatal, [5:4] slot valid, [6]
+       newest slot (1 while no slot is valid), [7] mode change pending, [8] configuration
+       open, [9] configuration locked, [15:12] CAN channel Armed. Bit 2 is set from S+1 of
+       a rollback to H-1, and through the restore of a lockstep entry, an entry into voting
+       or a resynchronization from the cycle before its half resets are asserted to H-2,
+       where H is the cycle in which the main's ``halt`` falls at the release. When a fatal
+       fault stops a rollback or restore, including a rollback that escalates at its start,
+       the bit stays set until the block is reset.
    * - 0x074
      - SLOT0_SEQ
      - RO
