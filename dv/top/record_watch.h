@@ -212,6 +212,16 @@ bool find_read(ResultCheck<Result>& c, Harness& h, ReadA& a) {
   return true;
 }
 
+// An R beat taken by the main for read A or its re-run: A's ID, the device's first value,
+// OKAY and last
+template <typename Result>
+void expect_a_answer(ResultCheck<Result>& c, const PortR& r, const ReadA& a, const std::string& what) {
+  c.expect(r.id == a.id && r.data == AxiPeripheral::data_value(0) && r.resp == 0 && r.last,
+           what + " answered in " + num(r.cycle) + " with ID " + num(r.id) + " data " + hex(r.data) + " resp " +
+               num(r.resp) + " last " + num(r.last) + ", expected ID " + num(a.id) + " and the device's first value " +
+               hex(AxiPeripheral::data_value(0)));
+}
+
 // Read A through its own checkpoint to the bus, and on to its answer when answered is set
 template <typename Result>
 bool run_read(ResultCheck<Result>& c, Harness& h, RecordWatch& w, ReadA& a, bool answered) {
@@ -234,10 +244,7 @@ bool run_read(ResultCheck<Result>& c, Harness& h, RecordWatch& w, ReadA& a, bool
   if (answered) {
     reached = h.run_until(2000, [&] { return h.rst_req() || !w.answers(a.taken).empty(); });
     if (!c.expect(reached && !w.answers(a.taken).empty(), "read A never answered to the main")) return false;
-    const PortR r = w.answers(a.taken).front();
-    c.expect(r.id == a.id && r.data == AxiPeripheral::data_value(0) && r.resp == 0 && r.last,
-             "read A answered with ID " + num(r.id) + " data " + hex(r.data) + " resp " + num(r.resp) +
-                 ", expected the device's first value " + hex(AxiPeripheral::data_value(0)));
+    expect_a_answer(c, w.answers(a.taken).front(), a, "read A");
   }
   // no checkpoint since read A's own, so a rollback restores the state before it
   c.expect(!h.commits.empty() && h.commits.back().index == a.index,
@@ -305,6 +312,30 @@ void expect_device_once(ResultCheck<Result>& c, Harness& h, const RecordWatch& w
   c.expect(reads == 1, "the device saw " + num(reads) + " data register reads, expected read A once");
   const size_t issued = w.on_bus(a.addr, 0);
   c.expect(issued == 1, "read A on axi_req_o " + num(issued) + " times, expected once");
+}
+
+// Read A once at the device and once on axi_req_o in the whole run, and the
+// re-run read answered once after from, with A's data
+template <typename Result>
+void expect_once(ResultCheck<Result>& c, Harness& h, const RecordWatch& w, const ReadA& a, uint64_t from,
+                 const std::string& when) {
+  expect_device_once(c, h, w, a);
+  const std::vector<PortR> answers = w.answers(from);
+  c.expect(answers.size() == 1,
+           "the re-run read answered " + num(answers.size()) + " times " + when + ", expected once");
+  if (!answers.empty()) expect_a_answer(c, answers.front(), a, "the re-run read");
+}
+
+// main_irq_o forced to 0 exactly in [first, last]: from S+1 to the re-run answer h
+template <typename Result>
+void expect_mask(ResultCheck<Result>& c, Harness& h, uint64_t first, uint64_t last) {
+  const std::vector<uint64_t>& masked = h.irq_masked_cycles;
+  const bool exact = !masked.empty() && masked.size() == last - first + 1 && masked.front() == first;
+  const std::string seen = masked.empty() ? "in no cycle"
+                                          : "from " + num(masked.front()) + " to " + num(masked.back()) + " (" +
+                                                num(masked.size()) + " cycles)";
+  c.expect(exact, "main_irq_o forced to 0 with irq_i set " + seen + ", expected from S+1 = " + num(first) +
+                      " to the re-run answer in " + num(last));
 }
 
 // Read A's re-run answer is shown after the release while the main holds r_ready low,

@@ -139,20 +139,8 @@ RecordReviewResult se_record_change_abandoned(const HarnessOptions& options) {
     const TimedAr* rerun = w.taken(a.addr, release);
     c.expect(rerun && rerun->cycle < answer, "the re-run read was not accepted before its answer in h = " +
                                                  num(answer));
-    const std::vector<PortR> answers = w.answers(release);
-    c.expect(answers.size() == 1, "the main took " + num(answers.size()) + " R beats after the release, expected 1");
-    const PortR& r = answers.front();
-    c.expect(r.id == a.id && r.data == AxiPeripheral::data_value(0) && r.resp == 0 && r.last,
-             "the re-run read answered with ID " + num(r.id) + " data " + hex(r.data) + " resp " + num(r.resp) +
-                 " last " + num(r.last) + ", expected read A's record " + hex(AxiPeripheral::data_value(0)));
-    expect_device_once(c, h, w, a);
-    const std::vector<uint64_t>& masked = h.irq_masked_cycles;
-    c.expect(masked.size() == answer - s && !masked.empty() && masked.front() == s + 1,
-             "main_irq_o forced to 0 " +
-                 (masked.empty() ? std::string("in no cycle")
-                                 : "from " + num(masked.front()) + " to " + num(masked.back()) + " (" +
-                                       num(masked.size()) + " cycles)") +
-                 ", expected from S+1 = " + num(s + 1) + " to h = " + num(answer));
+    expect_once(c, h, w, a, release, "after the release");
+    expect_mask(c, h, s + 1, answer);
     expect_no_fault(c, h);
     c.expect(counter(h, reg::CNT_ROLLBACK) == 1, "CNT_ROLLBACK is not 1");
     c.take(h.errors);

@@ -46,33 +46,6 @@ bool rollback_with_write(Check& c, Harness& h, RecordWatch& w, bool main, Mode f
   return r.release != 0;
 }
 
-// CHECKS
-// main_irq_o forced to 0 exactly in [first, last]
-void expect_mask(Check& c, Harness& h, uint64_t first, uint64_t last) {
-  const std::vector<uint64_t>& masked = h.irq_masked_cycles;
-  const bool exact = masked.size() == last - first + 1 && masked.front() == first;
-  const std::string seen = masked.empty() ? "in no cycle"
-                                          : "from " + num(masked.front()) + " to " + num(masked.back()) + " (" +
-                                                num(masked.size()) + " cycles)";
-  c.expect(exact, "main_irq_o forced to 0 with irq_i set " + seen + ", expected from S+1 = " + num(first) +
-                      " to the re-run answer in " + num(last));
-}
-
-// Read A once at the device and once on axi_req_o in the whole run, and the
-// re-run read answered once after from, with A's data
-void expect_once(Check& c, Harness& h, RecordWatch& w, const ReadA& a, uint64_t from, const std::string& when) {
-  expect_device_once(c, h, w, a);
-  const std::vector<PortR> answers = w.answers(from);
-  c.expect(answers.size() == 1,
-           "the re-run read answered " + num(answers.size()) + " times " + when + ", expected once");
-  if (answers.empty()) return;
-  const PortR& r = answers.front();
-  c.expect(r.id == a.id && r.data == AxiPeripheral::data_value(0) && r.resp == 0 && r.last,
-           "the re-run read answered in " + num(r.cycle) + " with ID " + num(r.id) + " data " + hex(r.data) +
-               " resp " + num(r.resp) + " last " + num(r.last) + ", expected read A's record " +
-               hex(AxiPeripheral::data_value(0)));
-}
-
 // EXIT FROM VOTING
 // The change's snap_req rises in h+3, and thd_rst_no must fall in C+1 with the new mode
 void follow_exit(Check& c, Harness& h, RecordWatch& w, Mode target, uint64_t from, uint64_t answer, Change& e) {
